@@ -1,0 +1,276 @@
+# ----------------------------------------------------------------------------
+# gen.py: seeded channel and vector stimulus scenarios
+# ----------------------------------------------------------------------------
+"""Named, seeded stimulus for the detector tests.
+
+SNR is defined as ``SNR_dB = 10 * log10(1 / N0)`` with CN(0, 1) channel
+entries and unit average energy symbols on every stream, so ``N0`` is the
+noise variance per complex receive sample (``n ~ CN(0, N0)``).
+
+A scenario name reads ``<channel>_<modulation>_<nss>ss[_<snr>db]``, for
+example ``iid_64qam_4ss`` or ``corr0p7_16qam_3ss_20db``. The channel part
+is ``iid``, ``corr<rho>`` (Kronecker exponential correlation, ``p`` for the
+decimal point), ``rank<r>`` (rank ``r`` by construction) or ``nearsing``
+(one singular value 1e-3 of the smallest other one). The seed is the CRC-32
+of the name, so a name always yields the same stimulus.
+"""
+
+import re
+import zlib
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import constellation as cst
+from .floatref import BITS_MAX, N_RX, NSS_MAX, levels_to_bits
+
+FRAC_BITS = 12
+WORD_BITS = 16
+N0_FRAC_BITS = 2 * FRAC_BITS
+NEAR_SINGULAR_RATIO = 1e-3
+
+# default SNR per modulation when the name gives none
+DEFAULT_SNR_DB = {1: 12.0, 2: 18.0, 3: 24.0, 4: 30.0, 5: 36.0, 6: 42.0}
+
+NAME_PATTERN = re.compile(
+    r"^(?P<channel>iid|corr(?P<rho>\d+(?:p\d+)?)|rank(?P<rank>\d)|nearsing)"
+    r"_(?P<mod>qpsk|\d+qam)_(?P<nss>\d)ss(?:_(?P<snr>m?\d+(?:p\d+)?)db)?$"
+)
+
+
+# ----------------------------------------------------------------------------
+# Channels
+# ----------------------------------------------------------------------------
+def complex_normal(rng, shape, variance=1.0):
+    """CN(0, variance) samples."""
+    scale = np.sqrt(variance / 2.0)
+    return scale * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
+
+
+def iid_channel(rng, n):
+    """I.i.d. Rayleigh channels ``(n, 4, NSS_MAX)`` with CN(0, 1) entries."""
+    return complex_normal(rng, (n, N_RX, NSS_MAX))
+
+
+def exponential_correlation(size, rho):
+    """Correlation matrix with entries ``rho ** |i - j|``."""
+    index = np.arange(size)
+    return float(rho) ** np.abs(index[:, None] - index[None, :])
+
+
+def _psd_sqrt(matrix):
+    values, vectors = np.linalg.eigh(matrix)
+    return (vectors * np.sqrt(np.clip(values, 0.0, None))) @ vectors.T
+
+
+def correlated_channel(rng, n, rho):
+    """Kronecker channels ``R_rx^1/2 H_w R_tx^1/2`` with exponential ``rho``.
+
+    Both ends use the same ``rho``. Entries stay CN(0, 1) on average.
+    """
+    rx = _psd_sqrt(exponential_correlation(N_RX, rho))
+    tx = _psd_sqrt(exponential_correlation(NSS_MAX, rho))
+    return rx @ iid_channel(rng, n) @ tx
+
+
+def rank_deficient_channel(rng, n, nss, rank):
+    """Channels whose active ``4 x nss`` part has rank ``rank`` exactly.
+
+    The active part is ``A B / sqrt(rank)`` with ``A`` 4 x rank and ``B``
+    rank x nss, both CN(0, 1). Inactive columns are i.i.d.
+    """
+    if not 1 <= rank < nss:
+        raise ValueError("rank must lie in 1..nss-1")
+    h = iid_channel(rng, n)
+    left = complex_normal(rng, (n, N_RX, rank))
+    right = complex_normal(rng, (n, rank, nss))
+    h[:, :, :nss] = left @ right / np.sqrt(rank)
+    return h
+
+
+def near_singular_channel(rng, n, nss, ratio=NEAR_SINGULAR_RATIO):
+    """Channels whose active part has one singular value ``ratio`` of the rest.
+
+    An i.i.d. draw is decomposed and its smallest singular value is set to
+    ``ratio`` times the smallest of the others.
+    """
+    if nss < 2:
+        raise ValueError("a near-singular channel needs at least two streams")
+    h = iid_channel(rng, n)
+    u, s, vh = np.linalg.svd(h[:, :, :nss], full_matrices=False)
+    s = s.copy()
+    s[:, -1] = ratio * s[:, -2]
+    h[:, :, :nss] = (u * s[:, None, :]) @ vh
+    return h
+
+
+# ----------------------------------------------------------------------------
+# Symbols and noise
+# ----------------------------------------------------------------------------
+def random_levels(rng, n, nss, mod_bits):
+    """Uniform random levels ``(n, NSS_MAX, 2)``, zero on inactive streams."""
+    bits = np.broadcast_to(np.asarray(mod_bits, dtype=np.int64), (nss,))
+    out = np.zeros((n, NSS_MAX, 2), dtype=np.int64)
+    for s in range(nss):
+        count = 1 << int(bits[s])
+        out[:, s, :] = 2 * rng.integers(0, count, size=(n, 2)) - (count - 1)
+    return out
+
+
+def symbols_of(levels, nss, mod_bits):
+    """Unit-energy symbols ``(n, NSS_MAX)`` of a level array."""
+    bits = np.broadcast_to(np.asarray(mod_bits, dtype=np.int64), (nss,))
+    x = np.zeros(levels.shape[:2], dtype=np.complex128)
+    for s in range(nss):
+        x[:, s] = cst.symbols(levels[:, s, 0], levels[:, s, 1], bits[s])
+    return x
+
+
+def n0_of_snr(snr_db):
+    """Noise variance for an SNR in dB."""
+    return 10.0 ** (-float(snr_db) / 10.0)
+
+
+# ----------------------------------------------------------------------------
+# Fixed-point conversion
+# ----------------------------------------------------------------------------
+def _round_half_up(values):
+    return np.floor(values + 0.5)
+
+
+def quantize(z, frac_bits=FRAC_BITS, width=WORD_BITS):
+    """Complex values to saturated integers ``z.shape + (2,)`` (Re, Im).
+
+    Each part is ``round(part * 2**frac_bits)`` (half up) clipped to signed
+    ``width`` bits.
+    """
+    z = np.asarray(z, dtype=np.complex128)
+    limit = 1 << (width - 1)
+    parts = np.stack([z.real, z.imag], axis=-1) * float(1 << frac_bits)
+    return np.clip(_round_half_up(parts), -limit, limit - 1).astype(np.int64)
+
+
+def quantize_n0(n0):
+    """Noise variance in y LSB squared, ``round(N0 * 2**24)``."""
+    return _round_half_up(np.asarray(n0, dtype=np.float64) * float(1 << N0_FRAC_BITS)).astype(np.int64)
+
+
+def dequantize(values, frac_bits=FRAC_BITS):
+    """Inverse of ``quantize`` without the rounding and saturation."""
+    values = np.asarray(values, dtype=np.float64)
+    return (values[..., 0] + 1j * values[..., 1]) / float(1 << frac_bits)
+
+
+# ----------------------------------------------------------------------------
+# Scenarios
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class Scenario:
+    """Parsed scenario name."""
+
+    name: str
+    channel: str
+    nss: int
+    mod_bits: int
+    snr_db: float
+    rho: float = 0.0
+    rank: int = 0
+
+
+@dataclass
+class Stimulus:
+    """Stimulus of one scenario.
+
+    Float fields: ``h`` ``(n, 4, NSS_MAX)``, ``y`` ``(n, 4)``, ``x``
+    ``(n, NSS_MAX)``, ``n0``. Transmitted ``levels`` ``(n, NSS_MAX, 2)`` and
+    natural-order ``bits`` ``(n, NSS_MAX, BITS_MAX)``. Integer fields:
+    ``h_int`` ``(n, 4, NSS_MAX, 2)``, ``y_int`` ``(n, 4, 2)`` and ``n0_int``.
+    """
+
+    scenario: Scenario
+    seed: int
+    h: np.ndarray
+    y: np.ndarray
+    x: np.ndarray
+    n0: float
+    levels: np.ndarray
+    bits: np.ndarray
+    h_int: np.ndarray
+    y_int: np.ndarray
+    n0_int: int
+
+
+def seed_of(name):
+    """Seed of a scenario name (CRC-32 of its text)."""
+    return zlib.crc32(name.encode("ascii"))
+
+
+def _number(text):
+    return float(text.replace("m", "-").replace("p", "."))
+
+
+def parse(name):
+    """Parse a scenario name into a ``Scenario``."""
+    match = NAME_PATTERN.match(name)
+    if match is None:
+        raise ValueError(f"bad scenario name {name!r}")
+    mod_bits = cst.bits_from_name(match["mod"])
+    nss = int(match["nss"])
+    if not 1 <= nss <= NSS_MAX:
+        raise ValueError("streams must be 1..4")
+    snr = _number(match["snr"]) if match["snr"] else DEFAULT_SNR_DB[mod_bits]
+    channel = match["channel"]
+    rho = _number(match["rho"]) if match["rho"] else 0.0
+    rank = int(match["rank"]) if match["rank"] else 0
+    kind = "corr" if channel.startswith("corr") else "rank" if channel.startswith("rank") else channel
+    return Scenario(name, kind, nss, mod_bits, snr, rho, rank)
+
+
+def make_channel(rng, scenario, n):
+    """Channel batch of a parsed scenario."""
+    if scenario.channel == "iid":
+        return iid_channel(rng, n)
+    if scenario.channel == "corr":
+        return correlated_channel(rng, n, scenario.rho)
+    if scenario.channel == "rank":
+        return rank_deficient_channel(rng, n, scenario.nss, scenario.rank)
+    if scenario.channel == "nearsing":
+        return near_singular_channel(rng, n, scenario.nss)
+    raise ValueError(f"unknown channel kind {scenario.channel!r}")
+
+
+def generate(name, n, snr_db=None, seed=None):
+    """Stimulus of ``n`` vectors for a scenario name.
+
+    ``snr_db`` overrides the SNR of the name. ``seed`` defaults to the
+    CRC-32 of the name.
+    """
+    scenario = parse(name)
+    if snr_db is not None:
+        scenario = Scenario(**{**scenario.__dict__, "snr_db": float(snr_db)})
+    seed = seed_of(name) if seed is None else int(seed)
+    rng = np.random.default_rng(seed)
+
+    h = make_channel(rng, scenario, n)
+    levels = random_levels(rng, n, scenario.nss, scenario.mod_bits)
+    x = symbols_of(levels, scenario.nss, scenario.mod_bits)
+    n0 = n0_of_snr(scenario.snr_db)
+    y = np.einsum("nrs,ns->nr", h, x) + complex_normal(rng, (n, N_RX), n0)
+
+    pos_bits = np.zeros((n, NSS_MAX), dtype=np.int64)
+    pos_bits[:, : scenario.nss] = scenario.mod_bits
+    bits = levels_to_bits(levels, pos_bits)
+    assert bits.shape[-1] == BITS_MAX
+    return Stimulus(
+        scenario=scenario,
+        seed=seed,
+        h=h,
+        y=y,
+        x=x,
+        n0=n0,
+        levels=levels,
+        bits=bits,
+        h_int=quantize(h),
+        y_int=quantize(y),
+        n0_int=int(quantize_n0(n0)),
+    )
