@@ -1,0 +1,299 @@
+=====================================
+Datca-MLD Algorithm Specification
+=====================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1 Method
+========
+
+The detector follows the early-pruned K-best method of "A Parallel Early-Pruned
+K-Best MIMO Signal Detector Up to 1.9Gb/s" (Liu, Ren, Ma and Ye), sections 2
+and 3: a real-valued decomposition of the triangular system, K-best layers
+followed by M zero-forcing layers, a father term computed once per parent, one
+shared candidate generator and a sign-first zero-forcing expansion. This
+document fixes every number of the detector. The transaction-level model
+implements it bit for bit, and the RTL must match the model on every record.
+
+1.1 Signal Model and Metric
+---------------------------
+
+A tone carries y = H x + n, where H is 4 x NSS_MAX, only the first NSS columns
+are active, and n has variance N0 per complex receive sample. The complex
+symbol of a stream with B bits per axis is x = d (a_re + j a_im), where a_re
+and a_im are odd integers from -(2^B - 1) to 2^B - 1 and
+d = sqrt(3 / (2 (4^B - 1))) gives unit average energy. The modulation code is
+B - 1, from 0 (QPSK) to 5 (4096-QAM).
+
+The detector minimizes the MMSE-extended metric ||y - H x||^2 + N0 ||x||^2.
+With the QR decomposition of H stacked over sigma I, where sigma^2 = N0, this
+equals ||y' - R x||^2 up to a constant, with y' = Q1^H y and Q1 the upper four
+rows of the thin Q. Every reference of the project (floating-point K-best,
+exhaustive search, invariant checks) uses this metric.
+
+In level units R~ = R D, where D holds the step d of each position, so the
+lattice points lie at R~ a for vectors a of odd integers.
+
+1.2 Layers
+----------
+
+Stream position p runs from 0 to NSS_MAX - 1. Positions 0 to NSS_MAX - NSS - 1
+are inactive. Stage s (1 to NSS_MAX) detects position NSS_MAX - s, so stages 1
+to NSS do the work and the others pass their input through. Each position has
+a Re layer and an Im layer, detected Re first. Real layers are numbered in
+detection order, 0 to 2 NSS - 1. The last M of them are zero-forcing layers
+and the others are K-best layers.
+
+2 Number Formats
+================
+
+Every quantity of the datapath is an integer with an implied binary point. The
+formats are listed below, where ``sN.F`` is a signed N-bit integer with F
+fractional bits and ``uN.F`` is unsigned.
+
+=======================  ========  =========================================
+Quantity                 Format    Note
+=======================  ========  =========================================
+h, y                     s16.0     Port samples, one common scale
+N0                       u32.0     y LSB squared, 16 or more
+SIGMA                    u20.4     y LSB
+r~_pp                    u23.6     y LSB, real diagonal in level units
+r~_ij, i < j             s24.6     Re and Im, level units
+Q1^H                     s18.16    Re and Im
+c                        s26.6     Father terms, y LSB
+level a                  s7.0      Odd, -63 to 63
+PED, increment, penalty  u18.0     PED units, saturate at PED_MAX = 262,143
+PED_SHIFT                u5.0      0 to 27
+N0_INV                   u17.16    2^16 to 2^15 + 1
+LLR_SCALE                u8.4      Per context
+LLR factor F             u25.0     N0_INV x LLR_SCALE
+LLR                      sLLR_W.0  Symmetric, magnitude at most 2^(LLR_W-1) - 1
+=======================  ========  =========================================
+
+A saturating operation clamps the exact result to the format's range. A right
+shift of a signed value is arithmetic (it rounds toward minus infinity). Round
+half up means adding half an LSB of the result before the shift.
+
+3 Noise Terms
+=============
+
+The APB write of N0 derives three terms, all exactly:
+
+* SIGMA = floor(sqrt(N0 x 2^8)), the integer square root, so SIGMA is sigma
+  with four fractional bits.
+* E = floor(log2(N0)), the position of the leading one (4 to 31), and
+  PED_SHIFT = E - 4. One PED LSB is 2^PED_SHIFT y LSB squared, between N0/32
+  and N0/16.
+* N0_INV = floor(2^(E + 16) / N0), between 2^15 + 1 and 2^16.
+
+The floor N0 = 16 keeps SIGMA at 64 or more, so every r_pp is at least sigma
+and no reciprocal is formed anywhere in detection.
+
+4 QR Decomposition
+==================
+
+4.1 Ordering
+------------
+
+Columns at or above NSS are set to zero first. The norm of column j is
+n_j = sum over r of Re(h_rj)^2 + Im(h_rj)^2, exactly. The positions are filled
+as follows:
+
+* positions 0 to NSS_MAX - NSS - 1 take the inactive columns in ascending
+  original index,
+* positions NSS_MAX - NSS to NSS_MAX - 1 take the active columns in ascending
+  norm, with a tie going to the lower original index first.
+
+PERM(p) is the original index at position p, and MOD(p) is the context's
+modulation code of stream PERM(p), or 0 for an inactive position.
+
+4.2 Triangularization
+---------------------
+
+The matrix [H_perm; SIGMA I] is triangularized by CORDIC Givens rotations, and
+the same rotations applied to [I; 0] give Q1^H. The rotation order and the
+CORDIC arithmetic are fixed in the Datca-MLD QR Arithmetic Specification. An
+inactive position gives r_pp = sigma and zero coupling to the active
+positions.
+
+4.3 Level Units
+---------------
+
+Each column p of R is scaled by the step of its modulation, d_p, held as the
+constant D(B) = round(2^16 d). The table is given below.
+
+=====  ==========  =====================
+Code   Modulation  D = round(2^16 d)
+=====  ==========  =====================
+0      QPSK        46341
+1      16-QAM      20724
+2      64-QAM      10112
+3      256-QAM     5026
+4      1024-QAM    2510
+5      4096-QAM    1254
+=====  ==========  =====================
+
+The products and their rounding into the store formats are fixed in the QR
+Arithmetic Specification. r~_pp saturates at 2^23 - 1 and r~_ij at the s24
+range.
+
+4.4 Store Entry
+---------------
+
+A store entry holds PERM, MOD, r~_pp for every position, r~_ij for i < j at
+index j (j - 1) / 2 + i, and Q1^H. No reciprocal or ratio is stored.
+
+5 Rotation
+==========
+
+The father terms of the root are c_p = Q1^H y for every position p:
+
+  acc = sum over r of q_pr y_r (complex, exact)
+
+  c = saturate_s26((acc + 2^9) >> 10) for Re and Im separately.
+
+The root is a single survivor with PED 0.
+
+6 Detection
+===========
+
+6.1 Enumeration
+---------------
+
+Let c be the father term of a parent on one axis of position p, r = r~_pp and
+L = 2^B the number of levels. The first child is the exact slice
+
+  a0 = clamp(2 k + 1, -(L - 1), L - 1), where k is the integer with
+  2 k r <= c < 2 (k + 1) r.
+
+The direction is delta = +1 if c >= r a0, else -1. The children follow in
+Schnorr-Euchner order a0, a0 + 2 delta, a0 - 2 delta, a0 + 4 delta, a0 - 4
+delta and so on, skipping levels outside the range, so that after one side is
+exhausted the list continues on the other. At most K children are formed, and
+at most L exist. This order is ascending in distance, and ties keep the order.
+
+The slice is formed from exact comparisons of c with multiples of r, never
+from an approximate quotient.
+
+6.2 Increment
+-------------
+
+For a child at level a, with t = PED_SHIFT >> 1 and
+s = 12 + (PED_SHIFT AND 1):
+
+  e = c - r a (exact),
+
+  m = |e| >> t,
+
+  inc = min(PED_MAX, (m x m) >> s).
+
+Any m of 2^16 or more gives PED_MAX, so m may be clamped to 16 bits. The
+child's PED is min(PED_MAX, parent PED + inc). PEDs therefore never decrease
+along a path, and each parent's list is sorted.
+
+6.3 K-Best Layer
+----------------
+
+Each valid parent offers its first K children. The key of a candidate is its
+validity (0 for valid) above its PED, and candidates are ranked by key, then
+parent rank, then child rank, lowest first. The K lowest-ranked candidates
+survive in that order, which is the parent rank for the next layer. Survivors
+beyond the number of valid candidates are invalid.
+
+The parents of the Re layer of a stage are the stage's input survivors, in
+rank order (stage 1 has the root alone). The parents of the Im layer are the Re
+survivors, and each offers the Im children of its own parent (the Im father
+term does not depend on the Re decision) with its own PED added.
+
+6.4 Zero-Forcing Layer
+----------------------
+
+Every valid parent, the root included, keeps exactly its first child a0, and
+the order does not change. For each label bit j of the axis (j = 0 is the most
+significant bit of the Gray label), the penalty is
+
+  pen_j = inc(a_f) - inc(a0),
+
+where a_f is the level whose label bit j differs from that of a0 with the
+smallest increment, and inc is the increment of section 6.2. Penalties of label
+bits at or above B are zero. The increments of later layers are held fixed in
+this approximation.
+
+6.5 Update
+----------
+
+After a position p is decided with level (a_re, a_im), every later position i
+(i < p) takes
+
+  c_i,re = saturate_s26(c_i,re - r_re a_re + r_im a_im)
+
+  c_i,im = saturate_s26(c_i,im - r_im a_re - r_re a_im)
+
+with r = r~_ip, each computed exactly and saturated once.
+
+6.6 Two-Slot Vectors
+--------------------
+
+A vector with K from 9 to 16 occupies two slots. Survivors 0 to 7 travel in the
+first slot and 8 to 15 in the second. The results are those of sections 6.3 and
+6.4 over all survivors of the vector, exactly as if one slot carried them all.
+
+7 LLR
+=====
+
+7.1 Max-Log
+-----------
+
+The candidates are the valid survivors after the last stage. For each active
+position, axis and label bit j below B, every candidate offers its PED as a
+hypothesis for the value of that bit in its own label. For a bit of a
+zero-forcing layer, every candidate also offers min(PED_MAX, PED + pen_j) as a
+hypothesis for the flipped value. L0 and L1 are the smallest hypotheses for the
+values 0 and 1.
+
+With both present, d = L1 - L0 and
+
+  mag = (|d| x F + 2^23) >> 24,
+
+  LLR = sign(d) min(mag, 2^(LLR_W - 1) - 1),
+
+where F = N0_INV x LLR_SCALE. The LLR saturates if mag is above
+2^(LLR_W - 1) - 1. With only L0 present the LLR is +min(CLIP, 2^(LLR_W - 1) - 1),
+with only L1 present it is the negative of that, and either case counts as
+clipped. A positive LLR favours bit value 0.
+
+The hard decision of each bit is its value in the label of the candidate with
+the lowest PED, the lowest rank winning a tie.
+
+7.2 Labels and Order
+--------------------
+
+The level index of a is i = (a + L - 1) / 2 and its Gray label is
+i XOR (i >> 1). The natural bits, the label map and the inversion follow the
+Datca-MLD Interface Specification, section 7.5. The outputs of position p go
+to stream PERM(p). Streams at or above NSS are zero.
+
+The saturated and clipped counts of a record count natural bits of active
+streams.
+
+8 Latency
+=========
+
+The latency is fixed per build by the stage budget below, where S is the depth
+of one selection: the merge levels log2(min(K_MAX, 8)), plus two (one cycle
+waiting for the second slot and the fold) when K_MAX is above 8.
+
+=================================================  =======================
+Part                                               Cycles
+=================================================  =======================
+Vector ingress (register, store address, data)     3
+Rotation                                           4
+Stage 1 (enumerate 7, gather 1, select S, update 1)   9 + S
+Stages 2 to NSS_MAX (enumerate 7, select S, gather 1, select S, update 1)  9 + 2 S each
+LLR                                                7
+Output                                             2
+=================================================  =======================
+
+The default build has S = 5 and a latency of 87 cycles.

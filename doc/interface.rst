@@ -1,0 +1,389 @@
+=====================================
+Datca-MLD Interface Specification
+=====================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1 Overview
+==========
+
+Datca-MLD is a soft-output K-best MIMO detector for one to four spatial streams
+on four receive antennas. It has one clock and one active-low reset. Channel
+estimates enter on the channel stream, are decomposed once per tone and kept in
+the channel store. Received vectors enter on the vector stream, are detected
+against their tone's store entry and leave as one record each on the record
+stream, in acceptance order. An APB4 slave holds the per-context modes, the
+counters and the interrupt.
+
+The numbers that the datapath produces are defined in the Datca-MLD Algorithm
+Specification. This document defines what is seen at the ports.
+
+2 Build Parameters
+==================
+
+The build parameters are set by the macros ``DMD_NSS_MAX``, ``DMD_K_MAX``,
+``DMD_TONES`` and ``DMD_LLR_W`` and are readable in the ``BUILD`` register. The
+supported range and the two shipped builds are given in the table below.
+
+============  =========  =========  ==============  =========
+Parameter     Range      Default    Reduced build   Meaning
+============  =========  =========  ==============  =========
+NSS_MAX       1 to 4     4          2               Stream positions and detection stages
+K_MAX         2 to 16    16         4               Largest K
+TONES         64 to 2048 2048       128             Channel store entries
+LLR_W         5 to 8     8          8               LLR width in bits
+============  =========  =========  ==============  =========
+
+There are four contexts. ``PAR`` is min(K_MAX, 8), the number of survivors that
+one slot carries.
+
+3 Ports
+=======
+
+The ports of ``dmd_top`` are listed below. All signals are synchronous to
+``clk`` except ``rst_n``.
+
+=================  =====  ===========================  ===========================================
+Port               Dir    Width                        Description
+=================  =====  ===========================  ===========================================
+clk                in     1                            Clock
+rst_n              in     1                            Reset, active low, asynchronous assertion
+apb_psel           in     1                            APB4 select
+apb_penable        in     1                            APB4 enable
+apb_pwrite         in     1                            APB4 write
+apb_paddr          in     12                           APB4 byte address
+apb_pwdata         in     32                           APB4 write data
+apb_pstrb          in     4                            APB4 write strobes
+apb_pprot          in     3                            APB4 protection, ignored
+apb_pready         out    1                            APB4 ready
+apb_prdata         out    32                           APB4 read data
+apb_pslverr        out    1                            APB4 error
+chan_tvalid        in     1                            Channel stream valid
+chan_tready        out    1                            Channel stream ready
+chan_tdata         in     128                          One column of H (section 5.1)
+chan_tlast         in     1                            Last beat of a channel write
+chan_tuser         in     15                           Context, tone, generation (section 5.1)
+vec_tvalid         in     1                            Vector stream valid
+vec_tready         out    1                            Vector stream ready
+vec_tdata          in     128                          Received vector y (section 5.2)
+vec_tlast          in     1                            Last vector of a packet of its context
+vec_tuser          in     15                           Context, tone, generation (section 5.2)
+rec_tvalid         out    1                            Record stream valid
+rec_tready         in     1                            Record stream ready
+rec_tdata          out    REC_DATA_W                   LLRs and hard decisions (section 5.3)
+rec_tlast          out    1                            Copy of the vector's tlast
+rec_tuser          out    66                           Tag, status and statistics (section 5.3)
+irq                out    1                            Interrupt, active high, level
+=================  =====  ===========================  ===========================================
+
+REC_DATA_W is NSS_MAX x 12 x (LLR_W + 1) rounded up to a multiple of 8 (432 in
+the default build).
+
+4 Reset
+=======
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer. The internal reset ends on the second rising edge of ``clk``
+after ``rst_n`` rises. While ``rst_n`` is low and up to that edge,
+``chan_tready``, ``vec_tready``, ``apb_pready``, ``rec_tvalid`` and ``irq``
+are low. The first transfer that any port can accept is on the third rising
+edge after ``rst_n`` rises.
+
+Reset returns every context to EMPTY with no failed generation, clears every
+shadow and active mode to the values in section 7, clears ARM, the status,
+the interrupt enables, the hold limit and every counter, and empties every
+queue. Records that were in flight are lost. There is one clock domain, so
+this is the only reset.
+
+5 Stream Formats
+================
+
+All three streams follow AXI4-Stream: a transfer happens on a rising edge with
+``tvalid`` and ``tready`` both high, and a source keeps ``tdata``, ``tuser``
+and ``tlast`` stable while ``tvalid`` is high and ``tready`` low.
+
+5.1 Channel Stream
+------------------
+
+One beat carries one column of H. A tone is NSS_MAX beats, column 0 first.
+Columns at or above the context's NSS must still be sent and are ignored.
+
+================  ===========  =========================================
+Field             Bits         Meaning
+================  ===========  =========================================
+tdata             32r+15:32r   Re of h(r, j) for receive antenna r, signed
+tdata             32r+31:32r+16  Im of h(r, j), signed
+tuser             1:0          Context
+tuser             12:2         Tone index within the context's range
+tuser             14:13        Generation of the write
+tlast                          Last beat of the write
+================  ===========  =========================================
+
+A channel write delivers tones 0 to LENGTH - 1 of one context in order, all
+beats of a write carrying the same context and generation. The write is
+complete on the beat that ends tone LENGTH - 1 and carries ``tlast``.
+
+The write's first beat is registered and raises the context's pending flag.
+The channel stream then stalls until the write commits. The commit happens in
+the first cycle in which all of the following hold:
+
+* the pending flag was set in an earlier cycle,
+* the context has no vector in flight, and no vector of the context is
+  admitted in the same cycle,
+* no tone of an earlier write of the same context is still in the QR unit.
+
+At the commit the context's mode is checked (section 7.4) and, if ARM is set
+with the write's generation, the shadow mode is copied to the active mode. The
+context enters WRITE and its generation becomes the write's generation. Tones
+then stream at one tone per four cycles at most. In the default build this is
+one beat per cycle, with no bubble between tones or between writes apart from
+the commit.
+
+The cases below end a write as an error. The context becomes EMPTY, its failed
+generation becomes the write's generation, ``STATUS.CHAN`` or ``STATUS.MODE``
+is set and the matching counter counts.
+
+* The first beat of a write is not beat 0 of tone 0.
+* A beat's tone or beat index is not the next one expected.
+* ``tlast`` on any beat other than the last beat of tone LENGTH - 1, or the
+  last beat of tone LENGTH - 1 without ``tlast``.
+* A beat whose context or generation differs from the open write's. The open
+  write fails and the beat is the first beat of a new write.
+* The mode is invalid at the commit (``STATUS.MODE``).
+
+After an error the following beats are accepted and dropped up to and
+including the next beat with ``tlast``, or up to the next beat whose context or
+generation differs from the failed write's, which starts a new write.
+
+The channel source must not start the write of a context's next generation
+before the vector carrying ``tlast`` of the current generation of that context
+has been accepted. Otherwise vectors of the old packet that are still queued
+become stale error records. The bound checker flags a violation.
+
+5.2 Vector Stream
+-----------------
+
+=========  ===========  ==========================================
+Field      Bits         Meaning
+=========  ===========  ==========================================
+tdata      32r+15:32r   Re of y(r) for receive antenna r, signed
+tdata      32r+31:32r+16  Im of y(r), signed
+tuser      1:0          Context
+tuser      12:2         Tone index within the context's range
+tuser      14:13        Generation of the packet
+tlast                   Last vector of a packet of this context
+=========  ===========  ==========================================
+
+The generation of a context is G_c, set at each commit. A vector's generation
+is G_v. The vector at the head of the stream is handled by the first rule of
+the list below that applies, where arithmetic on generations is modulo 4.
+
+1. The context has a failed generation equal to G_v: error record
+   ``NOCHAN``.
+2. The context is EMPTY: held.
+3. The context is READY or DRAIN and G_v = G_c: admitted. A tone at or beyond
+   the context's LENGTH gives an error record ``RANGE``.
+4. The context is READY or DRAIN and G_v = G_c + 1: held.
+5. The context is WRITE and G_v = G_c or G_c + 1: held.
+6. Otherwise: error record ``STALE``.
+
+A held vector blocks the stream behind it. When ``HOLD_LIMIT`` is nonzero and
+a vector has been held for ``HOLD_LIMIT`` cycles, it is admitted as an error
+record ``HOLD`` and G_v becomes the context's failed generation, so later
+vectors of that generation are answered at once by rule 1. A commit of the
+context clears its failed generation. A commit and a hold expiry of one
+context in the same cycle leave no failed generation.
+
+Admission needs a free credit (section 6). A vector of K 9 to 16 takes two
+consecutive slots, so ``vec_tready`` is low in the cycle after it is accepted.
+Every admitted vector, error or not, yields exactly one record.
+
+5.3 Record Stream
+-----------------
+
+One beat carries one record. The record stream carries the records in the order
+in which their vectors were accepted.
+
+=====================================  ==========================================
+Field                                  Meaning
+=====================================  ==========================================
+tdata[(12s+b)LLR_W +: LLR_W]           LLR of output bit b of stream s, signed
+tdata[12 NSS_MAX LLR_W + 12s + b]      Hard decision of output bit b of stream s
+tdata, rest                            Zero
+tuser[1:0]                             Context
+tuser[12:2]                            Tone
+tuser[14:13]                           Generation
+tuser[17:15]                           Status (table below)
+tuser[33:18]                           Packet vector count, on tlast records
+tuser[49:34]                           Packet error record count, on tlast records
+tuser[65:50]                           Packet saturated LLR count, on tlast records
+tlast                                  The vector's tlast
+=====================================  ==========================================
+
+Stream s is the original stream index of the channel column (the permutation
+is undone). Streams at or above the context's NSS and output bits whose label
+map entry is 2B or more are zero. The packet counts cover the records of the
+context since its previous tlast record, this one included, saturate at
+65,535 and are zero on records without tlast.
+
+The status codes are listed below. An error record has every LLR and hard bit
+zero.
+
+======  =======  =================================================
+Code    Name     Cause
+======  =======  =================================================
+0       OK       Detected
+1       NOCHAN   The vector's generation failed (write error or hold expiry)
+2       STALE    Generation neither current nor next
+3       RANGE    Tone at or beyond the context's LENGTH
+4       HOLD     Held for HOLD_LIMIT cycles
+======  =======  =================================================
+
+6 Timing
+========
+
+The latency from the cycle in which a vector is accepted to the first cycle in
+which its record is valid is the constant ``LATENCY`` of the build, readable in
+the ``LATENCY`` register, when the record stream is idle and ready. It is 87
+cycles in the default build and is the same for every mode.
+
+A vector is in flight from its admission until its record is written into the
+output buffer. The output buffer has D_OUT = LATENCY + 4 entries and one credit
+per entry. A credit is taken at admission and returned two cycles after its
+record leaves on the record stream. The pipeline never stalls. With
+``rec_tready`` held high the detector accepts one vector per cycle for K up to
+8 and one vector every two cycles for K from 9 to 16.
+
+7 Registers
+===========
+
+7.1 Access
+----------
+
+Registers are 32 bits wide on word addresses. A write with some strobes low
+keeps the bytes whose strobe is low. An access to an unmapped address, a write
+to a read-only register, or a refused write (section 7.3) completes with
+``PSLVERR`` and has no effect, and a read of an unmapped address returns 0.
+``PREADY`` is high in the access phase except during an N0 write (section 7.3).
+Fields not listed read 0 and ignore writes.
+
+7.2 Global Registers
+--------------------
+
+The global registers are listed below.
+
+======  ==============  ====  ====================================================
+Offset  Name            Acc   Fields
+======  ==============  ====  ====================================================
+0x000   ID              RO    0x444D4401
+0x004   BUILD           RO    [2:0] NSS_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
+0x008   LATENCY         RO    [7:0] LATENCY
+0x00C   CTRL            WO    [0] CNT_CLEAR, write 1 to clear every counter
+0x010   STATUS          W1C   [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE
+0x014   IRQ_ENABLE      RW    Same bits as STATUS
+0x018   HOLD_LIMIT      RW    [23:0] cycles, 0 disables
+0x020   CNT_VECTORS     RO    Vectors accepted
+0x024   CNT_RECORDS     RO    Records sent
+0x028   CNT_WRITES      RO    Channel writes completed
+0x02C   CNT_NOCHAN      RO    NOCHAN records
+0x030   CNT_STALE       RO    STALE records
+0x034   CNT_RANGE       RO    RANGE records
+0x038   CNT_HOLD        RO    HOLD records
+0x03C   CNT_CHAN        RO    Malformed channel writes
+0x040   CNT_MODE        RO    Commits refused for an invalid mode
+0x044   CNT_SATURATED   RO    LLRs saturated to the LLR range
+0x048   CNT_CLIPPED     RO    LLRs set to the clip magnitude
+======  ==============  ====  ====================================================
+
+Counters are 32 bits and wrap. ``irq`` is the OR of
+STATUS AND IRQ_ENABLE, registered. An event and a W1C write of the same
+STATUS bit in one cycle leave the bit set. A counter event and CNT_CLEAR in one
+cycle leave the counter at zero.
+
+7.3 Context Registers
+---------------------
+
+Context c has its registers at 0x100 + 0x40 c.
+
+======  ==============  ====  ====================================================
+Offset  Name            Acc   Fields (shadow unless noted)
+======  ==============  ====  ====================================================
+0x00    MODE            RW    [2:0] NSS, [6:4] MOD0, [10:8] MOD1, [14:12] MOD2, [18:16] MOD3, [24:20] K, [28:25] M
+0x04    N0              RW    [31:0] noise variance in y LSB squared
+0x08    LLR             RW    [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP
+0x0C    LABEL0          RW    [4k+3:4k] MAP(k) for output bits k = 0 to 7
+0x10    LABEL1          RW    [4k+3:4k] MAP(8+k) for k = 0 to 3, [27:16] INV
+0x14    STORE           RW    [10:0] BASE, [27:16] LENGTH
+0x18    ARM             RW    [0] ARM, [5:4] ARM_GEN
+0x1C    STATE           RO    [1:0] state, [5:4] G_c, [6] failed, [9:8] failed generation, [23:16] vectors in flight
+0x20    SIGMA           RO    [19:0] SIGMA of the shadow N0
+0x24    N0_DERIVED      RO    [4:0] PED_SHIFT, [24:8] N0_INV of the shadow N0
+0x28    ACTIVE_MODE     RO    Active copy of MODE
+0x2C    ACTIVE_N0       RO    Active copy of N0
+0x30    CNT_CTX         RO    Vectors accepted for this context
+======  ==============  ====  ====================================================
+
+MOD codes are 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM and 5
+4096-QAM. MODn is the modulation of original stream n. The reset values are
+MODE 0x0010_0001 (one stream, QPSK, K 1, M 0), N0 0x0000_0100, LLR 0x0000_7F10
+(scale 1.0, clip 127), LABEL0 0x7654_3210, LABEL1 0x0000_BA98 (identity map,
+no inversion), STORE 0x0040_0000 (base 0, length 64), ARM 0. The derived fields
+of the reset N0 are valid from reset.
+
+A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
+derived, for at most 48 cycles, then writes N0 and its derived terms to the
+shadow in one cycle. A value below 16 completes at once with ``PSLVERR`` and
+leaves the shadow unchanged. A commit during the wait copies the old shadow.
+
+The host writes the shadow fields and writes ARM last, with ARM_GEN set to the
+generation of the channel write that is to take the mode. At the commit of a
+write of that generation the shadow is copied to the active mode and ARM
+clears. A commit of any other generation leaves ARM and the active mode as they
+are. An APB write in the cycle of a commit lands after the copy, so it changes
+only the shadow, and a write of ARM in that cycle leaves ARM as written.
+
+7.4 Mode Check at Commit
+------------------------
+
+The mode that a commit would make active is checked. It is invalid, and the
+write fails with ``STATUS.MODE``, if any of these hold:
+
+* NSS is 0 or above NSS_MAX,
+* MODn is above 5 for some n below NSS,
+* K is 0 or above K_MAX,
+* M is above 2 NSS,
+* LENGTH is 0, or BASE + LENGTH is above TONES,
+* the range BASE to BASE + LENGTH - 1 overlaps the active range of another
+  context that is not EMPTY.
+
+A refused commit leaves ARM and the active mode unchanged.
+
+7.5 Label Control
+-----------------
+
+A stream of modulation code B - 1 has 2B natural bits. Natural bits 0 to B - 1
+are the Gray label of the Re level, most significant bit first, and natural
+bits B to 2B - 1 that of the Im level. Output bit k of the stream takes natural
+bit MAP(k). INV bit k negates that LLR and inverts that hard bit. An output bit
+whose MAP(k) is 2B or more is zero.
+
+8 Errors
+========
+
+Every error sets a sticky STATUS bit and counts in its counter, and can raise
+``irq``. The outcomes are listed below.
+
+=========================================  ===============================================
+Case                                       Outcome
+=========================================  ===============================================
+Vector of a failed generation              Admitted, NOCHAN record
+Vector with a stale generation             Admitted, STALE record
+Vector tone at or beyond LENGTH            Admitted, RANGE record
+Vector held for HOLD_LIMIT cycles          Admitted, HOLD record, generation failed
+Malformed channel write                    Rest dropped, context EMPTY, generation failed
+Invalid mode at commit                     Write dropped, context EMPTY, generation failed
+N0 below 16                                PSLVERR, shadow unchanged
+Unmapped address, write to read-only       PSLVERR, no effect
+=========================================  ===============================================

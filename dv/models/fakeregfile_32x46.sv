@@ -1,0 +1,32 @@
+// =============================================================================
+// fakeregfile_32x46.sv : behavioural model of the 1R1W macro
+// =============================================================================
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem_q[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read data of a word written in the same cycle is the old word
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+endmodule

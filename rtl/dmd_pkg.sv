@@ -1,0 +1,250 @@
+// =============================================================================
+// dmd_pkg.sv : shared build parameters and types
+// =============================================================================
+
+`ifndef DMD_NSS_MAX
+`define DMD_NSS_MAX 4
+`endif
+`ifndef DMD_K_MAX
+`define DMD_K_MAX 16
+`endif
+`ifndef DMD_TONES
+`define DMD_TONES 2048
+`endif
+`ifndef DMD_LLR_W
+`define DMD_LLR_W 8
+`endif
+
+package dmd_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+  localparam int NSS_MAX = `DMD_NSS_MAX;
+  localparam int K_MAX = `DMD_K_MAX;
+  localparam int TONES = `DMD_TONES;
+  localparam int LLR_W = `DMD_LLR_W;
+
+  localparam int NCTX = 4;
+  localparam int NRX = 4;
+  localparam int PAR = (K_MAX < 8) ? K_MAX : 8;
+  localparam int SLOTS_MAX = (K_MAX > 8) ? 2 : 1;
+  localparam int NOFF = (NSS_MAX * (NSS_MAX - 1)) / 2;
+  localparam int NOFF_A = (NOFF > 0) ? NOFF : 1;
+
+  // ---------------------------------------------------------------------------
+  // Field widths
+  // ---------------------------------------------------------------------------
+  localparam int CTX_W = 2;
+  localparam int TONE_W = 11;
+  localparam int GEN_W = 2;
+  localparam int ADDR_W = 11;
+  localparam int LEN_W = 12;
+  localparam int NSS_W = 3;
+  localparam int MOD_W = 3;
+  localparam int K_W = 5;
+  localparam int M_W = 4;
+  localparam int BITS_MAX = 6;
+  localparam int LABEL_BITS = 12;
+  localparam int MAP_W = 4;
+  localparam int LVL_W = 7;
+  localparam int H_W = 16;
+  localparam int C_F = 6;
+  localparam int C_W = 26;
+  localparam int RD_W = 23;
+  localparam int RO_W = 24;
+  localparam int Q_F = 16;
+  localparam int Q_W = 18;
+  localparam int N0_W = 32;
+  localparam int SIGMA_W = 20;
+  localparam int SH_W = 5;
+  localparam int INV_W = 17;
+  localparam int SCALE_W = 8;
+  localparam int FACTOR_W = INV_W + SCALE_W;
+  localparam int CLIP_W = 7;
+  localparam int PED_W = 18;
+  localparam int STATUS_W = 3;
+  localparam int HOLD_W = 24;
+  localparam int CHAN_USER_W = CTX_W + TONE_W + GEN_W;
+  localparam int VEC_USER_W = CTX_W + TONE_W + GEN_W;
+  localparam int STAT_W = 16;
+
+  localparam logic [N0_W-1:0] N0_MIN = 32'd16;
+  localparam logic [PED_W-1:0] PED_MAX = {PED_W{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Latency budget
+  // ---------------------------------------------------------------------------
+  localparam int MERGE_LEVELS = $clog2(PAR);
+  localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
+  localparam int LAT_VIN = 3;
+  localparam int LAT_ROT = 4;
+  localparam int LAT_ENUM = 7;
+  localparam int LAT_GATHER = 1;
+  localparam int LAT_UPDATE = 1;
+  localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
+  localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE;
+  localparam int LAT_LLR = 7;
+  localparam int LAT_OUT = 2;
+  localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
+                              + LAT_LLR + LAT_OUT;
+
+  // Output buffer: every in-flight vector owns one entry
+  localparam int CREDIT_RET = 2;
+  localparam int D_OUT = LATENCY + CREDIT_RET + 2;
+  localparam int D_OUT_W = $clog2(D_OUT + 1);
+
+  // ---------------------------------------------------------------------------
+  // Record beat
+  // ---------------------------------------------------------------------------
+  localparam int REC_BITS = NSS_MAX * LABEL_BITS * (LLR_W + 1);
+  localparam int REC_DATA_W = ((REC_BITS + 7) / 8) * 8;
+  localparam int REC_PAD_W = REC_DATA_W - REC_BITS;
+  localparam int REC_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W;
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CTX_EMPTY = 2'd0,
+    CTX_READY = 2'd1,
+    CTX_DRAIN = 2'd2,
+    CTX_WRITE = 2'd3
+  } ctx_state_e;
+
+  typedef enum logic [STATUS_W-1:0] {
+    ST_OK     = 3'd0,
+    ST_NOCHAN = 3'd1,
+    ST_STALE  = 3'd2,
+    ST_RANGE  = 3'd3,
+    ST_HOLD   = 3'd4
+  } rec_status_e;
+
+  // ---------------------------------------------------------------------------
+  // Scalars
+  // ---------------------------------------------------------------------------
+  typedef logic signed [LVL_W-1:0] level_t;
+  typedef logic signed [C_W-1:0] cterm_t;
+  typedef logic [PED_W-1:0] ped_t;
+
+  typedef struct packed {
+    logic signed [H_W-1:0] im;
+    logic signed [H_W-1:0] re;
+  } cpx16_t;
+
+  typedef struct packed {
+    logic signed [RO_W-1:0] im;
+    logic signed [RO_W-1:0] re;
+  } roff_t;
+
+  typedef struct packed {
+    logic signed [Q_W-1:0] im;
+    logic signed [Q_W-1:0] re;
+  } qh_t;
+
+  // ---------------------------------------------------------------------------
+  // Context mode, as programmed and as committed
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NSS_W-1:0]                 nss;
+    logic [3:0][MOD_W-1:0]            mods;
+    logic [K_W-1:0]                   k;
+    logic [M_W-1:0]                   m;
+    logic [N0_W-1:0]                  n0;
+    logic [SIGMA_W-1:0]               sigma;
+    logic [SH_W-1:0]                  ped_shift;
+    logic [INV_W-1:0]                 n0_inv;
+    logic [SCALE_W-1:0]               llr_scale;
+    logic [CLIP_W-1:0]                clip;
+    logic [LABEL_BITS-1:0][MAP_W-1:0] label_map;
+    logic [LABEL_BITS-1:0]            label_inv;
+    logic [ADDR_W-1:0]                base;
+    logic [LEN_W-1:0]                 length;
+  } ctx_mode_t;
+
+  // ---------------------------------------------------------------------------
+  // Channel path
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CTX_W-1:0]              ctx;
+    logic [ADDR_W-1:0]             addr;
+    logic                          last;
+    logic [NSS_W-1:0]              nss;
+    logic [3:0][MOD_W-1:0]         mods;
+    logic [SIGMA_W-1:0]            sigma;
+    cpx16_t [NSS_MAX-1:0][NRX-1:0] h;
+  } qrd_tone_t;
+
+  // Lattice terms of one tone, as detection needs them
+  typedef struct packed {
+    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+    logic [NSS_MAX-1:0][RD_W-1:0]  rdiag;
+    roff_t [NOFF_A-1:0]            roff;
+  } lattice_t;
+
+  typedef struct packed {
+    lattice_t                   lat;
+    qh_t [NSS_MAX-1:0][NRX-1:0] qh;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Vector path
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    logic [TONE_W-1:0] tone;
+    logic [GEN_W-1:0]  gen;
+    logic              last;
+    rec_status_e       status;
+  } vtag_t;
+
+  typedef struct packed {
+    logic [NSS_W-1:0] nss;
+    logic [K_W-1:0]   k;
+    logic [M_W-1:0]   m;
+    logic [SH_W-1:0]  ped_shift;
+  } dmode_t;
+
+  typedef struct packed {
+    logic [FACTOR_W-1:0]              llr_factor;
+    logic [CLIP_W-1:0]                clip;
+    logic [LABEL_BITS-1:0][MAP_W-1:0] label_map;
+    logic [LABEL_BITS-1:0]            label_inv;
+  } lmode_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   two_slot;
+    logic   second;
+    vtag_t  tag;
+    dmode_t dmode;
+    lmode_t lmode;
+  } slot_meta_t;
+
+  // Survivor record, [position][axis] with axis 0 the Re layer
+  typedef struct packed {
+    logic                      valid;
+    ped_t                      ped;
+    level_t [NSS_MAX-1:0][1:0] sym;
+    cterm_t [NSS_MAX-1:0][1:0] c;
+  } surv_t;
+
+  // Zero-forcing penalties of one survivor, [position][axis][label bit, MSB first]
+  typedef ped_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] zfpen_t;
+
+  typedef struct packed {
+    logic [NSS_MAX-1:0][LABEL_BITS-1:0]            hard;
+    logic [NSS_MAX-1:0][LABEL_BITS-1:0][LLR_W-1:0] llr;
+  } rec_data_t;
+
+  typedef struct packed {
+    vtag_t      tag;
+    rec_data_t  data;
+    logic [5:0] sat_count;
+    logic [5:0] clip_count;
+  } llr_rec_t;
+
+endpackage

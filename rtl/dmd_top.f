@@ -1,0 +1,16 @@
+rtl/dmd_pkg.sv
+rtl/dmd_rst_sync.sv
+rtl/dmd_ram_1r1w.sv
+rtl/dmd_regs.sv
+rtl/dmd_chin.sv
+rtl/dmd_qrd.sv
+rtl/dmd_chst.sv
+rtl/dmd_vin.sv
+rtl/dmd_rot.sv
+rtl/dmd_ksel.sv
+rtl/dmd_ked.sv
+rtl/dmd_zfl.sv
+rtl/dmd_stage.sv
+rtl/dmd_llr.sv
+rtl/dmd_out.sv
+rtl/dmd_top.sv

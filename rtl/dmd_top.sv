@@ -1,0 +1,335 @@
+// =============================================================================
+// dmd_top.sv : soft-output K-best MIMO detector
+// =============================================================================
+
+module dmd_top
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [11:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic        apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pslverr,
+
+    // Channel stream
+    input  logic                   chan_tvalid,
+    output logic                   chan_tready,
+    input  logic [          127:0] chan_tdata,
+    input  logic                   chan_tlast,
+    input  logic [CHAN_USER_W-1:0] chan_tuser,
+
+    // Vector stream
+    input  logic                  vec_tvalid,
+    output logic                  vec_tready,
+    input  logic [         127:0] vec_tdata,
+    input  logic                  vec_tlast,
+    input  logic [VEC_USER_W-1:0] vec_tuser,
+
+    // Record stream
+    output logic                  rec_tvalid,
+    input  logic                  rec_tready,
+    output logic [REC_DATA_W-1:0] rec_tdata,
+    output logic                  rec_tlast,
+    output logic [REC_USER_W-1:0] rec_tuser,
+
+    output logic irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  logic rst_sync_n;
+
+  dmd_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Inter-unit signals
+  // ---------------------------------------------------------------------------
+  ctx_mode_t   [  NCTX-1:0]              regs_mode_active;
+  ctx_mode_t   [  NCTX-1:0]              regs_mode_shadow;
+  logic        [  NCTX-1:0]              regs_arm;
+  logic        [  NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
+  logic        [HOLD_W-1:0]              regs_hold_limit;
+
+  logic        [  NCTX-1:0]              chin_pending;
+  logic                                  chin_commit_valid;
+  logic        [ CTX_W-1:0]              chin_commit_ctx;
+  logic        [ GEN_W-1:0]              chin_commit_gen;
+  logic                                  chin_error_valid;
+  logic        [ CTX_W-1:0]              chin_error_ctx;
+  logic        [ GEN_W-1:0]              chin_error_gen;
+  logic                                  chin_regs_err_chan;
+  logic                                  chin_regs_err_mode;
+  logic                                  chin_qrd_valid;
+  qrd_tone_t                             chin_qrd_tone;
+
+  logic                                  qrd_chst_wr_valid;
+  logic        [ CTX_W-1:0]              qrd_chst_wr_ctx;
+  logic        [ADDR_W-1:0]              qrd_chst_wr_addr;
+  logic                                  qrd_chst_wr_last;
+  entry_t                                qrd_chst_wr_entry;
+
+  ctx_state_e  [  NCTX-1:0]              chst_state;
+  logic        [  NCTX-1:0][  GEN_W-1:0] chst_gen;
+  logic        [  NCTX-1:0]              chst_fail_valid;
+  logic        [  NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
+  logic                                  chst_regs_complete;
+  logic        [ CTX_W-1:0]              chst_regs_complete_ctx;
+  entry_t                                chst_vin_rd_entry;
+
+  logic        [  NCTX-1:0]              vin_chin_idle;
+  logic                                  vin_chst_rd_en;
+  logic        [ADDR_W-1:0]              vin_chst_rd_addr;
+  logic                                  vin_chst_fail_valid;
+  logic        [ CTX_W-1:0]              vin_chst_fail_ctx;
+  logic        [ GEN_W-1:0]              vin_chst_fail_gen;
+  logic                                  vin_regs_accept;
+  logic        [ CTX_W-1:0]              vin_regs_accept_ctx;
+  rec_status_e                           vin_regs_accept_status;
+  logic        [  NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
+  slot_meta_t                            vin_rot_meta;
+  cpx16_t      [   NRX-1:0]              vin_rot_y;
+  entry_t                                vin_rot_entry;
+
+  slot_meta_t  [ NSS_MAX:0]              stage_meta;
+  lattice_t    [ NSS_MAX:0]              stage_lat;
+  surv_t       [ NSS_MAX:0][    PAR-1:0] stage_surv;
+  zfpen_t      [ NSS_MAX:0][    PAR-1:0] stage_pen;
+
+  logic                                  llr_out_valid;
+  llr_rec_t                              llr_out_rec;
+
+  logic                                  out_vin_credit;
+  logic                                  out_vin_done;
+  logic        [ CTX_W-1:0]              out_vin_done_ctx;
+  logic                                  out_regs_sent;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  dmd_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .apb_psel              (apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_paddr             (apb_paddr),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_pprot             (apb_pprot),
+      .apb_pready            (apb_pready),
+      .apb_prdata            (apb_prdata),
+      .apb_pslverr           (apb_pslverr),
+      .regs_mode_active      (regs_mode_active),
+      .regs_mode_shadow      (regs_mode_shadow),
+      .regs_arm              (regs_arm),
+      .regs_arm_gen          (regs_arm_gen),
+      .regs_hold_limit       (regs_hold_limit),
+      .chin_commit_valid     (chin_commit_valid),
+      .chin_commit_ctx       (chin_commit_ctx),
+      .chin_commit_gen       (chin_commit_gen),
+      .chin_regs_err_chan    (chin_regs_err_chan),
+      .chin_regs_err_mode    (chin_regs_err_mode),
+      .chst_regs_complete    (chst_regs_complete),
+      .chst_regs_complete_ctx(chst_regs_complete_ctx),
+      .chst_state            (chst_state),
+      .chst_gen              (chst_gen),
+      .chst_fail_valid       (chst_fail_valid),
+      .chst_fail_gen         (chst_fail_gen),
+      .vin_regs_accept       (vin_regs_accept),
+      .vin_regs_accept_ctx   (vin_regs_accept_ctx),
+      .vin_regs_accept_status(vin_regs_accept_status),
+      .vin_regs_inflight     (vin_regs_inflight),
+      .llr_regs_valid        (llr_out_valid),
+      .llr_regs_sat_count    (llr_out_rec.sat_count),
+      .llr_regs_clip_count   (llr_out_rec.clip_count),
+      .out_regs_sent         (out_regs_sent),
+      .irq                   (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel path
+  // ---------------------------------------------------------------------------
+  dmd_chin u_chin (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .chan_tvalid       (chan_tvalid),
+      .chan_tready       (chan_tready),
+      .chan_tdata        (chan_tdata),
+      .chan_tlast        (chan_tlast),
+      .chan_tuser        (chan_tuser),
+      .regs_mode_active  (regs_mode_active),
+      .regs_mode_shadow  (regs_mode_shadow),
+      .regs_arm          (regs_arm),
+      .regs_arm_gen      (regs_arm_gen),
+      .chst_state        (chst_state),
+      .vin_chin_idle     (vin_chin_idle),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .chin_pending      (chin_pending),
+      .chin_commit_valid (chin_commit_valid),
+      .chin_commit_ctx   (chin_commit_ctx),
+      .chin_commit_gen   (chin_commit_gen),
+      .chin_error_valid  (chin_error_valid),
+      .chin_error_ctx    (chin_error_ctx),
+      .chin_error_gen    (chin_error_gen),
+      .chin_regs_err_chan(chin_regs_err_chan),
+      .chin_regs_err_mode(chin_regs_err_mode),
+      .chin_qrd_valid    (chin_qrd_valid),
+      .chin_qrd_tone     (chin_qrd_tone)
+  );
+
+  dmd_qrd u_qrd (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .chin_qrd_valid   (chin_qrd_valid),
+      .chin_qrd_tone    (chin_qrd_tone),
+      .qrd_chst_wr_valid(qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr (qrd_chst_wr_addr),
+      .qrd_chst_wr_last (qrd_chst_wr_last),
+      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+  );
+
+  dmd_chst u_chst (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .qrd_chst_wr_valid     (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx       (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr      (qrd_chst_wr_addr),
+      .qrd_chst_wr_last      (qrd_chst_wr_last),
+      .qrd_chst_wr_entry     (qrd_chst_wr_entry),
+      .chin_pending          (chin_pending),
+      .chin_commit_valid     (chin_commit_valid),
+      .chin_commit_ctx       (chin_commit_ctx),
+      .chin_commit_gen       (chin_commit_gen),
+      .chin_error_valid      (chin_error_valid),
+      .chin_error_ctx        (chin_error_ctx),
+      .chin_error_gen        (chin_error_gen),
+      .vin_chst_fail_valid   (vin_chst_fail_valid),
+      .vin_chst_fail_ctx     (vin_chst_fail_ctx),
+      .vin_chst_fail_gen     (vin_chst_fail_gen),
+      .vin_chst_rd_en        (vin_chst_rd_en),
+      .vin_chst_rd_addr      (vin_chst_rd_addr),
+      .chst_vin_rd_entry     (chst_vin_rd_entry),
+      .chst_state            (chst_state),
+      .chst_gen              (chst_gen),
+      .chst_fail_valid       (chst_fail_valid),
+      .chst_fail_gen         (chst_fail_gen),
+      .chst_regs_complete    (chst_regs_complete),
+      .chst_regs_complete_ctx(chst_regs_complete_ctx)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Vector path
+  // ---------------------------------------------------------------------------
+  dmd_vin u_vin (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .vec_tvalid            (vec_tvalid),
+      .vec_tready            (vec_tready),
+      .vec_tdata             (vec_tdata),
+      .vec_tlast             (vec_tlast),
+      .vec_tuser             (vec_tuser),
+      .regs_mode_active      (regs_mode_active),
+      .regs_hold_limit       (regs_hold_limit),
+      .chst_state            (chst_state),
+      .chst_gen              (chst_gen),
+      .chst_fail_valid       (chst_fail_valid),
+      .chst_fail_gen         (chst_fail_gen),
+      .chin_pending          (chin_pending),
+      .chst_vin_rd_entry     (chst_vin_rd_entry),
+      .out_vin_credit        (out_vin_credit),
+      .out_vin_done          (out_vin_done),
+      .out_vin_done_ctx      (out_vin_done_ctx),
+      .vin_chin_idle         (vin_chin_idle),
+      .vin_chst_rd_en        (vin_chst_rd_en),
+      .vin_chst_rd_addr      (vin_chst_rd_addr),
+      .vin_chst_fail_valid   (vin_chst_fail_valid),
+      .vin_chst_fail_ctx     (vin_chst_fail_ctx),
+      .vin_chst_fail_gen     (vin_chst_fail_gen),
+      .vin_regs_accept       (vin_regs_accept),
+      .vin_regs_accept_ctx   (vin_regs_accept_ctx),
+      .vin_regs_accept_status(vin_regs_accept_status),
+      .vin_regs_inflight     (vin_regs_inflight),
+      .vin_rot_meta          (vin_rot_meta),
+      .vin_rot_y             (vin_rot_y),
+      .vin_rot_entry         (vin_rot_entry)
+  );
+
+  dmd_rot u_rot (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .vin_rot_meta  (vin_rot_meta),
+      .vin_rot_y     (vin_rot_y),
+      .vin_rot_entry (vin_rot_entry),
+      .rot_stage_meta(stage_meta[0]),
+      .rot_stage_lat (stage_lat[0]),
+      .rot_stage_surv(stage_surv[0]),
+      .rot_stage_pen (stage_pen[0])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Detection stages, last stream position first
+  // ---------------------------------------------------------------------------
+  for (genvar s = 1; s <= NSS_MAX; s++) begin : g_stage
+    dmd_stage #(
+        .STAGE(s)
+    ) u_stage (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .stage_in_meta (stage_meta[s-1]),
+        .stage_in_lat  (stage_lat[s-1]),
+        .stage_in_surv (stage_surv[s-1]),
+        .stage_in_pen  (stage_pen[s-1]),
+        .stage_out_meta(stage_meta[s]),
+        .stage_out_lat (stage_lat[s]),
+        .stage_out_surv(stage_surv[s]),
+        .stage_out_pen (stage_pen[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // LLRs and output
+  // ---------------------------------------------------------------------------
+  dmd_llr u_llr (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .stage_llr_meta(stage_meta[NSS_MAX]),
+      .stage_llr_lat (stage_lat[NSS_MAX]),
+      .stage_llr_surv(stage_surv[NSS_MAX]),
+      .stage_llr_pen (stage_pen[NSS_MAX]),
+      .llr_out_valid (llr_out_valid),
+      .llr_out_rec   (llr_out_rec)
+  );
+
+  dmd_out u_out (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .llr_out_valid   (llr_out_valid),
+      .llr_out_rec     (llr_out_rec),
+      .rec_tvalid      (rec_tvalid),
+      .rec_tready      (rec_tready),
+      .rec_tdata       (rec_tdata),
+      .rec_tlast       (rec_tlast),
+      .rec_tuser       (rec_tuser),
+      .out_vin_credit  (out_vin_credit),
+      .out_vin_done    (out_vin_done),
+      .out_vin_done_ctx(out_vin_done_ctx),
+      .out_regs_sent   (out_regs_sent)
+  );
+
+endmodule
