@@ -68,6 +68,10 @@ package dmd_pkg;
   localparam int CHAN_USER_W = CTX_W + TONE_W + GEN_W;
   localparam int VEC_USER_W = CTX_W + TONE_W + GEN_W;
   localparam int STAT_W = 16;
+  localparam int KEY_W = PED_W + 1;
+  localparam int SRC_PAR_W = $clog2(PAR);
+  localparam int SRC_RANK_W = $clog2(K_MAX);
+  localparam int SRC_W = 1 + SRC_PAR_W + SRC_RANK_W;
 
   localparam logic [N0_W-1:0] N0_MIN = 32'd16;
   localparam logic [PED_W-1:0] PED_MAX = {PED_W{1'b1}};
