@@ -227,6 +227,55 @@ def test_kbest_invariants(name, k, m):
     assert np.allclose(metric[valid], det.candidates.ped[valid], rtol=1e-9, atol=1e-9)
 
 
+@pytest.mark.parametrize("k,m", [(4, 3), (6, 0), (3, 6), (16, 1)])
+def test_mixed_modulation_invariants(k, m):
+    stim = gen.generate("iid_qpsk_3ss_15db", 500)
+    rng = np.random.default_rng(k * 10 + m)
+    mods = [3, 1, 2]
+    levels = gen.random_levels(rng, 500, 3, mods)
+    y = np.einsum("nrs,ns->nr", stim.h, gen.symbols_of(levels, 3, mods))
+    y = y + gen.complex_normal(rng, (500, 4), stim.n0)
+    det = fr.kbest_detect(stim.h, y, stim.n0, 3, mods, k, m, CLIP, trace=True)
+    cands = det.candidates
+    assert np.all(np.diff(cands.ped_path, axis=2)[cands.valid] >= 0)
+    metric = triangular_metric(det.qr, det.yp, cands.levels)
+    assert np.allclose(metric[cands.valid], cands.ped[cands.valid], rtol=1e-9, atol=1e-9)
+    for layer in det.trace:
+        if layer["kind"] != "kbest":
+            continue
+        for v in range(0, 500, 11):
+            candidates = [
+                (layer["cand_ped"][v, parent, rank], parent, rank)
+                for parent in range(layer["parents"])
+                for rank in range(layer["children"].shape[-1])
+                if layer["cand_valid"][v, parent, rank]
+            ]
+            kept = [
+                (layer["ped"][v, i], int(layer["parent"][v, i]), int(layer["rank"][v, i]))
+                for i in range(layer["ped"].shape[1])
+                if layer["valid"][v, i]
+            ]
+            assert kept == sorted(candidates)[:k]
+    for s, b in enumerate(mods):
+        assert np.all(np.abs(det.levels[:, s, :]) <= (1 << b) - 1)
+        assert np.all(det.hard[:, s, 2 * b :] == 0) and np.all(det.llr[:, s, 2 * b :] == 0)
+    assert np.all(det.hard[:, 3] == 0)
+
+
+@pytest.mark.parametrize(
+    "name,k,m",
+    [("iid_64qam_4ss_18db", 8, 2), ("iid_256qam_4ss_24db", 16, 2), ("corr0p9_16qam_4ss_22db", 6, 3), ("iid_qpsk_2ss_0db", 2, 4)],
+)
+def test_llr_sign_matches_hard_decision(name, k, m):
+    stim = gen.generate(name, 2000)
+    scn = stim.scenario
+    det = fr.kbest_detect(stim.h, stim.y, stim.n0, scn.nss, scn.mod_bits, k, m, CLIP)
+    used = det.llr[:, : scn.nss, : 2 * scn.mod_bits]
+    hard = det.hard[:, : scn.nss, : 2 * scn.mod_bits]
+    assert np.all(used[hard == 0] >= 0) and np.all(used[hard == 1] <= 0)
+    assert np.mean(hard != stim.bits[:, : scn.nss, : 2 * scn.mod_bits]) < 0.2
+
+
 @pytest.mark.parametrize("name", ["iid_64qam_1ss_5db", "iid_4096qam_1ss_30db", "corr0p9_16qam_2ss_0db"])
 def test_enumeration_matches_literal_order(name):
     stim = gen.generate(name, 200)
