@@ -53,9 +53,9 @@ Every quantity of the datapath is an integer with an implied binary point. The
 formats are listed below, where ``sN.F`` is a signed N-bit integer with F
 fractional bits and ``uN.F`` is unsigned.
 
-=======================  ========  =========================================
+=======================  ========  ============================================
 Quantity                 Format    Note
-=======================  ========  =========================================
+=======================  ========  ============================================
 h, y                     s16.0     Port samples, one common scale
 N0                       u32.0     y LSB squared, 16 or more
 SIGMA                    u20.4     y LSB
@@ -70,7 +70,7 @@ N0_INV                   u17.16    2^16 to 2^15 + 1
 LLR_SCALE                u8.4      Per context
 LLR factor F             u25.0     N0_INV x LLR_SCALE
 LLR                      sLLR_W.0  Symmetric, magnitude at most 2^(LLR_W-1) - 1
-=======================  ========  =========================================
+=======================  ========  ============================================
 
 A saturating operation clamps the exact result to the format's range. A right
 shift of a signed value is arithmetic (it rounds toward minus infinity). Round
@@ -124,16 +124,16 @@ positions.
 Each column p of R is scaled by the step of its modulation, d_p, held as the
 constant D(B) = round(2^16 d). The table is given below.
 
-=====  ==========  =====================
-Code   Modulation  D = round(2^16 d)
-=====  ==========  =====================
-0      QPSK        46341
-1      16-QAM      20724
-2      64-QAM      10112
-3      256-QAM     5026
-4      1024-QAM    2510
-5      4096-QAM    1254
-=====  ==========  =====================
+====  ==========  =================
+Code  Modulation  D = round(2^16 d)
+====  ==========  =================
+0     QPSK        46341
+1     16-QAM      20724
+2     64-QAM      10112
+3     256-QAM     5026
+4     1024-QAM    2510
+5     4096-QAM    1254
+====  ==========  =================
 
 The products and their rounding into the store formats are fixed in the QR
 Arithmetic Specification. r~_pp saturates at 2^23 - 1 and r~_ij at the s24
@@ -185,7 +185,7 @@ s = 12 + (PED_SHIFT AND 1):
 
   e = c - r a (exact),
 
-  m = |e| >> t,
+  m = abs(e) >> t,
 
   inc = min(PED_MAX, (m x m) >> s).
 
@@ -255,7 +255,7 @@ values 0 and 1.
 
 With both present, d = L1 - L0 and
 
-  mag = (|d| x F + 2^23) >> 24,
+  mag = (abs(d) x F + 2^23) >> 24,
 
   LLR = sign(d) min(mag, 2^(LLR_W - 1) - 1),
 
@@ -285,15 +285,15 @@ The latency is fixed per build by the stage budget below, where S is the depth
 of one selection: the merge levels log2(min(K_MAX, 8)), plus two (one cycle
 waiting for the second slot and the fold) when K_MAX is above 8.
 
-=================================================  =======================
-Part                                               Cycles
-=================================================  =======================
-Vector ingress (register, store address, data)     3
-Rotation                                           4
-Stage 1 (enumerate 7, gather 1, select S, update 1)   9 + S
-Stages 2 to NSS_MAX (enumerate 7, select S, gather 1, select S, update 1)  9 + 2 S each
-LLR                                                7
-Output                                             2
-=================================================  =======================
+===================================================  ====================================
+Part                                                 Cycles
+===================================================  ====================================
+Vector ingress (register, store address, data)       3
+Rotation                                             4
+Stage 1 (enumerate 7, gather 1, select S, update 1)  9 + S
+Stages 2 to NSS_MAX (enumerate 7, select S, gather   1, select S, update 1)  9 + 2 S each
+LLR                                                  7
+Output                                               2
+===================================================  ====================================
 
 The default build has S = 5 and a latency of 87 cycles.

@@ -27,14 +27,14 @@ The build parameters are set by the macros ``DMD_NSS_MAX``, ``DMD_K_MAX``,
 ``DMD_TONES`` and ``DMD_LLR_W`` and are readable in the ``BUILD`` register. The
 supported range and the two shipped builds are given in the table below.
 
-============  =========  =========  ==============  =========
-Parameter     Range      Default    Reduced build   Meaning
-============  =========  =========  ==============  =========
-NSS_MAX       1 to 4     4          2               Stream positions and detection stages
-K_MAX         2 to 16    16         4               Largest K
-TONES         64 to 2048 2048       128             Channel store entries
-LLR_W         5 to 8     8          8               LLR width in bits
-============  =========  =========  ==============  =========
+=========  ==========  =======  =============  =====================================
+Parameter  Range       Default  Reduced build  Meaning
+=========  ==========  =======  =============  =====================================
+NSS_MAX    1 to 4      4        2              Stream positions and detection stages
+K_MAX      2 to 16     16       4              Largest K
+TONES      64 to 2048  2048     128            Channel store entries
+LLR_W      5 to 8      8        8              LLR width in bits
+=========  ==========  =======  =============  =====================================
 
 There are four contexts. ``PAR`` is min(K_MAX, 8), the number of survivors that
 one slot carries.
@@ -45,38 +45,38 @@ one slot carries.
 The ports of ``dmd_top`` are listed below. All signals are synchronous to
 ``clk`` except ``rst_n``.
 
-=================  =====  ===========================  ===========================================
-Port               Dir    Width                        Description
-=================  =====  ===========================  ===========================================
-clk                in     1                            Clock
-rst_n              in     1                            Reset, active low, asynchronous assertion
-apb_psel           in     1                            APB4 select
-apb_penable        in     1                            APB4 enable
-apb_pwrite         in     1                            APB4 write
-apb_paddr          in     12                           APB4 byte address
-apb_pwdata         in     32                           APB4 write data
-apb_pstrb          in     4                            APB4 write strobes
-apb_pprot          in     3                            APB4 protection, ignored
-apb_pready         out    1                            APB4 ready
-apb_prdata         out    32                           APB4 read data
-apb_pslverr        out    1                            APB4 error
-chan_tvalid        in     1                            Channel stream valid
-chan_tready        out    1                            Channel stream ready
-chan_tdata         in     128                          One column of H (section 5.1)
-chan_tlast         in     1                            Last beat of a channel write
-chan_tuser         in     15                           Context, tone, generation (section 5.1)
-vec_tvalid         in     1                            Vector stream valid
-vec_tready         out    1                            Vector stream ready
-vec_tdata          in     128                          Received vector y (section 5.2)
-vec_tlast          in     1                            Last vector of a packet of its context
-vec_tuser          in     15                           Context, tone, generation (section 5.2)
-rec_tvalid         out    1                            Record stream valid
-rec_tready         in     1                            Record stream ready
-rec_tdata          out    REC_DATA_W                   LLRs and hard decisions (section 5.3)
-rec_tlast          out    1                            Copy of the vector's tlast
-rec_tuser          out    66                           Tag, status and statistics (section 5.3)
-irq                out    1                            Interrupt, active high, level
-=================  =====  ===========================  ===========================================
+===========  ===  ==========  =========================================
+Port         Dir  Width       Description
+===========  ===  ==========  =========================================
+clk          in   1           Clock
+rst_n        in   1           Reset, active low, asynchronous assertion
+apb_psel     in   1           APB4 select
+apb_penable  in   1           APB4 enable
+apb_pwrite   in   1           APB4 write
+apb_paddr    in   12          APB4 byte address
+apb_pwdata   in   32          APB4 write data
+apb_pstrb    in   4           APB4 write strobes
+apb_pprot    in   3           APB4 protection, ignored
+apb_pready   out  1           APB4 ready
+apb_prdata   out  32          APB4 read data
+apb_pslverr  out  1           APB4 error
+chan_tvalid  in   1           Channel stream valid
+chan_tready  out  1           Channel stream ready
+chan_tdata   in   128         One column of H (section 5.1)
+chan_tlast   in   1           Last beat of a channel write
+chan_tuser   in   15          Context, tone, generation (section 5.1)
+vec_tvalid   in   1           Vector stream valid
+vec_tready   out  1           Vector stream ready
+vec_tdata    in   128         Received vector y (section 5.2)
+vec_tlast    in   1           Last vector of a packet of its context
+vec_tuser    in   15          Context, tone, generation (section 5.2)
+rec_tvalid   out  1           Record stream valid
+rec_tready   in   1           Record stream ready
+rec_tdata    out  REC_DATA_W  LLRs and hard decisions (section 5.3)
+rec_tlast    out  1           Copy of the vector's tlast
+rec_tuser    out  66          Tag, status and statistics (section 5.3)
+irq          out  1           Interrupt, active high, level
+===========  ===  ==========  =========================================
 
 REC_DATA_W is NSS_MAX x 12 x (LLR_W + 1) rounded up to a multiple of 8 (432 in
 the default build).
@@ -110,16 +110,16 @@ and ``tlast`` stable while ``tvalid`` is high and ``tready`` low.
 One beat carries one column of H. A tone is NSS_MAX beats, column 0 first.
 Columns at or above the context's NSS must still be sent and are ignored.
 
-================  ===========  =========================================
-Field             Bits         Meaning
-================  ===========  =========================================
-tdata             32r+15:32r   Re of h(r, j) for receive antenna r, signed
-tdata             32r+31:32r+16  Im of h(r, j), signed
-tuser             1:0          Context
-tuser             12:2         Tone index within the context's range
-tuser             14:13        Generation of the write
-tlast                          Last beat of the write
-================  ===========  =========================================
+=====  =============  ===========================================
+Field  Bits           Meaning
+=====  =============  ===========================================
+tdata  32r+15:32r     Re of h(r, j) for receive antenna r, signed
+tdata  32r+31:32r+16  Im of h(r, j), signed
+tuser  1:0            Context
+tuser  12:2           Tone index within the context's range
+tuser  14:13          Generation of the write
+tlast                 Last beat of the write
+=====  =============  ===========================================
 
 A channel write delivers tones 0 to LENGTH - 1 of one context in order, all
 beats of a write carrying the same context and generation. The write is
@@ -165,16 +165,16 @@ become stale error records. The bound checker flags a violation.
 5.2 Vector Stream
 -----------------
 
-=========  ===========  ==========================================
-Field      Bits         Meaning
-=========  ===========  ==========================================
-tdata      32r+15:32r   Re of y(r) for receive antenna r, signed
-tdata      32r+31:32r+16  Im of y(r), signed
-tuser      1:0          Context
-tuser      12:2         Tone index within the context's range
-tuser      14:13        Generation of the packet
-tlast                   Last vector of a packet of this context
-=========  ===========  ==========================================
+=====  =============  ========================================
+Field  Bits           Meaning
+=====  =============  ========================================
+tdata  32r+15:32r     Re of y(r) for receive antenna r, signed
+tdata  32r+31:32r+16  Im of y(r), signed
+tuser  1:0            Context
+tuser  12:2           Tone index within the context's range
+tuser  14:13          Generation of the packet
+tlast                 Last vector of a packet of this context
+=====  =============  ========================================
 
 The generation of a context is G_c, set at each commit. A vector's generation
 is G_v. The vector at the head of the stream is handled by the first rule of
@@ -206,21 +206,21 @@ Every admitted vector, error or not, yields exactly one record.
 One beat carries one record. The record stream carries the records in the order
 in which their vectors were accepted.
 
-=====================================  ==========================================
-Field                                  Meaning
-=====================================  ==========================================
-tdata[(12s+b)LLR_W +: LLR_W]           LLR of output bit b of stream s, signed
-tdata[12 NSS_MAX LLR_W + 12s + b]      Hard decision of output bit b of stream s
-tdata, rest                            Zero
-tuser[1:0]                             Context
-tuser[12:2]                            Tone
-tuser[14:13]                           Generation
-tuser[17:15]                           Status (table below)
-tuser[33:18]                           Packet vector count, on tlast records
-tuser[49:34]                           Packet error record count, on tlast records
-tuser[65:50]                           Packet saturated LLR count, on tlast records
-tlast                                  The vector's tlast
-=====================================  ==========================================
+=================================  ============================================
+Field                              Meaning
+=================================  ============================================
+tdata[(12s+b)LLR_W +: LLR_W]       LLR of output bit b of stream s, signed
+tdata[12 NSS_MAX LLR_W + 12s + b]  Hard decision of output bit b of stream s
+tdata, rest                        Zero
+tuser[1:0]                         Context
+tuser[12:2]                        Tone
+tuser[14:13]                       Generation
+tuser[17:15]                       Status (table below)
+tuser[33:18]                       Packet vector count, on tlast records
+tuser[49:34]                       Packet error record count, on tlast records
+tuser[65:50]                       Packet saturated LLR count, on tlast records
+tlast                              The vector's tlast
+=================================  ============================================
 
 Stream s is the original stream index of the channel column (the permutation
 is undone). Streams at or above the context's NSS and output bits whose label
@@ -231,15 +231,15 @@ context since its previous tlast record, this one included, saturate at
 The status codes are listed below. An error record has every LLR and hard bit
 zero.
 
-======  =======  =================================================
-Code    Name     Cause
-======  =======  =================================================
-0       OK       Detected
-1       NOCHAN   The vector's generation failed (write error or hold expiry)
-2       STALE    Generation neither current nor next
-3       RANGE    Tone at or beyond the context's LENGTH
-4       HOLD     Held for HOLD_LIMIT cycles
-======  =======  =================================================
+====  ======  ===========================================================
+Code  Name    Cause
+====  ======  ===========================================================
+0     OK      Detected
+1     NOCHAN  The vector's generation failed (write error or hold expiry)
+2     STALE   Generation neither current nor next
+3     RANGE   Tone at or beyond the context's LENGTH
+4     HOLD    Held for HOLD_LIMIT cycles
+====  ======  ===========================================================
 
 6 Timing
 ========
@@ -274,28 +274,28 @@ Fields not listed read 0 and ignore writes.
 
 The global registers are listed below.
 
-======  ==============  ====  ====================================================
-Offset  Name            Acc   Fields
-======  ==============  ====  ====================================================
-0x000   ID              RO    0x444D4401
-0x004   BUILD           RO    [2:0] NSS_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
-0x008   LATENCY         RO    [7:0] LATENCY
-0x00C   CTRL            WO    [0] CNT_CLEAR, write 1 to clear every counter
-0x010   STATUS          W1C   [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE
-0x014   IRQ_ENABLE      RW    Same bits as STATUS
-0x018   HOLD_LIMIT      RW    [23:0] cycles, 0 disables
-0x020   CNT_VECTORS     RO    Vectors accepted
-0x024   CNT_RECORDS     RO    Records sent
-0x028   CNT_WRITES      RO    Channel writes completed
-0x02C   CNT_NOCHAN      RO    NOCHAN records
-0x030   CNT_STALE       RO    STALE records
-0x034   CNT_RANGE       RO    RANGE records
-0x038   CNT_HOLD        RO    HOLD records
-0x03C   CNT_CHAN        RO    Malformed channel writes
-0x040   CNT_MODE        RO    Commits refused for an invalid mode
-0x044   CNT_SATURATED   RO    LLRs saturated to the LLR range
-0x048   CNT_CLIPPED     RO    LLRs set to the clip magnitude
-======  ==============  ====  ====================================================
+======  =============  ===  ==============================================================
+Offset  Name           Acc  Fields
+======  =============  ===  ==============================================================
+0x000   ID             RO   0x444D4401
+0x004   BUILD          RO   [2:0] NSS_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
+0x008   LATENCY        RO   [7:0] LATENCY
+0x00C   CTRL           WO   [0] CNT_CLEAR, write 1 to clear every counter
+0x010   STATUS         W1C  [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE
+0x014   IRQ_ENABLE     RW   Same bits as STATUS
+0x018   HOLD_LIMIT     RW   [23:0] cycles, 0 disables
+0x020   CNT_VECTORS    RO   Vectors accepted
+0x024   CNT_RECORDS    RO   Records sent
+0x028   CNT_WRITES     RO   Channel writes completed
+0x02C   CNT_NOCHAN     RO   NOCHAN records
+0x030   CNT_STALE      RO   STALE records
+0x034   CNT_RANGE      RO   RANGE records
+0x038   CNT_HOLD       RO   HOLD records
+0x03C   CNT_CHAN       RO   Malformed channel writes
+0x040   CNT_MODE       RO   Commits refused for an invalid mode
+0x044   CNT_SATURATED  RO   LLRs saturated to the LLR range
+0x048   CNT_CLIPPED    RO   LLRs set to the clip magnitude
+======  =============  ===  ==============================================================
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
 STATUS AND IRQ_ENABLE, registered. An event and a W1C write of the same
@@ -307,23 +307,23 @@ cycle leave the counter at zero.
 
 Context c has its registers at 0x100 + 0x40 c.
 
-======  ==============  ====  ====================================================
-Offset  Name            Acc   Fields (shadow unless noted)
-======  ==============  ====  ====================================================
-0x00    MODE            RW    [2:0] NSS, [6:4] MOD0, [10:8] MOD1, [14:12] MOD2, [18:16] MOD3, [24:20] K, [28:25] M
-0x04    N0              RW    [31:0] noise variance in y LSB squared
-0x08    LLR             RW    [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP
-0x0C    LABEL0          RW    [4k+3:4k] MAP(k) for output bits k = 0 to 7
-0x10    LABEL1          RW    [4k+3:4k] MAP(8+k) for k = 0 to 3, [27:16] INV
-0x14    STORE           RW    [10:0] BASE, [27:16] LENGTH
-0x18    ARM             RW    [0] ARM, [5:4] ARM_GEN
-0x1C    STATE           RO    [1:0] state, [5:4] G_c, [6] failed, [9:8] failed generation, [23:16] vectors in flight
-0x20    SIGMA           RO    [19:0] SIGMA of the shadow N0
-0x24    N0_DERIVED      RO    [4:0] PED_SHIFT, [24:8] N0_INV of the shadow N0
-0x28    ACTIVE_MODE     RO    Active copy of MODE
-0x2C    ACTIVE_N0       RO    Active copy of N0
-0x30    CNT_CTX         RO    Vectors accepted for this context
-======  ==============  ====  ====================================================
+======  ===========  ===  ======================================================================================
+Offset  Name         Acc  Fields (shadow unless noted)
+======  ===========  ===  ======================================================================================
+0x00    MODE         RW   [2:0] NSS, [6:4] MOD0, [10:8] MOD1, [14:12] MOD2, [18:16] MOD3, [24:20] K, [28:25] M
+0x04    N0           RW   [31:0] noise variance in y LSB squared
+0x08    LLR          RW   [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP
+0x0C    LABEL0       RW   [4k+3:4k] MAP(k) for output bits k = 0 to 7
+0x10    LABEL1       RW   [4k+3:4k] MAP(8+k) for k = 0 to 3, [27:16] INV
+0x14    STORE        RW   [10:0] BASE, [27:16] LENGTH
+0x18    ARM          RW   [0] ARM, [5:4] ARM_GEN
+0x1C    STATE        RO   [1:0] state, [5:4] G_c, [6] failed, [9:8] failed generation, [23:16] vectors in flight
+0x20    SIGMA        RO   [19:0] SIGMA of the shadow N0
+0x24    N0_DERIVED   RO   [4:0] PED_SHIFT, [24:8] N0_INV of the shadow N0
+0x28    ACTIVE_MODE  RO   Active copy of MODE
+0x2C    ACTIVE_N0    RO   Active copy of N0
+0x30    CNT_CTX      RO   Vectors accepted for this context
+======  ===========  ===  ======================================================================================
 
 MOD codes are 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM and 5
 4096-QAM. MODn is the modulation of original stream n. The reset values are
@@ -375,15 +375,15 @@ whose MAP(k) is 2B or more is zero.
 Every error sets a sticky STATUS bit and counts in its counter, and can raise
 ``irq``. The outcomes are listed below.
 
-=========================================  ===============================================
-Case                                       Outcome
-=========================================  ===============================================
-Vector of a failed generation              Admitted, NOCHAN record
-Vector with a stale generation             Admitted, STALE record
-Vector tone at or beyond LENGTH            Admitted, RANGE record
-Vector held for HOLD_LIMIT cycles          Admitted, HOLD record, generation failed
-Malformed channel write                    Rest dropped, context EMPTY, generation failed
-Invalid mode at commit                     Write dropped, context EMPTY, generation failed
-N0 below 16                                PSLVERR, shadow unchanged
-Unmapped address, write to read-only       PSLVERR, no effect
-=========================================  ===============================================
+====================================  ===============================================
+Case                                  Outcome
+====================================  ===============================================
+Vector of a failed generation         Admitted, NOCHAN record
+Vector with a stale generation        Admitted, STALE record
+Vector tone at or beyond LENGTH       Admitted, RANGE record
+Vector held for HOLD_LIMIT cycles     Admitted, HOLD record, generation failed
+Malformed channel write               Rest dropped, context EMPTY, generation failed
+Invalid mode at commit                Write dropped, context EMPTY, generation failed
+N0 below 16                           PSLVERR, shadow unchanged
+Unmapped address, write to read-only  PSLVERR, no effect
+====================================  ===============================================

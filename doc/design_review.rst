@@ -1,0 +1,183 @@
+==============================
+Datca-MLD Design Review
+==============================
+
+.. contents::
+   :local:
+   :depth: 1
+
+1 Scope
+=======
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. Each finding is a concrete case worked
+through the plan. A second reading of the plan and the requirements added the
+findings of section 5. The tables give the failing case, its severity, the fix
+that the specification carries (or the reason for none) and the test or run
+that covers it.
+
+2 Ordinary Operation
+====================
+
+The findings on ordinary operation are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - One stream QPSK, K 2, M 1, c_Im 0.1, r~ 1. The counter-hypothesis added the best child's increment twice, giving an LLR of 1.21 where max-log gives 0.40.
+     - High
+     - The zero-forcing unit outputs a penalty, the flipped increment minus the best increment, and the counter-hypothesis is PED plus penalty.
+     - m_odd_1ss, model test of the hand case, paper_4ss_16qam_k6_m3
+   * - O2
+     - One stream on an estimate whose unused columns are nonzero. The QR projected the stream against streams never sent.
+     - High
+     - The QR unit zeroes every column at or above NSS first.
+     - nss_below_max_unused_cols
+   * - O3
+     - Two streams, 256-QAM and QPSK, whose norm order swaps per tone. Stages that looked up the modulation by stream index used the wrong constellation on half the tones.
+     - High
+     - The store entry carries the modulation of every position, and every stage and the LLR unit use it.
+     - mixed_mod_2ss_swap
+   * - O4
+     - One stream 16-QAM at N0 0.1. The MMSE-extended metric picks level 1 where plain ML picks 3, so a plain exhaustive reference would break the full-coverage invariant.
+     - Medium
+     - Every reference uses the MMSE-extended metric, which the Algorithm Specification states.
+     - full_coverage_1ss, qpsk_2ss_k16
+   * - O5
+     - A held vector of one context blocks another context's old- packet vectors while that context's new channel commits, so they were detected with the new channel.
+     - High
+     - Both streams carry a two-bit generation. Vectors are admitted, held or answered with a stale record by the admission rules.
+     - stale_and_hold, ctx_rewrite_drain
+
+3 Limits, Errors and Mode Changes
+=================================
+
+The findings on limits, errors and mode changes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A vector is admitted in the cycle in which the first beat of its context's write arrives with an empty in-flight count, and it is detected with the new mode.
+     - High
+     - The first beat is registered and raises a pending flag. The commit waits until the flag was visible and no vector is in flight or admitted. Each vector carries its mode fields.
+     - Channel unit test, commit rule assertion in the channel checker
+   * - L2
+     - A context is rewritten while its previous write is still in the QR unit. Completion and commit meet with no priority and stale tones land in another context's range.
+     - High
+     - A write waits until no earlier tone of its context is in the QR unit. The store address is stamped per tone. One state process per context, commit ahead of error ahead of completion.
+     - Channel unit test (back-to-back rewrite beside a live context)
+   * - L3
+     - A write with tlast on tone 31 of 64, or with no tlast, leaves the context READY with unwritten entries or waiting forever.
+     - High
+     - A write completes only on the tlast beat that ends the last tone. Anything else fails the write and empties the context.
+     - malformed_writes, channel unit test
+   * - L4
+     - The first beat lands between the APB writes of a mode, so a torn mode commits. A commit right after an N0 write uses stale derived terms.
+     - High
+     - Shadow registers with an ARM bit written last. An N0 write holds PREADY until its derived terms are in the shadow.
+     - Channel unit test, arm_gen_mismatch
+   * - L5
+     - N0 of zero with a rank-deficient channel gives r_ii of zero.
+     - High
+     - N0 below 16 is refused with PSLVERR, so r_ii is at least sigma. No reciprocal is formed in detection.
+     - near_singular_floor_n0, rank_deficient, apb_errors
+   * - L6
+     - M equal to the full depth gave K Re survivors at the root.
+     - Medium
+     - In a zero-forcing layer every parent, the root included, keeps one child.
+     - m_full_depth
+   * - L7
+     - 16-QAM, K 8, full-scale y. Saturated valid PEDs tied with invalid children and the tie rule kept the invalid ones.
+     - Medium
+     - The sort key has a valid bit above the PED.
+     - Selection unit test, fullscale_4096qam
+
+4 Budgets
+=========
+
+The findings on budgets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - With two register stages per merge level the selection depth is 9 and the latency 103 cycles.
+     - Medium
+     - Each merge level is one stage carrying only key and source index. The latency is 87 cycles in the default build.
+     - four_ctx_throughput latency check, synthesis timing
+   * - B2
+     - The default build is about two million cells, and a per- vector model with one compile per test would take CI far past ten minutes.
+     - Medium
+     - Vectorized model, one compile of the default build for every default-build case, parameter corners on small builds.
+     - CI wall time in the README
+   * - B3
+     - For NSS_MAX 1 or 3 with LLR_W 6 or 8 the record is not a whole number of bytes.
+     - Low
+     - tdata is padded to a multiple of 8 bits.
+     - Lint of every parameter corner
+
+5 Second Reading
+================
+
+The findings of the second reading are listed below. Each one held for the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A context's next write commits while vectors of its current packet still wait behind another context's held vector, and they come back stale. A stalled sink does the same, and steady traffic keeps the drain from ending.
+     - High
+     - The channel source must not start a context's next write before the tlast vector of the current generation is accepted. The bound checker flags a violation. Waiting for that tlast inside the detector could deadlock, so it is a source rule.
+     - ctx_rewrite_drain, source-rule assertion in the top checker
+   * - R2
+     - A near-singular 64-QAM tone with a saturated ratio puts the slice several levels off, so a child list reaches the merge network unsorted and the best child can be dropped.
+     - High
+     - The stored ratios and the approximate quotient are removed. The slice is exact, from comparisons of c with multiples of r~_ii, and the lists are sorted by construction.
+     - near_singular_floor_n0, fullscale_4096qam
+   * - R3
+     - An armed mode is taken by whichever write commits next, so a packet still queued behind another context's long write is detected with the next packet's mode.
+     - High
+     - ARM holds a target generation. Only a commit of that generation copies the shadow.
+     - arm_gen_mismatch
+   * - R4
+     - With a per-vector hold limit, one missing channel blocks every context for one limit per vector, seconds per packet.
+     - High
+     - After the first expiry the context and generation are marked failed, and later vectors of that generation get an error record at once until the context commits.
+     - stale_and_hold
+   * - R5
+     - Vectors that arrive before a context's first commit, or after a failed write, are answered with error records instead of waiting for their channel.
+     - High
+     - An EMPTY context holds vectors, subject to the hold limit. Only vectors of a failed generation get an error record at once.
+     - empty_ctx_hold
+   * - R6
+     - A write that lacks only its final tlast also drops the next good write of the same context, because the context does not change.
+     - High
+     - Dropping after an error also ends at a beat whose generation differs from the failed write's, which starts a new write.
+     - missing_tlast_next_gen

@@ -1,0 +1,127 @@
+=========================
+Datca-MLD Test Plan
+=========================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1 Approach
+==========
+
+One transaction-level fixed-point model, written in Python from the Interface
+and Algorithm Specifications, predicts every record bit for bit. The
+SystemVerilog testbench replays the same stimulus through models of the
+channel estimator, the demodulator source, an LDPC sink with random ready and
+an APB host, and compares every record in order. NumPy and SciPy supply the
+floating-point K-best, the exhaustive search and the QR checks, against which
+the fixed-point model itself is tested. The QR unit and the selection network
+also have testbenches of their own.
+
+A test case is generated from a named scenario by the case writer. The
+scenario names the build it needs, and its seed is derived from its name. The
+default build is compiled once and every default-build case runs from that
+binary by plusarg. Parameter corners run on small builds.
+
+2 Accuracy Settings
+===================
+
+The accuracy runs use four streams on i.i.d. Rayleigh 4x4 channels with CN(0,1)
+entries and unit-energy symbols, with SNR = 10 log10(1 / N0). The settings and
+the SNR at which the floating-point K-best gives a hard-decision BER nearest
+1e-2 are fixed below. They were measured with ``make snr`` (40,000 vectors per
+point on a 0.5 dB grid) before any RTL was compared against them.
+
+==========  ==  =  ========  ==============================
+Modulation  K   M  SNR (dB)  Floating-point BER at that SNR
+==========  ==  =  ========  ==============================
+64-QAM      8   2  20.0      9.62e-3
+256-QAM     16  2  26.0      1.08e-2
+==========  ==  =  ========  ==============================
+
+Each run uses 20,000 vectors. The fixed-point model passes when its BER is at
+most 1.10 times the floating-point BER and the LLR signs agree on at least 99%
+of the bits whose floating-point magnitude exceeds two LLR LSBs. The RTL is
+then held to bit-exactness against the fixed-point model.
+
+3 Invariants
+============
+
+The invariants below are checked in the model tests and, where they are
+visible at the ports, in the testbench.
+
+===========================================================  ============================================
+Invariant                                                    Where
+===========================================================  ============================================
+Each K-best layer keeps exactly the K smallest PEDs          Model tests
+PEDs never decrease along a path                             Model tests
+Full-coverage cases equal the fixed-point exhaustive search  Model tests, full_coverage_1ss, qpsk_2ss_k16
+One record per accepted vector, in order, with its tag       Testbench scoreboard, bound checker
+Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput
+===========================================================  ============================================
+
+4 Test List
+===========
+
+The top-level cases are listed below with what each one shows.
+
+=========================  ================================================================
+Case                       Purpose
+=========================  ================================================================
+qpsk_1ss_smoke             One stream QPSK end to end through every unit
+paper_4ss_16qam_k6_m3      Reference setting: four streams, 16-QAM, K 6, M 3
+full_coverage_1ss          One stream with K at least the level count, exhaustive equality
+qpsk_2ss_k16               Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
+mixed_mod_2ss_swap         Two modulations whose sort order swaps from tone to tone
+m_full_depth               Every layer zero-forcing, the root keeps one child
+m_zero                     Every layer K-best
+m_odd_1ss                  One stream half K-best, half zero-forcing
+equal_peds                 Equal PEDs resolved by the tie rule
+fullscale_4096qam          Full-scale input at 4096-QAM, saturation without wrap
+near_singular_floor_n0     Near-singular channel at the N0 floor
+rank_deficient             Rank-deficient channels
+nss_below_max_unused_cols  NSS below NSS_MAX with nonzero unused columns
+four_ctx_throughput        10,000 back-to-back vectors over four contexts, rate and latency
+two_slot_throughput        K 9 to 16 at one vector every two cycles
+ctx_rewrite_drain          Context rewritten while its last vectors drain
+stale_and_hold             Stale records, hold expiry and the failed generation
+empty_ctx_hold             Vectors sent before the first commit are held
+missing_tlast_next_gen     A write without tlast followed by the next generation's write
+malformed_writes           Each malformed channel write with traffic after it
+arm_gen_mismatch           An armed mode is not taken by a commit of another generation
+apb_errors                 Reset values, PSLVERR cases, N0 below the floor
+=========================  ================================================================
+
+Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
+with random source gaps (``+src_gap_pct``), except where it measures rate or
+latency. The reset cases assert reset in mid-traffic and check an access in
+the first cycle after reset ends.
+
+5 Unit Tests
+============
+
+The unit testbenches are listed below.
+
+=========  =========================================================================
+Unit       Checks
+=========  =========================================================================
+QR         Bit-exact against the model's QR, tolerance against the floating-point QR
+Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
+Stage      Enumeration, zero-forcing penalties and update against the model
+Channel    Registers, channel framing and errors, commits, context states
+Vector     Admission, credits, rotation and LLR against the model
+=========  =========================================================================
+
+6 Cover Points
+==============
+
+The cover points below are collected in the testbench.
+
+* Every modulation at every stream position, and every NSS.
+* K of 1, K_MAX, and one- and two-slot vectors back to back.
+* M of 0, odd M, and M equal to 2 NSS.
+* Every record status and every context state seen by an arriving vector.
+* A commit in the same cycle as an admission of another context.
+* A held vector at the head while another context commits.
+* Credits exhausted with the sink stalled.
+* A saturated LLR and a clipped LLR.
