@@ -10,8 +10,23 @@ RTL_FILES  := $(shell cat rtl/dmd_top.f)
 UNIT_TESTS :=
 TOP_TESTS  :=
 
+# Builds: default, reduced (layout) and parameter corners on the reduced one
+build_corner   = $(filter-out $(firstword $(subst =, ,$1))=%,$(BUILD_reduced)) $1
+BUILD_default :=
+BUILD_reduced := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
+BUILD_nss1    := $(call build_corner,DMD_NSS_MAX=1)
+BUILD_nss3    := $(call build_corner,DMD_NSS_MAX=3)
+BUILD_k2      := $(call build_corner,DMD_K_MAX=2)
+BUILD_k8      := $(call build_corner,DMD_K_MAX=8)
+BUILD_tones64 := $(call build_corner,DMD_TONES=64)
+BUILD_llr5    := $(call build_corner,DMD_LLR_W=5)
+BUILD_llr6    := $(call build_corner,DMD_LLR_W=6)
+BUILDS        := default reduced nss1 nss3 k2 k8 tones64 llr5 llr6
+MACRO_MODELS  := $(sort $(wildcard dv/models/fakeregfile_*.sv))
+
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+include lint/lint.mk
 -include tools/flow.mk
 
 .PHONY: all test model-test unit-test top-test lint elab snr clean

@@ -1,0 +1,40 @@
+# ==============================================================================
+# lint.mk : Verilator and slang lint of every build
+# ==============================================================================
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# RAM wrapper geometries: flops, and 128x64, 64x64 and 32x46 tiles
+RAM_SHAPES      := 16x32 2048x200 64x100 32x200
+ram_depth        = $(word 1,$(subst x, ,$1))
+ram_width        = $(word 2,$(subst x, ,$1))
+
+LINT_VERILATOR  := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG      := $(addprefix lint-slang-,$(BUILDS))
+LINT_RAM        := $(addprefix lint-ram-,$(RAM_SHAPES))
+
+.PHONY: lint lint-files $(LINT_VERILATOR) $(LINT_SLANG) $(LINT_RAM)
+
+lint: lint-files $(LINT_VERILATOR) $(LINT_SLANG) $(LINT_RAM)
+
+# A source missing from the file list fails lint
+lint-files:
+	@missing="$(filter-out $(wildcard $(RTL_FILES)),$(RTL_FILES))"; \
+	if [ -n "$$missing" ]; then echo "lint: missing sources:$$missing"; exit 1; fi
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR) --lint-only --quiet-stats -Wall --top-module dmd_top $(addprefix -D,$(BUILD_$*)) \
+	  lint/waivers.vlt -f rtl/dmd_top.f $(MACRO_MODELS)
+
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG) -q --top dmd_top -f lint/slang.f $(addprefix -D,$(BUILD_$*)) \
+	  -f rtl/dmd_top.f $(MACRO_MODELS)
+
+$(LINT_RAM): lint-ram-%:
+	$(VERILATOR) --lint-only --quiet-stats -Wall --top-module dmd_ram_1r1w \
+	  -GDEPTH=$(call ram_depth,$*) -GWIDTH=$(call ram_width,$*) \
+	  lint/waivers.vlt rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)
+	$(SLANG) -q --top dmd_ram_1r1w -f lint/slang.f \
+	  -G DEPTH=$(call ram_depth,$*) -G WIDTH=$(call ram_width,$*) \
+	  rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)

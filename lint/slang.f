@@ -1,0 +1,6 @@
+// =============================================================================
+// slang.f : slang lint options and waivers
+// =============================================================================
+
+// Every warning fails lint
+-Werror
