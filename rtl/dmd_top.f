@@ -1,6 +1,8 @@
 rtl/dmd_pkg.sv
 rtl/dmd_rst_sync.sv
 rtl/dmd_ram_1r1w.sv
+rtl/dmd_regs_n0.sv
+rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
 rtl/dmd_qrd.sv

@@ -1,0 +1,444 @@
+// =============================================================================
+// dmd_regs.sv : APB4 register block, counters and interrupt
+// =============================================================================
+
+module dmd_regs
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [11:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic        apb_pready,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pslverr,
+
+    // Modes
+    output ctx_mode_t [  NCTX-1:0]            regs_mode_active,
+    output ctx_mode_t [  NCTX-1:0]            regs_mode_shadow,
+    output logic      [  NCTX-1:0]            regs_arm,
+    output logic      [  NCTX-1:0][GEN_W-1:0] regs_arm_gen,
+    output logic      [HOLD_W-1:0]            regs_hold_limit,
+
+    // Channel path events
+    input logic                              chin_commit_valid,
+    input logic       [CTX_W-1:0]            chin_commit_ctx,
+    input logic       [GEN_W-1:0]            chin_commit_gen,
+    input logic                              chin_regs_err_chan,
+    input logic                              chin_regs_err_mode,
+    input logic                              chst_regs_complete,
+    input logic       [CTX_W-1:0]            chst_regs_complete_ctx,
+    input ctx_state_e [ NCTX-1:0]            chst_state,
+    input logic       [ NCTX-1:0][GEN_W-1:0] chst_gen,
+    input logic       [ NCTX-1:0]            chst_fail_valid,
+    input logic       [ NCTX-1:0][GEN_W-1:0] chst_fail_gen,
+
+    // Vector path events
+    input logic                                 vin_regs_accept,
+    input logic        [CTX_W-1:0]              vin_regs_accept_ctx,
+    input rec_status_e                          vin_regs_accept_status,
+    input logic        [ NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
+    input logic                                 llr_regs_valid,
+    input logic        [      5:0]              llr_regs_sat_count,
+    input logic        [      5:0]              llr_regs_clip_count,
+    input logic                                 out_regs_sent,
+
+    output logic irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] ID_VALUE = 32'h444D_4401;
+  localparam logic [5:0] REG_ID = 6'h00;
+  localparam logic [5:0] REG_BUILD = 6'h01;
+  localparam logic [5:0] REG_LATENCY = 6'h02;
+  localparam logic [5:0] REG_CTRL = 6'h03;
+  localparam logic [5:0] REG_STATUS = 6'h04;
+  localparam logic [5:0] REG_IRQ_ENABLE = 6'h05;
+  localparam logic [5:0] REG_HOLD_LIMIT = 6'h06;
+  localparam logic [5:0] REG_CNT_FIRST = 6'h08;
+  localparam int NCNT = 11;
+
+  localparam logic [3:0] CTX_MODE = 4'h0;
+  localparam logic [3:0] CTX_N0 = 4'h1;
+  localparam logic [3:0] CTX_ARM = 4'h6;
+  localparam logic [3:0] CTX_STATE = 4'h7;
+  localparam logic [3:0] CTX_SIGMA = 4'h8;
+  localparam logic [3:0] CTX_DERIVED = 4'h9;
+  localparam logic [3:0] CTX_ACTIVE_MODE = 4'hA;
+  localparam logic [3:0] CTX_ACTIVE_N0 = 4'hB;
+  localparam logic [3:0] CTX_CNT = 4'hC;
+
+  // Counter order, as in the map
+  localparam int CNT_VECTORS = 0;
+  localparam int CNT_RECORDS = 1;
+  localparam int CNT_WRITES = 2;
+  localparam int CNT_NOCHAN = 3;
+  localparam int CNT_STALE = 4;
+  localparam int CNT_RANGE = 5;
+  localparam int CNT_HOLD = 6;
+  localparam int CNT_CHAN = 7;
+  localparam int CNT_MODE = 8;
+  localparam int CNT_SATURATED = 9;
+  localparam int CNT_CLIPPED = 10;
+
+  // STATUS bits
+  localparam int ST_BITS = 6;
+  localparam int ST_BIT_NOCHAN = 0;
+  localparam int ST_BIT_STALE = 1;
+  localparam int ST_BIT_RANGE = 2;
+  localparam int ST_BIT_HOLD = 3;
+  localparam int ST_BIT_CHAN = 4;
+  localparam int ST_BIT_MODE = 5;
+
+  localparam logic [31:0] BUILD_VALUE = {4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 5'd0, 3'(NSS_MAX)};
+  localparam logic [31:0] LATENCY_VALUE = 32'(LATENCY[7:0]);
+
+  // apb_pprot carries no meaning for this block
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_pprot, chst_regs_complete_ctx};
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  logic             access;
+  logic             addr_word;
+  logic             addr_global;
+  logic             addr_ctx;
+  logic [      5:0] global_index;
+  logic [CTX_W-1:0] ctx_index;
+  logic [      3:0] ctx_offset;
+  logic             mapped;
+  logic             read_only;
+  logic             write_only;
+  logic [     31:0] strobe_mask;
+
+  assign access       = apb_psel && apb_penable;
+  assign addr_word    = (apb_paddr[1:0] == 2'b00);
+  assign addr_global  = addr_word && (apb_paddr[11:8] == 4'h0);
+  assign addr_ctx     = addr_word && (apb_paddr[11:8] == 4'h1);
+  assign global_index = apb_paddr[7:2];
+  assign ctx_index    = apb_paddr[7:6];
+  assign ctx_offset   = apb_paddr[5:2];
+
+  for (genvar b = 0; b < 4; b++) begin : g_strobe
+    assign strobe_mask[8*b+:8] = {8{apb_pstrb[b]}};
+  end
+
+  always_comb begin
+    mapped     = 1'b0;
+    read_only  = 1'b0;
+    write_only = 1'b0;
+    if (addr_global) begin
+      if (global_index <= REG_HOLD_LIMIT) begin
+        mapped    = 1'b1;
+        read_only = (global_index <= REG_LATENCY);
+        write_only = (global_index == REG_CTRL);
+      end else if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + 6'(NCNT)) begin
+        mapped    = 1'b1;
+        read_only = 1'b1;
+      end
+    end else if (addr_ctx) begin
+      if (ctx_offset <= CTX_CNT) begin
+        mapped    = 1'b1;
+        read_only = (ctx_offset >= CTX_STATE);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // N0 write handshake
+  // ---------------------------------------------------------------------------
+  ctx_mode_t [   NCTX-1:0] shadow;
+  logic                    n0_access;
+  logic      [   N0_W-1:0] n0_merged;
+  logic                    n0_low;
+  logic                    n0_start;
+  logic                    n0_busy;
+  logic                    n0_done;
+  logic      [  CTX_W-1:0] n0_done_ctx;
+  logic      [   N0_W-1:0] n0_done_value;
+  logic      [SIGMA_W-1:0] n0_done_sigma;
+  logic      [   SH_W-1:0] n0_done_ped_shift;
+  logic      [  INV_W-1:0] n0_done_inv;
+
+  assign n0_access = access && apb_pwrite && addr_ctx && (ctx_offset == CTX_N0);
+  assign n0_merged = (shadow[ctx_index].n0 & ~strobe_mask) | (apb_pwdata & strobe_mask);
+  assign n0_low    = (n0_merged < N0_MIN);
+  assign n0_start  = n0_access && !n0_busy && !n0_low;
+
+  dmd_regs_n0 u_n0 (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .n0_start         (n0_start),
+      .n0_start_value   (n0_merged),
+      .n0_start_ctx     (ctx_index),
+      .n0_busy          (n0_busy),
+      .n0_done          (n0_done),
+      .n0_done_ctx      (n0_done_ctx),
+      .n0_done_value    (n0_done_value),
+      .n0_done_sigma    (n0_done_sigma),
+      .n0_done_ped_shift(n0_done_ped_shift),
+      .n0_done_inv      (n0_done_inv)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transfer response
+  // ---------------------------------------------------------------------------
+  // PREADY is gated by the synchronized reset so that it stays low up to the
+  // release edge, as the reset section requires.
+  logic n0_wait;
+  logic transfer;
+  logic refused;
+  logic error;
+  logic wr_ok;
+
+  assign n0_wait     = n0_access && !n0_low && !n0_done;
+  assign apb_pready  = rst_n && access && !n0_wait;
+  assign transfer    = apb_pready;
+  assign refused     = n0_access && n0_low;
+  assign error       = !mapped || (apb_pwrite && read_only) || refused;
+  assign apb_pslverr = transfer && error;
+  assign wr_ok       = transfer && apb_pwrite && !error;
+
+  // ---------------------------------------------------------------------------
+  // Per-context registers
+  // ---------------------------------------------------------------------------
+  logic [NCTX-1:0][31:0] rd_mode;
+  logic [NCTX-1:0][31:0] rd_llr;
+  logic [NCTX-1:0][31:0] rd_label0;
+  logic [NCTX-1:0][31:0] rd_label1;
+  logic [NCTX-1:0][31:0] rd_store;
+  logic [NCTX-1:0][31:0] rd_arm;
+  logic [NCTX-1:0][31:0] rd_sigma;
+  logic [NCTX-1:0][31:0] rd_derived;
+  logic [NCTX-1:0][31:0] rd_active_mode;
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_ctx
+    logic ctx_wr_en;
+    logic ctx_n0_en;
+    logic ctx_commit;
+
+    assign ctx_wr_en  = wr_ok && addr_ctx && (ctx_index == CTX_W'(c)) && (ctx_offset != CTX_N0);
+    assign ctx_n0_en  = n0_done && (n0_done_ctx == CTX_W'(c));
+    assign ctx_commit = chin_commit_valid && (chin_commit_ctx == CTX_W'(c));
+
+    dmd_regs_ctx u_ctx (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .ctx_wr_en         (ctx_wr_en),
+        .ctx_wr_offset     (ctx_offset),
+        .ctx_wr_data       (apb_pwdata),
+        .ctx_wr_mask       (strobe_mask),
+        .ctx_n0_en         (ctx_n0_en),
+        .ctx_n0_value      (n0_done_value),
+        .ctx_n0_sigma      (n0_done_sigma),
+        .ctx_n0_ped_shift  (n0_done_ped_shift),
+        .ctx_n0_inv        (n0_done_inv),
+        .ctx_commit        (ctx_commit),
+        .ctx_commit_gen    (chin_commit_gen),
+        .ctx_mode_shadow   (shadow[c]),
+        .ctx_mode_active   (regs_mode_active[c]),
+        .ctx_arm           (regs_arm[c]),
+        .ctx_arm_gen       (regs_arm_gen[c]),
+        .ctx_rd_mode       (rd_mode[c]),
+        .ctx_rd_llr        (rd_llr[c]),
+        .ctx_rd_label0     (rd_label0[c]),
+        .ctx_rd_label1     (rd_label1[c]),
+        .ctx_rd_store      (rd_store[c]),
+        .ctx_rd_arm        (rd_arm[c]),
+        .ctx_rd_sigma      (rd_sigma[c]),
+        .ctx_rd_derived    (rd_derived[c]),
+        .ctx_rd_active_mode(rd_active_mode[c])
+    );
+  end
+
+  assign regs_mode_shadow = shadow;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  logic [ST_BITS-1:0]      status_event;
+  logic [   NCNT-1:0]      cnt_event;
+  logic [   NCNT-1:0][5:0] cnt_step;
+  logic                    accept_nochan;
+  logic                    accept_stale;
+  logic                    accept_range;
+  logic                    accept_hold;
+
+  assign accept_nochan = vin_regs_accept && (vin_regs_accept_status == ST_NOCHAN);
+  assign accept_stale  = vin_regs_accept && (vin_regs_accept_status == ST_STALE);
+  assign accept_range  = vin_regs_accept && (vin_regs_accept_status == ST_RANGE);
+  assign accept_hold   = vin_regs_accept && (vin_regs_accept_status == ST_HOLD);
+
+  always_comb begin
+    status_event                = '0;
+    status_event[ST_BIT_NOCHAN] = accept_nochan;
+    status_event[ST_BIT_STALE]  = accept_stale;
+    status_event[ST_BIT_RANGE]  = accept_range;
+    status_event[ST_BIT_HOLD]   = accept_hold;
+    status_event[ST_BIT_CHAN]   = chin_regs_err_chan;
+    status_event[ST_BIT_MODE]   = chin_regs_err_mode;
+  end
+
+  always_comb begin
+    cnt_step                 = '{default: 6'd1};
+    cnt_event                = '0;
+    cnt_event[CNT_VECTORS]   = vin_regs_accept;
+    cnt_event[CNT_RECORDS]   = out_regs_sent;
+    cnt_event[CNT_WRITES]    = chst_regs_complete;
+    cnt_event[CNT_NOCHAN]    = accept_nochan;
+    cnt_event[CNT_STALE]     = accept_stale;
+    cnt_event[CNT_RANGE]     = accept_range;
+    cnt_event[CNT_HOLD]      = accept_hold;
+    cnt_event[CNT_CHAN]      = chin_regs_err_chan;
+    cnt_event[CNT_MODE]      = chin_regs_err_mode;
+    cnt_event[CNT_SATURATED] = llr_regs_valid;
+    cnt_event[CNT_CLIPPED]   = llr_regs_valid;
+    cnt_step[CNT_SATURATED]  = llr_regs_sat_count;
+    cnt_step[CNT_CLIPPED]    = llr_regs_clip_count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Global writable registers
+  // ---------------------------------------------------------------------------
+  logic [ST_BITS-1:0] status_q;
+  logic [ST_BITS-1:0] irq_enable_q;
+  logic [ HOLD_W-1:0] hold_limit_q;
+  logic               irq_q;
+  logic               global_wr;
+  logic               cnt_clear;
+  logic [ST_BITS-1:0] status_clear;
+  // Bits outside the listed fields of a merged word are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [       31:0] irq_enable_word;
+  logic [       31:0] hold_limit_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign global_wr = wr_ok && addr_global;
+  assign cnt_clear = global_wr && (global_index == REG_CTRL) && apb_pwdata[0] && apb_pstrb[0];
+  assign status_clear    = (global_wr && (global_index == REG_STATUS)) ?
+      ST_BITS'(apb_pwdata & strobe_mask) : '0;
+  assign irq_enable_word = (32'(irq_enable_q) & ~strobe_mask) | (apb_pwdata & strobe_mask);
+  assign hold_limit_word = (32'(hold_limit_q) & ~strobe_mask) | (apb_pwdata & strobe_mask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q     <= '0;
+      irq_enable_q <= '0;
+      hold_limit_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      status_q <= (status_q & ~status_clear) | status_event;
+      if (global_wr && global_index == REG_IRQ_ENABLE) begin
+        irq_enable_q <= irq_enable_word[ST_BITS-1:0];
+      end
+      if (global_wr && global_index == REG_HOLD_LIMIT) begin
+        hold_limit_q <= hold_limit_word[HOLD_W-1:0];
+      end
+      irq_q <= |(status_q & irq_enable_q);
+    end
+  end
+
+  assign regs_hold_limit = hold_limit_q;
+  assign irq             = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  logic [NCNT-1:0][31:0] cnt_q;
+  logic [NCTX-1:0][31:0] cnt_ctx_q;
+
+  for (genvar n = 0; n < NCNT; n++) begin : g_cnt
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cnt_q[n] <= '0;
+      end else if (cnt_clear) begin
+        cnt_q[n] <= '0;
+      end else if (cnt_event[n]) begin
+        cnt_q[n] <= cnt_q[n] + 32'(cnt_step[n]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_cnt_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cnt_ctx_q[c] <= '0;
+      end else if (cnt_clear) begin
+        cnt_ctx_q[c] <= '0;
+      end else if (vin_regs_accept && vin_regs_accept_ctx == CTX_W'(c)) begin
+        cnt_ctx_q[c] <= cnt_ctx_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic [31:0] rd_global;
+  logic [31:0] rd_ctx;
+  logic [31:0] rd_state;
+
+  always_comb begin
+    rd_state        = '0;
+    rd_state[1:0]   = chst_state[ctx_index];
+    rd_state[5:4]   = chst_gen[ctx_index];
+    rd_state[6]     = chst_fail_valid[ctx_index];
+    rd_state[9:8]   = chst_fail_gen[ctx_index];
+    rd_state[23:16] = 8'(vin_regs_inflight[ctx_index]);
+  end
+
+  always_comb begin
+    rd_global = '0;
+    unique case (global_index)
+      REG_ID:         rd_global = ID_VALUE;
+      REG_BUILD:      rd_global = BUILD_VALUE;
+      REG_LATENCY:    rd_global = LATENCY_VALUE;
+      REG_STATUS:     rd_global = 32'(status_q);
+      REG_IRQ_ENABLE: rd_global = 32'(irq_enable_q);
+      REG_HOLD_LIMIT: rd_global = 32'(hold_limit_q);
+      default: begin
+        if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + 6'(NCNT)) begin
+          rd_global = cnt_q[4'(global_index-REG_CNT_FIRST)];
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    rd_ctx = '0;
+    unique case (ctx_offset)
+      CTX_MODE:        rd_ctx = rd_mode[ctx_index];
+      CTX_N0:          rd_ctx = shadow[ctx_index].n0;
+      4'h2:            rd_ctx = rd_llr[ctx_index];
+      4'h3:            rd_ctx = rd_label0[ctx_index];
+      4'h4:            rd_ctx = rd_label1[ctx_index];
+      4'h5:            rd_ctx = rd_store[ctx_index];
+      CTX_ARM:         rd_ctx = rd_arm[ctx_index];
+      CTX_STATE:       rd_ctx = rd_state;
+      CTX_SIGMA:       rd_ctx = rd_sigma[ctx_index];
+      CTX_DERIVED:     rd_ctx = rd_derived[ctx_index];
+      CTX_ACTIVE_MODE: rd_ctx = rd_active_mode[ctx_index];
+      CTX_ACTIVE_N0:   rd_ctx = regs_mode_active[ctx_index].n0;
+      CTX_CNT:         rd_ctx = cnt_ctx_q[ctx_index];
+      default:         rd_ctx = '0;
+    endcase
+  end
+
+  always_comb begin
+    apb_prdata = '0;
+    if (transfer && !apb_pwrite && mapped && !write_only) begin
+      apb_prdata = addr_ctx ? rd_ctx : rd_global;
+    end
+  end
+
+endmodule

@@ -1,0 +1,224 @@
+// =============================================================================
+// dmd_regs_ctx.sv : shadow and active mode registers of one context
+// =============================================================================
+
+module dmd_regs_ctx
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB write, already decoded to this context
+    input logic        ctx_wr_en,
+    input logic [ 3:0] ctx_wr_offset,
+    input logic [31:0] ctx_wr_data,
+    input logic [31:0] ctx_wr_mask,
+
+    // N0 and derived terms
+    input logic               ctx_n0_en,
+    input logic [   N0_W-1:0] ctx_n0_value,
+    input logic [SIGMA_W-1:0] ctx_n0_sigma,
+    input logic [   SH_W-1:0] ctx_n0_ped_shift,
+    input logic [  INV_W-1:0] ctx_n0_inv,
+
+    // Commit of this context
+    input logic             ctx_commit,
+    input logic [GEN_W-1:0] ctx_commit_gen,
+
+    // Modes
+    output ctx_mode_t             ctx_mode_shadow,
+    output ctx_mode_t             ctx_mode_active,
+    output logic                  ctx_arm,
+    output logic      [GEN_W-1:0] ctx_arm_gen,
+
+    // Readback words
+    output logic [31:0] ctx_rd_mode,
+    output logic [31:0] ctx_rd_llr,
+    output logic [31:0] ctx_rd_label0,
+    output logic [31:0] ctx_rd_label1,
+    output logic [31:0] ctx_rd_store,
+    output logic [31:0] ctx_rd_arm,
+    output logic [31:0] ctx_rd_sigma,
+    output logic [31:0] ctx_rd_derived,
+    output logic [31:0] ctx_rd_active_mode
+);
+
+  // ---------------------------------------------------------------------------
+  // Word offsets
+  // ---------------------------------------------------------------------------
+  localparam logic [3:0] OFS_MODE = 4'h0;
+  localparam logic [3:0] OFS_LLR = 4'h2;
+  localparam logic [3:0] OFS_LABEL0 = 4'h3;
+  localparam logic [3:0] OFS_LABEL1 = 4'h4;
+  localparam logic [3:0] OFS_STORE = 4'h5;
+  localparam logic [3:0] OFS_ARM = 4'h6;
+
+  // ---------------------------------------------------------------------------
+  // Reset mode
+  // ---------------------------------------------------------------------------
+  // The derived terms of N0 = 256 are SIGMA = 256, E = 8 and N0_INV = 2^16.
+  localparam ctx_mode_t MODE_RESET = '{
+      nss: NSS_W'(1),
+      mods: '0,
+      k: K_W'(1),
+      m: '0,
+      n0: N0_W'(256),
+      sigma: SIGMA_W'(256),
+      ped_shift: SH_W'(4),
+      n0_inv: INV_W'(65536),
+      llr_scale: SCALE_W'(16),
+      clip: CLIP_W'(127),
+      label_map: {
+        MAP_W'(11),
+        MAP_W'(10),
+        MAP_W'(9),
+        MAP_W'(8),
+        MAP_W'(7),
+        MAP_W'(6),
+        MAP_W'(5),
+        MAP_W'(4),
+        MAP_W'(3),
+        MAP_W'(2),
+        MAP_W'(1),
+        MAP_W'(0)
+      },
+      label_inv: '0,
+      base: '0,
+      length: LEN_W'(64)
+  };
+
+  ctx_mode_t             shadow_q;
+  ctx_mode_t             active_q;
+  logic                  arm_q;
+  logic      [GEN_W-1:0] arm_gen_q;
+  logic                  copy;
+
+  // ---------------------------------------------------------------------------
+  // Field packing
+  // ---------------------------------------------------------------------------
+  // The packer reads only the MODE fields of the struct
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] pack_mode(ctx_mode_t mode);
+    logic [31:0] word;
+    word        = '0;
+    word[2:0]   = mode.nss;
+    word[6:4]   = mode.mods[0];
+    word[10:8]  = mode.mods[1];
+    word[14:12] = mode.mods[2];
+    word[18:16] = mode.mods[3];
+    word[24:20] = mode.k;
+    word[28:25] = mode.m;
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctx_rd_mode        = pack_mode(shadow_q);
+  assign ctx_rd_active_mode = pack_mode(active_q);
+  assign ctx_rd_llr         = {17'd0, shadow_q.clip, shadow_q.llr_scale};
+  assign ctx_rd_label0      = shadow_q.label_map[7:0];
+  assign ctx_rd_label1      = {4'd0, shadow_q.label_inv, shadow_q.label_map[11:8]};
+  assign ctx_rd_store       = {4'd0, shadow_q.length, 5'd0, shadow_q.base};
+  assign ctx_rd_arm         = {26'd0, arm_gen_q, 3'd0, arm_q};
+  assign ctx_rd_sigma       = {12'd0, shadow_q.sigma};
+  assign ctx_rd_derived     = {7'd0, shadow_q.n0_inv, 3'd0, shadow_q.ped_shift};
+
+  // ---------------------------------------------------------------------------
+  // Byte-merged write words
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] merge(logic [31:0] old_word, logic [31:0] new_word,
+                                        logic [31:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  // Bits outside the listed fields of a merged word are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] wr_mode;
+  logic [31:0] wr_llr;
+  logic [31:0] wr_label0;
+  logic [31:0] wr_label1;
+  logic [31:0] wr_store;
+  logic [31:0] wr_arm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr_mode   = merge(ctx_rd_mode, ctx_wr_data, ctx_wr_mask);
+  assign wr_llr    = merge(ctx_rd_llr, ctx_wr_data, ctx_wr_mask);
+  assign wr_label0 = merge(ctx_rd_label0, ctx_wr_data, ctx_wr_mask);
+  assign wr_label1 = merge(ctx_rd_label1, ctx_wr_data, ctx_wr_mask);
+  assign wr_store  = merge(ctx_rd_store, ctx_wr_data, ctx_wr_mask);
+  assign wr_arm    = merge(ctx_rd_arm, ctx_wr_data, ctx_wr_mask);
+
+  // ---------------------------------------------------------------------------
+  // Shadow
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= MODE_RESET;
+    end else begin
+      if (ctx_wr_en && ctx_wr_offset == OFS_MODE) begin
+        shadow_q.nss     <= wr_mode[2:0];
+        shadow_q.mods[0] <= wr_mode[6:4];
+        shadow_q.mods[1] <= wr_mode[10:8];
+        shadow_q.mods[2] <= wr_mode[14:12];
+        shadow_q.mods[3] <= wr_mode[18:16];
+        shadow_q.k       <= wr_mode[24:20];
+        shadow_q.m       <= wr_mode[28:25];
+      end
+      if (ctx_wr_en && ctx_wr_offset == OFS_LLR) begin
+        shadow_q.llr_scale <= wr_llr[7:0];
+        shadow_q.clip      <= wr_llr[14:8];
+      end
+      if (ctx_wr_en && ctx_wr_offset == OFS_LABEL0) begin
+        shadow_q.label_map[7:0] <= wr_label0;
+      end
+      if (ctx_wr_en && ctx_wr_offset == OFS_LABEL1) begin
+        shadow_q.label_map[11:8] <= wr_label1[15:0];
+        shadow_q.label_inv       <= wr_label1[27:16];
+      end
+      if (ctx_wr_en && ctx_wr_offset == OFS_STORE) begin
+        shadow_q.base   <= wr_store[10:0];
+        shadow_q.length <= wr_store[27:16];
+      end
+      if (ctx_n0_en) begin
+        shadow_q.n0        <= ctx_n0_value;
+        shadow_q.sigma     <= ctx_n0_sigma;
+        shadow_q.ped_shift <= ctx_n0_ped_shift;
+        shadow_q.n0_inv    <= ctx_n0_inv;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arm and active copy
+  // ---------------------------------------------------------------------------
+  // The copy takes the shadow as it was before this cycle's APB write, and an
+  // ARM write in the commit cycle overrides the clear.
+  assign copy = ctx_commit && arm_q && (arm_gen_q == ctx_commit_gen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q     <= 1'b0;
+      arm_gen_q <= '0;
+    end else begin
+      if (ctx_wr_en && ctx_wr_offset == OFS_ARM) begin
+        arm_q     <= wr_arm[0];
+        arm_gen_q <= wr_arm[5:4];
+      end else if (copy) begin
+        arm_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= MODE_RESET;
+    end else if (copy) begin
+      active_q <= shadow_q;
+    end
+  end
+
+  assign ctx_mode_shadow = shadow_q;
+  assign ctx_mode_active = active_q;
+  assign ctx_arm         = arm_q;
+  assign ctx_arm_gen     = arm_gen_q;
+
+endmodule

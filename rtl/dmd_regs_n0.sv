@@ -1,0 +1,181 @@
+// =============================================================================
+// dmd_regs_n0.sv : bit-serial derivation of the N0 noise terms
+// =============================================================================
+
+module dmd_regs_n0
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Request
+    input  logic             n0_start,
+    input  logic [ N0_W-1:0] n0_start_value,
+    input  logic [CTX_W-1:0] n0_start_ctx,
+    output logic             n0_busy,
+
+    // Result, one cycle
+    output logic               n0_done,
+    output logic [  CTX_W-1:0] n0_done_ctx,
+    output logic [   N0_W-1:0] n0_done_value,
+    output logic [SIGMA_W-1:0] n0_done_sigma,
+    output logic [   SH_W-1:0] n0_done_ped_shift,
+    output logic [  INV_W-1:0] n0_done_inv
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int EXP_W = 5;
+  localparam int RAD_W = N0_W + 8;
+  localparam int ROOT_REM_W = SIGMA_W + 3;
+  localparam int DIV_REM_W = N0_W + 1;
+  localparam int ITER_W = 5;
+  localparam int SQRT_STEPS = SIGMA_W;
+  localparam int DIV_STEPS = INV_W;
+  localparam logic [EXP_W-1:0] EXP_BIAS = 5'd4;
+
+  typedef enum logic [2:0] {
+    N0_IDLE = 3'd0,
+    N0_LEAD = 3'd1,
+    N0_NORM = 3'd2,
+    N0_RUN  = 3'd3,
+    N0_DONE = 3'd4
+  } n0_state_e;
+
+  n0_state_e                  state_q;
+  logic      [    ITER_W-1:0] iter_q;
+  logic      [     CTX_W-1:0] ctx_q;
+  logic      [      N0_W-1:0] value_q;
+  logic      [     EXP_W-1:0] exp_q;
+  logic      [      N0_W-1:0] divisor_q;
+  logic      [      N0_W-1:0] div_rem_q;
+  logic      [     INV_W-1:0] quot_q;
+  logic      [     RAD_W-1:0] rad_q;
+  logic      [ROOT_REM_W-3:0] root_rem_q;
+  logic      [   SIGMA_W-1:0] root_q;
+
+  // ---------------------------------------------------------------------------
+  // Leading one
+  // ---------------------------------------------------------------------------
+  logic      [     EXP_W-1:0] lead_pos;
+
+  always_comb begin
+    lead_pos = '0;
+    for (int b = 0; b < N0_W; b++) begin
+      if (value_q[b]) begin
+        lead_pos = EXP_W'(b);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Square root step, two radicand bits per cycle
+  // ---------------------------------------------------------------------------
+  logic [ROOT_REM_W-1:0] root_partial;
+  logic [ROOT_REM_W-1:0] root_trial;
+  logic                  root_take;
+
+  assign root_partial = {root_rem_q, rad_q[RAD_W-1-:2]};
+  assign root_trial   = {1'b0, root_q, 2'b01};
+  assign root_take    = (root_partial >= root_trial);
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal step, one quotient bit per cycle
+  // ---------------------------------------------------------------------------
+  logic [DIV_REM_W-1:0] div_partial;
+  logic                 div_take;
+
+  assign div_partial = {div_rem_q, 1'b0};
+  assign div_take    = (div_partial >= {1'b0, divisor_q});
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= N0_IDLE;
+      iter_q  <= '0;
+      ctx_q   <= '0;
+    end else begin
+      unique case (state_q)
+        N0_IDLE: begin
+          if (n0_start) begin
+            state_q <= N0_LEAD;
+            ctx_q   <= n0_start_ctx;
+          end
+        end
+        N0_LEAD: begin
+          state_q <= N0_NORM;
+        end
+        N0_NORM: begin
+          state_q <= N0_RUN;
+          iter_q  <= '0;
+        end
+        N0_RUN: begin
+          iter_q <= iter_q + 1'b1;
+          if (iter_q == ITER_W'(SQRT_STEPS - 1)) begin
+            state_q <= N0_DONE;
+          end
+        end
+        default: begin
+          state_q <= N0_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Datapath, qualified by the sequencer state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (state_q == N0_IDLE && n0_start) begin
+      value_q <= n0_start_value;
+    end
+
+    if (state_q == N0_LEAD) begin
+      exp_q <= lead_pos;
+    end
+
+    if (state_q == N0_NORM) begin
+      divisor_q  <= value_q << (EXP_W'(N0_W - 1) - exp_q);
+      div_rem_q  <= N0_W'(1) << (N0_W - 2);
+      quot_q     <= '0;
+      rad_q      <= {value_q, 8'd0};
+      root_rem_q <= '0;
+      root_q     <= '0;
+    end
+
+    if (state_q == N0_RUN) begin
+      rad_q <= rad_q << 2;
+      if (root_take) begin
+        root_rem_q <= (ROOT_REM_W - 2)'(root_partial - root_trial);
+        root_q     <= {root_q[SIGMA_W-2:0], 1'b1};
+      end else begin
+        root_rem_q <= (ROOT_REM_W - 2)'(root_partial);
+        root_q     <= {root_q[SIGMA_W-2:0], 1'b0};
+      end
+
+      if (iter_q < ITER_W'(DIV_STEPS)) begin
+        quot_q <= {quot_q[INV_W-2:0], div_take};
+        if (div_take) begin
+          div_rem_q <= N0_W'(div_partial - {1'b0, divisor_q});
+        end else begin
+          div_rem_q <= N0_W'(div_partial);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign n0_busy           = (state_q != N0_IDLE);
+  assign n0_done           = (state_q == N0_DONE);
+  assign n0_done_ctx       = ctx_q;
+  assign n0_done_value     = value_q;
+  assign n0_done_sigma     = root_q;
+  assign n0_done_ped_shift = exp_q - EXP_BIAS;
+  assign n0_done_inv       = quot_q;
+
+endmodule
