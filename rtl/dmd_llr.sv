@@ -1,0 +1,590 @@
+// =============================================================================
+// dmd_llr.sv : max-log LLRs, labels and hard decisions
+// =============================================================================
+
+module dmd_llr
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input slot_meta_t           stage_llr_meta,
+    // Only the permutation and the modulations are needed after detection
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lattice_t             stage_llr_lat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input surv_t      [PAR-1:0] stage_llr_surv,
+    input zfpen_t     [PAR-1:0] stage_llr_pen,
+
+    output logic     llr_out_valid,
+    output llr_rec_t llr_out_rec
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int LEVELS = $clog2(PAR);
+  localparam int CAND_POW = 1 << LEVELS;
+  localparam int HALF = CAND_POW / 2;
+  localparam int MAG_W = LLR_W - 1;
+  localparam int ABS_LO_W = (PED_W + 1) / 2;
+  localparam int ABS_HI_W = PED_W - ABS_LO_W;
+  localparam int PP_LO_W = ABS_LO_W + FACTOR_W + 1;
+  localparam int PP_HI_W = ABS_HI_W + FACTOR_W;
+  localparam int PROD_W = PED_W + FACTOR_W + 1;
+  localparam int ROUND_SH = 24;
+  localparam int QUOT_W = PROD_W - ROUND_SH;
+  localparam int COUNT_W = 6;
+  localparam int NAT_BITS = NSS_MAX * 2 * BITS_MAX;
+  localparam int SEL_J_W = $clog2(BITS_MAX);
+
+  localparam logic [PP_LO_W-1:0] ROUND_HALF = PP_LO_W'(1) << (ROUND_SH - 1);
+  localparam logic [MAG_W-1:0] MAG_MAX = '1;
+
+  typedef logic [KEY_W-1:0] key_t;
+  localparam key_t KEY_NONE = '1;
+
+  // One entry per natural bit: [position][axis][label bit, MSB first]
+  typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_bits_t;
+  typedef key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_keys_t;
+
+  typedef struct packed {
+    nat_keys_t l0;
+    nat_keys_t l1;
+  } hyp_t;
+
+  typedef struct packed {
+    key_t      key;
+    nat_bits_t bits;
+  } best_t;
+
+  typedef enum logic [1:0] {
+    CLS_NONE = 2'd0,
+    CLS_BOTH = 2'd1,
+    CLS_CLIP = 2'd2
+  } llr_class_e;
+
+  typedef struct packed {
+    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+  } lat_part_t;
+
+  // Selection of one output bit from the natural bits of a position
+  typedef struct packed {
+    logic               ok;
+    logic               axis;
+    logic [SEL_J_W-1:0] j;
+  } out_sel_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned axis_bits(logic [MOD_W-1:0] mod);
+    return (mod > MOD_W'(BITS_MAX - 1)) ? BITS_MAX : int'(mod) + 1;
+  endfunction
+
+  // Gray label of a level, left aligned so that bit j (MSB first) is [5 - j]
+  function automatic logic [BITS_MAX-1:0] gray_label(level_t level, logic [MOD_W-1:0] mod);
+    logic        [BITS_MAX-1:0] half;
+    logic        [BITS_MAX-1:0] index;
+    logic        [BITS_MAX-1:0] mask;
+    int unsigned                bits;
+    bits  = axis_bits(mod);
+    half  = BITS_MAX'(level >>> 1);
+    mask  = BITS_MAX'((1 << bits) - 1);
+    index = (half & mask) ^ BITS_MAX'(1 << (bits - 1));
+    return (index ^ (index >> 1)) << (BITS_MAX - bits);
+  endfunction
+
+  function automatic key_t key_min(key_t a, key_t b);
+    return (b < a) ? b : a;
+  endfunction
+
+  function automatic hyp_t hyp_min(hyp_t a, hyp_t b);
+    hyp_t result;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          result.l0[p][a_x][j] = key_min(a.l0[p][a_x][j], b.l0[p][a_x][j]);
+          result.l1[p][a_x][j] = key_min(a.l1[p][a_x][j], b.l1[p][a_x][j]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // The left entry holds the lower rank and wins a tie
+  function automatic best_t best_min(best_t a, best_t b);
+    return (b.key < a.key) ? b : a;
+  endfunction
+
+  // Count per axis first, then add the axis counts
+  function automatic logic [COUNT_W-1:0] popcount(logic [NAT_BITS-1:0] flags);
+    logic [COUNT_W-1:0] group [2*NSS_MAX];
+    logic [COUNT_W-1:0] count;
+    for (int g = 0; g < 2 * NSS_MAX; g++) begin
+      group[g] = '0;
+      for (int j = 0; j < BITS_MAX; j++) begin
+        group[g] = group[g] + COUNT_W'(flags[g*BITS_MAX+j]);
+      end
+    end
+    count = '0;
+    for (int g = 0; g < 2 * NSS_MAX; g++) begin
+      count = count + group[g];
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: labels, counter-hypotheses, first minimum level
+  // ---------------------------------------------------------------------------
+  logic       [NSS_MAX-1:0][1:0] s1_zf_layer;
+  hyp_t                          s1_hyp      [CAND_POW];
+  best_t                         s1_best     [CAND_POW];
+  logic                          s1_valid_q;
+  slot_meta_t                    s1_meta_q;
+  lat_part_t                     s1_lat_q;
+  hyp_t                          s1_hyp_q    [    HALF];
+  best_t                         s1_best_q   [    HALF];
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        int layer;
+        int nss;
+        int m;
+        layer = 2 * (NSS_MAX - 1 - p) + a_x;
+        nss = int'(stage_llr_meta.dmode.nss);
+        m = int'(stage_llr_meta.dmode.m);
+        s1_zf_layer[p][a_x] = (layer < 2 * nss) && (layer >= 2 * nss - m);
+      end
+    end
+  end
+
+  // Own and counter-hypotheses of one candidate, father terms unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void candidate(
+      input surv_t surv, input zfpen_t pen, input logic [NSS_MAX-1:0][1:0] zf_layer,
+      input logic [NSS_MAX-1:0][MOD_W-1:0] mods, output hyp_t hyp, output best_t best);
+    key_t own_key;
+    own_key  = {1'b0, surv.ped};
+    hyp.l0   = {NAT_BITS{KEY_NONE}};
+    hyp.l1   = {NAT_BITS{KEY_NONE}};
+    best.key = {!surv.valid, surv.ped};
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        logic [BITS_MAX-1:0] label;
+        label = gray_label(surv.sym[p][a_x], mods[p]);
+        for (int j = 0; j < BITS_MAX; j++) begin
+          logic           bit_value;
+          logic [PED_W:0] flip_sum;
+          key_t           flip_key;
+          bit_value = label[BITS_MAX-1-j];
+          best.bits[p][a_x][j] = bit_value;
+          flip_sum = {1'b0, surv.ped} + {1'b0, pen[p][a_x][j]};
+          flip_key = flip_sum[PED_W] ? {1'b0, PED_MAX} : {1'b0, flip_sum[PED_W-1:0]};
+          if (!zf_layer[p][a_x]) begin
+            flip_key = KEY_NONE;
+          end
+          if (surv.valid) begin
+            hyp.l0[p][a_x][j] = bit_value ? flip_key : own_key;
+            hyp.l1[p][a_x][j] = bit_value ? own_key : flip_key;
+          end
+        end
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int c = 0; c < PAR; c++) begin
+      candidate(stage_llr_surv[c], stage_llr_pen[c], s1_zf_layer, stage_llr_lat.mods, s1_hyp[c],
+                s1_best[c]);
+    end
+    for (int c = PAR; c < CAND_POW; c++) begin
+      s1_hyp[c].l0 = {NAT_BITS{KEY_NONE}};
+      s1_hyp[c].l1 = {NAT_BITS{KEY_NONE}};
+      s1_best[c].key = KEY_NONE;
+      s1_best[c].bits = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= stage_llr_meta.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_llr_meta.valid) begin
+      s1_meta_q     <= stage_llr_meta;
+      s1_lat_q.perm <= stage_llr_lat.perm;
+      s1_lat_q.mods <= stage_llr_lat.mods;
+      for (int i = 0; i < HALF; i++) begin
+        s1_hyp_q[i]  <= hyp_min(s1_hyp[2*i], s1_hyp[2*i+1]);
+        s1_best_q[i] <= best_min(s1_best[2*i], s1_best[2*i+1]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: remaining minimum levels of the slot
+  // ---------------------------------------------------------------------------
+  hyp_t       s2_hyp         [HALF];
+  best_t      s2_best        [HALF];
+  logic       s2_valid_q;
+  slot_meta_t s2_meta_q;
+  lat_part_t  s2_lat_q;
+  hyp_t       s2_hyp_q;
+  best_t      s2_best_q;
+  hyp_t       s2_prev_hyp_q;
+  best_t      s2_prev_best_q;
+
+  always_comb begin
+    s2_hyp  = s1_hyp_q;
+    s2_best = s1_best_q;
+    for (int width = HALF; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        s2_hyp[i]  = hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
+        s2_best[i] = best_min(s2_best[2*i], s2_best[2*i+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_meta_q <= s1_meta_q;
+      s2_lat_q  <= s1_lat_q;
+      s2_hyp_q  <= s2_hyp[0];
+      s2_best_q <= s2_best[0];
+    end
+  end
+
+  // The first slot of a vector waits here for its second slot
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s2_prev_hyp_q  <= s2_hyp_q;
+      s2_prev_best_q <= s2_best_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: slot merge, differences and classes
+  // ---------------------------------------------------------------------------
+  logic                                                   s3_merge;
+  hyp_t                                                   s3_hyp;
+  nat_bits_t                                              s3_best_bits;
+  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] s3_abs;
+  llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]            s3_class;
+  nat_bits_t                                              s3_neg;
+  nat_bits_t                                              s3_used;
+
+  typedef struct packed {
+    slot_meta_t                                       meta;
+    lat_part_t                                        lat;
+    logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] abs_diff;
+    llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]      cls;
+    nat_bits_t                                        neg;
+    nat_bits_t                                        hard;
+  } diff_t;
+
+  logic  s3_valid_q;
+  diff_t s3_q;
+  logic  s3_delay_valid_q;
+  diff_t s3_delay_q;
+
+  assign s3_merge = (SLOTS_MAX > 1) && s2_meta_q.second;
+
+  always_comb begin
+    s3_hyp       = s2_hyp_q;
+    s3_best_bits = s2_best_q.bits;
+    if (s3_merge) begin
+      s3_hyp = hyp_min(s2_prev_hyp_q, s2_hyp_q);
+      if (s2_best_q.key < s2_prev_best_q.key) begin
+        s3_best_bits = s2_best_q.bits;
+      end else begin
+        s3_best_bits = s2_prev_best_q.bits;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          key_t             l0;
+          key_t             l1;
+          logic [  PED_W:0] up;
+          logic [PED_W-1:0] down;
+          l0 = s3_hyp.l0[p][a_x][j];
+          l1 = s3_hyp.l1[p][a_x][j];
+          up = {1'b0, l1[PED_W-1:0]} - {1'b0, l0[PED_W-1:0]};
+          down = l0[PED_W-1:0] - l1[PED_W-1:0];
+          s3_used[p][a_x][j] = (p >= NSS_MAX - int'(s2_meta_q.dmode.nss)) &&
+              (j < int'(axis_bits(s2_lat_q.mods[p])));
+          s3_abs[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
+          if (!s3_used[p][a_x][j]) begin
+            s3_class[p][a_x][j] = CLS_NONE;
+            s3_neg[p][a_x][j]   = 1'b0;
+          end else if (l0[PED_W]) begin
+            s3_class[p][a_x][j] = CLS_CLIP;
+            s3_neg[p][a_x][j]   = 1'b1;
+          end else if (l1[PED_W]) begin
+            s3_class[p][a_x][j] = CLS_CLIP;
+            s3_neg[p][a_x][j]   = 1'b0;
+          end else begin
+            s3_class[p][a_x][j] = CLS_BOTH;
+            s3_neg[p][a_x][j]   = up[PED_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q       <= 1'b0;
+      s3_delay_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q       <= s2_valid_q;
+      s3_delay_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_q.meta     <= s2_meta_q;
+      s3_q.lat      <= s2_lat_q;
+      s3_q.abs_diff <= s3_abs;
+      s3_q.cls      <= s3_class;
+      s3_q.neg      <= s3_neg;
+      s3_q.hard     <= s3_best_bits & s3_used;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      s3_delay_q <= s3_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: one-slot and two-slot vectors align, scale partial products
+  // ---------------------------------------------------------------------------
+  logic                                    s4_pick_second;
+  logic                                    s4_in_valid;
+  diff_t                                   s4_in;
+  logic     [NAT_BITS-1:0]                 s4_clip_flags;
+  out_sel_t [ NSS_MAX-1:0][LABEL_BITS-1:0] s4_sel;
+  logic     [ NSS_MAX-1:0][   NSS_MAX-1:0] s4_match;
+
+  typedef struct packed {
+    slot_meta_t                                  meta;
+    llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0] cls;
+    nat_bits_t                                   neg;
+    nat_bits_t                                   hard;
+    logic [COUNT_W-1:0]                          clip_count;
+    out_sel_t [NSS_MAX-1:0][LABEL_BITS-1:0]      sel;
+    logic [NSS_MAX-1:0][NSS_MAX-1:0]             match;
+  } side_t;
+
+  logic                                                s4_valid_q;
+  side_t                                               s4_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_LO_W-1:0] s4_pp_lo_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_HI_W-1:0] s4_pp_hi_q;
+
+  assign s4_pick_second = s3_valid_q && s3_q.meta.second;
+  assign s4_in = s4_pick_second ? s3_q : s3_delay_q;
+  assign s4_in_valid = s4_pick_second || (s3_delay_valid_q && !s3_delay_q.meta.two_slot);
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          s4_clip_flags[(p*2+a_x)*BITS_MAX+j] = (s4_in.cls[p][a_x][j] == CLS_CLIP);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      int unsigned bits;
+      bits = axis_bits(s4_in.lat.mods[p]);
+      for (int k = 0; k < LABEL_BITS; k++) begin
+        int unsigned source;
+        source = int'(s4_in.meta.lmode.label_map[k]);
+        s4_sel[p][k].ok = (source < 2 * bits);
+        s4_sel[p][k].axis = (source >= bits);
+        s4_sel[p][k].j = SEL_J_W'((source >= bits) ? source - bits : source);
+      end
+      for (int s = 0; s < NSS_MAX; s++) begin
+        s4_match[s][p] = (int'(s4_in.lat.perm[p]) == s) && (s < int'(s4_in.meta.dmode.nss));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s4_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_in_valid) begin
+      s4_q.meta       <= s4_in.meta;
+      s4_q.cls        <= s4_in.cls;
+      s4_q.neg        <= s4_in.neg;
+      s4_q.hard       <= s4_in.hard;
+      s4_q.clip_count <= popcount(s4_clip_flags);
+      s4_q.sel        <= s4_sel;
+      s4_q.match      <= s4_match;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a_x = 0; a_x < 2; a_x++) begin
+          for (int j = 0; j < BITS_MAX; j++) begin
+            s4_pp_lo_q[p][a_x][j] <= PP_LO_W'(s4_in.abs_diff[p][a_x][j][ABS_LO_W-1:0]) *
+                PP_LO_W'(s4_in.meta.lmode.llr_factor) + ROUND_HALF;
+            s4_pp_hi_q[p][a_x][j] <= PP_HI_W'(s4_in.abs_diff[p][a_x][j][PED_W-1:ABS_LO_W]) *
+                PP_HI_W'(s4_in.meta.lmode.llr_factor);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: products, rounding, saturation and clipping
+  // ---------------------------------------------------------------------------
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s5_mag;
+  logic      [  NAT_BITS-1:0]                                          s5_sat_flags;
+  logic      [     MAG_W-1:0]                                          s5_clip_mag;
+  logic                                                                s5_valid_q;
+  vtag_t                                                               s5_tag_q;
+  logic      [LABEL_BITS-1:0]                                          s5_inv_q;
+  nat_bits_t                                                           s5_neg_q;
+  nat_bits_t                                                           s5_hard_q;
+  logic      [   COUNT_W-1:0]                                          s5_clip_count_q;
+  out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s5_sel_q;
+  logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s5_match_q;
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s5_mag_q;
+  logic      [  NAT_BITS-1:0]                                          s5_sat_flags_q;
+
+  if (MAG_W >= CLIP_W) begin : g_clip_fits
+    assign s5_clip_mag = MAG_W'(s4_q.meta.lmode.clip);
+  end else begin : g_clip_limit
+    assign s5_clip_mag = (s4_q.meta.lmode.clip > CLIP_W'(MAG_MAX)) ? MAG_MAX :
+        MAG_W'(s4_q.meta.lmode.clip);
+  end
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          logic [PROD_W-1:0] sum;
+          logic [QUOT_W-1:0] quotient;
+          logic              saturated;
+          sum = (PROD_W'(s4_pp_hi_q[p][a_x][j]) << ABS_LO_W) + PROD_W'(s4_pp_lo_q[p][a_x][j]);
+          quotient = QUOT_W'(sum >> ROUND_SH);
+          saturated = (quotient > QUOT_W'(MAG_MAX));
+          s5_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s4_q.cls[p][a_x][j] == CLS_BOTH);
+          case (s4_q.cls[p][a_x][j])
+            CLS_BOTH: s5_mag[p][a_x][j] = saturated ? MAG_MAX : quotient[MAG_W-1:0];
+            CLS_CLIP: s5_mag[p][a_x][j] = s5_clip_mag;
+            default:  s5_mag[p][a_x][j] = '0;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      s5_tag_q        <= s4_q.meta.tag;
+      s5_inv_q        <= s4_q.meta.lmode.label_inv;
+      s5_neg_q        <= s4_q.neg;
+      s5_hard_q       <= s4_q.hard;
+      s5_clip_count_q <= s4_q.clip_count;
+      s5_sel_q        <= s4_q.sel;
+      s5_match_q      <= s4_q.match;
+      s5_mag_q        <= s5_mag;
+      s5_sat_flags_q  <= s5_sat_flags;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: label map, inversion and stream order
+  // ---------------------------------------------------------------------------
+  rec_data_t s6_data;
+  logic      s6_ok;
+
+  assign s6_ok = (s5_tag_q.status == ST_OK);
+
+  always_comb begin
+    s6_data = '0;
+    for (int s = 0; s < NSS_MAX; s++) begin
+      for (int k = 0; k < LABEL_BITS; k++) begin
+        logic             present;
+        logic [MAG_W-1:0] mag;
+        logic             neg;
+        logic             hard;
+        present = 1'b0;
+        mag = '0;
+        neg = 1'b0;
+        hard = 1'b0;
+        for (int p = 0; p < NSS_MAX; p++) begin
+          out_sel_t sel;
+          sel = s5_sel_q[p][k];
+          if (s5_match_q[s][p] && sel.ok) begin
+            present = 1'b1;
+            mag     = mag | s5_mag_q[p][sel.axis][sel.j];
+            neg     = neg | s5_neg_q[p][sel.axis][sel.j];
+            hard    = hard | s5_hard_q[p][sel.axis][sel.j];
+          end
+        end
+        if (present && s6_ok) begin
+          neg = neg ^ s5_inv_q[k];
+          s6_data.llr[s][k] = neg ? -LLR_W'(mag) : LLR_W'(mag);
+          s6_data.hard[s][k] = hard ^ s5_inv_q[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_out_valid <= 1'b0;
+    end else begin
+      llr_out_valid <= s5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s5_valid_q) begin
+      llr_out_rec.tag        <= s5_tag_q;
+      llr_out_rec.data       <= s6_data;
+      llr_out_rec.sat_count  <= s6_ok ? popcount(s5_sat_flags_q) : '0;
+      llr_out_rec.clip_count <= s6_ok ? s5_clip_count_q : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// =============================================================================
+// dmd_vin.sv : vector stream admission and store read
+// =============================================================================
+
+module dmd_vin
+  import dmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Vector stream
+    input  logic                  vec_tvalid,
+    output logic                  vec_tready,
+    input  logic [         127:0] vec_tdata,
+    input  logic                  vec_tlast,
+    input  logic [VEC_USER_W-1:0] vec_tuser,
+
+    // Context modes and states
+    input ctx_mode_t  [  NCTX-1:0]            regs_mode_active,
+    input logic       [HOLD_W-1:0]            regs_hold_limit,
+    input ctx_state_e [  NCTX-1:0]            chst_state,
+    input logic       [  NCTX-1:0][GEN_W-1:0] chst_gen,
+    input logic       [  NCTX-1:0]            chst_fail_valid,
+    input logic       [  NCTX-1:0][GEN_W-1:0] chst_fail_gen,
+    // The pending flag already shows as DRAIN in chst_state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [  NCTX-1:0]            chin_pending,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input entry_t                             chst_vin_rd_entry,
+
+    // Output buffer returns
+    input logic             out_vin_credit,
+    input logic             out_vin_done,
+    input logic [CTX_W-1:0] out_vin_done_ctx,
+
+    output logic [NCTX-1:0] vin_chin_idle,
+
+    // Store read and hold expiry
+    output logic              vin_chst_rd_en,
+    output logic [ADDR_W-1:0] vin_chst_rd_addr,
+    output logic              vin_chst_fail_valid,
+    output logic [ CTX_W-1:0] vin_chst_fail_ctx,
+    output logic [ GEN_W-1:0] vin_chst_fail_gen,
+
+    // Register events
+    output logic                                 vin_regs_accept,
+    output logic        [CTX_W-1:0]              vin_regs_accept_ctx,
+    output rec_status_e                          vin_regs_accept_status,
+    output logic        [ NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
+
+    // Slot to the rotation
+    output slot_meta_t           vin_rot_meta,
+    output cpx16_t     [NRX-1:0] vin_rot_y,
+    output entry_t               vin_rot_entry
+);
+
+  localparam int KPAR_MAX = 8;
+  localparam int SCALE_HALF = SCALE_W / 2;
+  localparam int PP_W = INV_W + SCALE_HALF;
+
+  // Error records travel with the smallest legal mode
+  localparam dmode_t DMODE_ERROR = '{nss: NSS_W'(1), k: K_W'(1), m: '0, ped_shift: '0};
+
+  // ---------------------------------------------------------------------------
+  // Head of the stream
+  // ---------------------------------------------------------------------------
+  logic        [ CTX_W-1:0] head_ctx;
+  logic        [TONE_W-1:0] head_tone;
+  logic        [ GEN_W-1:0] head_gen;
+  // Modulations and noise terms of the mode are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_mode_t                head_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_state_e               head_state;
+  logic                     head_gen_now;
+  logic                     head_gen_next;
+  logic                     head_live;
+  logic                     head_rule_held;
+  rec_status_e              head_rule_status;
+  logic                     head_expired;
+  logic                     head_held;
+  rec_status_e              head_status;
+  logic                     head_two_slot;
+
+  assign head_ctx = vec_tuser[CTX_W-1:0];
+  assign head_tone = vec_tuser[CTX_W+:TONE_W];
+  assign head_gen = vec_tuser[CTX_W+TONE_W+:GEN_W];
+  assign head_mode = regs_mode_active[head_ctx];
+  assign head_state = chst_state[head_ctx];
+  assign head_gen_now = (head_gen == chst_gen[head_ctx]);
+  assign head_gen_next = (head_gen == chst_gen[head_ctx] + GEN_W'(1));
+  assign head_live = (head_state == CTX_READY) || (head_state == CTX_DRAIN);
+
+  // Admission rules, first match wins
+  always_comb begin
+    head_rule_held   = 1'b0;
+    head_rule_status = ST_OK;
+    if (chst_fail_valid[head_ctx] && (chst_fail_gen[head_ctx] == head_gen)) begin
+      head_rule_status = ST_NOCHAN;
+    end else if (head_state == CTX_EMPTY) begin
+      head_rule_held = 1'b1;
+    end else if (head_live && head_gen_now) begin
+      if (LEN_W'(head_tone) >= head_mode.length) begin
+        head_rule_status = ST_RANGE;
+      end
+    end else if (head_live && head_gen_next) begin
+      head_rule_held = 1'b1;
+    end else if ((head_state == CTX_WRITE) && (head_gen_now || head_gen_next)) begin
+      head_rule_held = 1'b1;
+    end else begin
+      head_rule_status = ST_STALE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hold limit
+  // ---------------------------------------------------------------------------
+  logic [HOLD_W-1:0] hold_count_q;
+
+  assign head_expired = (regs_hold_limit != '0) && (hold_count_q >= regs_hold_limit);
+  assign head_held = head_rule_held && !head_expired;
+  assign head_status = head_rule_held ? ST_HOLD : head_rule_status;
+  assign head_two_slot = (K_MAX > KPAR_MAX) && (head_status == ST_OK) &&
+      (head_mode.k > K_W'(KPAR_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Credits, slot and admission
+  // ---------------------------------------------------------------------------
+  logic [D_OUT_W-1:0]              credit_q;
+  logic                            slot_busy_q;
+  logic                            credit_avail;
+  logic                            admit;
+  logic [   NCTX-1:0]              admit_ctx;
+  logic [   NCTX-1:0]              done_ctx;
+  logic [   NCTX-1:0][D_OUT_W-1:0] inflight_q;
+
+  assign credit_avail = (credit_q != '0);
+
+  // Ready is gated by the synchronized reset so that the first transfer can
+  // happen on the edge that ends reset, as the port timing requires.
+  assign vec_tready = rst_n && !slot_busy_q && credit_avail && !head_held;
+  assign admit = vec_tvalid && vec_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+    end else if (vec_tvalid && head_rule_held && !admit) begin
+      if (hold_count_q != '1) begin
+        hold_count_q <= hold_count_q + HOLD_W'(1);
+      end
+    end else begin
+      hold_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q    <= D_OUT_W'(D_OUT);
+      slot_busy_q <= 1'b0;
+    end else begin
+      credit_q    <= credit_q + D_OUT_W'(out_vin_credit) - D_OUT_W'(admit);
+      slot_busy_q <= admit && head_two_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // In-flight counts
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < NCTX; c++) begin : g_ctx
+    assign admit_ctx[c] = admit && (head_ctx == CTX_W'(c));
+    assign done_ctx[c]  = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight_q[c] <= '0;
+      end else if (admit_ctx[c] != done_ctx[c]) begin
+        if (admit_ctx[c]) begin
+          inflight_q[c] <= inflight_q[c] + D_OUT_W'(1);
+        end else begin
+          inflight_q[c] <= inflight_q[c] - D_OUT_W'(1);
+        end
+      end
+    end
+
+    assign vin_chin_idle[c] = (inflight_q[c] == '0) && !admit_ctx[c];
+  end
+
+  assign vin_regs_inflight      = inflight_q;
+
+  // ---------------------------------------------------------------------------
+  // Admission events
+  // ---------------------------------------------------------------------------
+  assign vin_regs_accept        = admit;
+  assign vin_regs_accept_ctx    = head_ctx;
+  assign vin_regs_accept_status = head_status;
+
+  assign vin_chst_fail_valid    = admit && (head_status == ST_HOLD);
+  assign vin_chst_fail_ctx      = head_ctx;
+  assign vin_chst_fail_gen      = head_gen;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: beat register, repeated for the second slot
+  // ---------------------------------------------------------------------------
+  logic                               s1_valid_q;
+  logic                               s1_second_q;
+  logic                               s1_two_slot_q;
+  logic                               s1_read_q;
+  vtag_t                              s1_tag_q;
+  dmode_t                             s1_dmode_q;
+  logic   [    ADDR_W-1:0]            s1_base_q;
+  logic   [     INV_W-1:0]            s1_n0_inv_q;
+  logic   [   SCALE_W-1:0]            s1_scale_q;
+  logic   [    CLIP_W-1:0]            s1_clip_q;
+  logic   [LABEL_BITS-1:0][MAP_W-1:0] s1_label_map_q;
+  logic   [LABEL_BITS-1:0]            s1_label_inv_q;
+  cpx16_t [       NRX-1:0]            s1_y_q;
+  logic                               head_ok;
+
+  assign head_ok = (head_status == ST_OK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q  <= 1'b0;
+      s1_second_q <= 1'b0;
+    end else begin
+      s1_valid_q  <= admit || slot_busy_q;
+      s1_second_q <= slot_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      s1_two_slot_q   <= head_two_slot;
+      s1_read_q       <= head_ok;
+      s1_tag_q.ctx    <= head_ctx;
+      s1_tag_q.tone   <= head_tone;
+      s1_tag_q.gen    <= head_gen;
+      s1_tag_q.last   <= vec_tlast;
+      s1_tag_q.status <= head_status;
+      s1_base_q       <= head_mode.base;
+      if (head_ok) begin
+        s1_dmode_q.nss       <= head_mode.nss;
+        s1_dmode_q.k         <= head_mode.k;
+        s1_dmode_q.m         <= head_mode.m;
+        s1_dmode_q.ped_shift <= head_mode.ped_shift;
+        s1_n0_inv_q          <= head_mode.n0_inv;
+        s1_scale_q           <= head_mode.llr_scale;
+        s1_clip_q            <= head_mode.clip;
+        s1_label_map_q       <= head_mode.label_map;
+        s1_label_inv_q       <= head_mode.label_inv;
+        s1_y_q               <= vec_tdata;
+      end else begin
+        s1_dmode_q     <= DMODE_ERROR;
+        s1_n0_inv_q    <= '0;
+        s1_scale_q     <= '0;
+        s1_clip_q      <= '0;
+        s1_label_map_q <= '0;
+        s1_label_inv_q <= '0;
+        s1_y_q         <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: store address, factor partial products
+  // ---------------------------------------------------------------------------
+  logic                               s2_valid_q;
+  logic                               s2_second_q;
+  logic                               s2_two_slot_q;
+  logic                               s2_read_q;
+  vtag_t                              s2_tag_q;
+  dmode_t                             s2_dmode_q;
+  logic   [      PP_W-1:0]            s2_factor_lo_q;
+  logic   [      PP_W-1:0]            s2_factor_hi_q;
+  logic   [    CLIP_W-1:0]            s2_clip_q;
+  logic   [LABEL_BITS-1:0][MAP_W-1:0] s2_label_map_q;
+  logic   [LABEL_BITS-1:0]            s2_label_inv_q;
+  cpx16_t [       NRX-1:0]            s2_y_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q     <= 1'b0;
+      vin_chst_rd_en <= 1'b0;
+    end else begin
+      s2_valid_q     <= s1_valid_q;
+      vin_chst_rd_en <= s1_valid_q && s1_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      vin_chst_rd_addr <= s1_base_q + ADDR_W'(s1_tag_q.tone);
+      s2_second_q      <= s1_second_q;
+      s2_two_slot_q    <= s1_two_slot_q;
+      s2_read_q        <= s1_read_q;
+      s2_tag_q         <= s1_tag_q;
+      s2_dmode_q       <= s1_dmode_q;
+      s2_factor_lo_q   <= s1_n0_inv_q * s1_scale_q[SCALE_HALF-1:0];
+      s2_factor_hi_q   <= s1_n0_inv_q * s1_scale_q[SCALE_W-1:SCALE_HALF];
+      s2_clip_q        <= s1_clip_q;
+      s2_label_map_q   <= s1_label_map_q;
+      s2_label_inv_q   <= s1_label_inv_q;
+      s2_y_q           <= s1_y_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: store data arrives, slot to the rotation
+  // ---------------------------------------------------------------------------
+  logic       s3_valid_q;
+  logic       s3_read_q;
+  slot_meta_t s3_meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_read_q <= s2_read_q;
+      s3_meta_q.valid <= 1'b1;
+      s3_meta_q.two_slot <= s2_two_slot_q;
+      s3_meta_q.second <= s2_second_q;
+      s3_meta_q.tag <= s2_tag_q;
+      s3_meta_q.dmode <= s2_dmode_q;
+      s3_meta_q.lmode.llr_factor <= FACTOR_W'(s2_factor_lo_q) +
+          (FACTOR_W'(s2_factor_hi_q) << SCALE_HALF);
+      s3_meta_q.lmode.clip <= s2_clip_q;
+      s3_meta_q.lmode.label_map <= s2_label_map_q;
+      s3_meta_q.lmode.label_inv <= s2_label_inv_q;
+      vin_rot_y <= s2_y_q;
+    end
+  end
+
+  always_comb begin
+    vin_rot_meta       = s3_meta_q;
+    vin_rot_meta.valid = s3_valid_q;
+  end
+
+  // Error vectors never read the store
+  assign vin_rot_entry = s3_read_q ? chst_vin_rd_entry : '0;
+
+endmodule
