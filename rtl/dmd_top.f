@@ -1,6 +1,8 @@
 rtl/dmd_pkg.sv
 rtl/dmd_rst_sync.sv
 rtl/dmd_ram_1r1w.sv
+rtl/dmd_merge.sv
+rtl/dmd_ksel.sv
 rtl/dmd_regs_n0.sv
 rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
@@ -9,7 +11,6 @@ rtl/dmd_qrd.sv
 rtl/dmd_chst.sv
 rtl/dmd_vin.sv
 rtl/dmd_rot.sv
-rtl/dmd_ksel.sv
 rtl/dmd_ked.sv
 rtl/dmd_zfl.sv
 rtl/dmd_stage.sv
