@@ -1,0 +1,1344 @@
+// =============================================================================
+// dmd_tb_pkg.sv : top-level testbench models and scoreboard
+// =============================================================================
+
+package dmd_tb_pkg;
+  import dmd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int BEAT_W = 128;
+  localparam logic [31:0] ID_VALUE = 32'h444D_4401;
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_BUILD = 12'h004;
+  localparam logic [11:0] ADDR_LATENCY = 12'h008;
+  localparam int RESET_LOW_EDGES = 4;
+  localparam int RESET_WINDOW_EDGES = 2;
+  localparam int QUIET_RESET_EDGES = 16;
+  localparam int DEFAULT_TIMEOUT = 2_000_000;
+  localparam int DRAIN_EDGES = 2 * LATENCY + 64;
+
+  typedef enum int {
+    STREAM_CHAN = 0,
+    STREAM_VEC  = 1,
+    STREAM_REC  = 2
+  } stream_e;
+
+  typedef enum int {
+    CMD_BEAT,
+    CMD_GAP,
+    CMD_WAIT,
+    CMD_POST,
+    CMD_RESET,
+    CMD_WRITE,
+    CMD_WRITE_ERR,
+    CMD_READ,
+    CMD_POLL,
+    CMD_DELAY,
+    CMD_COUNT
+  } cmd_kind_e;
+
+  typedef struct packed {
+    logic [REC_USER_W-1:0] user;
+    logic                  last;
+    logic [REC_DATA_W-1:0] data;
+  } rec_beat_t;
+
+  typedef string string_q_t[$];
+
+  // ---------------------------------------------------------------------------
+  // One line of a stimulus file
+  // ---------------------------------------------------------------------------
+  class dmd_cmd;
+    cmd_kind_e                  kind;
+    int                         line;
+    logic      [VEC_USER_W-1:0] user;
+    logic                       last;
+    logic      [    BEAT_W-1:0] data;
+    logic      [          11:0] addr;
+    logic      [          31:0] value;
+    logic      [          31:0] mask;
+    longint                     count;
+    stream_e                    stream;
+    string                      name;
+    bit                         internal;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Text helpers
+  // ---------------------------------------------------------------------------
+  function automatic bit is_space(byte c);
+    return c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13;
+  endfunction
+
+  // Splits a line into words, dropping everything from '#'
+  function automatic string_q_t split_words(string text);
+    string_q_t words;
+    string     word;
+    word = "";
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text.getc(i);
+      if (c == "#") break;
+      if (is_space(c)) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+    return words;
+  endfunction
+
+  function automatic bit is_hex(string word);
+    if (word.len() == 0) return 0;
+    for (int i = 0; i < word.len(); i++) begin
+      byte c = word.getc(i);
+      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_decimal(string word);
+    if (word.len() == 0) return 0;
+    for (int i = 0; i < word.len(); i++) begin
+      byte c = word.getc(i);
+      if (!(c >= "0" && c <= "9")) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Bits above the hex digits given must be zero for the field width
+  function automatic int hex_bits(string word);
+    int skip = 0;
+    while (skip < word.len() - 1 && word.getc(skip) == "0") skip++;
+    return 4 * (word.len() - skip);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random source, identical in every simulator
+  // ---------------------------------------------------------------------------
+  class dmd_rand;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = seed ^ 32'h9E37_79B9;
+      if (state == 0) state = 32'h1234_5678;
+      repeat (4) void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function bit chance(int percent);
+      if (percent <= 0) return 0;
+      if (percent >= 100) return 1;
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  typedef class dmd_env;
+
+  // ---------------------------------------------------------------------------
+  // APB host
+  // ---------------------------------------------------------------------------
+  class dmd_apb_host;
+    dmd_env                   env;
+    virtual dmd_apb_if        vif;
+    dmd_cmd                   script       [$];
+    dmd_cmd                   preamble     [$];
+    int                       position;
+    bit                       running;
+    bit                       at_marker;
+
+    // Bus phase: 0 idle, 1 setup driven, 2 access driven
+    int                       bus_phase;
+    dmd_cmd                   current;
+    int                       delay;
+    bit                       first_access;
+
+    // Values driven on the next cycle
+    logic                     psel;
+    logic                     penable;
+    logic                     pwrite;
+    logic              [11:0] paddr;
+    logic              [31:0] pwdata;
+    logic              [ 3:0] pstrb;
+    logic              [ 2:0] pprot;
+
+    function new(dmd_env env, virtual dmd_apb_if vif);
+      this.env = env;
+      this.vif = vif;
+    endfunction
+
+    function void drive_idle();
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = '0;
+      pwdata  = '0;
+      pstrb   = '0;
+      pprot   = '0;
+    endfunction
+
+    function dmd_cmd internal_read(logic [11:0] addr);
+      dmd_cmd cmd = new();
+      cmd.kind     = CMD_READ;
+      cmd.internal = 1;
+      cmd.addr     = addr;
+      cmd.mask     = '1;
+      cmd.line     = 0;
+      return cmd;
+    endfunction
+
+    // Every phase opens with a read of ID whose access phase must complete on
+    // the first edge after the internal reset ends
+    function void start(bit first_phase);
+      running      = 1;
+      at_marker    = 0;
+      bus_phase    = 0;
+      delay        = 0;
+      first_access = 1;
+      preamble.delete();
+      preamble.push_back(internal_read(ADDR_ID));
+      if (first_phase) begin
+        preamble.push_back(internal_read(ADDR_LATENCY));
+        preamble.push_back(internal_read(ADDR_BUILD));
+      end
+      step();
+    endfunction
+
+    function void abort();
+      running   = 0;
+      at_marker = 0;
+      bus_phase = 0;
+      delay     = 0;
+      current   = null;
+      preamble.delete();
+      while (position < script.size() && script[position].kind != CMD_RESET) position++;
+      if (position < script.size()) position++;
+      drive_idle();
+    endfunction
+
+    function bit finished();
+      return position >= script.size() && bus_phase == 0 && preamble.size() == 0;
+    endfunction
+
+    function string where();
+      if (current != null) return $sformatf("apb.txt line %0d", current.line);
+      if (position < script.size()) return $sformatf("apb.txt line %0d", script[position].line);
+      return "apb.txt end";
+    endfunction
+
+    function void complete(logic [31:0] rdata, logic slverr);
+      dmd_cmd cmd = current;
+      case (cmd.kind)
+        CMD_WRITE: begin
+          if (slverr !== 1'b0)
+            env.fail($sformatf(
+                     "apb.txt line %0d: write %03h data %08h: expected PSLVERR 0, seen %b",
+                     cmd.line,
+                     cmd.addr,
+                     cmd.value,
+                     slverr
+                     ));
+        end
+        CMD_WRITE_ERR: begin
+          if (slverr !== 1'b1)
+            env.fail($sformatf(
+                     "apb.txt line %0d: write %03h data %08h: expected PSLVERR 1, seen %b",
+                     cmd.line,
+                     cmd.addr,
+                     cmd.value,
+                     slverr
+                     ));
+        end
+        CMD_READ: begin
+          if (cmd.internal) env.note_internal_read(cmd.addr, rdata, slverr);
+          else begin
+            if (slverr !== 1'b0)
+              env.fail($sformatf(
+                       "apb.txt line %0d: read %03h: expected PSLVERR 0, seen %b",
+                       cmd.line,
+                       cmd.addr,
+                       slverr
+                       ));
+            if ((rdata & cmd.mask) !== (cmd.value & cmd.mask))
+              env.fail($sformatf(
+                       "apb.txt line %0d: read %03h mask %08h: expected %08h, seen %08h",
+                       cmd.line,
+                       cmd.addr,
+                       cmd.mask,
+                       cmd.value & cmd.mask,
+                       rdata & cmd.mask
+                       ));
+          end
+        end
+        CMD_POLL: begin
+          if (slverr !== 1'b0)
+            env.fail($sformatf(
+                     "apb.txt line %0d: poll %03h: expected PSLVERR 0, seen %b",
+                     cmd.line,
+                     cmd.addr,
+                     slverr
+                     ));
+          if ((rdata & cmd.mask) !== (cmd.value & cmd.mask)) begin
+            // Poll again from a new setup phase
+            begin_transfer(cmd);
+            return;
+          end
+        end
+        default: ;
+      endcase
+      current = null;
+      if (!cmd.internal) position++;
+    endfunction
+
+    function void begin_transfer(dmd_cmd cmd);
+      bit write = cmd.kind == CMD_WRITE || cmd.kind == CMD_WRITE_ERR;
+      current   = cmd;
+      bus_phase = 1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = cmd.addr;
+      pwdata  = write ? cmd.value : 32'h0;
+      pstrb   = write ? 4'hF : 4'h0;
+      pprot   = 3'b000;
+    endfunction
+
+    // Consumes control lines and starts the next transfer, if any
+    function void advance();
+      if (preamble.size() > 0) begin
+        begin_transfer(preamble.pop_front());
+        return;
+      end
+      while (position < script.size()) begin
+        dmd_cmd cmd = script[position];
+        case (cmd.kind)
+          CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_POLL: begin
+            begin_transfer(cmd);
+            return;
+          end
+          CMD_DELAY: begin
+            if (cmd.count == 0) begin
+              position++;
+              continue;
+            end
+            if (delay == 0) begin
+              delay = int'(cmd.count);
+            end
+            if (delay > 0) begin
+              delay--;
+              if (delay > 0) return;
+            end
+            position++;
+            return;
+          end
+          CMD_POST: begin
+            env.post(cmd.name);
+            position++;
+          end
+          CMD_WAIT: begin
+            if (!env.posted(cmd.name)) return;
+            position++;
+          end
+          CMD_COUNT: begin
+            if (env.phase_count[cmd.stream] < cmd.count) return;
+            position++;
+          end
+          CMD_RESET: begin
+            at_marker = 1;
+            return;
+          end
+          default: begin
+            env.fail($sformatf("apb.txt line %0d: command not valid here", cmd.line));
+            position++;
+          end
+        endcase
+      end
+    endfunction
+
+    function void step();
+      if (!running) return;
+      if (bus_phase == 2) begin
+        if (vif.pready === 1'b1) begin
+          first_access = 0;
+          bus_phase    = 0;
+          complete(vif.prdata, vif.pslverr);
+          if (bus_phase != 0) return;
+        end else begin
+          if (vif.pready !== 1'b0) env.fail($sformatf("%s: PREADY is %b", where(), vif.pready));
+          if (first_access) begin
+            env.fail($sformatf(
+                     "APB access not completed on the first edge after reset ended (edge %0d)",
+                     env.release_edge
+                     ));
+            first_access = 0;
+          end
+          return;
+        end
+      end else if (bus_phase == 1) begin
+        bus_phase = 2;
+        penable   = 1'b1;
+        return;
+      end
+      drive_idle();
+      advance();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Channel estimator and demodulator source
+  // ---------------------------------------------------------------------------
+  class dmd_stream_source;
+    dmd_env                              env;
+    virtual dmd_axis_if                  vif;
+    stream_e                             stream;
+    string                               file_name;
+    dmd_cmd                              script      [$];
+    dmd_rand                             rng;
+    int                                  gap_percent;
+    int                                  position;
+    bit                                  running;
+    bit                                  at_marker;
+    bit                                  presenting;
+    bit                                  first_beat;
+    bit                                  first_check;
+    int                                  gap;
+
+    // Values driven on the next cycle
+    logic                                tvalid;
+    logic               [    BEAT_W-1:0] tdata;
+    logic               [VEC_USER_W-1:0] tuser;
+    logic                                tlast;
+
+    function new(dmd_env env, virtual dmd_axis_if vif, stream_e stream, string file_name,
+                 int unsigned seed, int gap_percent);
+      this.env         = env;
+      this.vif         = vif;
+      this.stream      = stream;
+      this.file_name   = file_name;
+      this.rng         = new(seed);
+      this.gap_percent = gap_percent;
+      this.tvalid      = 1'b0;
+      this.tdata       = '0;
+      this.tuser       = '0;
+      this.tlast       = 1'b0;
+    endfunction
+
+    function void drive_idle();
+      tvalid = 1'b0;
+    endfunction
+
+    function void start();
+      running     = 1;
+      at_marker   = 0;
+      presenting  = 0;
+      first_beat  = 1;
+      first_check = 0;
+      gap         = 0;
+      step();
+    endfunction
+
+    function void abort();
+      running    = 0;
+      at_marker  = 0;
+      presenting = 0;
+      while (position < script.size() && script[position].kind != CMD_RESET) position++;
+      if (position < script.size()) position++;
+      drive_idle();
+    endfunction
+
+    function bit finished();
+      return position >= script.size() && !presenting;
+    endfunction
+
+    function string where();
+      if (position < script.size())
+        return $sformatf("%s line %0d", file_name, script[position].line);
+      return $sformatf("%s end", file_name);
+    endfunction
+
+    function void fetch();
+      while (position < script.size()) begin
+        dmd_cmd cmd = script[position];
+        case (cmd.kind)
+          CMD_GAP: begin
+            gap += int'(cmd.count);
+            position++;
+          end
+          CMD_POST: begin
+            env.post(cmd.name);
+            position++;
+          end
+          CMD_WAIT: begin
+            if (!env.posted(cmd.name)) return;
+            position++;
+          end
+          CMD_RESET: begin
+            at_marker = 1;
+            return;
+          end
+          CMD_BEAT: begin
+            if (gap > 0) begin
+              gap--;
+              return;
+            end
+            if (!first_beat && rng.chance(gap_percent)) return;
+
+            // The first beat of the channel stream after a reset must go
+            // through on the first edge at which the port can accept
+            first_check = first_beat && stream == STREAM_CHAN && env.release_edge <= 1;
+            first_beat = 0;
+            presenting = 1;
+            tvalid = 1'b1;
+            tdata = cmd.data;
+            tuser = cmd.user;
+            tlast = cmd.last;
+            return;
+          end
+          default: begin
+            env.fail($sformatf("%s line %0d: command not valid here", file_name, cmd.line));
+            position++;
+          end
+        endcase
+      end
+    endfunction
+
+    function void step();
+      if (!running) return;
+      if (presenting) begin
+        if (vif.tready === 1'b1) begin
+          if (first_check && env.release_edge != RESET_WINDOW_EDGES + 1)
+            env.fail($sformatf(
+                     "%s: first beat after reset accepted on edge %0d after release, expected %0d",
+                     file_name,
+                     env.release_edge,
+                     RESET_WINDOW_EDGES + 1
+                     ));
+          first_check = 0;
+          env.note_accept(stream);
+          presenting = 0;
+          position++;
+        end else begin
+          if (vif.tready !== 1'b0) env.fail($sformatf("%s: tready is %b", where(), vif.tready));
+          if (first_check && env.release_edge >= RESET_WINDOW_EDGES + 1) begin
+            env.fail($sformatf(
+                     "%s: first beat after reset not accepted on edge %0d after release",
+                     file_name,
+                     env.release_edge
+                     ));
+            first_check = 0;
+          end
+          return;
+        end
+      end
+      drive_idle();
+      fetch();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // LDPC sink and record monitor
+  // ---------------------------------------------------------------------------
+  class dmd_record_sink;
+    dmd_env            env;
+    virtual dmd_rec_if vif;
+    dmd_rand           rng;
+    int                ready_percent;
+    bit                held;
+    rec_beat_t         held_beat;
+    bit                presented;
+    longint            valid_edge;
+    logic              tready;
+
+    function new(dmd_env env, virtual dmd_rec_if vif, int unsigned seed, int ready_percent);
+      this.env           = env;
+      this.vif           = vif;
+      this.rng           = new(seed);
+      this.ready_percent = ready_percent;
+    endfunction
+
+    function void clear();
+      held      = 0;
+      presented = 0;
+    endfunction
+
+    function void step();
+      rec_beat_t beat;
+      logic      valid;
+      logic      ready;
+      valid = vif.tvalid;
+      ready = vif.tready;
+      beat  = '{user: vif.tuser, last: vif.tlast, data: vif.tdata};
+
+      if (env.in_reset_window()) begin
+        clear();
+      end else if (valid !== 1'b0 && valid !== 1'b1) begin
+        env.fail($sformatf("rec_tvalid is %b", valid));
+        clear();
+      end else begin
+        if (held && (valid !== 1'b1 || beat !== held_beat))
+          env.fail($sformatf(
+                   "record stream changed while stalled: valid %b, tuser %h -> %h, tlast %b -> %b",
+                   valid,
+                   held_beat.user,
+                   beat.user,
+                   held_beat.last,
+                   beat.last
+                   ));
+        if (valid && !presented) begin
+          presented  = 1;
+          valid_edge = env.cycle;
+        end
+        held = valid && !ready;
+        held_beat = beat;
+        if (valid && ready) begin
+          env.note_record(beat, valid_edge);
+          presented = 0;
+        end
+      end
+
+      tready = rng.chance(ready_percent);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Case, scoreboard and run control
+  // ---------------------------------------------------------------------------
+  class dmd_env;
+    virtual dmd_sys_if sys;
+    virtual dmd_apb_if apb_vif;
+    virtual dmd_axis_if chan_vif;
+    virtual dmd_axis_if vec_vif;
+    virtual dmd_rec_if rec_vif;
+
+    dmd_apb_host host;
+    dmd_stream_source chan;
+    dmd_stream_source vec;
+    dmd_record_sink sink;
+
+    // Plusargs and case settings
+    string case_dir;
+    int unsigned seed;
+    int sink_ready_percent;
+    int src_gap_percent;
+    longint timeout;
+    longint reset_at;
+    bit check_latency;
+    longint min_rate_num;
+    longint min_rate_den;
+    longint config_vectors;
+    longint config_records;
+    string settings[string];
+
+    // Expected records, split into phases by reset lines
+    rec_beat_t expected[$];
+    int phase_first[$];
+    int phase_size[$];
+    int vec_beats;
+
+    // Run state
+    longint cycle;
+    int release_edge;
+    bit rst_n_drive;
+    int reset_low;
+    bit reset_at_done;
+    int resets;
+    int phase;
+    bit phase_cut[$];
+    int quiet;
+    int drain;
+    bit draining;
+    bit finished;
+    bit barriers[string];
+    longint phase_count[3];
+    longint total_count[3];
+
+    // Measurement
+    longint accept_edges[$];
+    int phase_records;
+    longint first_accept;
+    longint last_accept;
+    longint phase_vectors;
+    int latency_register;
+    bit latency_read;
+    longint latency_min;
+    longint latency_max;
+    longint latency_checked;
+
+    // Results
+    int records_passed;
+    int records_failed;
+    int check_failures;
+
+    function new(virtual dmd_sys_if sys, virtual dmd_apb_if apb_vif, virtual dmd_axis_if chan_vif,
+                 virtual dmd_axis_if vec_vif, virtual dmd_rec_if rec_vif);
+      this.sys      = sys;
+      this.apb_vif  = apb_vif;
+      this.chan_vif = chan_vif;
+      this.vec_vif  = vec_vif;
+      this.rec_vif  = rec_vif;
+    endfunction
+
+    function void fail(string text);
+      check_failures++;
+      $error("[cycle %0d] %s", cycle, text);
+    endfunction
+
+    function void post(string name);
+      barriers[name] = 1;
+    endfunction
+
+    function bit posted(string name);
+      return barriers.exists(name);
+    endfunction
+
+    function bit in_reset_window();
+      return release_edge <= RESET_WINDOW_EDGES;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Case loading
+    // -------------------------------------------------------------------------
+    function bit read_lines(string name, ref string lines[$], ref int numbers[$]);
+      int    fd;
+      int    count;
+      string text;
+      fd = $fopen({case_dir, "/", name}, "r");
+      if (fd == 0) begin
+        fail($sformatf("case file %s/%s cannot be opened", case_dir, name));
+        return 0;
+      end
+      count = 0;
+      while (!$feof(
+          fd
+      )) begin
+        text = "";
+        if ($fgets(text, fd) == 0) break;
+        count++;
+        lines.push_back(text);
+        numbers.push_back(count);
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function bit parse_hex(string file, int line, string word, int width,
+                           output logic [511:0] value);
+      value = '0;
+      if (!is_hex(word) || hex_bits(word) > ((width + 3) / 4) * 4) begin
+        fail($sformatf("%s line %0d: '%s' is not a %0d-bit hex value", file, line, word, width));
+        return 0;
+      end
+      void'($sscanf(word, "%h", value));
+      if (width < 512 && (value >> width) != 0) begin
+        fail($sformatf("%s line %0d: '%s' exceeds %0d bits", file, line, word, width));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit parse_decimal(string file, int line, string word, output longint value);
+      value = 0;
+      if (!is_decimal(word)) begin
+        fail($sformatf("%s line %0d: '%s' is not a decimal number", file, line, word));
+        return 0;
+      end
+      value = word.atoi();
+      return 1;
+    endfunction
+
+    function void load_config();
+      string lines[$];
+      int numbers[$];
+      string_q_t words;
+      longint value;
+      string text;
+      if (!read_lines("config.txt", lines, numbers)) return;
+      foreach (lines[i]) begin
+        words = split_words(lines[i]);
+        if (words.size() == 0) continue;
+        if (words.size() < 2) begin
+          fail($sformatf("config.txt line %0d: key without value", numbers[i]));
+          continue;
+        end
+        text = words[1];
+        for (int w = 2; w < words.size(); w++) text = {text, " ", words[w]};
+        settings[words[0]] = text;
+      end
+
+      if (!settings.exists("build")) fail("config.txt: no build");
+      else check_build(settings["build"]);
+      config_vectors = config_number("vectors", -1);
+      config_records = config_number("records", -1);
+      if (config_vectors < 0) fail("config.txt: no vectors");
+      if (config_records < 0) fail("config.txt: no records");
+      check_latency = config_number("check_latency", 0) != 0;
+      min_rate_num  = config_number("min_rate_num", 0);
+      min_rate_den  = config_number("min_rate_den", 1);
+      if (timeout <= 0) timeout = config_number("timeout", DEFAULT_TIMEOUT);
+      if (reset_at < 0) reset_at = config_number("reset_at", -1);
+      foreach (settings[key]) begin
+        if (key != "build" && key != "vectors" && key != "records" && key != "check_latency" &&
+            key != "min_rate_num" && key != "min_rate_den" && key != "timeout" &&
+            key != "reset_at")
+          $display("tb: config.txt key '%s' ignored", key);
+      end
+    endfunction
+
+    function longint config_number(string key, longint fallback);
+      longint value;
+      string_q_t words;
+      if (!settings.exists(key)) return fallback;
+      words = split_words(settings[key]);
+      if (words.size() != 1 || !parse_decimal("config.txt", 0, words[0], value)) begin
+        fail($sformatf("config.txt: %s '%s' is not a number", key, settings[key]));
+        return fallback;
+      end
+      return value;
+    endfunction
+
+    function void check_build(string text);
+      string_q_t words = split_words(text);
+      longint given[4];
+      longint built[4];
+      built = '{NSS_MAX, K_MAX, TONES, LLR_W};
+      if (words.size() == 1 && words[0] == "default") given = '{4, 16, 2048, 8};
+      else if (words.size() == 1 && words[0] == "reduced") given = '{2, 4, 128, 8};
+      else if (words.size() == 5) begin
+        for (int i = 0; i < 4; i++) void'(parse_decimal("config.txt", 0, words[i+1], given[i]));
+      end else begin
+        fail($sformatf("config.txt: build '%s' not understood", text));
+        return;
+      end
+      if (given[0] != built[0] || given[1] != built[1] || given[2] != built[2] ||
+          given[3] != built[3])
+        fail($sformatf(
+             "case needs build %s (%0d %0d %0d %0d), testbench built with %0d %0d %0d %0d",
+             text,
+             given[0],
+             given[1],
+             given[2],
+             given[3],
+             NSS_MAX,
+             K_MAX,
+             TONES,
+             LLR_W
+             ));
+    endfunction
+
+    function void load_stream(string name, ref dmd_cmd script[$], output int beats);
+      string lines[$];
+      int numbers[$];
+      string_q_t words;
+      logic [511:0] value;
+      longint number;
+      beats = 0;
+      if (!read_lines(name, lines, numbers)) return;
+      foreach (lines[i]) begin
+        dmd_cmd cmd;
+        words = split_words(lines[i]);
+        if (words.size() == 0) continue;
+        cmd = new();
+        cmd.line = numbers[i];
+        if (words.size() == 3) begin
+          cmd.kind = CMD_BEAT;
+          if (!parse_hex(name, cmd.line, words[0], VEC_USER_W, value)) continue;
+          cmd.user = value[VEC_USER_W-1:0];
+          if (words[1] != "0" && words[1] != "1") begin
+            fail($sformatf("%s line %0d: tlast '%s' is not 0 or 1", name, cmd.line, words[1]));
+            continue;
+          end
+          cmd.last = words[1] == "1";
+          if (!parse_hex(name, cmd.line, words[2], BEAT_W, value)) continue;
+          cmd.data = value[BEAT_W-1:0];
+          beats++;
+        end else if (words.size() == 1 && words[0] == "reset") begin
+          cmd.kind = CMD_RESET;
+        end else if (words.size() == 2 && words[0] == "G") begin
+          cmd.kind = CMD_GAP;
+          if (!parse_decimal(name, cmd.line, words[1], number)) continue;
+          cmd.count = number;
+        end else if (words.size() == 2 && words[0] == "A") begin
+          cmd.kind = CMD_WAIT;
+          cmd.name = words[1];
+        end else if (words.size() == 2 && words[0] == "B") begin
+          cmd.kind = CMD_POST;
+          cmd.name = words[1];
+        end else begin
+          fail($sformatf("%s line %0d: '%s' not understood", name, cmd.line, lines[i]));
+          continue;
+        end
+        script.push_back(cmd);
+      end
+    endfunction
+
+    function void load_apb(ref dmd_cmd script[$]);
+      string lines[$];
+      int numbers[$];
+      string_q_t words;
+      logic [511:0] value;
+      longint number;
+      bit ok;
+      if (!read_lines("apb.txt", lines, numbers)) return;
+      foreach (lines[i]) begin
+        dmd_cmd cmd;
+        words = split_words(lines[i]);
+        if (words.size() == 0) continue;
+        cmd = new();
+        cmd.line = numbers[i];
+        cmd.mask = '1;
+        ok = 1;
+        if ((words[0] == "W" || words[0] == "E") && words.size() == 3) begin
+          cmd.kind = words[0] == "W" ? CMD_WRITE : CMD_WRITE_ERR;
+          ok &= parse_hex("apb.txt", cmd.line, words[1], 12, value);
+          cmd.addr = value[11:0];
+          ok &= parse_hex("apb.txt", cmd.line, words[2], 32, value);
+          cmd.value = value[31:0];
+        end else if ((words[0] == "R" || words[0] == "P") && words.size() == 4) begin
+          cmd.kind = words[0] == "R" ? CMD_READ : CMD_POLL;
+          ok &= parse_hex("apb.txt", cmd.line, words[1], 12, value);
+          cmd.addr = value[11:0];
+          ok &= parse_hex("apb.txt", cmd.line, words[2], 32, value);
+          cmd.value = value[31:0];
+          ok &= parse_hex("apb.txt", cmd.line, words[3], 32, value);
+          cmd.mask = value[31:0];
+        end else if (words[0] == "D" && words.size() == 2) begin
+          cmd.kind = CMD_DELAY;
+          ok &= parse_decimal("apb.txt", cmd.line, words[1], number);
+          cmd.count = number;
+        end else if (words[0] == "B" && words.size() == 2) begin
+          cmd.kind = CMD_POST;
+          cmd.name = words[1];
+        end else if (words[0] == "A" && words.size() == 2) begin
+          cmd.kind = CMD_WAIT;
+          cmd.name = words[1];
+        end else if (words[0] == "C" && words.size() == 3) begin
+          cmd.kind = CMD_COUNT;
+          if (words[1] == "CHAN") cmd.stream = STREAM_CHAN;
+          else if (words[1] == "VEC") cmd.stream = STREAM_VEC;
+          else if (words[1] == "REC") cmd.stream = STREAM_REC;
+          else begin
+            fail($sformatf("apb.txt line %0d: stream '%s' not understood", cmd.line, words[1]));
+            ok = 0;
+          end
+          ok &= parse_decimal("apb.txt", cmd.line, words[2], number);
+          cmd.count = number;
+        end else if (words[0] == "reset" && words.size() == 1) begin
+          cmd.kind = CMD_RESET;
+        end else begin
+          fail($sformatf("apb.txt line %0d: '%s' not understood", cmd.line, lines[i]));
+          ok = 0;
+        end
+        if (ok) script.push_back(cmd);
+      end
+    endfunction
+
+    function void load_expect();
+      string lines[$];
+      int numbers[$];
+      string_q_t words;
+      logic [511:0] value;
+      rec_beat_t beat;
+      phase_first.push_back(0);
+      phase_size.push_back(0);
+      if (!read_lines("expect.txt", lines, numbers)) return;
+      foreach (lines[i]) begin
+        words = split_words(lines[i]);
+        if (words.size() == 0) continue;
+        if (words.size() == 1 && words[0] == "reset") begin
+          phase_first.push_back(expected.size());
+          phase_size.push_back(0);
+          continue;
+        end
+        if (words.size() != 3 || (words[1] != "0" && words[1] != "1")) begin
+          fail($sformatf("expect.txt line %0d: '%s' not understood", numbers[i], lines[i]));
+          continue;
+        end
+        if (!parse_hex("expect.txt", numbers[i], words[0], REC_USER_W, value)) continue;
+        beat.user = value[REC_USER_W-1:0];
+        beat.last = words[1] == "1";
+        if (!parse_hex("expect.txt", numbers[i], words[2], REC_DATA_W, value)) continue;
+        beat.data = value[REC_DATA_W-1:0];
+        expected.push_back(beat);
+        phase_size[phase_size.size()-1]++;
+      end
+    endfunction
+
+    function void load();
+      int chan_beats;
+      seed = 1;
+      sink_ready_percent = 100;
+      src_gap_percent = 0;
+      timeout = 0;
+      reset_at = -1;
+      if (!$value$plusargs("case=%s", case_dir)) begin
+        fail("no +case=DIR given");
+        return;
+      end
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("sink_ready_pct=%d", sink_ready_percent));
+      void'($value$plusargs("src_gap_pct=%d", src_gap_percent));
+      void'($value$plusargs("watchdog=%d", timeout));
+      void'($value$plusargs("reset_at=%d", reset_at));
+
+      host = new(this, apb_vif);
+      chan = new(this, chan_vif, STREAM_CHAN, "chan.txt", seed * 3 + 1, src_gap_percent);
+      vec  = new(this, vec_vif, STREAM_VEC, "vec.txt", seed * 3 + 2, src_gap_percent);
+      sink = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
+
+      load_config();
+      load_apb(host.script);
+      load_stream("chan.txt", chan.script, chan_beats);
+      load_stream("vec.txt", vec.script, vec_beats);
+      load_expect();
+      if (config_vectors >= 0 && vec_beats != config_vectors)
+        fail($sformatf("vec.txt holds %0d vectors, config.txt says %0d", vec_beats, config_vectors
+             ));
+      if (config_records >= 0 && expected.size() != config_records)
+        fail($sformatf(
+             "expect.txt holds %0d records, config.txt says %0d", expected.size(), config_records));
+      $display("tb: case %s, seed %0d, sink ready %0d%%, source gaps %0d%%, watchdog %0d%s",
+               case_dir, seed, sink_ready_percent, src_gap_percent, timeout,
+               reset_at >= 0 ? $sformatf(", reset at cycle %0d", reset_at) : "");
+      $display("tb: %0d APB lines, %0d channel beats, %0d vectors, %0d records in %0d phase(s)",
+               host.script.size(), chan_beats, vec_beats, expected.size(), phase_first.size());
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Events from the models
+    // -------------------------------------------------------------------------
+    function void note_internal_read(logic [11:0] addr, logic [31:0] rdata, logic slverr);
+      logic [31:0] build_value;
+      build_value = {4'(LLR_W), 12'(TONES), 3'b000, 5'(K_MAX), 5'b00000, 3'(NSS_MAX)};
+      if (slverr !== 1'b0) fail($sformatf("read of %03h: PSLVERR %b", addr, slverr));
+      case (addr)
+        ADDR_ID:
+        if (rdata !== ID_VALUE) fail($sformatf("ID reads %08h, expected %08h", rdata, ID_VALUE));
+        ADDR_LATENCY: begin
+          latency_read = 1;
+          latency_register = int'(rdata[7:0]);
+          if (rdata !== 32'(LATENCY))
+            fail($sformatf("LATENCY reads %08h, build constant is %0d", rdata, LATENCY));
+        end
+        ADDR_BUILD:
+        if (rdata !== build_value)
+          fail($sformatf("BUILD reads %08h, expected %08h", rdata, build_value));
+        default: ;
+      endcase
+    endfunction
+
+    function void note_accept(stream_e stream);
+      phase_count[stream]++;
+      total_count[stream]++;
+      if (stream == STREAM_VEC) begin
+        accept_edges.push_back(cycle);
+        if (phase_vectors == 0) first_accept = cycle;
+        last_accept = cycle;
+        phase_vectors++;
+      end
+    endfunction
+
+    function void note_record(rec_beat_t beat, longint valid_edge);
+      int index = phase_records;
+      int expected_count = phase < phase_size.size() ? phase_size[phase] : 0;
+      longint latency;
+      phase_records++;
+      phase_count[STREAM_REC]++;
+      total_count[STREAM_REC]++;
+
+      // Latency from the vector's acceptance to the record's first valid edge
+      if (index < accept_edges.size()) begin
+        latency = valid_edge - accept_edges[index];
+        if (latency < latency_min || latency_min < 0) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        if (check_latency && sink_ready_percent >= 100) begin
+          latency_checked++;
+          if (!latency_read) fail("latency not checked: LATENCY register was not read");
+          else if (latency != latency_register)
+            fail($sformatf(
+                 "record %0d (phase %0d index %0d): latency %0d, LATENCY register %0d",
+                 total_count[STREAM_REC] - 1,
+                 phase,
+                 index,
+                 latency,
+                 latency_register
+                 ));
+        end
+      end else begin
+        fail($sformatf(
+             "record %0d (phase %0d index %0d) has no accepted vector",
+             total_count[STREAM_REC] - 1,
+             phase,
+             index
+             ));
+      end
+
+      if (index >= expected_count) begin
+        records_failed++;
+        $error(
+            "[cycle %0d] record %0d (phase %0d index %0d): unexpected, seen tuser %h tlast %b tdata %h",
+            cycle, total_count[STREAM_REC] - 1, phase, index, beat.user, beat.last, beat.data);
+        return;
+      end
+      compare(beat, expected[phase_first[phase]+index], index);
+    endfunction
+
+    function void compare(rec_beat_t seen, rec_beat_t want, int index);
+      string fields;
+      if (seen === want) begin
+        records_passed++;
+        return;
+      end
+      records_failed++;
+      fields = "";
+      if (seen.user[VEC_USER_W-1:0] !== want.user[VEC_USER_W-1:0]) fields = {fields, " tag"};
+      if (seen.user[VEC_USER_W+STATUS_W-1:VEC_USER_W] !== want.user[VEC_USER_W+STATUS_W-1:VEC_USER_W])
+        fields = {fields, " status"};
+      if (seen.user[REC_USER_W-1:VEC_USER_W+STATUS_W] !== want.user[REC_USER_W-1:VEC_USER_W+STATUS_W])
+        fields = {fields, " counts"};
+      if (seen.last !== want.last) fields = {fields, " tlast"};
+      if (seen.data !== want.data) fields = {fields, " tdata"};
+      $error(
+          "[cycle %0d] record %0d (phase %0d index %0d) differs in%s\n  expected tuser %h tlast %b tdata %h\n  seen     tuser %h tlast %b tdata %h",
+          cycle, total_count[STREAM_REC] - 1, phase, index, fields, want.user, want.last,
+          want.data, seen.user, seen.last, seen.data);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Phase bookkeeping
+    // -------------------------------------------------------------------------
+    function void close_phase(bit cut);
+      int expected_count = phase < phase_size.size() ? phase_size[phase] : 0;
+      phase_cut.push_back(cut);
+
+      // Records still in flight at a reset are lost, so a cut phase needs
+      // only a prefix of its expected records
+      if (!cut && phase_records < expected_count) begin
+        records_failed += expected_count - phase_records;
+        fail($sformatf(
+             "phase %0d: %0d of %0d expected records never arrived",
+             phase,
+             expected_count - phase_records,
+             expected_count
+             ));
+      end
+      if (cut)
+        $display(
+            "tb: phase %0d cut by reset after %0d of %0d records, %0d vectors accepted",
+            phase,
+            phase_records,
+            expected_count,
+            phase_vectors
+        );
+      check_rate(cut);
+    endfunction
+
+    function void check_rate(bit cut);
+      longint span;
+      if (phase_vectors == 0) return;
+      span = last_accept - first_accept + 1;
+      $display("tb: phase %0d: %0d vectors accepted in %0d cycles (%0.4f per cycle)", phase,
+               phase_vectors, span, real'(phase_vectors) / real'(span));
+      if (min_rate_num <= 0) return;
+      if (cut || sink_ready_percent < 100 || src_gap_percent > 0) begin
+        $display("tb: rate not checked in phase %0d (reset cut, sink stall or source gaps)", phase);
+        return;
+      end
+      if (phase_vectors * min_rate_den < min_rate_num * span)
+        fail($sformatf(
+             "phase %0d: rate %0d/%0d below the target %0d/%0d",
+             phase,
+             phase_vectors,
+             span,
+             min_rate_num,
+             min_rate_den
+             ));
+    endfunction
+
+    function void open_phase();
+      phase_records = 0;
+      phase_vectors = 0;
+      accept_edges.delete();
+      barriers.delete();
+      foreach (phase_count[i]) phase_count[i] = 0;
+    endfunction
+
+    function void begin_reset();
+      bit cut = !(markers_reached() && phase_complete());
+      resets++;
+      host.abort();
+      chan.abort();
+      vec.abort();
+      sink.clear();
+      close_phase(cut);
+      phase++;
+      open_phase();
+    endfunction
+
+    // A stream without a reset line ends its part of the case at the first one
+    function bit markers_reached();
+      bit any = host.at_marker || chan.at_marker || vec.at_marker;
+      return any && (host.at_marker || host.finished()) && (chan.at_marker || chan.finished()) &&
+          (vec.at_marker || vec.finished());
+    endfunction
+
+    function bit all_finished();
+      return host.finished() && chan.finished() && vec.finished();
+    endfunction
+
+    function bit phase_complete();
+      int expected_count = phase < phase_size.size() ? phase_size[phase] : 0;
+      return phase_records >= expected_count;
+    endfunction
+
+    // The ports that must be quiet while the logic behind them is in reset
+    function void check_reset_outputs(string when);
+      if (chan_vif.tready !== 1'b0) fail($sformatf("chan_tready is %b %s", chan_vif.tready, when));
+      if (vec_vif.tready !== 1'b0) fail($sformatf("vec_tready is %b %s", vec_vif.tready, when));
+      if (apb_vif.pready !== 1'b0) fail($sformatf("apb_pready is %b %s", apb_vif.pready, when));
+      if (rec_vif.tvalid !== 1'b0) fail($sformatf("rec_tvalid is %b %s", rec_vif.tvalid, when));
+      if (sys.irq !== 1'b0) fail($sformatf("irq is %b %s", sys.irq, when));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One rising edge
+    // -------------------------------------------------------------------------
+    function void step();
+      bit rst_n;
+      cycle++;
+      rst_n = sys.rst_n === 1'b1;
+
+      // Reset release and the window in which the ports must stay quiet
+      if (!rst_n) begin
+        if (release_edge > RESET_WINDOW_EDGES) begin
+          begin_reset();
+        end
+        release_edge = 0;
+      end else if (release_edge < 1_000_000) begin
+        release_edge++;
+      end
+      if (in_reset_window()) begin
+        check_reset_outputs(release_edge == 0 ? "while rst_n is low" : $sformatf(
+                            "on edge %0d after reset release", release_edge));
+      end
+
+      // Models
+      sink.step();
+      if (release_edge == 1) begin
+        host.start(resets == 0);
+        chan.start();
+        vec.start();
+      end else if (rst_n) begin
+        host.step();
+        chan.step();
+        vec.step();
+      end
+
+      // Reset requests: a fixed cycle first, then quiet resets at markers
+      if (reset_low > 0) begin
+        reset_low--;
+        if (reset_low == 0) rst_n_drive = 1;
+      end else if (rst_n && !in_reset_window()) begin
+        if (reset_at >= 0 && !reset_at_done) begin
+          if (cycle >= reset_at) begin
+            reset_at_done = 1;
+            request_reset();
+          end
+        end else if (markers_reached() && phase_complete()) begin
+          quiet++;
+          if (quiet >= QUIET_RESET_EDGES) request_reset();
+        end else begin
+          quiet = 0;
+        end
+      end
+
+      // End of the run
+      if (rst_n && !in_reset_window() && all_finished() && phase_complete() &&
+          (reset_at < 0 || reset_at_done)) begin
+        if (!draining) $display("tb: stimulus done at cycle %0d, draining", cycle);
+        draining = 1;
+        drain++;
+        if (drain >= DRAIN_EDGES) finished = 1;
+      end else begin
+        draining = 0;
+        drain = 0;
+      end
+
+      if (cycle >= timeout && !finished) begin
+        fail($sformatf(
+             "watchdog expired after %0d cycles: at %s, %s, %s, %0d of %0d records in phase %0d",
+             cycle,
+             host.where(),
+             chan.where(),
+             vec.where(),
+             phase_records,
+             phase < phase_size.size() ? phase_size[phase] : 0,
+             phase
+             ));
+        finished = 1;
+      end
+    endfunction
+
+    function void request_reset();
+      quiet = 0;
+      reset_low = RESET_LOW_EDGES;
+      rst_n_drive = 0;
+      $display("tb: reset requested at cycle %0d", cycle);
+    endfunction
+
+    function void init();
+      cycle = 0;
+      release_edge = 0;
+      rst_n_drive = 0;
+      reset_low = RESET_LOW_EDGES;
+      latency_min = -1;
+      latency_max = -1;
+      phase = 0;
+      open_phase();
+      host.drive_idle();
+      chan.drive_idle();
+      vec.drive_idle();
+      sink.tready = 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Final checks and summary
+    // -------------------------------------------------------------------------
+    function void report();
+      bit any_cut;
+      close_phase(0);
+      foreach (phase_cut[i]) any_cut |= phase_cut[i];
+      if (!any_cut && cycle < timeout) begin
+        if (config_records >= 0 && total_count[STREAM_REC] != config_records)
+          fail($sformatf(
+               "%0d records seen, config.txt says %0d", total_count[STREAM_REC], config_records));
+        if (config_vectors >= 0 && total_count[STREAM_VEC] != config_vectors)
+          fail($sformatf(
+               "%0d vectors accepted, config.txt says %0d", total_count[STREAM_VEC], config_vectors
+               ));
+      end
+      if (check_latency && sink_ready_percent >= 100 && total_count[STREAM_REC] > 0 &&
+          latency_checked == 0)
+        fail("latency check enabled but no record was measured");
+      $display("tb: %0d cycles, %0d channel beats, %0d vectors, %0d records, %0d reset(s)", cycle,
+               total_count[STREAM_CHAN], total_count[STREAM_VEC], total_count[STREAM_REC], resets);
+      $display("tb: latency min %0d max %0d, %0d records checked against LATENCY %0d", latency_min,
+               latency_max, latency_checked, latency_register);
+      $display("tb: %0d check failure(s) outside the record comparison", check_failures);
+      $display("%0d passed, %0d failed", records_passed, records_failed);
+    endfunction
+
+    function bit failed();
+      return check_failures > 0 || records_failed > 0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,7 @@
+dv/models/fakeregfile_128x64.sv
+dv/models/fakeregfile_32x46.sv
+dv/models/fakeregfile_64x64.sv
+dv/chk/dmd_ksel_chk.sv
+dv/tb/dmd_tb_if.sv
+dv/tb/dmd_tb_pkg.sv
+dv/tb/tb_top.sv

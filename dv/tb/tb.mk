@@ -1,0 +1,153 @@
+# ==============================================================================
+# tb.mk : top-level testbench builds and cases
+# ==============================================================================
+
+TB_OUT       := $(BUILD)/tb
+TB_CASE_OUT  := $(abspath $(BUILD))/cases
+TB_FILES     := -f rtl/dmd_top.f -f dv/tb/files.f
+
+# A checker that is not yet in the file list is still compiled in
+TB_CHK_EXTRA := $(filter-out $(shell cat dv/tb/files.f),$(wildcard dv/chk/*.sv))
+TB_FILES     += $(TB_CHK_EXTRA)
+TB_SOURCES    = $(RTL_FILES) $(shell cat dv/tb/files.f) $(TB_CHK_EXTRA) rtl/dmd_top.f dv/tb/files.f
+TB_MODEL_SRC := $(wildcard dv/model/dmd_model/*.py dv/tests/cases/*.py)
+TB_SEED      ?= 1
+TB_PLUSARGS  ?=
+
+# Random sink stalls and source gaps for the stress runs
+TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
+
+# ------------------------------------------------------------------------------
+# Cases
+# ------------------------------------------------------------------------------
+TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput
+TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
+                    mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
+                    fullscale_4096qam near_singular_floor_n0 rank_deficient \
+                    nss_below_max_unused_cols ctx_rewrite_drain stale_and_hold empty_ctx_hold \
+                    missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors \
+                    $(TB_CASES_RATE)
+TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
+TB_CASES_SMALL   ?=
+
+# Mid-traffic resets, as CASE@CYCLE
+TB_RESETS        ?= four_ctx_throughput@3000
+
+TB_SMALL_DEFINES := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128 \
+                    +define+DMD_LLR_W=8
+
+TB_RUNS_DEFAULT  := $(addprefix top-case-,$(TB_CASES_DEFAULT)) \
+                    $(addprefix top-stress-,$(TB_CASES_STRESS)) \
+                    $(addprefix top-reset-,$(TB_RESETS))
+TB_RUNS_SMALL    := $(addprefix top-small-,$(TB_CASES_SMALL))
+
+TOP_TESTS += top-test-default top-test-small
+
+.PHONY: top-test-default top-test-small tb-build-default tb-build-small \
+        tb-verilator top-test-verilator $(TB_RUNS_DEFAULT) $(TB_RUNS_SMALL)
+
+top-test-default: $(TB_RUNS_DEFAULT)
+
+top-test-small: $(TB_RUNS_SMALL)
+
+# ------------------------------------------------------------------------------
+# Case folders from the model
+# ------------------------------------------------------------------------------
+$(TB_CASE_OUT)/%/config.txt: $(TB_MODEL_SRC)
+	@rm -rf $(TB_CASE_OUT)/$*
+	@mkdir -p $(TB_CASE_OUT)
+	cd dv/model && $(PYTHON) -m dmd_model.make_case --case $* --out $(TB_CASE_OUT)/$*
+	@test -f $@ || { echo "tb: case $* has no config.txt"; exit 1; }
+
+.PRECIOUS: $(TB_CASE_OUT)/%/config.txt
+
+# ------------------------------------------------------------------------------
+# Builds: compiled once into the simulator's cache, then run once per case
+# ------------------------------------------------------------------------------
+# $(1) build name, $(2) defines
+define tb_build
+	@mkdir -p $(TB_OUT)/$(1)
+	@echo "tb: building $(1)"
+	@start=$$(date +%s); \
+	if $(SIM_RUN) $(SIM_CACHE) $(abspath $(TB_OUT))/$(1)/cache $(TB_FILES) $(2) --top tb \
+	    +build_only > $(TB_OUT)/$(1)/build.log 2>&1; then \
+	  echo "tb: $(1) built in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  tail -n 40 $(TB_OUT)/$(1)/build.log; echo "tb: $(1) build failed"; exit 1; \
+	fi
+	@touch $(TB_OUT)/$(1)/built
+endef
+
+# $(1) build name, $(2) defines, $(3) case, $(4) plusargs, $(5) run name
+define tb_run
+	@mkdir -p $(TB_OUT)/logs
+	@start=$$(date +%s); \
+	$(SIM_RUN) $(SIM_CACHE) $(abspath $(TB_OUT))/$(1)/cache $(TB_FILES) $(2) --top tb \
+	  +case=$(TB_CASE_OUT)/$(3) +seed=$(TB_SEED) $(4) $(TB_PLUSARGS) \
+	  > $(TB_OUT)/logs/$(5).log 2>&1; \
+	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_OUT)/logs/$(5).log | tail -n 1); \
+	if [ $$rc -eq 0 ] && echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'; then \
+	  echo "PASS $(5): $$summary ($$seconds s)"; \
+	else \
+	  grep -i -m 20 -A 2 'error\|fatal' $(TB_OUT)/logs/$(5).log | cut -c 1-300; \
+	  echo "FAIL $(5): $${summary:-no summary}, exit $$rc ($$seconds s), log $(TB_OUT)/logs/$(5).log"; \
+	  exit 1; \
+	fi
+endef
+
+$(TB_OUT)/default/built: $(TB_SOURCES)
+	$(call tb_build,default,)
+
+$(TB_OUT)/small/built: $(TB_SOURCES)
+	$(call tb_build,small,$(TB_SMALL_DEFINES))
+
+tb-build-default: $(TB_OUT)/default/built
+
+tb-build-small: $(TB_OUT)/small/built
+
+$(addprefix top-case-,$(TB_CASES_DEFAULT)): top-case-%: $(TB_OUT)/default/built \
+    $(TB_CASE_OUT)/%/config.txt
+	$(call tb_run,default,,$*,,$@)
+
+$(addprefix top-stress-,$(TB_CASES_STRESS)): top-stress-%: $(TB_OUT)/default/built \
+    $(TB_CASE_OUT)/%/config.txt
+	$(call tb_run,default,,$*,$(TB_STRESS),$@)
+
+$(addprefix top-small-,$(TB_CASES_SMALL)): top-small-%: $(TB_OUT)/small/built \
+    $(TB_CASE_OUT)/%/config.txt
+	$(call tb_run,small,$(TB_SMALL_DEFINES),$*,,$@)
+
+# $(1) CASE@CYCLE
+define tb_reset_rule
+top-reset-$(1): $(TB_OUT)/default/built $(TB_CASE_OUT)/$(word 1,$(subst @, ,$(1)))/config.txt
+	$$(call tb_run,default,,$(word 1,$(subst @, ,$(1))),+reset_at=$(word 2,$(subst @, ,$(1))),top-reset-$(1))
+endef
+$(foreach r,$(TB_RESETS),$(eval $(call tb_reset_rule,$(r))))
+
+# ------------------------------------------------------------------------------
+# Verilator build, for coverage
+# ------------------------------------------------------------------------------
+TB_VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                      --timescale 1ns/1ps -j 0
+TB_COVERAGE        ?=
+TB_VERILATOR_ARGS  ?= +verilator+error+limit+1000000
+
+$(TB_OUT)/verilator/Vtb: $(TB_SOURCES)
+	@mkdir -p $(TB_OUT)/verilator
+	verilator $(TB_VERILATOR_FLAGS) $(TB_COVERAGE) $(TB_FILES) --top-module tb \
+	  -Mdir $(TB_OUT)/verilator > $(TB_OUT)/verilator/build.log 2>&1 \
+	  || { tail -n 40 $(TB_OUT)/verilator/build.log; exit 1; }
+
+tb-verilator: $(TB_OUT)/verilator/Vtb
+
+top-test-verilator: $(TB_OUT)/verilator/Vtb $(foreach c,$(TB_CASES_DEFAULT),$(TB_CASE_OUT)/$(c)/config.txt)
+	@mkdir -p $(TB_OUT)/logs
+	@failed=0; for c in $(TB_CASES_DEFAULT); do \
+	  $(TB_OUT)/verilator/Vtb +case=$(TB_CASE_OUT)/$$c +seed=$(TB_SEED) $(TB_VERILATOR_ARGS) \
+	    $(TB_PLUSARGS) > $(TB_OUT)/logs/verilator-$$c.log 2>&1; rc=$$?; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_OUT)/logs/verilator-$$c.log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'; then \
+	    echo "PASS verilator-$$c: $$summary"; \
+	  else echo "FAIL verilator-$$c: $${summary:-no summary}, exit $$rc"; failed=1; fi; \
+	done; exit $$failed
