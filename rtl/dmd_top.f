@@ -11,6 +11,9 @@ rtl/dmd_qrd.sv
 rtl/dmd_chst.sv
 rtl/dmd_vin.sv
 rtl/dmd_rot.sv
+rtl/dmd_sqr.sv
+rtl/dmd_candgen.sv
+rtl/dmd_kenum.sv
 rtl/dmd_ked.sv
 rtl/dmd_zfl.sv
 rtl/dmd_stage.sv

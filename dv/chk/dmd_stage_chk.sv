@@ -1,0 +1,130 @@
+// =============================================================================
+// dmd_stage_chk.sv : detection stage assertions
+// =============================================================================
+
+// Every property is one clocked expression, so the formal flow reads them
+// unchanged.
+module dmd_stage_chk
+  import dmd_pkg::*;
+#(
+    parameter int STAGE = 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input slot_meta_t           stage_in_meta,
+    input lattice_t             stage_in_lat,
+    input surv_t      [PAR-1:0] stage_in_surv,
+    input zfpen_t     [PAR-1:0] stage_in_pen,
+    input slot_meta_t           stage_out_meta,
+    input lattice_t             stage_out_lat,
+    input surv_t      [PAR-1:0] stage_out_surv,
+    input zfpen_t     [PAR-1:0] stage_out_pen
+);
+
+  localparam int POS = NSS_MAX - STAGE;
+  localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
+
+  // ---------------------------------------------------------------------------
+  // Input history
+  // ---------------------------------------------------------------------------
+  logic       [LAT-1:0]          hist_valid_q;
+  slot_meta_t [LAT-1:0]          hist_meta_q;
+  lattice_t   [LAT-1:0]          hist_lat_q;
+  surv_t      [LAT-1:0][PAR-1:0] hist_surv_q;
+  zfpen_t     [LAT-1:0][PAR-1:0] hist_pen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hist_valid_q <= '0;
+    else hist_valid_q <= {hist_valid_q[LAT-2:0], stage_in_meta.valid};
+  end
+
+  always_ff @(posedge clk) begin
+    hist_meta_q <= {hist_meta_q[LAT-2:0], stage_in_meta};
+    hist_lat_q  <= {hist_lat_q[LAT-2:0], stage_in_lat};
+    hist_surv_q <= {hist_surv_q[LAT-2:0], stage_in_surv};
+    hist_pen_q  <= {hist_pen_q[LAT-2:0], stage_in_pen};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Facts of the slot now leaving
+  // ---------------------------------------------------------------------------
+  slot_meta_t                     own_meta;
+  logic                           own_active;
+  logic       [              6:0] own_levels;
+  logic       [          PAR-1:0] sym_ok;
+  logic       [          PAR-1:0] pen_ok;
+  logic       [$clog2(PAR+1)-1:0] valid_count;
+  logic       [        MOD_W-1:0] own_mod;
+
+  assign own_meta   = hist_meta_q[LAT-1];
+  assign own_active = NSS_W'(STAGE) <= own_meta.dmode.nss;
+  assign own_mod    = hist_lat_q[LAT-1].mods[POS];
+  assign own_levels = (own_mod > MOD_W'(5)) ? 7'd64 : 7'd2 << own_mod;
+
+  always_comb begin
+    valid_count = '0;
+    for (int n = 0; n < PAR; n++) begin
+      logic signed [LVL_W:0] re;
+      logic signed [LVL_W:0] im;
+      logic signed [LVL_W:0] top;
+      re = (LVL_W + 1)'(stage_out_surv[n].sym[POS][0]);
+      im = (LVL_W + 1)'(stage_out_surv[n].sym[POS][1]);
+      top = (LVL_W + 1)'(own_levels) - (LVL_W + 1)'(1);
+      sym_ok[n] = !stage_out_surv[n].valid || (re[0] && im[0] && re <= top && re >= -top
+                                               && im <= top && im >= -top);
+      pen_ok[n] = 1'b1;
+      for (int axis = 0; axis < 2; axis++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          if ((7'd1 << j) >= own_levels && stage_out_pen[n][POS][axis][j] != '0) pen_ok[n] = 1'b0;
+        end
+      end
+      valid_count = valid_count + ($clog2(PAR + 1))'(stage_out_surv[n].valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Side band timing
+  // ---------------------------------------------------------------------------
+  out_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_out_meta.valid == hist_valid_q[LAT-1]);
+
+  out_meta_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || stage_out_meta == own_meta);
+
+  out_lat_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || stage_out_lat == hist_lat_q[LAT-1]);
+
+  // ---------------------------------------------------------------------------
+  // Survivors
+  // ---------------------------------------------------------------------------
+  out_pass_surv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || own_active || stage_out_surv == hist_surv_q[LAT-1]);
+
+  out_pass_pen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || own_active || stage_out_pen == hist_pen_q[LAT-1]);
+
+  out_symbols_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || !own_active || (&sym_ok));
+
+  out_pen_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || !own_active || (&pen_ok));
+
+  out_at_most_k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stage_out_meta.valid || !own_active || 32'(valid_count) <= 32'(own_meta.dmode.k));
+
+  // The selections keep their own copy of the slot fields, which must agree
+  im_sel_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_ked.im_sel_valid || (u_ked.im_sel_second == u_ked.ctl_update.second
+                              && u_ked.im_sel_two_slot == u_ked.ctl_update.two_slot));
+
+endmodule
+
+bind dmd_stage dmd_stage_chk #(.STAGE(STAGE)) u_dmd_stage_chk (.*);
