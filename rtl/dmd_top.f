@@ -7,6 +7,12 @@ rtl/dmd_regs_n0.sv
 rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
+rtl/dmd_qrd_pkg.sv
+rtl/dmd_cordic.sv
+rtl/dmd_qrd_front.sv
+rtl/dmd_qrd_delay.sv
+rtl/dmd_qrd_pe.sv
+rtl/dmd_qrd_out.sv
 rtl/dmd_qrd.sv
 rtl/dmd_chst.sv
 rtl/dmd_vin.sv

@@ -1,0 +1,231 @@
+// =============================================================================
+// dmd_qrd.sv : sorted MMSE QR decomposition, one tone per frame
+// =============================================================================
+
+module dmd_qrd
+  import dmd_pkg::*;
+  import dmd_qrd_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   chin_qrd_valid,
+    input  qrd_tone_t              chin_qrd_tone,
+    output logic                   qrd_chst_wr_valid,
+    output logic      [ CTX_W-1:0] qrd_chst_wr_ctx,
+    output logic      [ADDR_W-1:0] qrd_chst_wr_addr,
+    output logic                   qrd_chst_wr_last,
+    output entry_t                 qrd_chst_wr_entry
+);
+
+  // Cycle, counted from row 0 at the array input, in which position p
+  // finishes and the entry is complete
+  localparam int ROWS_SPAN = ROW_LAST * STEP_LAT;
+  localparam int DONE_LAT = ROWS_SPAN + NSS_MAX * PE_LAT;
+
+  localparam int HROW_W = $bits(cpx16_t) * NSS_MAX;
+  localparam int STATE_W = $bits(rrow_t) + $bits(zrow_t);
+  localparam int TAG_W = $bits(qrd_tag_t);
+
+  // ---------------------------------------------------------------------------
+  // Frame phase
+  // ---------------------------------------------------------------------------
+  logic [1:0] frame_phase_q;
+  logic [FRAME-1:0] frame_at;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_phase_q <= '0;
+    end else begin
+      frame_phase_q <= frame_phase_q + 2'd1;
+    end
+  end
+
+  for (genvar f = 0; f < FRAME; f++) begin : g_frame_at
+    assign frame_at[f] = frame_phase_q == 2'(f);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Norms and ordering
+  // ---------------------------------------------------------------------------
+  logic                   front_valid;
+  hrows_t                 front_rows;
+  logic     [SIGMA_W-1:0] front_sigma;
+  qrd_tag_t               front_tag;
+
+  dmd_qrd_front u_front (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .front_frame_start(frame_at[0]),
+      .chin_qrd_valid   (chin_qrd_valid),
+      .chin_qrd_tone    (chin_qrd_tone),
+      .front_valid      (front_valid),
+      .front_rows       (front_rows),
+      .front_sigma      (front_sigma),
+      .front_tag        (front_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rows 1 to 3, each one step behind the previous
+  // ---------------------------------------------------------------------------
+  logic   [NRX-1:0] row_valid;
+  hrows_t           row_data;
+
+  assign row_valid[0] = front_valid;
+  assign row_data[0]  = front_rows[0];
+
+  for (genvar r = 1; r < NRX; r++) begin : g_row_delay
+    dmd_qrd_delay #(
+        .WIDTH(HROW_W),
+        .DELAY(r * STEP_LAT)
+    ) u_row_delay (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .delay_strobe   (frame_at[PHASE_T0]),
+        .delay_valid_in (front_valid),
+        .delay_data_in  (front_rows[r]),
+        .delay_valid_out(row_valid[r]),
+        .delay_data_out (row_data[r])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Array input: the frame phase selects the row
+  // ---------------------------------------------------------------------------
+  // Row r of a tone reaches the array r * STEP_LAT cycles after row 0, and
+  // STEP_LAT is 3 modulo 4, so row r owns the phase PHASE_T0 - r
+  logic      [1:0] in_row;
+  logic            in_valid;
+  qrd_meta_t       in_meta;
+  rrow_t           in_u;
+  zrow_t           in_v;
+
+  assign in_row   = 2'(PHASE_T0) - frame_phase_q;
+  assign in_valid = row_valid[in_row];
+
+  always_comb begin
+    in_meta.row   = in_row;
+    in_meta.sigma = front_sigma;
+    for (int k = 0; k < NSS_MAX; k++) begin
+      in_u[k].re = RW_W'(row_data[in_row][k].re) <<< RW_F;
+      in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
+    end
+    for (int c = 0; c < NRX; c++) begin
+      in_v[c].re = (2'(c) == in_row) ? ZW_W'(1) <<< ZW_F : '0;
+      in_v[c].im = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Givens array
+  // ---------------------------------------------------------------------------
+  logic      [  NSS_MAX:0] pe_valid;
+  qrd_meta_t [  NSS_MAX:0] pe_meta;
+  rrow_t     [  NSS_MAX:0] pe_u;
+  zrow_t     [  NSS_MAX:0] pe_v;
+  rrow_t     [NSS_MAX-1:0] pe_r;
+  zrow_t     [NSS_MAX-1:0] pe_z;
+
+  assign pe_valid[0] = in_valid;
+  assign pe_meta[0]  = in_meta;
+  assign pe_u[0]     = in_u;
+  assign pe_v[0]     = in_v;
+
+  for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
+    dmd_qrd_pe #(
+        .POS(p)
+    ) u_pe (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .pe_valid_in (pe_valid[p]),
+        .pe_meta_in  (pe_meta[p]),
+        .pe_u_in     (pe_u[p]),
+        .pe_v_in     (pe_v[p]),
+        .pe_valid_out(pe_valid[p+1]),
+        .pe_meta_out (pe_meta[p+1]),
+        .pe_u_out    (pe_u[p+1]),
+        .pe_v_out    (pe_v[p+1]),
+        .pe_r_out    (pe_r[p]),
+        .pe_z_out    (pe_z[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Finished state rows, held until the last position finishes
+  // ---------------------------------------------------------------------------
+  logic  [NSS_MAX-1:0] done_valid;
+  rrow_t [NSS_MAX-1:0] done_r;
+  zrow_t [NSS_MAX-1:0] done_z;
+
+  for (genvar p = 0; p < NSS_MAX; p++) begin : g_done
+    logic pe_final;
+
+    assign pe_final = pe_valid[p+1] && (pe_meta[p+1].row == 2'(ROW_LAST));
+
+    if (p == NSS_MAX - 1) begin : g_last
+      assign done_valid[p] = pe_final;
+      assign done_r[p]     = pe_r[p];
+      assign done_z[p]     = pe_z[p];
+    end else begin : g_held
+      localparam int FINISH = ROWS_SPAN + (p + 1) * PE_LAT;
+      localparam int STROBE_PHASE = (PHASE_T0 + FINISH) % FRAME;
+
+      dmd_qrd_delay #(
+          .WIDTH(STATE_W),
+          .DELAY(DONE_LAT - FINISH)
+      ) u_done_delay (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .delay_strobe   (frame_at[STROBE_PHASE]),
+          .delay_valid_in (pe_final),
+          .delay_data_in  ({pe_r[p], pe_z[p]}),
+          .delay_valid_out(done_valid[p]),
+          .delay_data_out ({done_r[p], done_z[p]})
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag of the tone
+  // ---------------------------------------------------------------------------
+  logic     tag_valid;
+  qrd_tag_t tag;
+
+  dmd_qrd_delay #(
+      .WIDTH(TAG_W),
+      .DELAY(DONE_LAT)
+  ) u_tag_delay (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .delay_strobe   (frame_at[PHASE_T0]),
+      .delay_valid_in (front_valid),
+      .delay_data_in  (front_tag),
+      .delay_valid_out(tag_valid),
+      .delay_data_out (tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output stage
+  // ---------------------------------------------------------------------------
+  dmd_qrd_out u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .out_valid_in     (done_valid[NSS_MAX-1]),
+      .out_r_in         (done_r),
+      .out_z_in         (done_z),
+      .out_tag_in       (tag),
+      .qrd_chst_wr_valid(qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr (qrd_chst_wr_addr),
+      .qrd_chst_wr_last (qrd_chst_wr_last),
+      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The row leaving the last position is fully annihilated, and the held
+  // valids are checked by the bound checker only
+  logic unused_tail;
+  assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], pe_meta[NSS_MAX].sigma,
+                         done_valid[NSS_MAX-2:0], tag_valid};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,255 @@
+// =============================================================================
+// dmd_qrd_front.sv : QR input, column norms and ordering
+// =============================================================================
+
+module dmd_qrd_front
+  import dmd_pkg::*;
+  import dmd_qrd_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    front_frame_start,
+    input  logic                    chin_qrd_valid,
+    input  qrd_tone_t               chin_qrd_tone,
+    output logic                    front_valid,
+    output hrows_t                  front_rows,
+    output logic      [SIGMA_W-1:0] front_sigma,
+    output qrd_tag_t                front_tag
+);
+
+  localparam int MAG_W = H_W;
+  localparam int HALF_W = MAG_W / 2;
+  localparam int PART_W = MAG_W + HALF_W;
+  localparam int SQ_W = 2 * MAG_W;
+  localparam int PAIR_W = SQ_W + 2;
+  localparam int POS_W = 2;
+  localparam int NTERM = 2 * NRX;
+
+  typedef logic [NSS_MAX-1:0][NTERM-1:0][MAG_W-1:0] mags_t;
+  typedef logic [NSS_MAX-1:0][NTERM-1:0][PART_W-1:0] parts_t;
+  typedef logic [NSS_MAX-1:0][NTERM-1:0][SQ_W-1:0] squares_t;
+  typedef logic [NSS_MAX-1:0][1:0][PAIR_W-1:0] pairs_t;
+  typedef logic [NSS_MAX-1:0][NORM_W-1:0] norms_t;
+  typedef logic [NSS_MAX-1:0][POS_W-1:0] positions_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    logic [ADDR_W-1:0]     addr;
+    logic                  last;
+    logic [NSS_W-1:0]      nss;
+    logic [3:0][MOD_W-1:0] mods;
+    logic [SIGMA_W-1:0]    sigma;
+    hrows_t                rows;
+  } carry_t;
+
+  // ---------------------------------------------------------------------------
+  // Input hold until the frame starts
+  // ---------------------------------------------------------------------------
+  logic      in_pending_q;
+  qrd_tone_t in_tone_q;
+  logic      in_launch;
+
+  assign in_launch = in_pending_q && front_frame_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pending_q <= 1'b0;
+    end else begin
+      in_pending_q <= chin_qrd_valid || (in_pending_q && !in_launch);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chin_qrd_valid) begin
+      in_tone_q <= chin_qrd_tone;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: column zeroing and magnitudes
+  // ---------------------------------------------------------------------------
+  logic   s1_valid_q;
+  carry_t s1_carry_q;
+  mags_t  s1_mag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_launch) begin
+      s1_carry_q.ctx   <= in_tone_q.ctx;
+      s1_carry_q.addr  <= in_tone_q.addr;
+      s1_carry_q.last  <= in_tone_q.last;
+      s1_carry_q.nss   <= in_tone_q.nss;
+      s1_carry_q.mods  <= in_tone_q.mods;
+      s1_carry_q.sigma <= in_tone_q.sigma;
+      for (int j = 0; j < NSS_MAX; j++) begin
+        for (int r = 0; r < NRX; r++) begin
+          if (NSS_W'(j) < in_tone_q.nss) begin
+            s1_carry_q.rows[r][j] <= in_tone_q.h[j][r];
+            s1_mag_q[j][2*r]      <= MAG_W'(in_tone_q.h[j][r].re[H_W-1] ? -in_tone_q.h[j][r].re
+                                                                         : in_tone_q.h[j][r].re);
+            s1_mag_q[j][2*r+1]    <= MAG_W'(in_tone_q.h[j][r].im[H_W-1] ? -in_tone_q.h[j][r].im
+                                                                         : in_tone_q.h[j][r].im);
+          end else begin
+            s1_carry_q.rows[r][j] <= '0;
+            s1_mag_q[j][2*r]      <= '0;
+            s1_mag_q[j][2*r+1]    <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 2 and 3: squares, split over two stages
+  // ---------------------------------------------------------------------------
+  logic     s2_valid_q;
+  carry_t   s2_carry_q;
+  parts_t   s2_hi_q;
+  parts_t   s2_lo_q;
+  logic     s3_valid_q;
+  carry_t   s3_carry_q;
+  squares_t s3_sq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_carry_q <= s1_carry_q;
+    s3_carry_q <= s2_carry_q;
+    for (int j = 0; j < NSS_MAX; j++) begin
+      for (int t = 0; t < NTERM; t++) begin
+        s2_hi_q[j][t] <= PART_W'(s1_mag_q[j][t]) * PART_W'(s1_mag_q[j][t][MAG_W-1:HALF_W]);
+        s2_lo_q[j][t] <= PART_W'(s1_mag_q[j][t]) * PART_W'(s1_mag_q[j][t][HALF_W-1:0]);
+        s3_sq_q[j][t] <= (SQ_W'(s2_hi_q[j][t]) << HALF_W) + SQ_W'(s2_lo_q[j][t]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 4 and 5: column norms
+  // ---------------------------------------------------------------------------
+  logic   s4_valid_q;
+  carry_t s4_carry_q;
+  pairs_t s4_pair_q;
+  logic   s5_valid_q;
+  carry_t s5_carry_q;
+  norms_t s5_norm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_carry_q <= s3_carry_q;
+    s5_carry_q <= s4_carry_q;
+    for (int j = 0; j < NSS_MAX; j++) begin
+      for (int half = 0; half < 2; half++) begin
+        s4_pair_q[j][half] <= (PAIR_W'(s3_sq_q[j][4*half]) + PAIR_W'(s3_sq_q[j][4*half+1]))
+                            + (PAIR_W'(s3_sq_q[j][4*half+2]) + PAIR_W'(s3_sq_q[j][4*half+3]));
+      end
+      s5_norm_q[j] <= NORM_W'(s4_pair_q[j][0]) + NORM_W'(s4_pair_q[j][1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: positions
+  // ---------------------------------------------------------------------------
+  logic       s6_valid_q;
+  carry_t     s6_carry_q;
+  positions_t s6_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_valid_q <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_carry_q <= s5_carry_q;
+    for (int j = 0; j < NSS_MAX; j++) begin
+      logic [POS_W-1:0] rank;
+      rank = '0;
+      for (int k = 0; k < NSS_MAX; k++) begin
+        if (k != j && NSS_W'(k) < s5_carry_q.nss
+            && (s5_norm_q[k] < s5_norm_q[j] || (s5_norm_q[k] == s5_norm_q[j] && k < j))) begin
+          rank = rank + 1'b1;
+        end
+      end
+      if (NSS_W'(j) < s5_carry_q.nss) begin
+        s6_pos_q[j] <= POS_W'(NSS_MAX - int'(s5_carry_q.nss)) + rank;
+      end else begin
+        s6_pos_q[j] <= POS_W'(j - int'(s5_carry_q.nss));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: permutation
+  // ---------------------------------------------------------------------------
+  logic                   s7_valid_q;
+  hrows_t                 s7_rows_q;
+  qrd_tag_t               s7_tag_q;
+  logic     [SIGMA_W-1:0] s7_sigma_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s7_valid_q <= 1'b0;
+    end else begin
+      s7_valid_q <= s6_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s7_sigma_q    <= s6_carry_q.sigma;
+    s7_tag_q.ctx  <= s6_carry_q.ctx;
+    s7_tag_q.addr <= s6_carry_q.addr;
+    s7_tag_q.last <= s6_carry_q.last;
+    s7_tag_q.nss  <= s6_carry_q.nss;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      s7_tag_q.perm[p] <= '0;
+      s7_tag_q.mods[p] <= '0;
+      for (int r = 0; r < NRX; r++) begin
+        s7_rows_q[r][p] <= '0;
+      end
+      for (int j = 0; j < NSS_MAX; j++) begin
+        if (s6_pos_q[j] == POS_W'(p)) begin
+          s7_tag_q.perm[p] <= 2'(j);
+          if (NSS_W'(j) < s6_carry_q.nss) begin
+            s7_tag_q.mods[p] <= s6_carry_q.mods[j];
+          end
+          for (int r = 0; r < NRX; r++) begin
+            s7_rows_q[r][p] <= s6_carry_q.rows[r][j];
+          end
+        end
+      end
+    end
+  end
+
+  assign front_valid = s7_valid_q;
+  assign front_rows  = s7_rows_q;
+  assign front_sigma = s7_sigma_q;
+  assign front_tag   = s7_tag_q;
+
+endmodule

@@ -1,0 +1,247 @@
+// =============================================================================
+// dmd_qrd_out.sv : level scaling, rounding and entry register
+// =============================================================================
+
+module dmd_qrd_out
+  import dmd_pkg::*;
+  import dmd_qrd_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   out_valid_in,
+    input  rrow_t    [NSS_MAX-1:0] out_r_in,
+    input  zrow_t    [NSS_MAX-1:0] out_z_in,
+    input  qrd_tag_t               out_tag_in,
+    output logic                   qrd_chst_wr_valid,
+    output logic     [  CTX_W-1:0] qrd_chst_wr_ctx,
+    output logic     [ ADDR_W-1:0] qrd_chst_wr_addr,
+    output logic                   qrd_chst_wr_last,
+    output entry_t                 qrd_chst_wr_entry
+);
+
+  localparam int DHI_W = D_W - D_SPLIT;
+  localparam int PROD_W = RW_W + DHI_W + 1;
+  localparam int SUM_W = RW_W + D_W + 2;
+  localparam int LVL_SHIFT = RW_F + D_F - C_F;
+  localparam logic signed [SUM_W-1:0] LVL_HALF = SUM_W'(1) <<< (LVL_SHIFT - 1);
+  localparam int SCALED_W = SUM_W - LVL_SHIFT;
+  localparam int QSHIFT = ZW_F - Q_F;
+  localparam int QSUM_W = ZW_W + 1;
+  localparam int QSCALED_W = QSUM_W - QSHIFT;
+  localparam int NRE = NSS_MAX + 2 * NOFF_A;
+
+  localparam logic signed [SCALED_W-1:0] RD_MAX = SCALED_W'((1 << RD_W) - 1);
+  localparam logic signed [SCALED_W-1:0] RO_MAX = SCALED_W'((1 << (RO_W - 1)) - 1);
+  localparam logic signed [SCALED_W-1:0] RO_MIN = -SCALED_W'(1 << (RO_W - 1));
+  localparam logic signed [QSCALED_W-1:0] Q_MAX = QSCALED_W'((1 << (Q_W - 1)) - 1);
+  localparam logic signed [QSCALED_W-1:0] Q_MIN = -QSCALED_W'(1 << (Q_W - 1));
+
+  typedef logic signed [RW_W-1:0] rword_t;
+  typedef logic [D_W-1:0] dval_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ZW_W-1:0] zword_t;
+  typedef logic signed [QSUM_W-1:0] qsum_t;
+
+  // ---------------------------------------------------------------------------
+  // Level step of every position
+  // ---------------------------------------------------------------------------
+  function automatic dval_t level_step(input logic [MOD_W-1:0] code);
+    case (code)
+      3'd0:    level_step = 17'd46341;
+      3'd1:    level_step = 17'd20724;
+      3'd2:    level_step = 17'd10112;
+      3'd3:    level_step = 17'd5026;
+      3'd4:    level_step = 17'd2510;
+      3'd5:    level_step = 17'd1254;
+      default: level_step = '0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Words to scale: diagonals first, then Re and Im of the couplings
+  // ---------------------------------------------------------------------------
+  rword_t [NRE-1:0] lvl_word;
+  dval_t [NRE-1:0] lvl_step;
+  dval_t [NSS_MAX-1:0] pos_step;
+
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if (p >= NSS_MAX - int'(out_tag_in.nss)) begin
+        pos_step[p] = level_step(out_tag_in.mods[p]);
+      end else begin
+        pos_step[p] = D_INACTIVE;
+      end
+    end
+    lvl_word = '0;
+    lvl_step = '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      lvl_word[p] = out_r_in[p][p].re;
+      lvl_step[p] = pos_step[p];
+    end
+    for (int j = 1; j < NSS_MAX; j++) begin
+      for (int i = 0; i < j; i++) begin
+        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)]   = out_r_in[i][j].re;
+        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)+1] = out_r_in[i][j].im;
+        lvl_step[NSS_MAX+2*(j*(j-1)/2+i)]   = pos_step[j];
+        lvl_step[NSS_MAX+2*(j*(j-1)/2+i)+1] = pos_step[j];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: partial products
+  // ---------------------------------------------------------------------------
+  logic                                 s1_valid_q;
+  qrd_tag_t                             s1_tag_q;
+  prod_t    [    NRE-1:0]               s1_hi_q;
+  prod_t    [    NRE-1:0]               s1_lo_q;
+  zword_t   [NSS_MAX-1:0][NRX-1:0][1:0] s1_z_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= out_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_tag_q <= out_tag_in;
+    for (int e = 0; e < NRE; e++) begin
+      s1_hi_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_W-1:D_SPLIT]});
+      s1_lo_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_SPLIT-1:0]});
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int c = 0; c < NRX; c++) begin
+        s1_z_q[p][c][0] <= out_z_in[p][c].re;
+        s1_z_q[p][c][1] <= out_z_in[p][c].im;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products with the rounding half
+  // ---------------------------------------------------------------------------
+  logic                                 s2_valid_q;
+  qrd_tag_t                             s2_tag_q;
+  sum_t     [    NRE-1:0]               s2_sum_q;
+  qsum_t    [NSS_MAX-1:0][NRX-1:0][1:0] s2_q_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_tag_q <= s1_tag_q;
+    for (int e = 0; e < NRE; e++) begin
+      s2_sum_q[e] <= (SUM_W'(s1_hi_q[e]) <<< D_SPLIT) + SUM_W'(s1_lo_q[e]) + LVL_HALF;
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int c = 0; c < NRX; c++) begin
+        for (int a = 0; a < 2; a++) begin
+          s2_q_q[p][c][a] <= QSUM_W'(s1_z_q[p][c][a]) + QSUM_W'(1 << (QSHIFT - 1));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: shift and saturate into the entry
+  // ---------------------------------------------------------------------------
+  logic s3_valid_q;
+  entry_t s3_entry_q;
+  logic [CTX_W-1:0] s3_ctx_q;
+  logic [ADDR_W-1:0] s3_addr_q;
+  logic s3_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [ SCALED_W-1:0] lvl;
+    logic signed [QSCALED_W-1:0] qlvl;
+    s3_ctx_q            <= s2_tag_q.ctx;
+    s3_addr_q           <= s2_tag_q.addr;
+    s3_last_q           <= s2_tag_q.last;
+    s3_entry_q.lat.perm <= s2_tag_q.perm;
+    s3_entry_q.lat.mods <= s2_tag_q.mods;
+    s3_entry_q.lat.roff <= '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      lvl = s2_sum_q[p][SUM_W-1:LVL_SHIFT];
+      if (lvl < 0) begin
+        s3_entry_q.lat.rdiag[p] <= '0;
+      end else if (lvl > RD_MAX) begin
+        s3_entry_q.lat.rdiag[p] <= RD_MAX[RD_W-1:0];
+      end else begin
+        s3_entry_q.lat.rdiag[p] <= lvl[RD_W-1:0];
+      end
+    end
+    for (int n = 0; n < NOFF; n++) begin
+      for (int a = 0; a < 2; a++) begin
+        lvl = s2_sum_q[NSS_MAX+2*n+a][SUM_W-1:LVL_SHIFT];
+        if (lvl < RO_MIN) begin
+          lvl = RO_MIN;
+        end else if (lvl > RO_MAX) begin
+          lvl = RO_MAX;
+        end
+        if (a == 0) begin
+          s3_entry_q.lat.roff[n].re <= lvl[RO_W-1:0];
+        end else begin
+          s3_entry_q.lat.roff[n].im <= lvl[RO_W-1:0];
+        end
+      end
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int c = 0; c < NRX; c++) begin
+        for (int a = 0; a < 2; a++) begin
+          qlvl = s2_q_q[p][c][a][QSUM_W-1:QSHIFT];
+          if (qlvl < Q_MIN) begin
+            qlvl = Q_MIN;
+          end else if (qlvl > Q_MAX) begin
+            qlvl = Q_MAX;
+          end
+          if (a == 0) begin
+            s3_entry_q.qh[p][c].re <= qlvl[Q_W-1:0];
+          end else begin
+            s3_entry_q.qh[p][c].im <= qlvl[Q_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // NSS is only needed for the level steps of stage 1
+  logic unused_nss;
+  assign unused_nss = ^s2_tag_q.nss;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Entry register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qrd_chst_wr_valid <= 1'b0;
+    end else begin
+      qrd_chst_wr_valid <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qrd_chst_wr_ctx   <= s3_ctx_q;
+    qrd_chst_wr_addr  <= s3_addr_q;
+    qrd_chst_wr_last  <= s3_last_q;
+    qrd_chst_wr_entry <= s3_entry_q;
+  end
+
+endmodule

@@ -1,0 +1,350 @@
+// =============================================================================
+// dmd_qrd_pe.sv : one state row of the Givens array
+// =============================================================================
+
+module dmd_qrd_pe
+  import dmd_pkg::*;
+  import dmd_qrd_pkg::*;
+#(
+    parameter int POS = 0
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      pe_valid_in,
+    input  qrd_meta_t pe_meta_in,
+    input  rrow_t     pe_u_in,
+    input  zrow_t     pe_v_in,
+    output logic      pe_valid_out,
+    output qrd_meta_t pe_meta_out,
+    output rrow_t     pe_u_out,
+    output zrow_t     pe_v_out,
+    output rrow_t     pe_r_out,
+    output zrow_t     pe_z_out
+);
+
+  // ===========================================================================
+  // Phase step
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // Pre-rotation
+  // ---------------------------------------------------------------------------
+  logic      pre_negate;
+  logic      pre_skip;
+  logic      ph_valid_q;
+  qrd_meta_t ph_meta_q;
+  logic      ph_skip_q;
+  rrow_t     ph_u_q;
+  zrow_t     ph_v_q;
+
+  assign pre_negate = pe_u_in[POS].re[RW_W-1];
+  assign pre_skip   = (pe_u_in[POS].im == '0) && !pre_negate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_valid_q <= 1'b0;
+    end else begin
+      ph_valid_q <= pe_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ph_meta_q <= pe_meta_in;
+    ph_skip_q <= pre_skip;
+    for (int k = 0; k < NSS_MAX; k++) begin
+      if (k < POS) begin
+        ph_u_q[k] <= '0;
+      end else if (pre_negate) begin
+        ph_u_q[k].re <= -pe_u_in[k].re;
+        ph_u_q[k].im <= -pe_u_in[k].im;
+      end else begin
+        ph_u_q[k] <= pe_u_in[k];
+      end
+    end
+    for (int c = 0; c < NRX; c++) begin
+      if (pre_negate) begin
+        ph_v_q[c].re <= -pe_v_in[c].re;
+        ph_v_q[c].im <= -pe_v_in[c].im;
+      end else begin
+        ph_v_q[c] <= pe_v_in[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase CORDIC channels
+  // ---------------------------------------------------------------------------
+  // Rotation channels take their directions from the vectoring channel and
+  // leave their own direction outputs open
+  // verilator lint_off PINCONNECTEMPTY
+  logic  [ CORDIC_STEPS-1:0] ph_dir;
+  logic  [CORDIC_SKIP_W-1:0] ph_skip;
+  rrow_t                     ph_u_out;
+  zrow_t                     ph_v_out;
+
+  dmd_cordic #(
+      .WIDTH (RW_W),
+      .VECTOR(1'b1)
+  ) u_ph_vector (
+      .clk                  (clk),
+      .cordic_x_in          (ph_u_q[POS].re),
+      .cordic_y_in          (ph_u_q[POS].im),
+      .cordic_skip_in       (ph_skip_q),
+      .cordic_dir_in        ('0),
+      .cordic_skip_stage_in ('0),
+      .cordic_dir_out       (ph_dir),
+      .cordic_skip_stage_out(ph_skip),
+      .cordic_x_out         (ph_u_out[POS].re),
+      .cordic_y_out         (ph_u_out[POS].im)
+  );
+
+  for (genvar k = 0; k < POS; k++) begin : g_ph_u_zero
+    assign ph_u_out[k] = '0;
+  end
+
+  for (genvar k = POS + 1; k < NSS_MAX; k++) begin : g_ph_u
+    dmd_cordic #(
+        .WIDTH (RW_W),
+        .VECTOR(1'b0)
+    ) u_ph_rotate (
+        .clk                  (clk),
+        .cordic_x_in          (ph_u_q[k].re),
+        .cordic_y_in          (ph_u_q[k].im),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (ph_dir),
+        .cordic_skip_stage_in (ph_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (ph_u_out[k].re),
+        .cordic_y_out         (ph_u_out[k].im)
+    );
+  end
+
+  for (genvar c = 0; c < NRX; c++) begin : g_ph_v
+    dmd_cordic #(
+        .WIDTH (ZW_W),
+        .VECTOR(1'b0)
+    ) u_ph_rotate (
+        .clk                  (clk),
+        .cordic_x_in          (ph_v_q[c].re),
+        .cordic_y_in          (ph_v_q[c].im),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (ph_dir),
+        .cordic_skip_stage_in (ph_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (ph_v_out[c].re),
+        .cordic_y_out         (ph_v_out[c].im)
+    );
+  end
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ---------------------------------------------------------------------------
+  // Row tag through the phase step
+  // ---------------------------------------------------------------------------
+  logic      ph_valid_pipe_q[CORDIC_LAT];
+  qrd_meta_t ph_meta_pipe_q [CORDIC_LAT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < CORDIC_LAT; s++) begin
+        ph_valid_pipe_q[s] <= 1'b0;
+      end
+    end else begin
+      ph_valid_pipe_q[0] <= ph_valid_q;
+      for (int s = 1; s < CORDIC_LAT; s++) begin
+        ph_valid_pipe_q[s] <= ph_valid_pipe_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ph_meta_pipe_q[0] <= ph_meta_q;
+    for (int s = 1; s < CORDIC_LAT; s++) begin
+      ph_meta_pipe_q[s] <= ph_meta_pipe_q[s-1];
+    end
+  end
+
+  // ===========================================================================
+  // Real step
+  // ===========================================================================
+
+  // ---------------------------------------------------------------------------
+  // State select
+  // ---------------------------------------------------------------------------
+  // Row 0 of a tone starts from the sigma row, every later row takes the state
+  // that the previous row of the same tone leaves in this very cycle
+  logic      re_first;
+  logic      re_valid_q;
+  qrd_meta_t re_meta_q;
+  logic      re_skip_q;
+  rrow_t     re_r_q;
+  zrow_t     re_z_q;
+  rrow_t     re_u_q;
+  zrow_t     re_v_q;
+
+  assign re_first = ph_meta_pipe_q[CORDIC_LAT-1].row == 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      re_valid_q <= 1'b0;
+    end else begin
+      re_valid_q <= ph_valid_pipe_q[CORDIC_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    re_meta_q <= ph_meta_pipe_q[CORDIC_LAT-1];
+    re_skip_q <= ph_u_out[POS].re == '0;
+    re_u_q    <= ph_u_out;
+    re_v_q    <= ph_v_out;
+    if (re_first) begin
+      re_r_q <= '0;
+      re_z_q <= '0;
+      re_r_q[POS].re <= RW_W'(ph_meta_pipe_q[CORDIC_LAT-1].sigma) <<< (RW_F - SIGMA_F);
+    end else begin
+      re_r_q <= pe_r_out;
+      re_z_q <= pe_z_out;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Real CORDIC channels
+  // ---------------------------------------------------------------------------
+  // verilator lint_off PINCONNECTEMPTY
+  logic [ CORDIC_STEPS-1:0] re_dir;
+  logic [CORDIC_SKIP_W-1:0] re_skip;
+
+  dmd_cordic #(
+      .WIDTH (RW_W),
+      .VECTOR(1'b1)
+  ) u_re_vector (
+      .clk                  (clk),
+      .cordic_x_in          (re_r_q[POS].re),
+      .cordic_y_in          (re_u_q[POS].re),
+      .cordic_skip_in       (re_skip_q),
+      .cordic_dir_in        ('0),
+      .cordic_skip_stage_in ('0),
+      .cordic_dir_out       (re_dir),
+      .cordic_skip_stage_out(re_skip),
+      .cordic_x_out         (pe_r_out[POS].re),
+      .cordic_y_out         ()
+  );
+
+  assign pe_r_out[POS].im = '0;
+
+  for (genvar k = 0; k < POS + 1; k++) begin : g_u_zero
+    assign pe_u_out[k] = '0;
+  end
+
+  for (genvar k = 0; k < POS; k++) begin : g_r_zero
+    assign pe_r_out[k] = '0;
+  end
+
+  for (genvar k = POS + 1; k < NSS_MAX; k++) begin : g_re_u
+    dmd_cordic #(
+        .WIDTH (RW_W),
+        .VECTOR(1'b0)
+    ) u_re_rotate_re (
+        .clk                  (clk),
+        .cordic_x_in          (re_r_q[k].re),
+        .cordic_y_in          (re_u_q[k].re),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (pe_r_out[k].re),
+        .cordic_y_out         (pe_u_out[k].re)
+    );
+
+    dmd_cordic #(
+        .WIDTH (RW_W),
+        .VECTOR(1'b0)
+    ) u_re_rotate_im (
+        .clk                  (clk),
+        .cordic_x_in          (re_r_q[k].im),
+        .cordic_y_in          (re_u_q[k].im),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (pe_r_out[k].im),
+        .cordic_y_out         (pe_u_out[k].im)
+    );
+  end
+
+  for (genvar c = 0; c < NRX; c++) begin : g_re_v
+    dmd_cordic #(
+        .WIDTH (ZW_W),
+        .VECTOR(1'b0)
+    ) u_re_rotate_re (
+        .clk                  (clk),
+        .cordic_x_in          (re_z_q[c].re),
+        .cordic_y_in          (re_v_q[c].re),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (pe_z_out[c].re),
+        .cordic_y_out         (pe_v_out[c].re)
+    );
+
+    dmd_cordic #(
+        .WIDTH (ZW_W),
+        .VECTOR(1'b0)
+    ) u_re_rotate_im (
+        .clk                  (clk),
+        .cordic_x_in          (re_z_q[c].im),
+        .cordic_y_in          (re_v_q[c].im),
+        .cordic_skip_in       (1'b0),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_out       (),
+        .cordic_skip_stage_out(),
+        .cordic_x_out         (pe_z_out[c].im),
+        .cordic_y_out         (pe_v_out[c].im)
+    );
+  end
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  // ---------------------------------------------------------------------------
+  // Row tag through the real step
+  // ---------------------------------------------------------------------------
+  logic      re_valid_pipe_q[CORDIC_LAT];
+  qrd_meta_t re_meta_pipe_q [CORDIC_LAT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < CORDIC_LAT; s++) begin
+        re_valid_pipe_q[s] <= 1'b0;
+      end
+    end else begin
+      re_valid_pipe_q[0] <= re_valid_q;
+      for (int s = 1; s < CORDIC_LAT; s++) begin
+        re_valid_pipe_q[s] <= re_valid_pipe_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    re_meta_pipe_q[0] <= re_meta_q;
+    for (int s = 1; s < CORDIC_LAT; s++) begin
+      re_meta_pipe_q[s] <= re_meta_pipe_q[s-1];
+    end
+  end
+
+  assign pe_valid_out = re_valid_pipe_q[CORDIC_LAT-1];
+  assign pe_meta_out  = re_meta_pipe_q[CORDIC_LAT-1];
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The phase step leaves Im of the pivot at zero and earlier words unused
+  logic unused_ph;
+  assign unused_ph = ^{ph_u_out[POS].im, re_u_q[POS].im, re_r_q[POS].im};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

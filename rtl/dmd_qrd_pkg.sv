@@ -1,0 +1,80 @@
+// =============================================================================
+// dmd_qrd_pkg.sv : QR unit working formats and types
+// =============================================================================
+
+package dmd_qrd_pkg;
+
+  import dmd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Working formats
+  // ---------------------------------------------------------------------------
+  localparam int RW_W = 29;
+  localparam int RW_F = 10;
+  localparam int ZW_W = 21;
+  localparam int ZW_F = 18;
+  localparam int NORM_W = 34;
+  localparam int SIGMA_F = 4;
+
+  // ---------------------------------------------------------------------------
+  // CORDIC
+  // ---------------------------------------------------------------------------
+  localparam int CORDIC_STEPS = 16;
+  localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
+  localparam int CORDIC_LAT = CORDIC_STEPS + 2;
+  localparam int KINV_W = 24;
+  localparam int KINV_SPLIT = 12;
+  localparam logic [KINV_W-1:0] KINV = 24'd10188014;
+
+  // ---------------------------------------------------------------------------
+  // Level scaling
+  // ---------------------------------------------------------------------------
+  localparam int D_W = 17;
+  localparam int D_SPLIT = 8;
+  localparam int D_F = 16;
+  localparam logic [D_W-1:0] D_INACTIVE = 17'd65536;
+
+  // ---------------------------------------------------------------------------
+  // Schedule
+  // ---------------------------------------------------------------------------
+  localparam int FRAME = 4;
+  localparam int FRONT_LAT = 7;
+  localparam int STEP_LAT = CORDIC_LAT + 1;
+  localparam int PE_LAT = 2 * STEP_LAT;
+  localparam int ROW_LAST = NRX - 1;
+
+  // Frame phase of a tone's row 0 at the array input
+  localparam int PHASE_T0 = FRONT_LAT % FRAME;
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic signed [RW_W-1:0] im;
+    logic signed [RW_W-1:0] re;
+  } rcpx_t;
+
+  typedef struct packed {
+    logic signed [ZW_W-1:0] im;
+    logic signed [ZW_W-1:0] re;
+  } zcpx_t;
+
+  typedef rcpx_t [NSS_MAX-1:0] rrow_t;
+  typedef zcpx_t [NRX-1:0] zrow_t;
+  typedef cpx16_t [NRX-1:0][NSS_MAX-1:0] hrows_t;
+
+  typedef struct packed {
+    logic [1:0]         row;
+    logic [SIGMA_W-1:0] sigma;
+  } qrd_meta_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]              ctx;
+    logic [ADDR_W-1:0]             addr;
+    logic                          last;
+    logic [NSS_W-1:0]              nss;
+    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+  } qrd_tag_t;
+
+endpackage
