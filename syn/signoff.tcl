@@ -1,0 +1,62 @@
+# ==============================================================================
+# signoff.tcl : routed slack per corner, router faults and open nets
+# ==============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set failures 0
+set report [open $::env(REPORTS_DIR)/signoff.rpt w]
+
+# ------------------------------------------------------------------------------
+# Setup and hold slack at every corner
+# ------------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  foreach {check side} {setup -max hold -min} {
+    set slack [worst_slack $side -corner $corner]
+    puts $report [format "%-6s %-3s %10.2f" $check $corner $slack]
+    if {$slack < 0} {
+      incr failures
+    }
+  }
+}
+
+# ------------------------------------------------------------------------------
+# Faults left by the detailed router
+# ------------------------------------------------------------------------------
+set faults 0
+set drc_file [open $::env(REPORTS_DIR)/5_route_drc.rpt]
+foreach line [split [read $drc_file] "\n"] {
+  if {[string match "violation type:*" $line]} {
+    incr faults
+  }
+}
+close $drc_file
+puts $report [format "%-10s %10d" faults $faults]
+if {$faults > 0} {
+  incr failures
+}
+
+# ------------------------------------------------------------------------------
+# Signal nets with two or more pins and no wire
+# ------------------------------------------------------------------------------
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] == "NULL"} {
+    incr open_nets
+    puts $report "open [$net getName]"
+  }
+}
+puts $report [format "%-10s %10d" open_nets $open_nets]
+if {$open_nets > 0} {
+  incr failures
+}
+
+puts $report [expr {$failures == 0 ? "result pass" : "result fail"}]
+close $report
