@@ -49,3 +49,41 @@ synth:
 	$(call synth_run,$(BUILD)/synth,default,dmd_top)
 	@grep -h "FLOW-040" $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/groups.rpt
+
+# ------------------------------------------------------------------------------
+# Layout of the reduced build under the stock flow, outside CI
+# ------------------------------------------------------------------------------
+PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
+PNR_ROOT     := $(abspath $(PNR_HOME))
+PNR_SYNTH    := $(PNR_ROOT)/synth
+PNR_FLOW     := $(PNR_ROOT)/flow
+PNR_EQUIV    := $(PNR_ROOT)/equiv
+PNR_RUN      := asap7/dmd_top_reduced/base
+ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
+                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/dmd_top.v NUM_CORES=$(shell nproc)
+
+pnr: pnr-equiv
+
+pnr-synth:
+	rm -rf $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)
+	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
+	$(call synth_run,$(PNR_SYNTH),reduced,dmd_top)
+
+pnr-layout: pnr-synth
+	$(ORFS)
+
+pnr-check: pnr-layout
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/signoff.tcl)
+	@cat $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
+	@grep -q "^result pass" $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
+
+# The checker refuses inputs in its working folder, so they sit one below
+pnr-equiv: pnr-check
+	$(SYNTH) ref --top dmd_top $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_reduced)) \
+	  --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
+	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
+	cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
+	sed -e 's|@TOP@|dmd_top|' -e "s|@LIBS@|$(foreach lib,$(WC_LIBS),'$(lib)',)|" \
+	  -e 's|,\]|]|' tools/equiv.yaml > $(PNR_EQUIV)/job.yaml
+	cd $(PNR_EQUIV) && $(EQUIV) --config job.yaml
