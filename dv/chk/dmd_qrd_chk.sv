@@ -1,0 +1,133 @@
+// =============================================================================
+// dmd_qrd_chk.sv : QR unit rate, schedule and order assertions
+// =============================================================================
+
+// Every property is one clocked expression, so the formal flow reads them
+// unchanged.
+module dmd_qrd_chk
+  import dmd_pkg::*;
+  import dmd_qrd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    chin_qrd_valid,
+    input logic                    qrd_chst_wr_valid,
+    input logic                    hold_busy,
+    input logic      [  NSS_MAX:0] pe_valid,
+    input qrd_meta_t [  NSS_MAX:0] pe_meta,
+    input logic      [NSS_MAX-1:0] done_valid,
+    input logic                    tag_valid
+);
+
+  localparam int GAP = FRAME - 1;
+  localparam int LATENCY_MAX = 1 + FRAME - 1 + FRONT_LAT + (NRX - 1) * STEP_LAT
+                               + NSS_MAX * PE_LAT + 4;
+  localparam int INFLIGHT_MAX = LATENCY_MAX / FRAME + 1;
+  localparam int COUNT_W = $clog2(INFLIGHT_MAX + 2);
+
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] row;
+  } row_mark_t;
+
+  logic [NSS_MAX:0][1:0] pe_row;
+
+  for (genvar p = 0; p <= NSS_MAX; p++) begin : g_row
+    assign pe_row[p] = pe_meta[p].row;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input and output rate
+  // ---------------------------------------------------------------------------
+  logic [GAP-1:0] in_hist_q;
+  logic [GAP-1:0] out_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_hist_q  <= '0;
+      out_hist_q <= '0;
+    end else begin
+      in_hist_q  <= {in_hist_q[GAP-2:0], chin_qrd_valid};
+      out_hist_q <= {out_hist_q[GAP-2:0], qrd_chst_wr_valid};
+    end
+  end
+
+  in_four_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !chin_qrd_valid || in_hist_q == '0);
+
+  out_four_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !qrd_chst_wr_valid || out_hist_q == '0);
+
+  in_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !chin_qrd_valid || !hold_busy);
+
+  // ---------------------------------------------------------------------------
+  // Tones in flight, written in input order
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + COUNT_W'(chin_qrd_valid) - COUNT_W'(qrd_chst_wr_valid);
+    end
+  end
+
+  out_has_tone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !qrd_chst_wr_valid || inflight_q != '0 || chin_qrd_valid);
+
+  inflight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= COUNT_W'(INFLIGHT_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Fold schedule: each row finds the state of the previous row of its tone
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
+    row_mark_t row_hist_q[STEP_LAT];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int s = 0; s < STEP_LAT; s++) begin
+          row_hist_q[s] <= '0;
+        end
+      end else begin
+        row_hist_q[0] <= '{valid: pe_valid[p], row: pe_row[p]};
+        for (int s = 1; s < STEP_LAT; s++) begin
+          row_hist_q[s] <= row_hist_q[s-1];
+        end
+      end
+    end
+
+    state_meets_next_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(row_hist_q[STEP_LAT-1].valid && row_hist_q[STEP_LAT-1].row != 2'd0)
+        || (pe_valid[p+1] && pe_row[p+1] == row_hist_q[STEP_LAT-1].row - 2'd1));
+
+    next_row_meets_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(pe_valid[p+1] && pe_row[p+1] != 2'(ROW_LAST))
+        || (row_hist_q[STEP_LAT-1].valid && row_hist_q[STEP_LAT-1].row == pe_row[p+1] + 2'd1));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry assembly
+  // ---------------------------------------------------------------------------
+  rows_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !done_valid[NSS_MAX-1] || ((&done_valid) && tag_valid));
+
+endmodule
+
+bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .chin_qrd_valid   (chin_qrd_valid),
+    .qrd_chst_wr_valid(qrd_chst_wr_valid),
+    .hold_busy        (u_front.in_pending_q && !u_front.in_launch),
+    .pe_valid         (pe_valid),
+    .pe_meta          (pe_meta),
+    .done_valid       (done_valid),
+    .tag_valid        (tag_valid)
+);

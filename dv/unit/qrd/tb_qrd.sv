@@ -1,0 +1,415 @@
+// =============================================================================
+// tb_qrd.sv : QR unit testbench against model and float QR
+// =============================================================================
+
+module tb_qrd;
+
+  import dmd_pkg::*;
+
+  localparam int NOFF_T = NOFF;
+  localparam int NQ = NSS_MAX * NRX;
+  // Latency of the QR Arithmetic Specification, section 7.1, before the frame wait
+  localparam int LAT_BASE = 69 + 38 * NSS_MAX;
+  localparam int FRAME_WAIT_MAX = 3;
+  localparam int SHOW_MAX = 12;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and unit
+  // ---------------------------------------------------------------------------
+  logic                   clk;
+  logic                   rst_n;
+  logic                   chin_qrd_valid;
+  qrd_tone_t              chin_qrd_tone;
+  logic                   qrd_chst_wr_valid;
+  logic      [ CTX_W-1:0] qrd_chst_wr_ctx;
+  logic      [ADDR_W-1:0] qrd_chst_wr_addr;
+  logic                   qrd_chst_wr_last;
+  entry_t                 qrd_chst_wr_entry;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  dmd_qrd u_qrd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chin_qrd_valid   (chin_qrd_valid),
+      .chin_qrd_tone    (chin_qrd_tone),
+      .qrd_chst_wr_valid(qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr (qrd_chst_wr_addr),
+      .qrd_chst_wr_last (qrd_chst_wr_last),
+      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and expected values
+  // ---------------------------------------------------------------------------
+  int        ntones;
+  int        gap     [$];
+  qrd_tone_t tone    [$];
+  int        exp_perm[$];
+  int        exp_mod [$];
+  real       exp_rd  [$];
+  real       tol_rd  [$];
+  real       exp_ro  [$];
+  real       tol_ro  [$];
+  real       exp_q   [$];
+  real       tol_q   [$];
+  bit        exact;
+  int        ex_field[$];
+  string     dir;
+
+  task automatic read_files();
+    int fd;
+    int code;
+    int value;
+    real fvalue;
+    real ftol;
+    qrd_tone_t t;
+
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/stim.txt", dir);
+    code = $fscanf(fd, "%d", ntones);
+    for (int n = 0; n < ntones; n++) begin
+      t = '0;
+      code = $fscanf(fd, "%d", value);
+      gap.push_back(value);
+      code   = $fscanf(fd, "%d", value);
+      t.ctx  = CTX_W'(value);
+      code   = $fscanf(fd, "%d", value);
+      t.addr = ADDR_W'(value);
+      code   = $fscanf(fd, "%d", value);
+      t.last = value[0];
+      code   = $fscanf(fd, "%d", value);
+      t.nss  = NSS_W'(value);
+      for (int s = 0; s < 4; s++) begin
+        code = $fscanf(fd, "%d", value);
+        t.mods[s] = MOD_W'(value);
+      end
+      code = $fscanf(fd, "%d", value);
+      t.sigma = SIGMA_W'(value);
+      for (int j = 0; j < NSS_MAX; j++) begin
+        for (int r = 0; r < NRX; r++) begin
+          code = $fscanf(fd, "%d", value);
+          t.h[j][r].re = H_W'(value);
+          code = $fscanf(fd, "%d", value);
+          t.h[j][r].im = H_W'(value);
+        end
+      end
+      if (code != 1) $fatal(1, "stim.txt ends early at tone %0d", n);
+      tone.push_back(t);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/exp_float.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/exp_float.txt", dir);
+    for (int n = 0; n < ntones; n++) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        code = $fscanf(fd, "%d", value);
+        exp_perm.push_back(value);
+      end
+      for (int p = 0; p < NSS_MAX; p++) begin
+        code = $fscanf(fd, "%d", value);
+        exp_mod.push_back(value);
+      end
+      for (int p = 0; p < NSS_MAX; p++) begin
+        code = $fscanf(fd, "%f %f", fvalue, ftol);
+        exp_rd.push_back(fvalue);
+        tol_rd.push_back(ftol);
+      end
+      for (int k = 0; k < NOFF_T; k++) begin
+        code = $fscanf(fd, "%f", fvalue);
+        exp_ro.push_back(fvalue);
+        code = $fscanf(fd, "%f %f", fvalue, ftol);
+        exp_ro.push_back(fvalue);
+        tol_ro.push_back(ftol);
+      end
+      for (int k = 0; k < 2 * NQ; k++) begin
+        code = $fscanf(fd, "%f", fvalue);
+        exp_q.push_back(fvalue);
+      end
+      for (int p = 0; p < NSS_MAX; p++) begin
+        code = $fscanf(fd, "%f", ftol);
+        tol_q.push_back(ftol);
+      end
+      if (code != 1) $fatal(1, "exp_float.txt ends early at tone %0d", n);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/exp_exact.txt"}, "r");
+    exact = fd != 0;
+    if (exact) begin
+      while ($fscanf(fd, "%d", value) == 1) ex_field.push_back(value);
+      $fclose(fd);
+      if (ex_field.size() != ntones * (3 * NSS_MAX + 2 * NOFF_T + 2 * NQ)) begin
+        $fatal(1, "exp_exact.txt holds %0d fields", ex_field.size());
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drive: the first tones every four cycles, then with gaps
+  // ---------------------------------------------------------------------------
+  longint cycle;
+  longint sent_at    [$];
+  bit     drive_done;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    cycle = 0;
+    drive_done = 1'b0;
+    chin_qrd_valid = 1'b0;
+    chin_qrd_tone = '0;
+    rst_n = 1'b0;
+    read_files();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    for (int n = 0; n < ntones; n++) begin
+      chin_qrd_valid <= 1'b1;
+      chin_qrd_tone  <= tone[n];
+      sent_at.push_back(cycle + 1);
+      @(posedge clk);
+      chin_qrd_valid <= 1'b0;
+      chin_qrd_tone  <= 'x;
+      if (n + 1 < ntones) repeat (gap[n+1] - 1) @(posedge clk);
+    end
+    drive_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Check
+  // ---------------------------------------------------------------------------
+  int  got;
+  int  errors_exact;
+  int  errors_float;
+  int  errors_frame;
+  int  shown;
+  int  lat_min;
+  int  lat_max;
+  int  lat_prev;
+  int  rate_breaks;
+  real worst_rd;
+  real worst_ro;
+  real worst_q;
+
+  function automatic void report(input string what, input int n, input string detail);
+    if (shown < SHOW_MAX) $display("tb_qrd: tone %0d %s %s", n, what, detail);
+    shown++;
+  endfunction
+
+  function automatic real error_ratio(input real value, input real want, input real tol);
+    real diff;
+    diff = value - want;
+    if (diff < 0.0) diff = -diff;
+    return diff / tol;
+  endfunction
+
+  task automatic check_float(input int n);
+    real ratio;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if (qrd_chst_wr_entry.lat.perm[p] != 2'(exp_perm[n*NSS_MAX+p])
+          || qrd_chst_wr_entry.lat.mods[p] != MOD_W'(exp_mod[n*NSS_MAX+p])) begin
+        errors_float++;
+        report("ordering", n, $sformatf(
+               "position %0d perm %0d mod %0d, expected %0d %0d",
+               p,
+               qrd_chst_wr_entry.lat.perm[p],
+               qrd_chst_wr_entry.lat.mods[p],
+               exp_perm[n*NSS_MAX+p],
+               exp_mod[n*NSS_MAX+p]
+               ));
+      end
+      ratio = error_ratio(real'(qrd_chst_wr_entry.lat.rdiag[p]), exp_rd[n*NSS_MAX+p],
+                          tol_rd[n*NSS_MAX+p]);
+      if (ratio > worst_rd) worst_rd = ratio;
+      if (ratio > 1.0) begin
+        errors_float++;
+        report("rdiag", n, $sformatf(
+               "p %0d got %0d float %f tol %f",
+               p,
+               qrd_chst_wr_entry.lat.rdiag[p],
+               exp_rd[n*NSS_MAX+p],
+               tol_rd[n*NSS_MAX+p]
+               ));
+      end
+    end
+    for (int k = 0; k < NOFF_T; k++) begin
+      for (int a = 0; a < 2; a++) begin
+        real value;
+        value = (a == 0) ? real'(qrd_chst_wr_entry.lat.roff[k].re)
+                         : real'(qrd_chst_wr_entry.lat.roff[k].im);
+        ratio = error_ratio(value, exp_ro[(n*NOFF_T+k)*2+a], tol_ro[n*NOFF_T+k]);
+        if (ratio > worst_ro) worst_ro = ratio;
+        if (ratio > 1.0) begin
+          errors_float++;
+          report("roff", n, $sformatf(
+                 "index %0d part %0d got %f float %f tol %f",
+                 k,
+                 a,
+                 value,
+                 exp_ro[(n*NOFF_T+k)*2+a],
+                 tol_ro[n*NOFF_T+k]
+                 ));
+        end
+      end
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int c = 0; c < NRX; c++) begin
+        for (int a = 0; a < 2; a++) begin
+          real value;
+          value = (a == 0) ? real'(qrd_chst_wr_entry.qh[p][c].re)
+                           : real'(qrd_chst_wr_entry.qh[p][c].im);
+          ratio = error_ratio(value, exp_q[((n*NSS_MAX+p)*NRX+c)*2+a], tol_q[n*NSS_MAX+p]);
+          if (ratio > worst_q) worst_q = ratio;
+          if (ratio > 1.0) begin
+            errors_float++;
+            report("qh", n, $sformatf(
+                   "p %0d c %0d part %0d got %f float %f tol %f",
+                   p,
+                   c,
+                   a,
+                   value,
+                   exp_q[((n*NSS_MAX+p)*NRX+c)*2+a],
+                   tol_q[n*NSS_MAX+p]
+                   ));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_exact(input int n);
+    int base;
+    int f;
+    entry_t want;
+    base = n * (3 * NSS_MAX + 2 * NOFF_T + 2 * NQ);
+    f = base;
+    want = '0;
+    for (int p = 0; p < NSS_MAX; p++) want.lat.perm[p] = 2'(ex_field[f++]);
+    for (int p = 0; p < NSS_MAX; p++) want.lat.mods[p] = MOD_W'(ex_field[f++]);
+    for (int p = 0; p < NSS_MAX; p++) want.lat.rdiag[p] = RD_W'(ex_field[f++]);
+    for (int k = 0; k < NOFF_T; k++) begin
+      want.lat.roff[k].re = RO_W'(ex_field[f++]);
+      want.lat.roff[k].im = RO_W'(ex_field[f++]);
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int c = 0; c < NRX; c++) begin
+        want.qh[p][c].re = Q_W'(ex_field[f++]);
+        want.qh[p][c].im = Q_W'(ex_field[f++]);
+      end
+    end
+    if (qrd_chst_wr_entry != want) begin
+      errors_exact++;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (qrd_chst_wr_entry.lat.rdiag[p] != want.lat.rdiag[p]) begin
+          report("exact rdiag", n, $sformatf(
+                 "p %0d got %0d model %0d", p, qrd_chst_wr_entry.lat.rdiag[p], want.lat.rdiag[p]));
+        end
+      end
+      for (int k = 0; k < NOFF_T; k++) begin
+        if (qrd_chst_wr_entry.lat.roff[k] != want.lat.roff[k]) begin
+          report("exact roff", n, $sformatf(
+                 "index %0d got %0d %0d model %0d %0d",
+                 k,
+                 qrd_chst_wr_entry.lat.roff[k].re,
+                 qrd_chst_wr_entry.lat.roff[k].im,
+                 want.lat.roff[k].re,
+                 want.lat.roff[k].im
+                 ));
+        end
+      end
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int c = 0; c < NRX; c++) begin
+          if (qrd_chst_wr_entry.qh[p][c] != want.qh[p][c]) begin
+            report("exact qh", n, $sformatf(
+                   "p %0d c %0d got %0d %0d model %0d %0d",
+                   p,
+                   c,
+                   qrd_chst_wr_entry.qh[p][c].re,
+                   qrd_chst_wr_entry.qh[p][c].im,
+                   want.qh[p][c].re,
+                   want.qh[p][c].im
+                   ));
+          end
+        end
+      end
+      if (qrd_chst_wr_entry.lat.perm != want.lat.perm
+          || qrd_chst_wr_entry.lat.mods != want.lat.mods) begin
+        report("exact ordering", n, "perm or mods differ");
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && qrd_chst_wr_valid) begin
+      int lat;
+      if (got >= ntones) begin
+        errors_frame++;
+        report("extra", got, "entry write without a tone");
+      end else begin
+        lat = int'(cycle - sent_at[got]);
+        if (lat < lat_min) lat_min = lat;
+        if (lat > lat_max) lat_max = lat;
+        if (lat < LAT_BASE || lat > LAT_BASE + FRAME_WAIT_MAX) begin
+          errors_frame++;
+          report("latency", got, $sformatf("%0d cycles", lat));
+        end
+        if (got > 0 && gap[got] == 4 && lat != lat_prev) rate_breaks++;
+        lat_prev = lat;
+        if (qrd_chst_wr_ctx != tone[got].ctx || qrd_chst_wr_addr != tone[got].addr
+            || qrd_chst_wr_last != tone[got].last) begin
+          errors_frame++;
+          report("tag", got, $sformatf(
+                 "ctx %0d addr %0d last %0d", qrd_chst_wr_ctx, qrd_chst_wr_addr, qrd_chst_wr_last));
+        end
+        check_float(got);
+        if (exact) check_exact(got);
+      end
+      got++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  initial begin
+    got = 0;
+    errors_exact = 0;
+    errors_float = 0;
+    errors_frame = 0;
+    shown = 0;
+    lat_min = 1 << 30;
+    lat_max = 0;
+    lat_prev = 0;
+    rate_breaks = 0;
+    worst_rd = 0.0;
+    worst_ro = 0.0;
+    worst_q = 0.0;
+    wait (drive_done);
+    repeat (LAT_BASE + 2 * FRAME_WAIT_MAX + 20) @(posedge clk);
+    $display("tb_qrd: NSS_MAX %0d, %0d tones, %0d entries, latency %0d to %0d cycles", NSS_MAX,
+             ntones, got, lat_min, lat_max);
+    $display("tb_qrd: worst error over tolerance: rdiag %f roff %f qh %f", worst_rd, worst_ro,
+             worst_q);
+    if (exact) begin
+      $display("tb_qrd: exact check run, %0d exact mismatches, %0d float mismatches", errors_exact,
+               errors_float);
+    end else begin
+      $display("tb_qrd: exact check NOT RUN (no bit-exact model), %0d float mismatches",
+               errors_float);
+    end
+    $display("tb_qrd: %0d order/latency/tag errors, %0d rate breaks at four-cycle spacing",
+             errors_frame, rate_breaks);
+    if (got != ntones) $error("tb_qrd: %0d entries for %0d tones", got, ntones);
+    if (errors_exact + errors_float + errors_frame + rate_breaks != 0) begin
+      $error("tb_qrd: FAIL");
+    end else begin
+      $display("tb_qrd: PASS");
+    end
+    $finish;
+  end
+
+endmodule
