@@ -1,0 +1,26 @@
+# ==============================================================================
+# ksel.sby : proof that the selection network keeps the K smallest
+# ==============================================================================
+
+[tasks]
+k4
+k3
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+k4: read_slang -DDMD_K_MAX=4 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
+k3: read_slang -DDMD_K_MAX=3 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
+prep -top ksel_formal
+
+[files]
+rtl/dmd_pkg.sv
+rtl/dmd_merge.sv
+rtl/dmd_ksel.sv
+dv/chk/dmd_ksel_chk.sv
+dv/formal/ksel/ksel_formal.sv
