@@ -47,6 +47,7 @@ module dmd_ked
   localparam int NGEN = 1 + 2 * POS;
   localparam int CX_W = MUL_W + 2;
   localparam int PTR_W = 1 + SRC_PAR_W;
+  localparam logic [KEY_W-1:0] KEY_NONE = '1;
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
@@ -341,9 +342,8 @@ module dmd_ked
       end
       for (int r = 0; r < K_MAX; r++) begin
         sum = {1'b0, re_key[n][PED_W-1:0]} + {1'b0, parent.im_inc[r]};
-        im_key_g_q[n][r] <= {
-          re_key[n][KEY_W-1] || !parent.im_ok[r], sum[PED_W] ? PED_MAX : sum[PED_W-1:0]
-        };
+        im_key_g_q[n][r] <= (re_key[n][KEY_W-1] || !parent.im_ok[r]) ? KEY_NONE :
+            {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
       end
     end
   end
@@ -485,12 +485,12 @@ module dmd_ked
       rank = int'(im_src[n][SRC_RANK_W-1:0]);
       if (list >= PAR) list = 0;
       if (rank >= K_MAX) rank = 0;
-      resurv    = update_slot[slot][list];
-      im_level  = resurv.im_level[rank];
-      out       = resurv.rec;
-      out.valid = !im_key[n][KEY_W-1];
-      out.ped   = im_key[n][PED_W-1:0];
+      resurv   = update_slot[slot][list];
+      im_level = resurv.im_level[rank];
+      out      = resurv.rec;
       if (!ctl_update.bypass) begin
+        out.valid       = !im_key[n][KEY_W-1];
+        out.ped         = im_key[n][PED_W-1:0];
         out.sym[POS][0] = resurv.re_level;
         out.sym[POS][1] = im_level;
         for (int i = 0; i < POS; i++) begin

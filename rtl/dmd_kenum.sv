@@ -44,6 +44,9 @@ module dmd_kenum
   localparam int SQ_W = 2 * M_W16;
   localparam int MIR_W = LVL_W + 2;
 
+  // An invalid key is all ones, so every list stays sorted over its whole key
+  localparam logic [KEY_W-1:0] KEY_NONE = '1;
+
   // ---------------------------------------------------------------------------
   // Thresholds m r for m = 1..63, from the odd multiples by shifting
   // ---------------------------------------------------------------------------
@@ -227,11 +230,11 @@ module dmd_kenum
       enum_out_level[k] <= level_e6_q[k];
       enum_out_inc[k]   <= inc;
       enum_out_ok[k]    <= ok_e6_q[k];
-      enum_out_key[k]   <= {!ok_e6_q[k], sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
+      enum_out_key[k]   <= ok_e6_q[k] ? {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]} : KEY_NONE;
       if (enum_e6_bypass) begin
         enum_out_inc[k] <= '0;
         enum_out_ok[k]  <= (k == 0);
-        enum_out_key[k] <= (k == 0) ? {!enum_e6_valid, enum_e6_ped} : {1'b1, PED_MAX};
+        enum_out_key[k] <= (k == 0 && enum_e6_valid) ? {1'b0, enum_e6_ped} : KEY_NONE;
       end
     end
   end

@@ -1,0 +1,277 @@
+// =============================================================================
+// tb_stage.sv : detection stage unit testbench
+// =============================================================================
+
+// Every stage instance sees the same slot stream; each slot of the vector file
+// names the stage whose output is compared with the expected record.
+module tb_stage;
+  import dmd_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Limits and file
+  // ---------------------------------------------------------------------------
+  localparam int SLOTS = 2048;
+  localparam int LAT_MAX = LAT_STAGE;
+
+  logic                 clk;
+  logic                 rst_n;
+
+  string                vector_file;
+  int                   fd;
+
+  // ---------------------------------------------------------------------------
+  // Slots read from the file
+  // ---------------------------------------------------------------------------
+  int                   slot_count;
+  int                   slot_stage  [SLOTS];
+  int                   slot_gap    [SLOTS];
+  int                   slot_name   [SLOTS];
+  slot_meta_t           slot_meta   [SLOTS];
+  lattice_t             slot_lat    [SLOTS];
+  surv_t      [PAR-1:0] slot_surv   [SLOTS];
+  zfpen_t     [PAR-1:0] slot_pen    [SLOTS];
+  surv_t      [PAR-1:0] exp_surv    [SLOTS];
+  zfpen_t     [PAR-1:0] exp_pen     [SLOTS];
+
+  function automatic int get_int();
+    int value;
+    int got;
+    got = $fscanf(fd, "%d", value);
+    if (got != 1) $fatal(1, "vector file ends early");
+    return value;
+  endfunction
+
+  task automatic read_surv(output surv_t rec);
+    rec = '0;
+    rec.valid = 1'(get_int());
+    rec.ped = PED_W'(get_int());
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a = 0; a < 2; a++) rec.sym[p][a] = LVL_W'(get_int());
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a = 0; a < 2; a++) rec.c[p][a] = C_W'(get_int());
+    end
+  endtask
+
+  task automatic read_pen(output logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen);
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < BITS_MAX; j++) pen[a][j] = PED_W'(get_int());
+    end
+  endtask
+
+  task automatic read_file();
+    string tag;
+    int    got;
+    int    n;
+    int    p;
+    slot_count = 0;
+    forever begin
+      got = $fscanf(fd, "%s", tag);
+      if (got != 1) break;
+      case (tag)
+        "S": begin
+          if (slot_count >= SLOTS) $fatal(1, "too many slots");
+          slot_meta[slot_count]                 = '0;
+          slot_lat[slot_count]                  = '0;
+          slot_surv[slot_count]                 = '0;
+          slot_pen[slot_count]                  = '0;
+          exp_surv[slot_count]                  = '0;
+          exp_pen[slot_count]                   = '0;
+          slot_name[slot_count]                 = get_int();
+          slot_stage[slot_count]                = get_int();
+          slot_gap[slot_count]                  = get_int();
+          slot_meta[slot_count].valid           = 1'b1;
+          slot_meta[slot_count].two_slot        = 1'(get_int());
+          slot_meta[slot_count].second          = 1'(get_int());
+          slot_meta[slot_count].dmode.nss       = NSS_W'(get_int());
+          slot_meta[slot_count].dmode.k         = K_W'(get_int());
+          slot_meta[slot_count].dmode.m         = M_W'(get_int());
+          slot_meta[slot_count].dmode.ped_shift = SH_W'(get_int());
+          slot_meta[slot_count].tag.tone        = TONE_W'(slot_count);
+          slot_count++;
+        end
+        "L": begin
+          for (int i = 0; i < NSS_MAX; i++) slot_lat[slot_count-1].mods[i] = MOD_W'(get_int());
+          for (int i = 0; i < NSS_MAX; i++) slot_lat[slot_count-1].rdiag[i] = RD_W'(get_int());
+          for (int i = 0; i < NOFF; i++) begin
+            slot_lat[slot_count-1].roff[i].re = RO_W'(get_int());
+            slot_lat[slot_count-1].roff[i].im = RO_W'(get_int());
+          end
+        end
+        "I": begin
+          n = get_int();
+          read_surv(slot_surv[slot_count-1][n]);
+        end
+        "P": begin
+          n = get_int();
+          p = get_int();
+          read_pen(slot_pen[slot_count-1][n][p]);
+        end
+        "E": begin
+          n = get_int();
+          read_surv(exp_surv[slot_count-1][n]);
+        end
+        "Q": begin
+          n = get_int();
+          p = get_int();
+          read_pen(exp_pen[slot_count-1][n][p]);
+        end
+        default: $fatal(1, "unknown record %s", tag);
+      endcase
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stages under test
+  // ---------------------------------------------------------------------------
+  slot_meta_t           in_meta;
+  lattice_t             in_lat;
+  surv_t      [PAR-1:0] in_surv;
+  zfpen_t     [PAR-1:0] in_pen;
+  slot_meta_t           out_meta[NSS_MAX+1];
+  lattice_t             out_lat [NSS_MAX+1];
+  surv_t      [PAR-1:0] out_surv[NSS_MAX+1];
+  zfpen_t     [PAR-1:0] out_pen [NSS_MAX+1];
+
+  for (genvar s = 1; s <= NSS_MAX; s++) begin : g_stage
+    dmd_stage #(
+        .STAGE(s)
+    ) u_stage (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .stage_in_meta (in_meta),
+        .stage_in_lat  (in_lat),
+        .stage_in_surv (in_surv),
+        .stage_in_pen  (in_pen),
+        .stage_out_meta(out_meta[s]),
+        .stage_out_lat (out_lat[s]),
+        .stage_out_surv(out_surv[s]),
+        .stage_out_pen (out_pen[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clock, drive and compare
+  // ---------------------------------------------------------------------------
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int cycle = 0;
+  int in_cycle[SLOTS];
+  int errors;
+  int checked;
+  int checked_valid;
+
+  function automatic int stage_latency(input int s);
+    return (s == 1) ? LAT_STAGE1 : LAT_STAGE;
+  endfunction
+
+  task automatic compare(input int i);
+    int s;
+    s = slot_stage[i];
+    checked++;
+    if (!out_meta[s].valid || out_meta[s].tag.tone != TONE_W'(i)) begin
+      $error("slot %0d case %0d: stage %0d output slot missing", i, slot_name[i], s);
+      errors++;
+      return;
+    end
+    // The slot is driven after one edge and its output sampled at another, one apart
+    if (cycle - in_cycle[i] != stage_latency(s) + 1) begin
+      $error("slot %0d case %0d: stage %0d latency %0d, expected %0d", i, slot_name[i], s,
+             cycle - in_cycle[i] - 1, stage_latency(s));
+      errors++;
+    end
+    for (int n = 0; n < PAR; n++) begin
+      surv_t got;
+      surv_t want;
+      got  = out_surv[s][n];
+      want = exp_surv[i][n];
+      if (got.valid != want.valid) begin
+        $error("slot %0d case %0d stage %0d survivor %0d: valid %0d, expected %0d", i,
+               slot_name[i], s, n, got.valid, want.valid);
+        errors++;
+      end else if (want.valid) begin
+        checked_valid++;
+        if (got.ped != want.ped || got.sym != want.sym || got.c != want.c) begin
+          $error(
+              "slot %0d case %0d stage %0d survivor %0d: ped %0d sym %h c %h, expected ped %0d sym %h c %h",
+              i, slot_name[i], s, n, got.ped, got.sym, got.c, want.ped, want.sym, want.c);
+          errors++;
+        end
+        if (out_pen[s][n] != exp_pen[i][n]) begin
+          for (int p = 0; p < NSS_MAX; p++) begin
+            for (int a = 0; a < 2; a++) begin
+              if (out_pen[s][n][p][a] != exp_pen[i][n][p][a]) begin
+                $error(
+                    "slot %0d case %0d stage %0d survivor %0d pos %0d axis %0d: pen %p, expected %p",
+                    i, slot_name[i], s, n, p, a, out_pen[s][n][p][a], exp_pen[i][n][p][a]);
+                errors++;
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("VECTORS=%s", vector_file)) $fatal(1, "no +VECTORS=file");
+    fd = $fopen(vector_file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", vector_file);
+    read_file();
+    $fclose(fd);
+    if (slot_count == 0) $fatal(1, "no slots in %s", vector_file);
+
+    errors = 0;
+    checked = 0;
+    checked_valid = 0;
+    in_meta = '0;
+    in_lat = '0;
+    in_surv = '0;
+    in_pen = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int i = 0; i < slot_count; i++) begin
+      in_cycle[i] = cycle;
+      in_meta <= slot_meta[i];
+      in_lat  <= slot_lat[i];
+      in_surv <= slot_surv[i];
+      in_pen  <= slot_pen[i];
+      @(posedge clk);
+      for (int g = 0; g < slot_gap[i]; g++) begin
+        in_meta <= '0;
+        @(posedge clk);
+      end
+    end
+    in_meta <= '0;
+    repeat (LAT_MAX + 4) @(posedge clk);
+
+    if (checked != slot_count) begin
+      $error("compared %0d of %0d slots", checked, slot_count);
+      errors++;
+    end
+    $display("tb_stage: %0d slots, %0d valid survivors compared, %0d errors", checked,
+             checked_valid, errors);
+    if (errors != 0) $fatal(1, "tb_stage FAILED");
+    $display("tb_stage PASSED");
+    $finish;
+  end
+
+  // Slot i entered in the cycle its tone tag appeared at the input
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int s = 1; s <= NSS_MAX; s++) begin
+        if (out_meta[s].valid) begin
+          int i;
+          i = int'(out_meta[s].tag.tone);
+          if (i < slot_count && slot_stage[i] == s) compare(i);
+        end
+      end
+    end
+  end
+
+endmodule
