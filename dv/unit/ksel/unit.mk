@@ -51,4 +51,4 @@ $(KSEL_VLT_RUNS): unit-ksel-vlt-%:
 # ------------------------------------------------------------------------------
 formal-ksel:
 	@mkdir -p $(KSEL_BUILD)
-	$(SBY) -f -d $(KSEL_BUILD)/formal dv/formal/ksel/ksel.sby
+	$(SBY) -f --prefix $(KSEL_BUILD)/formal dv/formal/ksel/ksel.sby
