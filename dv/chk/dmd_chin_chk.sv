@@ -1,0 +1,115 @@
+// =============================================================================
+// dmd_chin_chk.sv : assertions of the channel input
+// =============================================================================
+
+module dmd_chin_chk
+  import dmd_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 chan_tvalid,
+    input logic                                 chan_tready,
+    input logic      [          127:0]          chan_tdata,
+    input logic                                 chan_tlast,
+    input logic      [CHAN_USER_W-1:0]          chan_tuser,
+    input logic      [       NCTX-1:0]          vin_chin_idle,
+    input logic                                 qrd_chst_wr_valid,
+    input logic      [      CTX_W-1:0]          qrd_chst_wr_ctx,
+    input logic      [       NCTX-1:0]          chin_pending,
+    input logic                                 chin_commit_valid,
+    input logic      [      CTX_W-1:0]          chin_commit_ctx,
+    input logic                                 chin_error_valid,
+    input logic                                 chin_regs_err_chan,
+    input logic                                 chin_regs_err_mode,
+    input logic                                 chin_qrd_valid,
+    input qrd_tone_t                            chin_qrd_tone,
+    input logic      [       NCTX-1:0][LEN_W:0] qcnt_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Channel stream
+  // ---------------------------------------------------------------------------
+  property p_source_hold;
+    @(posedge clk) disable iff (!rst_n) (chan_tvalid && !chan_tready) |=> (chan_tvalid && $stable(
+        chan_tdata
+    ) && $stable(
+        chan_tlast
+    ) && $stable(
+        chan_tuser
+    ));
+  endproperty
+  a_source_hold :
+  assert property (p_source_hold);
+
+  a_stall_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (|chin_pending) |-> !chan_tready);
+
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !chan_tready);
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  a_one_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chin_pending));
+
+  a_commit_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_commit_valid |-> (chin_pending[chin_commit_ctx] && vin_chin_idle[chin_commit_ctx]
+                             && qcnt_q[chin_commit_ctx] == '0));
+
+  a_commit_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chin_commit_valid && chin_error_valid));
+
+  a_error_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_error_valid == (chin_regs_err_chan || chin_regs_err_mode));
+
+  a_error_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chin_regs_err_chan && chin_regs_err_mode));
+
+  a_pending_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) chin_commit_valid |=> !chin_pending[$past(
+      chin_commit_ctx
+  )]);
+
+  // ---------------------------------------------------------------------------
+  // Tone issue
+  // ---------------------------------------------------------------------------
+  a_tone_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid |=> !chin_qrd_valid ##1 !chin_qrd_valid ##1 !chin_qrd_valid);
+
+  a_tone_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid |-> (int'(chin_qrd_tone.addr) < TONES));
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_qcnt
+    a_qcnt_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (qrd_chst_wr_valid && qrd_chst_wr_ctx == CTX_W'(c)) |-> (qcnt_q[c] != '0));
+  end
+
+endmodule
+
+bind dmd_chin dmd_chin_chk u_dmd_chin_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .chan_tvalid       (chan_tvalid),
+    .chan_tready       (chan_tready),
+    .chan_tdata        (chan_tdata),
+    .chan_tlast        (chan_tlast),
+    .chan_tuser        (chan_tuser),
+    .vin_chin_idle     (vin_chin_idle),
+    .qrd_chst_wr_valid (qrd_chst_wr_valid),
+    .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+    .chin_pending      (chin_pending),
+    .chin_commit_valid (chin_commit_valid),
+    .chin_commit_ctx   (chin_commit_ctx),
+    .chin_error_valid  (chin_error_valid),
+    .chin_regs_err_chan(chin_regs_err_chan),
+    .chin_regs_err_mode(chin_regs_err_mode),
+    .chin_qrd_valid    (chin_qrd_valid),
+    .chin_qrd_tone     (chin_qrd_tone),
+    .qcnt_q            (qcnt_q)
+);

@@ -1,0 +1,143 @@
+// =============================================================================
+// dmd_regs_chk.sv : assertions of the register block
+// =============================================================================
+
+module dmd_regs_chk
+  import dmd_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pwrite,
+    input logic      [     11:0]            apb_paddr,
+    input logic      [     31:0]            apb_pwdata,
+    input logic                             apb_pready,
+    input logic                             apb_pslverr,
+    input ctx_mode_t [ NCTX-1:0]            regs_mode_shadow,
+    input ctx_mode_t [ NCTX-1:0]            regs_mode_active,
+    input logic      [ NCTX-1:0]            regs_arm,
+    input logic      [ NCTX-1:0][GEN_W-1:0] regs_arm_gen,
+    input logic                             chin_commit_valid,
+    input logic      [CTX_W-1:0]            chin_commit_ctx,
+    input logic      [GEN_W-1:0]            chin_commit_gen,
+    input logic      [      5:0]            status_q,
+    input logic      [      5:0]            irq_enable_q,
+    input logic                             n0_busy,
+    input logic                             irq
+);
+
+  localparam int N0_WAIT_MAX = 48;
+
+  // ---------------------------------------------------------------------------
+  // APB protocol
+  // ---------------------------------------------------------------------------
+  // The host keeps the access stable while PREADY is low
+  property p_apb_hold;
+    @(posedge clk) disable iff (!rst_n)
+    (apb_psel && apb_penable && !apb_pready) |=>
+        (apb_psel && apb_penable && $stable(
+        apb_paddr
+    ) && $stable(
+        apb_pwrite
+    ) && $stable(
+        apb_pwdata
+    ));
+  endproperty
+  a_apb_hold :
+  assert property (p_apb_hold);
+
+  a_pslverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  a_ready_access :
+  assert property (@(posedge clk) apb_pready |-> (apb_psel && apb_penable && rst_n));
+
+  // ---------------------------------------------------------------------------
+  // N0 wait bound
+  // ---------------------------------------------------------------------------
+  int wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 0;
+    end else if (apb_psel && apb_penable && !apb_pready) begin
+      wait_q <= wait_q + 1;
+    end else begin
+      wait_q <= 0;
+    end
+  end
+
+  a_n0_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= N0_WAIT_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Modes and interrupt
+  // ---------------------------------------------------------------------------
+  logic      [NCTX-1:0] copy;
+  logic      [NCTX-1:0] copy_q;
+  ctx_mode_t [NCTX-1:0] shadow_q;
+  ctx_mode_t [NCTX-1:0] active_q;
+  logic                 irq_exp_q;
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_copy
+    assign copy[c] = chin_commit_valid && (chin_commit_ctx == CTX_W'(c)) && regs_arm[c]
+        && (regs_arm_gen[c] == chin_commit_gen);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_q    <= '0;
+      irq_exp_q <= 1'b0;
+    end else begin
+      copy_q    <= copy;
+      irq_exp_q <= |(status_q & irq_enable_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shadow_q <= regs_mode_shadow;
+    active_q <= regs_mode_active;
+  end
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_ctx
+    a_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        copy_q[c] |-> (regs_mode_active[c] == shadow_q[c]));
+
+    a_n0_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_mode_shadow[c].n0 >= N0_MIN);
+  end
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (irq == $past(
+      |(status_q & irq_enable_q)
+  )));
+
+  a_n0_busy_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (n0_busy && apb_pready) |-> apb_pwrite);
+
+endmodule
+
+bind dmd_regs dmd_regs_chk u_dmd_regs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .apb_psel         (apb_psel),
+    .apb_penable      (apb_penable),
+    .apb_pwrite       (apb_pwrite),
+    .apb_paddr        (apb_paddr),
+    .apb_pwdata       (apb_pwdata),
+    .apb_pready       (apb_pready),
+    .apb_pslverr      (apb_pslverr),
+    .regs_mode_shadow (regs_mode_shadow),
+    .regs_mode_active (regs_mode_active),
+    .regs_arm         (regs_arm),
+    .regs_arm_gen     (regs_arm_gen),
+    .chin_commit_valid(chin_commit_valid),
+    .chin_commit_ctx  (chin_commit_ctx),
+    .chin_commit_gen  (chin_commit_gen),
+    .status_q         (status_q),
+    .irq_enable_q     (irq_enable_q),
+    .n0_busy          (n0_busy),
+    .irq              (irq)
+);
