@@ -20,14 +20,11 @@ SYNTH_SDC      := syn/dmd_top.sdc syn/preplace.sdc
 ELAB_OPTIONS   := --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
                   $(addprefix --blackbox ,$(MACROS))
 
-# Synthesis of one build: $(call synth_run,out_dir,build,top,extra options)
-synth_run = SYNTH_OUT=$1 SYNTH_TOP=$3 SYNTH_FILE_LIST=rtl/dmd_top.f \
-  SYNTH_DEFINES="$(BUILD_$2)" SYNTH_PARAMETERS="$(SYNTH_PARAMETERS)" \
-  SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_SDC="$(SYNTH_SDC)" \
-  SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl 2>&1 | tee $1/synth.log; \
-  test $${PIPESTATUS[0]} -eq 0
-
-SHELL := bash
+# Synthesis of one build into a folder: $(call synth_run,folder,build)
+synth_run = (SYNTH_OUT=$1 SYNTH_TOP=dmd_top SYNTH_FILE_LIST=rtl/dmd_top.f \
+  SYNTH_DEFINES="$(BUILD_$2)" SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl 2>&1; \
+  echo $$? > $1/synth.rc) | tee $1/synth.log; exit $$(cat $1/synth.rc)
 
 .PHONY: elab elab-default elab-reduced synth pnr pnr-synth pnr-layout pnr-check pnr-equiv
 
@@ -46,7 +43,7 @@ elab-default elab-reduced: elab-%:
 # ------------------------------------------------------------------------------
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(BUILD)/synth,default,dmd_top)
+	$(call synth_run,$(BUILD)/synth,default)
 	@grep -h "FLOW-040" $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/groups.rpt
 
@@ -68,7 +65,7 @@ pnr: pnr-equiv
 pnr-synth:
 	rm -rf $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
-	$(call synth_run,$(PNR_SYNTH),reduced,dmd_top)
+	$(call synth_run,$(PNR_SYNTH),reduced)
 
 pnr-layout: pnr-synth
 	$(ORFS)

@@ -25,9 +25,6 @@ set rtl_options [list -top $env(SYNTH_TOP)]
 foreach define $env(SYNTH_DEFINES) {
   lappend rtl_options -define $define
 }
-foreach parameter $env(SYNTH_PARAMETERS) {
-  lappend rtl_options -parameter $parameter
-}
 read_rtl {*}$rtl_options {*}$files
 
 # Registers keep the polarity of the source for the equivalence check
