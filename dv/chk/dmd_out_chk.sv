@@ -1,0 +1,145 @@
+// =============================================================================
+// dmd_out_chk.sv : output buffer and record stream assertions
+// =============================================================================
+
+module dmd_out_chk
+  import dmd_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      llr_out_valid,
+    input llr_rec_t                  llr_out_rec,
+    input logic                      rec_tvalid,
+    input logic                      rec_tready,
+    input logic     [REC_DATA_W-1:0] rec_tdata,
+    input logic                      rec_tlast,
+    input logic     [REC_USER_W-1:0] rec_tuser,
+    input logic                      out_vin_credit,
+    input logic                      out_vin_done,
+    input logic     [     CTX_W-1:0] out_vin_done_ctx,
+    input logic                      out_regs_sent
+);
+
+  localparam int TAG_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W;
+  localparam int STATS_LSB = TAG_USER_W;
+
+  typedef struct packed {
+    logic                  last;
+    logic [TAG_USER_W-1:0] user;
+  } tag_t;
+
+  logic             sent;
+  logic [D_OUT_W:0] held_q;
+  tag_t             order_q [$];
+  tag_t             written;
+
+  assign sent = rec_tvalid && rec_tready;
+  assign written.last = llr_out_rec.tag.last;
+  assign written.user = {
+    llr_out_rec.tag.status, llr_out_rec.tag.gen, llr_out_rec.tag.tone, llr_out_rec.tag.ctx
+  };
+
+  // ---------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + (D_OUT_W + 1)'(llr_out_valid) - (D_OUT_W + 1)'(sent);
+    end
+  end
+
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= (D_OUT_W + 1)'(D_OUT));
+
+  a_send_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) sent |-> (held_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // Stream rules
+  // ---------------------------------------------------------------------------
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rec_tvalid);
+
+  a_stable_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rec_tvalid && !rec_tready
+  ) |-> (rec_tvalid && $stable(
+      rec_tdata
+  ) && $stable(
+      rec_tuser
+  ) && $stable(
+      rec_tlast
+  )));
+
+  a_stats_on_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_tvalid && !rec_tlast) |-> (rec_tuser[REC_USER_W-1:STATS_LSB] == '0));
+
+  a_error_record_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_tvalid && (rec_tuser[TAG_USER_W-1:TAG_USER_W-STATUS_W] != STATUS_W'(ST_OK))) |->
+      (rec_tdata == '0));
+
+  if (REC_PAD_W > 0) begin : g_pad
+    a_pad_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_tvalid |-> (rec_tdata[REC_DATA_W-1:REC_BITS] == '0));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Returns
+  // ---------------------------------------------------------------------------
+  a_credit_after_send :
+  assert property (@(posedge clk) disable iff (!rst_n) out_vin_credit == $past(sent));
+
+  a_sent_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_regs_sent == $past(sent));
+
+  a_done_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_vin_done == llr_out_valid) &&
+      (!llr_out_valid || (out_vin_done_ctx == llr_out_rec.tag.ctx)));
+
+  // ---------------------------------------------------------------------------
+  // Records leave in write order, once each
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      if (sent) begin
+        if (order_q.size() == 0) begin
+          $error("dmd_out_chk: record sent with nothing written");
+        end else begin
+          if ((order_q[0].user != rec_tuser[TAG_USER_W-1:0]) || (order_q[0].last != rec_tlast)) begin
+            $error("dmd_out_chk: record out of order, expected %h last %b, seen %h last %b",
+                   order_q[0].user, order_q[0].last, rec_tuser[TAG_USER_W-1:0], rec_tlast);
+          end
+          void'(order_q.pop_front());
+        end
+      end
+      if (llr_out_valid) begin
+        order_q.push_back(written);
+      end
+    end
+  end
+
+endmodule
+
+bind dmd_out dmd_out_chk u_dmd_out_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .llr_out_valid   (llr_out_valid),
+    .llr_out_rec     (llr_out_rec),
+    .rec_tvalid      (rec_tvalid),
+    .rec_tready      (rec_tready),
+    .rec_tdata       (rec_tdata),
+    .rec_tlast       (rec_tlast),
+    .rec_tuser       (rec_tuser),
+    .out_vin_credit  (out_vin_credit),
+    .out_vin_done    (out_vin_done),
+    .out_vin_done_ctx(out_vin_done_ctx),
+    .out_regs_sent   (out_regs_sent)
+);

@@ -1,0 +1,181 @@
+// =============================================================================
+// dmd_vin_chk.sv : vector admission assertions
+// =============================================================================
+
+// Every property is one clocked expression over the checker's own history,
+// so the formal flow reads them unchanged.
+module dmd_vin_chk
+  import dmd_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      vec_tvalid,
+    input logic                                      vec_tready,
+    input logic        [VEC_USER_W-1:0]              vec_tuser,
+    input logic                                      out_vin_credit,
+    input logic                                      out_vin_done,
+    input logic        [     CTX_W-1:0]              out_vin_done_ctx,
+    input logic        [      NCTX-1:0]              vin_chin_idle,
+    input logic                                      vin_chst_rd_en,
+    input logic                                      vin_chst_fail_valid,
+    input logic                                      vin_regs_accept,
+    input logic        [     CTX_W-1:0]              vin_regs_accept_ctx,
+    input rec_status_e                               vin_regs_accept_status,
+    input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
+    input slot_meta_t                                vin_rot_meta,
+    input logic        [   D_OUT_W-1:0]              credit_q,
+    input logic                                      slot_busy_q
+);
+
+  localparam int HIST = LAT_VIN + 1;
+
+  typedef struct packed {
+    logic              valid;
+    logic              two_slot;
+    logic [CTX_W-1:0]  ctx;
+    logic [TONE_W-1:0] tone;
+    logic [GEN_W-1:0]  gen;
+    rec_status_e       status;
+  } adm_t;
+
+  adm_t                          adm_now;
+  adm_t [ HIST-1:0]              adm_hist_q;
+  logic [D_OUT_W:0]              outstanding_q;
+  logic [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
+  logic [ NCTX-1:0]              idle_model;
+  logic                          handshake;
+
+  assign handshake = vec_tvalid && vec_tready;
+
+  always_comb begin
+    adm_now.valid    = vin_regs_accept;
+    adm_now.two_slot = slot_busy_q;
+    adm_now.ctx      = vin_regs_accept_ctx;
+    adm_now.tone     = vec_tuser[CTX_W+:TONE_W];
+    adm_now.gen      = vec_tuser[CTX_W+TONE_W+:GEN_W];
+    adm_now.status   = vin_regs_accept_status;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checker history
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_hist_q       <= '0;
+      outstanding_q    <= '0;
+      inflight_model_q <= '0;
+    end else begin
+      adm_hist_q <= {adm_hist_q[HIST-2:0], adm_now};
+      // the two-slot flag of an admission is seen one cycle later
+      adm_hist_q[1].two_slot <= slot_busy_q;
+      outstanding_q <= outstanding_q + (D_OUT_W + 1)'(vin_regs_accept) -
+          (D_OUT_W + 1)'(out_vin_credit);
+      for (int c = 0; c < NCTX; c++) begin
+        inflight_model_q[c] <= inflight_model_q[c] +
+            D_OUT_W'(vin_regs_accept && (vin_regs_accept_ctx == CTX_W'(c))) -
+            D_OUT_W'(out_vin_done && (out_vin_done_ctx == CTX_W'(c)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      idle_model[c] = (vin_regs_inflight[c] == '0) &&
+          !(vin_regs_accept && (vin_regs_accept_ctx == CTX_W'(c)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Handshake and reset
+  // ---------------------------------------------------------------------------
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !vec_tready);
+
+  a_accept_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_accept == handshake);
+
+  a_second_slot_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q |-> !vec_tready);
+
+  a_hold_fail_only_on_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vin_chst_fail_valid |-> (vin_regs_accept && (vin_regs_accept_status == ST_HOLD)));
+
+  a_hold_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vin_regs_accept && (vin_regs_accept_status == ST_HOLD)) |-> vin_chst_fail_valid);
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= D_OUT_W'(D_OUT));
+
+  a_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((D_OUT_W + 1)'(credit_q) + outstanding_q) == (D_OUT_W + 1)'(D_OUT));
+
+  a_admit_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_accept |-> (credit_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // In-flight counts
+  // ---------------------------------------------------------------------------
+  a_inflight_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_inflight == inflight_model_q);
+
+  a_done_has_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_vin_done |-> (vin_regs_inflight[out_vin_done_ctx] != '0));
+
+  a_idle_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_chin_idle == idle_model);
+
+  // ---------------------------------------------------------------------------
+  // Slots leave LAT_VIN cycles after admission
+  // ---------------------------------------------------------------------------
+  a_first_slot_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vin_rot_meta.valid && !vin_rot_meta.second) == adm_hist_q[LAT_VIN-1].valid);
+
+  a_second_slot_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vin_rot_meta.valid && vin_rot_meta.second) ==
+      (adm_hist_q[LAT_VIN].valid && adm_hist_q[LAT_VIN].two_slot));
+
+  a_slot_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vin_rot_meta.valid && !vin_rot_meta.second) |->
+      ((vin_rot_meta.tag.ctx == adm_hist_q[LAT_VIN-1].ctx) &&
+       (vin_rot_meta.tag.tone == adm_hist_q[LAT_VIN-1].tone) &&
+       (vin_rot_meta.tag.gen == adm_hist_q[LAT_VIN-1].gen) &&
+       (vin_rot_meta.tag.status == adm_hist_q[LAT_VIN-1].status)));
+
+  // Error vectors never read the store
+  a_store_read_ok_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vin_chst_rd_en |-> (adm_hist_q[LAT_VIN-2].status == ST_OK) ||
+      (adm_hist_q[LAT_VIN-1].two_slot && (adm_hist_q[LAT_VIN-1].status == ST_OK)));
+
+endmodule
+
+bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .vec_tvalid            (vec_tvalid),
+    .vec_tready            (vec_tready),
+    .vec_tuser             (vec_tuser),
+    .out_vin_credit        (out_vin_credit),
+    .out_vin_done          (out_vin_done),
+    .out_vin_done_ctx      (out_vin_done_ctx),
+    .vin_chin_idle         (vin_chin_idle),
+    .vin_chst_rd_en        (vin_chst_rd_en),
+    .vin_chst_fail_valid   (vin_chst_fail_valid),
+    .vin_regs_accept       (vin_regs_accept),
+    .vin_regs_accept_ctx   (vin_regs_accept_ctx),
+    .vin_regs_accept_status(vin_regs_accept_status),
+    .vin_regs_inflight     (vin_regs_inflight),
+    .vin_rot_meta          (vin_rot_meta),
+    .credit_q              (credit_q),
+    .slot_busy_q           (slot_busy_q)
+);

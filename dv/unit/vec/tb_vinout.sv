@@ -1,0 +1,636 @@
+// =============================================================================
+// tb_vinout.sv : admission, credits and record stream testbench
+// =============================================================================
+
+// dmd_vin and dmd_out are joined by a fixed delay that stands in for the
+// detection pipeline, so credits circulate as in the full design. Every
+// expected status below follows from the admission rules of the interface
+// specification (section 5.2) for the context states the testbench sets.
+module tb_vinout;
+  import dmd_pkg::*;
+
+  localparam int PIPE = LATENCY - LAT_VIN - LAT_OUT;
+  localparam int PERIOD = 10;
+  localparam int SAMPLE = 1;
+  localparam int STAT_LSB = CTX_W + TONE_W + GEN_W + STATUS_W;
+
+  typedef struct {
+    logic [CTX_W-1:0]  ctx;
+    logic [TONE_W-1:0] tone;
+    logic [GEN_W-1:0]  gen;
+    logic              last;
+    rec_status_e       status;
+  } vec_t;
+
+  // ---------------------------------------------------------------------------
+  // Devices under test and their surroundings
+  // ---------------------------------------------------------------------------
+  logic                                      clk;
+  logic                                      rst_n;
+  logic                                      vec_tvalid;
+  logic                                      vec_tready;
+  logic        [         127:0]              vec_tdata;
+  logic                                      vec_tlast;
+  logic        [VEC_USER_W-1:0]              vec_tuser;
+  ctx_mode_t   [      NCTX-1:0]              mode;
+  logic        [    HOLD_W-1:0]              hold_limit;
+  ctx_state_e  [      NCTX-1:0]              state;
+  logic        [      NCTX-1:0][  GEN_W-1:0] gen;
+  logic        [      NCTX-1:0]              fail_valid;
+  logic        [      NCTX-1:0][  GEN_W-1:0] fail_gen;
+  entry_t                                    store_entry;
+  logic                                      credit;
+  logic                                      done;
+  logic        [     CTX_W-1:0]              done_ctx;
+  logic        [      NCTX-1:0]              idle;
+  logic                                      rd_en;
+  logic        [    ADDR_W-1:0]              rd_addr;
+  logic                                      hold_fail_valid;
+  logic        [     CTX_W-1:0]              hold_fail_ctx;
+  logic        [     GEN_W-1:0]              hold_fail_gen;
+  logic                                      accept;
+  logic        [     CTX_W-1:0]              accept_ctx;
+  rec_status_e                               accept_status;
+  logic        [      NCTX-1:0][D_OUT_W-1:0] inflight;
+  slot_meta_t                                slot_meta;
+  cpx16_t      [       NRX-1:0]              slot_y;
+  entry_t                                    slot_entry;
+  logic                                      llr_valid;
+  llr_rec_t                                  llr_rec;
+  logic                                      rec_tvalid;
+  logic                                      rec_tready;
+  logic        [REC_DATA_W-1:0]              rec_tdata;
+  logic                                      rec_tlast;
+  logic        [REC_USER_W-1:0]              rec_tuser;
+  logic                                      sent;
+
+  dmd_vin u_vin (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .vec_tvalid            (vec_tvalid),
+      .vec_tready            (vec_tready),
+      .vec_tdata             (vec_tdata),
+      .vec_tlast             (vec_tlast),
+      .vec_tuser             (vec_tuser),
+      .regs_mode_active      (mode),
+      .regs_hold_limit       (hold_limit),
+      .chst_state            (state),
+      .chst_gen              (gen),
+      .chst_fail_valid       (fail_valid),
+      .chst_fail_gen         (fail_gen),
+      .chin_pending          ('0),
+      .chst_vin_rd_entry     (store_entry),
+      .out_vin_credit        (credit),
+      .out_vin_done          (done),
+      .out_vin_done_ctx      (done_ctx),
+      .vin_chin_idle         (idle),
+      .vin_chst_rd_en        (rd_en),
+      .vin_chst_rd_addr      (rd_addr),
+      .vin_chst_fail_valid   (hold_fail_valid),
+      .vin_chst_fail_ctx     (hold_fail_ctx),
+      .vin_chst_fail_gen     (hold_fail_gen),
+      .vin_regs_accept       (accept),
+      .vin_regs_accept_ctx   (accept_ctx),
+      .vin_regs_accept_status(accept_status),
+      .vin_regs_inflight     (inflight),
+      .vin_rot_meta          (slot_meta),
+      .vin_rot_y             (slot_y),
+      .vin_rot_entry         (slot_entry)
+  );
+
+  dmd_out u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .llr_out_valid   (llr_valid),
+      .llr_out_rec     (llr_rec),
+      .rec_tvalid      (rec_tvalid),
+      .rec_tready      (rec_tready),
+      .rec_tdata       (rec_tdata),
+      .rec_tlast       (rec_tlast),
+      .rec_tuser       (rec_tuser),
+      .out_vin_credit  (credit),
+      .out_vin_done    (done),
+      .out_vin_done_ctx(done_ctx),
+      .out_regs_sent   (sent)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  // Test patterns of the store and the record data
+  function automatic entry_t store_pattern(logic [ADDR_W-1:0] addr);
+    return entry_t'({($bits(entry_t) / ADDR_W + 1) {addr}});
+  endfunction
+
+  function automatic rec_data_t data_pattern(vec_t v);
+    return rec_data_t'({($bits(rec_data_t) / 16 + 1) {v.tone, v.gen, v.ctx, 1'b1}});
+  endfunction
+
+  function automatic logic [5:0] sat_pattern(vec_t v);
+    return 6'(int'(v.tone) % 49);
+  endfunction
+
+  // Channel store: data the cycle after the read
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      store_entry <= store_pattern(rd_addr);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Detection stand-in: first slots become records PIPE cycles later
+  // ---------------------------------------------------------------------------
+  logic     [PIPE-1:0] pipe_valid_q;
+  llr_rec_t [PIPE-1:0] pipe_rec_q;
+  llr_rec_t            pipe_in;
+  vec_t                slot_vec;
+
+  always_comb begin
+    slot_vec.ctx = slot_meta.tag.ctx;
+    slot_vec.tone = slot_meta.tag.tone;
+    slot_vec.gen = slot_meta.tag.gen;
+    slot_vec.last = slot_meta.tag.last;
+    slot_vec.status = slot_meta.tag.status;
+    pipe_in.tag = slot_meta.tag;
+    pipe_in.data = (slot_meta.tag.status == ST_OK) ? data_pattern(slot_vec) : '0;
+    pipe_in.sat_count = (slot_meta.tag.status == ST_OK) ? sat_pattern(slot_vec) : '0;
+    pipe_in.clip_count = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PIPE-2:0], slot_meta.valid && !slot_meta.second};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_rec_q <= {pipe_rec_q[PIPE-2:0], pipe_in};
+  end
+
+  assign llr_valid = pipe_valid_q[PIPE-1];
+  assign llr_rec   = pipe_rec_q[PIPE-1];
+
+  // ---------------------------------------------------------------------------
+  // Cycle count and error tally
+  // ---------------------------------------------------------------------------
+  int cycle;
+  int errors;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string message);
+    $error("tb_vinout: %s (cycle %0d)", message, cycle);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Slot checks: content of the slot meta, y and store entry
+  // ---------------------------------------------------------------------------
+  cpx16_t [NRX-1:0] y_q           [$];
+  int               slots_checked;
+
+  always @(negedge clk) begin
+    if (rst_n && slot_meta.valid) begin
+      ctx_mode_t m;
+      logic      ok;
+      m  = mode[slot_meta.tag.ctx];
+      ok = (slot_meta.tag.status == ST_OK);
+      if (ok) begin
+        if (slot_entry != store_pattern(m.base + ADDR_W'(slot_meta.tag.tone))) begin
+          fail("slot entry is not the store entry of base + tone");
+        end
+        if ((slot_meta.dmode.nss != m.nss) || (slot_meta.dmode.k != m.k) ||
+            (slot_meta.dmode.m != m.m) || (slot_meta.dmode.ped_shift != m.ped_shift)) begin
+          fail("slot detection mode differs from the context mode");
+        end
+        if ((slot_meta.lmode.llr_factor != FACTOR_W'(int'(m.n0_inv) * int'(m.llr_scale))) ||
+            (slot_meta.lmode.clip != m.clip) || (slot_meta.lmode.label_map != m.label_map) ||
+            (slot_meta.lmode.label_inv != m.label_inv)) begin
+          fail("slot LLR mode differs from the context mode");
+        end
+        if (slot_meta.two_slot != ((K_MAX > 8) && (m.k > 8))) begin
+          fail("slot count does not follow K");
+        end
+      end else begin
+        if ((slot_entry != '0) || (slot_y != '0)) begin
+          fail("error slot carries store or vector data");
+        end
+        if (slot_meta.two_slot || slot_meta.second) begin
+          fail("error vector took two slots");
+        end
+      end
+      if (!slot_meta.second) begin
+        cpx16_t [NRX-1:0] y_expected;
+        y_expected = y_q.pop_front();
+        if (ok && (slot_y != y_expected)) begin
+          fail("slot y differs from the accepted tdata");
+        end
+      end
+      slots_checked++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record scoreboard with packet statistics per context
+  // ---------------------------------------------------------------------------
+  vec_t        expect_q       [   $];
+  int          records;
+  int unsigned pkt_vectors    [NCTX];
+  int unsigned pkt_errors     [NCTX];
+  int unsigned pkt_saturated  [NCTX];
+  int          last_rec_cycle;
+
+  function automatic int unsigned clamp16(int unsigned value);
+    return (value > 65535) ? 65535 : value;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && rec_tvalid && rec_tready) begin
+      vec_t                  v;
+      logic [REC_USER_W-1:0] user;
+      if (expect_q.size() == 0) begin
+        fail("record with no accepted vector");
+      end else begin
+        v = expect_q.pop_front();
+        pkt_vectors[v.ctx]++;
+        if (v.status != ST_OK) pkt_errors[v.ctx]++;
+        else pkt_saturated[v.ctx] += sat_pattern(v);
+        user = '0;
+        user[CTX_W-1:0] = v.ctx;
+        user[CTX_W+:TONE_W] = v.tone;
+        user[CTX_W+TONE_W+:GEN_W] = v.gen;
+        user[CTX_W+TONE_W+GEN_W+:STATUS_W] = v.status;
+        if (v.last) begin
+          user[STAT_LSB+:STAT_W] = STAT_W'(clamp16(pkt_vectors[v.ctx]));
+          user[STAT_LSB+STAT_W+:STAT_W] = STAT_W'(clamp16(pkt_errors[v.ctx]));
+          user[STAT_LSB+2*STAT_W+:STAT_W] = STAT_W'(clamp16(pkt_saturated[v.ctx]));
+          pkt_vectors[v.ctx] = 0;
+          pkt_errors[v.ctx] = 0;
+          pkt_saturated[v.ctx] = 0;
+        end
+        if ((rec_tuser != user) || (rec_tlast != v.last)) begin
+          $display("  seen %h last %b, expected %h last %b", rec_tuser, rec_tlast, user, v.last);
+          fail("record tag or statistics differ");
+        end
+        if (rec_tdata != REC_DATA_W'((v.status == ST_OK) ? data_pattern(v) : '0)) begin
+          fail("record data differ");
+        end
+      end
+      records++;
+      last_rec_cycle = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output latency: with the buffer empty and the sink ready, a record is
+  // valid LAT_OUT cycles after it leaves the LLR unit
+  // ---------------------------------------------------------------------------
+  int pending;
+  int latency_due[$];
+  int latency_checks;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      pending = 0;
+      latency_due.delete();
+    end else begin
+      if ((latency_due.size() != 0) && (latency_due[0] == cycle)) begin
+        void'(latency_due.pop_front());
+        if (!rec_tvalid) begin
+          fail("record not valid LAT_OUT cycles after the LLR unit");
+        end
+        latency_checks++;
+      end else if (rec_tvalid && (latency_due.size() != 0) && (pending == 1)) begin
+        fail("record valid before LAT_OUT cycles");
+      end
+      if (llr_valid && (pending == 0) && !rec_tvalid && rec_tready) begin
+        latency_due.push_back(cycle + LAT_OUT);
+      end
+      pending = pending + int'(llr_valid) - int'(rec_tvalid && rec_tready);
+      if (!rec_tready) begin
+        latency_due.delete();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vector driver
+  // ---------------------------------------------------------------------------
+  int accept_cycle;
+  int send_count;
+
+  function automatic logic [127:0] y_pattern(int index);
+    return {4{32'(index * 32'h9E37_79B9)}};
+  endfunction
+
+  // Presents one vector and waits for its acceptance. held is the number of
+  // cycles tready stayed low while the vector was presented.
+  task automatic send(input int ctx, input int tone, input int g, input logic last,
+                      input rec_status_e expected, output int held);
+    vec_t v;
+    v.ctx = CTX_W'(ctx);
+    v.tone = TONE_W'(tone);
+    v.gen = GEN_W'(g);
+    v.last = last;
+    v.status = expected;
+    vec_tvalid = 1'b1;
+    vec_tdata = y_pattern(send_count);
+    vec_tlast = last;
+    vec_tuser = {v.gen, v.tone, v.ctx};
+    held = 0;
+    #(SAMPLE);
+    while (!vec_tready) begin
+      @(negedge clk);
+      #(SAMPLE);
+      held++;
+    end
+    if (!accept || (accept_status != expected) || (accept_ctx != v.ctx)) begin
+      $display("  vector ctx %0d tone %0d gen %0d: status %0d, expected %0d", ctx, tone, g,
+               accept_status, expected);
+      fail("admission status differs");
+    end
+    if ((expected == ST_HOLD) != hold_fail_valid) begin
+      fail("hold expiry report differs");
+    end
+    if (hold_fail_valid && ((hold_fail_ctx != v.ctx) || (hold_fail_gen != v.gen))) begin
+      fail("hold expiry names the wrong context or generation");
+    end
+    expect_q.push_back(v);
+    y_q.push_back(vec_tdata);
+    accept_cycle = cycle;
+    send_count++;
+    @(negedge clk);
+    vec_tvalid = 1'b0;
+  endtask
+
+  task automatic send_expect(input int ctx, input int tone, input int g, input logic last,
+                             input rec_status_e expected, input int held_expected);
+    int held;
+    send(ctx, tone, g, last, expected, held);
+    if (held != held_expected) begin
+      $display("  vector ctx %0d tone %0d gen %0d held %0d cycles, expected %0d", ctx, tone, g,
+               held, held_expected);
+      fail("hold time differs");
+    end
+  endtask
+
+  // Presents a vector that the rules hold, for a number of cycles
+  task automatic expect_held(input int ctx, input int tone, input int g, input int cycles);
+    vec_tvalid = 1'b1;
+    vec_tdata  = y_pattern(send_count);
+    vec_tlast  = 1'b0;
+    vec_tuser  = {GEN_W'(g), TONE_W'(tone), CTX_W'(ctx)};
+    repeat (cycles) begin
+      #(SAMPLE);
+      if (vec_tready) begin
+        fail("vector that must be held was ready");
+      end
+      @(negedge clk);
+    end
+    vec_tvalid = 1'b0;
+  endtask
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while (((expect_q.size() != 0) || (inflight != '0)) && (guard < 10 * LATENCY)) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (expect_q.size() != 0) begin
+      fail("records missing after drain");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Context setup
+  // ---------------------------------------------------------------------------
+  function automatic ctx_mode_t make_mode(int base, int length, int k);
+    ctx_mode_t m;
+    m = '0;
+    m.nss = NSS_W'(NSS_MAX);
+    m.k = K_W'(k);
+    m.m = M_W'(1);
+    m.n0 = 32'd1000;
+    m.ped_shift = SH_W'(5);
+    m.n0_inv = INV_W'(65012);
+    m.llr_scale = SCALE_W'(23);
+    m.clip = CLIP_W'(77);
+    for (int b = 0; b < LABEL_BITS; b++) m.label_map[b] = MAP_W'(LABEL_BITS - 1 - b);
+    m.label_inv = LABEL_BITS'(12'hA5C);
+    m.base = ADDR_W'(base);
+    m.length = LEN_W'(length);
+    return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  int held;
+  int first_send;
+  int accepted;
+  int k_two;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    records = 0;
+    latency_checks = 0;
+    slots_checked = 0;
+    send_count = 0;
+    for (int c = 0; c < NCTX; c++) begin
+      pkt_vectors[c] = 0;
+      pkt_errors[c] = 0;
+      pkt_saturated[c] = 0;
+    end
+    k_two = (K_MAX > 8) ? 12 : K_MAX;
+    vec_tvalid = 1'b0;
+    vec_tdata = '0;
+    vec_tlast = 1'b0;
+    vec_tuser = '0;
+    rec_tready = 1'b1;
+    hold_limit = '0;
+    mode[0] = make_mode(100, 64, 4);
+    mode[1] = make_mode(0, 50, 2);
+    mode[2] = make_mode(200, 30, 3);
+    mode[3] = make_mode(300, 20, k_two);
+    state = {CTX_READY, CTX_WRITE, CTX_EMPTY, CTX_READY};
+    gen = {GEN_W'(0), GEN_W'(2), GEN_W'(0), GEN_W'(1)};
+    fail_valid = 4'b1000;
+    fail_gen = {GEN_W'(3), GEN_W'(0), GEN_W'(0), GEN_W'(0)};
+
+    // Reset: ready stays low
+    rst_n = 1'b0;
+    vec_tvalid = 1'b1;
+    vec_tuser = {GEN_W'(1), TONE_W'(0), CTX_W'(0)};
+    repeat (4) begin
+      @(negedge clk);
+      if (vec_tready) fail("vector ready during reset");
+    end
+    vec_tvalid = 1'b0;
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Rule 3: current generation of a READY context, in range
+    send_expect(0, 5, 1, 1'b0, ST_OK, 0);
+    send_expect(0, 63, 1, 1'b0, ST_OK, 0);
+    // Rule 3: tone at LENGTH
+    send_expect(0, 64, 1, 1'b0, ST_RANGE, 0);
+    send_expect(0, 2047, 1, 1'b0, ST_RANGE, 0);
+    // Rule 6: G_c + 2 and G_c + 3 of a READY context
+    send_expect(0, 1, 3, 1'b0, ST_STALE, 0);
+    send_expect(0, 1, 0, 1'b0, ST_STALE, 0);
+    // Rule 1 ahead of rule 3: the failed generation of a READY context
+    send_expect(3, 2, 3, 1'b0, ST_NOCHAN, 0);
+    // Rule 5 and 6 on a WRITE context (G_c = 2)
+    expect_held(2, 1, 2, 12);
+    expect_held(2, 1, 3, 12);
+    send_expect(2, 1, 0, 1'b0, ST_STALE, 0);
+    send_expect(2, 1, 1, 1'b0, ST_STALE, 0);
+    // Rule 4: G_c + 1 of a READY context
+    expect_held(0, 3, 2, 12);
+    // Rule 2: EMPTY context, any generation
+    expect_held(1, 3, 0, 12);
+    expect_held(1, 3, 3, 12);
+    drain();
+
+    // A held vector blocks the stream and goes once the context is ready
+    fork
+      send_expect(1, 4, 0, 1'b1, ST_OK, 20);
+      begin
+        repeat (20) @(negedge clk);
+        state[1] = CTX_READY;
+        gen[1]   = GEN_W'(0);
+      end
+    join
+    // DRAIN admits the current generation
+    state[0] = CTX_DRAIN;
+    send_expect(0, 6, 1, 1'b0, ST_OK, 0);
+    state[0] = CTX_READY;
+    drain();
+
+    // Hold limit of 5: the vector goes as HOLD after five held cycles, and
+    // the next vector of that generation is answered at once
+    hold_limit = HOLD_W'(5);
+    state[1]   = CTX_EMPTY;
+    send_expect(1, 7, 2, 1'b0, ST_HOLD, 5);
+    fail_valid[1] = 1'b1;
+    fail_gen[1]   = GEN_W'(2);
+    send_expect(1, 8, 2, 1'b1, ST_NOCHAN, 0);
+    // Hold limit of 1
+    hold_limit = HOLD_W'(1);
+    state[2]   = CTX_EMPTY;
+    send_expect(2, 9, 1, 1'b0, ST_HOLD, 1);
+    hold_limit = '0;
+    drain();
+
+    // Two-slot vectors leave a gap, error vectors of the same context do not
+    send_expect(3, 1, 0, 1'b0, ST_OK, 0);
+    send_expect(3, 2, 0, 1'b0, ST_OK, (K_MAX > 8) ? 1 : 0);
+    send_expect(3, 20, 0, 1'b0, ST_RANGE, (K_MAX > 8) ? 1 : 0);
+    send_expect(3, 3, 0, 1'b1, ST_OK, 0);
+    send_expect(0, 4, 1, 1'b0, ST_OK, (K_MAX > 8) ? 1 : 0);
+    drain();
+    if (idle != '1) fail("contexts not idle after the drain");
+
+    // Credit exhaustion with the sink stalled: exactly D_OUT vectors go in
+    rec_tready = 1'b0;
+    first_send = send_count;
+    fork
+      begin
+        for (int i = 0; i < D_OUT + 6; i++) begin
+          send(0, i % 64, 1, 1'b0, ST_OK, held);
+        end
+      end
+      begin
+        repeat (D_OUT + 3 * LATENCY) @(negedge clk);
+        accepted   = send_count;
+        rec_tready = 1'b1;
+      end
+    join
+    if (accepted - first_send != D_OUT) begin
+      $display("  %0d vectors accepted with the sink stalled, expected %0d", accepted - first_send,
+               D_OUT);
+      fail("credit count differs");
+    end
+    drain();
+
+    // Credit return delay: a record sent in cycle H frees admission in H + 2
+    rec_tready = 1'b0;
+    for (int i = 0; i < D_OUT; i++) begin
+      send(0, i % 64, 1, 1'b0, ST_OK, held);
+    end
+    repeat (2 * LATENCY) @(negedge clk);
+    fork
+      send(0, 9, 1, 1'b0, ST_OK, held);
+      begin
+        repeat (3) @(negedge clk);
+        rec_tready = 1'b1;
+      end
+    join
+    if (held != 3 + CREDIT_RET) begin
+      $display("  admission waited %0d cycles, expected %0d", held, 3 + CREDIT_RET);
+      fail("credit return delay differs");
+    end
+    drain();
+
+    // Packet statistics: saturated sum clamps at 65535 within a packet
+    for (int i = 0; i < 1400; i++) begin
+      send(0, 48, 1, 1'b0, ST_OK, held);
+      if ((i % 100) == 0) send(0, 64, 1, 1'b0, ST_RANGE, held);
+    end
+    send(0, 10, 1, 1'b1, ST_OK, held);
+    // Packets of two contexts interleaved, RANGE records in the second
+    state[1] = CTX_READY;
+    for (int i = 0; i < 40; i++) begin
+      if ((i % 2) == 0) begin
+        send(0, i, 1, (i % 10) >= 8, ST_OK, held);
+      end else if (i > 30) begin
+        send(1, 60, 0, (i % 10) >= 8, ST_RANGE, held);
+      end else begin
+        send(1, i, 0, (i % 10) >= 8, ST_OK, held);
+      end
+    end
+    drain();
+
+    // Random sink stalls with back-to-back vectors
+    fork
+      begin
+        for (int i = 0; i < 600; i++) begin
+          int ctx;
+          int tone;
+          ctx  = $urandom_range(0, 1);
+          tone = $urandom_range(0, 70);
+          send(ctx, tone, (ctx == 0) ? 1 : 0, ($urandom_range(0, 9) == 0),
+               (tone < int'(mode[ctx].length)) ? ST_OK : ST_RANGE, held);
+        end
+      end
+      begin
+        repeat (3000) begin
+          @(negedge clk);
+          rec_tready = ($urandom_range(0, 3) != 0);
+        end
+        rec_tready = 1'b1;
+      end
+    join_any
+    wait fork;
+    drain();
+    repeat (10) @(negedge clk);
+
+    if (latency_checks == 0) begin
+      fail("output latency never measured");
+    end
+    if ((errors != 0) || (records == 0)) begin
+      $error("tb_vinout: FAIL, %0d errors, %0d records", errors, records);
+    end else begin
+      $display("tb_vinout: PASS, %0d records, %0d slots, %0d latency checks", records,
+               slots_checked, latency_checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+# ==============================================================================
+# unit.mk : rotation, LLR, admission and output unit tests
+# ==============================================================================
+
+VEC_DIR    := dv/unit/vec
+VEC_BUILD  := $(BUILD)/vec
+VEC_SMALL  := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128
+VEC_ODD    := +define+DMD_NSS_MAX=3 +define+DMD_K_MAX=12 +define+DMD_LLR_W=6
+VERILATOR  ?= verilator
+VEC_VL     := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+
+UNIT_TESTS += unit-vec
+
+.PHONY: unit-vec unit-vec-default unit-vec-small unit-vec-odd unit-vec-verilator
+
+unit-vec: unit-vec-default unit-vec-small unit-vec-odd
+
+# Model vectors per build
+$(VEC_BUILD)/default/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
+	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/default --count 3000 --seed 7
+
+$(VEC_BUILD)/small/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
+	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/small --count 2000 --seed 3 \
+	    --nss-max 2 --k-max 4
+
+$(VEC_BUILD)/odd/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
+	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/odd --count 1500 --seed 5 \
+	    --nss-max 3 --k-max 12 --llr-w 6
+
+unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt
+	$(SIM_RUN) -f $(VEC_DIR)/rot.f --top tb_rot +vectors=$(VEC_BUILD)/default/rot_vectors.txt
+	$(SIM_RUN) -f $(VEC_DIR)/llr.f --top tb_llr +vectors=$(VEC_BUILD)/default/llr_vectors.txt
+	$(SIM_RUN) -f $(VEC_DIR)/vinout.f --top tb_vinout
+
+unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt
+	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/rot.f --top tb_rot \
+	    +vectors=$(VEC_BUILD)/small/rot_vectors.txt
+	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/llr.f --top tb_llr \
+	    +vectors=$(VEC_BUILD)/small/llr_vectors.txt
+	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/vinout.f --top tb_vinout
+
+unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
+	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/rot.f --top tb_rot \
+	    +vectors=$(VEC_BUILD)/odd/rot_vectors.txt
+	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/llr.f --top tb_llr \
+	    +vectors=$(VEC_BUILD)/odd/llr_vectors.txt
+	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/vinout.f --top tb_vinout
+
+# Same testbenches built by Verilator, for coverage runs
+unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt
+	for tb in rot llr vinout; do \
+	  $(VEC_VL) --top-module tb_$$tb -f $(VEC_DIR)/$$tb.f -Mdir $(VEC_BUILD)/vl_$$tb \
+	      -o tb_$$tb || exit 1; \
+	  $(VEC_BUILD)/vl_$$tb/tb_$$tb +vectors=$(VEC_BUILD)/default/$${tb}_vectors.txt || exit 1; \
+	done
