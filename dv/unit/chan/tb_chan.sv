@@ -601,7 +601,13 @@ module tb_chan;
       bit err;
       bit is_n0;
       logic [31:0] exp_data;
+      logic [31:0] pre_rdata;
+      bit pre_err;
       qrd_tone_t exp_tone;
+
+      // Read data and response as they stand before this edge
+      pre_err   = apb_expect_err(apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb);
+      pre_rdata = apb_expect_read(apb_paddr);
 
       // Device state against the model
       for (int c = 0; c < NCTX; c++) begin
@@ -853,13 +859,13 @@ module tb_chan;
       // APB transfer, checked against the values before this edge
       if (apb_psel && apb_penable && !apb_pready) apb_wait++;
       if (xfer) begin
-        err = apb_expect_err(apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb);
+        err = pre_err;
         is_n0 = apb_pwrite && !err && apb_paddr >= 12'h100 && apb_paddr < 12'h200
             && apb_paddr[5:2] == O_N0;
         chk(apb_pslverr == err, $sformatf(
             "PSLVERR %0d at 0x%03h, expected %0d", apb_pslverr, apb_paddr, err));
         if (!apb_pwrite) begin
-          exp_data = apb_expect_read(apb_paddr);
+          exp_data = pre_rdata;
           chk(apb_prdata == exp_data, $sformatf(
               "read 0x%03h gave 0x%08h, expected 0x%08h", apb_paddr, apb_prdata, exp_data));
         end
@@ -983,6 +989,26 @@ module tb_chan;
   beat_t beat_q[$];
   bit beat_taken;
   bit src_hold;
+  bit rnd_active;
+  int idle_hold[NCTX];
+
+  // Random vector-path activity: idle gaps and hold expiries
+  always @(negedge clk) begin
+    if (rnd_active) begin
+      for (int c = 0; c < NCTX; c++) begin
+        if (idle_hold[c] > 0) begin
+          idle_hold[c]--;
+          vin_chin_idle[c] = 1'b0;
+        end else begin
+          vin_chin_idle[c] = 1'b1;
+          if ($urandom_range(0, 47) == 0) idle_hold[c] = $urandom_range(1, 24);
+        end
+      end
+      vin_chst_fail_valid = ($urandom_range(0, 149) == 0);
+      vin_chst_fail_ctx   = 2'($urandom_range(0, 3));
+      vin_chst_fail_gen   = 2'($urandom_range(0, 3));
+    end
+  end
 
   function automatic logic [127:0] beat_data(int seed, int tone, int col);
     /* verilator no_inline_task */
@@ -1019,7 +1045,7 @@ module tb_chan;
   always @(negedge clk) begin
     beat_t b;
     if (!chan_tvalid || beat_taken) begin
-      if (beat_q.size() > 0 && !src_hold) begin
+      if (beat_q.size() > 0 && !src_hold && !(rnd_active && $urandom_range(0, 7) == 0)) begin
         b = beat_q.pop_front();
         chan_tvalid = 1'b1;
         chan_tdata = b.data;
@@ -1524,17 +1550,26 @@ module tb_chan;
   endtask
 
   task automatic t_rewrite();
-    int live_len = WLEN;
+    int g0;
+    int moved;
     test_name = "back-to-back rewrite";
-    // Context 0 rewritten three times beside the live context 2
+    // Context 0 rewritten four times beside the live context 2. The second
+    // write moves the range by half a write while the first is still in the
+    // QR unit, and the fourth moves it back.
     push_write(2, 2, WLEN, 61);
     wait_quiet();
-    for (int g = 0; g < 3; g++) push_write(0, g, WLEN, 62 + g);
+    g0 = (int'(m_gen[0]) + 1) % 4;
+    moved = ctx_base(0) + WLEN / 2;
+    prog_ctx(0, mode_word(NSS_MAX, 1, K_MAX, 0), moved, WLEN, (g0 + 1) % 4);
+    for (int g = 0; g < 3; g++) push_write(0, (g0 + g) % 4, WLEN, 62 + g);
+    while (int'(m_gen[0]) != (g0 + 1) % 4 || m_cst[0] != CTX_WRITE) @(negedge clk);
+    prog_ctx(0, mode_word(NSS_MAX, 2, K_MAX, 0), ctx_base(0), WLEN, (g0 + 3) % 4);
+    push_write(0, (g0 + 3) % 4, WLEN, 65);
     wait_quiet();
-    expect_state(0, CTX_READY, 2, 0, 0, "rewritten context");
+    expect_state(0, CTX_READY, (g0 + 3) % 4, 0, 0, "rewritten context");
     expect_state(2, CTX_READY, 2, 0, 0, "live context");
-    check_store(ctx_base(2), live_len, "live context");
-    check_store(ctx_base(0), WLEN, "rewritten context");
+    check_store(ctx_base(2), WLEN, "live context");
+    check_store(ctx_base(0), WLEN + WLEN / 2, "rewritten context");
   endtask
 
   task automatic invalid(string what, int c, logic [31:0] mode, int base, int len, bit armed);
@@ -1615,7 +1650,8 @@ module tb_chan;
     push_write(0, 3, WLEN, 101);
     wait_pending();
     pend_cyc = cyc;
-    cycles(30);
+    apb_read_expect(ctx_addr(0, O_STATE), {26'd0, 2'(m_gen[0]), 2'd0, 2'(CTX_DRAIN)}, "DRAIN");
+    cycles(25);
     chk(last_commit_cyc < pend_cyc, "commit while a vector was in flight");
     vin_chin_idle[0] = 1'b1;
     @(negedge clk);
@@ -1739,6 +1775,76 @@ module tb_chan;
     apb_write(A_STATUS, 32'h3F);
   endtask
 
+  task automatic t_random(int iters);
+    int gen_next[NCTX];
+    int rlen = (TONES / 4 < 8) ? TONES / 4 : 8;
+    logic [31:0] data;
+    test_name = "random traffic";
+    for (int c = 0; c < NCTX; c++) gen_next[c] = (int'(m_gen[c]) + 1) % 4;
+    rnd_active = 1;
+    for (int it = 0; it < iters; it++) begin
+      int c = $urandom_range(0, NCTX - 1);
+      int g = gen_next[c];
+      int len;
+      int kind;
+      int seed = 1000 + it;
+      gen_next[c] = (g + 1) % 4;
+
+      // Programming, mostly valid, after the channel path has settled
+      if ($urandom_range(0, 2) == 0) begin
+        int nss = $urandom_range(1, NSS_MAX);
+        logic [31:0] mode = mode_word(
+            nss, $urandom_range(0, 5), $urandom_range(1, K_MAX), $urandom_range(0, 2 * nss)
+        );
+        int plen = $urandom_range(1, rlen);
+        int pbase = ctx_base(c) + $urandom_range(0, TONES / 4 - plen);
+        if ($urandom_range(0, 9) == 0) mode[24:20] = 5'(K_MAX + 1);
+        wait_quiet();
+        apb_write(ctx_addr(c, O_MODE), mode);
+        apb_write(ctx_addr(c, O_STORE), store_word(pbase, plen));
+        if ($urandom_range(0, 1) == 0) apb_write(ctx_addr(c, O_N0), $urandom_range(16, 1 << 30));
+        apb_write(ctx_addr(c, O_ARM), {26'd0, 2'(($urandom_range(0, 3) == 0) ? g + 1 : g), 4'b0001
+                  });
+      end
+
+      // The write, sized for the mode it should take, sometimes malformed
+      len = int'((m_arm[c] && int'(m_arm_gen[c]) == g) ? m_sh[c].store[27:16] :
+                 m_act[c].store[27:16]);
+      if (len == 0 || len > rlen) len = rlen;
+      kind = $urandom_range(0, 11);
+      for (int t = 0; t < len + ((kind == 9) ? 1 : 0); t++) begin
+        for (int j = 0; j < NSS_MAX; j++) begin
+          bit last = (t == len - 1) && (j == NSS_MAX - 1);
+          if (kind == 8 && t == len / 2 && j == 0) continue;
+          if (kind == 9) last = (t == len) && (j == NSS_MAX - 1);
+          if (kind == 10 && t == len - 1 && j == NSS_MAX - 1) last = 0;
+          if (kind == 11 && t == 0 && j == 0) begin
+            push_beat(c, g, 1, j, last, seed);
+            continue;
+          end
+          push_beat(c, g, t, j, last, seed);
+        end
+      end
+
+      if ($urandom_range(0, 3) == 0) begin
+        logic [11:0] addr = ($urandom_range(
+            0, 1
+        ) == 0) ? 12'(4 * $urandom_range(
+            0, 20
+        )) : ctx_addr(
+            $urandom_range(0, 3), 4'($urandom_range(0, 12))
+        );
+        apb_read(addr, data);
+      end
+      if ($urandom_range(0, 7) == 0) wait_quiet();
+    end
+    wait_quiet();
+    rnd_active = 0;
+    vin_chin_idle = '1;
+    vin_chst_fail_valid = 1'b0;
+    foreach (m_store[a]) check_store(a, 1, "random traffic");
+  endtask
+
   task automatic t_rate();
     longint start;
     test_name = "QR issue rate";
@@ -1826,7 +1932,15 @@ module tb_chan;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  int random_iters;
+  int random_seed;
+
   initial begin
+    if (!$value$plusargs("chan_iters=%d", random_iters)) random_iters = 300;
+    if (!$value$plusargs("chan_seed=%d", random_seed)) random_seed = 1;
+    void'($urandom(random_seed));
+    rnd_active = 0;
+    for (int c = 0; c < NCTX; c++) idle_hold[c] = 0;
     cyc                    = 0;
     n_pass                 = 0;
     n_fail                 = 0;
@@ -1885,6 +1999,7 @@ module tb_chan;
     t_commit_waits();
     t_hold_fail();
     t_counters();
+    t_random(random_iters);
     t_rate();
     t_reset();
 

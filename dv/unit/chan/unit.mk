@@ -8,6 +8,9 @@ CHAN_OUT     := $(BUILD)/chan
 CHAN_FILES   := dv/unit/chan/files.f
 CHAN_SMALL   := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128
 CHAN_ONE     := +define+DMD_NSS_MAX=1 +define+DMD_K_MAX=2 +define+DMD_TONES=64
+CHAN_SEED    ?= 1
+CHAN_ITERS   ?= 300
+CHAN_ARGS    := +chan_seed=$(CHAN_SEED) +chan_iters=$(CHAN_ITERS)
 VERILATOR    ?= verilator
 
 .PHONY: unit-chan unit-chan-default unit-chan-small unit-chan-one unit-chan-verilator
@@ -17,7 +20,7 @@ unit-chan: unit-chan-default unit-chan-small unit-chan-one
 # Default, reduced and one-stream builds, each in the simulator
 unit-chan-default unit-chan-small unit-chan-one: unit-chan-%:
 	@mkdir -p $(CHAN_OUT)
-	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) --top tb_chan \
+	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) --top tb_chan $(CHAN_ARGS) \
 	    > $(CHAN_OUT)/$*.log 2>&1 || (tail -40 $(CHAN_OUT)/$*.log; exit 1)
 	@echo "unit-chan-$*: $$(tail -n 1 $(CHAN_OUT)/$*.log)"
 
@@ -27,4 +30,4 @@ unit-chan-verilator:
 	$(VERILATOR) --binary --timing --assert --coverage -Wno-fatal --timescale 1ns/1ps \
 	    -CFLAGS -O0 -Mdir $(CHAN_OUT)/verilator --top-module tb_chan -f $(CHAN_FILES) \
 	    > $(CHAN_OUT)/verilator-build.log 2>&1
-	cd $(CHAN_OUT) && ./verilator/Vtb_chan +verilator+coverage+file+chan.dat
+	cd $(CHAN_OUT) && ./verilator/Vtb_chan $(CHAN_ARGS) +verilator+coverage+file+chan.dat
