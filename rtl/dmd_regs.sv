@@ -393,7 +393,7 @@ module dmd_regs
     rd_state[1:0]   = chst_state[ctx_index];
     rd_state[5:4]   = chst_gen[ctx_index];
     rd_state[6]     = chst_fail_valid[ctx_index];
-    rd_state[9:8]   = chst_fail_gen[ctx_index];
+    rd_state[9:8]   = chst_fail_valid[ctx_index] ? chst_fail_gen[ctx_index] : '0;
     rd_state[23:16] = 8'(vin_regs_inflight[ctx_index]);
   end
 

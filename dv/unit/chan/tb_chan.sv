@@ -547,7 +547,7 @@ module tb_chan;
           8'd0,
           8'(vin_regs_inflight[c]),
           6'd0,
-          m_fail_gen[c],
+          m_fail[c] ? m_fail_gen[c] : 2'd0,
           1'b0,
           m_fail[c],
           m_gen[c],
