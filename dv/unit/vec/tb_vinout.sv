@@ -2,10 +2,8 @@
 // tb_vinout.sv : admission, credits and record stream testbench
 // =============================================================================
 
-// dmd_vin and dmd_out are joined by a fixed delay that stands in for the
-// detection pipeline, so credits circulate as in the full design. Every
-// expected status below follows from the admission rules of the interface
-// specification (section 5.2) for the context states the testbench sets.
+// A fixed delay stands in for the detection pipeline between dmd_vin and
+// dmd_out, so credits circulate as in the full design.
 module tb_vinout;
   import dmd_pkg::*;
 

@@ -31,6 +31,7 @@ unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/rot.f --top tb_rot +vectors=$(VEC_BUILD)/default/rot_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/llr.f --top tb_llr +vectors=$(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/vinout.f --top tb_vinout
+	$(SIM_RUN) -f $(VEC_DIR)/top_chk.f --top tb_top_chk +dmd_no_source_rule
 
 unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/rot.f --top tb_rot \
@@ -48,8 +49,9 @@ unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
 
 # Same testbenches built by Verilator, for coverage runs
 unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt
-	for tb in rot llr vinout; do \
+	for tb in rot llr vinout top_chk; do \
 	  $(VEC_VL) --top-module tb_$$tb -f $(VEC_DIR)/$$tb.f -Mdir $(VEC_BUILD)/vl_$$tb \
 	      -o tb_$$tb || exit 1; \
-	  $(VEC_BUILD)/vl_$$tb/tb_$$tb +vectors=$(VEC_BUILD)/default/$${tb}_vectors.txt || exit 1; \
+	  $(VEC_BUILD)/vl_$$tb/tb_$$tb +vectors=$(VEC_BUILD)/default/$${tb}_vectors.txt \
+	      +dmd_no_source_rule || exit 1; \
 	done
