@@ -275,10 +275,11 @@ def hand_cases(b, w):
 # ----------------------------------------------------------------------------
 # Random cases from the model
 # ----------------------------------------------------------------------------
-def random_batch(b, rng, n, full_scale=False):
-    nss = rng.integers(1, b.p + 1, n)
+def random_batch(b, rng, n, full_scale=False, deep=False):
+    """Random modes, or with ``deep`` every stream active and few ZF layers."""
+    nss = np.full(n, b.p) if deep else rng.integers(1, b.p + 1, n)
     k = rng.integers(1, b.k_max + 1, n)
-    m = np.array([rng.integers(0, 2 * v + 1) for v in nss])
+    m = np.array([rng.integers(0, (3 if deep else 2 * v) + 1) for v in nss])
     ped_shift = rng.integers(0, 28, n)
     meta = {"nss": nss, "k": k, "m": m, "ped_shift": ped_shift}
     mods = rng.integers(0, 6, (n, b.p))
@@ -305,8 +306,8 @@ def slice_rows(meta, lattice, surv, rows):
             {key: value[rows] for key, value in surv.items()})
 
 
-def random_cases(b, w, rng, count, full_scale=False, name_base=1000):
-    meta, lattice, surv = random_batch(b, rng, count, full_scale)
+def random_cases(b, w, rng, count, full_scale=False, deep=False, name_base=1000):
+    meta, lattice, surv = random_batch(b, rng, count, full_scale, deep)
     inputs = [surv]
     for s in range(1, b.p + 1):
         surv, _ = fd.stage(meta, lattice, surv, s)
@@ -331,6 +332,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     hand_cases(b, w)
     random_cases(b, w, rng, args.count)
+    random_cases(b, w, rng, args.count, deep=True, name_base=3000)
     random_cases(b, w, rng, max(args.count // 8, 2), full_scale=True, name_base=5000)
     w.save(args.out)
     print(f"{w.slots} slots written to {args.out}")
