@@ -178,6 +178,8 @@ module dmd_chin
   logic stream_err;
   logic new_write;
 
+  // The synchronized reset gates ready directly, so the first beat can be
+  // taken in the cycle right after the release edge.
   assign can_take = !asm_full_q || fire;
   assign chan_tready = rst_n && (state_q != WR_PEND) && can_take;
   assign beat = chan_tvalid && chan_tready;

@@ -102,7 +102,7 @@ module dmd_regs
   localparam logic [31:0] BUILD_VALUE = {4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 5'd0, 3'(NSS_MAX)};
   localparam logic [31:0] LATENCY_VALUE = 32'(LATENCY[7:0]);
 
-  // apb_pprot carries no meaning for this block
+  // Protection and the completion context carry nothing for this block
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot, chst_regs_complete_ctx};
 
@@ -193,8 +193,8 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Transfer response
   // ---------------------------------------------------------------------------
-  // PREADY is gated by the synchronized reset so that it stays low up to the
-  // release edge, as the reset section requires.
+  // PREADY is gated by the synchronized reset itself, so it is low up to the
+  // release edge and high in the cycle right after it.
   logic n0_wait;
   logic transfer;
   logic refused;

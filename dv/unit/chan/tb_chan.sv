@@ -6,7 +6,7 @@ module tb_chan;
   import dmd_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Constants from the interface specification
+  // Register map, reset values and field masks
   // ---------------------------------------------------------------------------
   localparam logic [31:0] ID_VALUE = 32'h444D_4401;
   localparam logic [31:0] RST_MODE = 32'h0010_0001;
