@@ -1,0 +1,126 @@
+# ----------------------------------------------------------------------------
+# make_case.py: test case writer for the top-level testbench
+# ----------------------------------------------------------------------------
+"""Write the folder of a named test case.
+
+Run from dv/model as ``python3 -m dmd_model.make_case --case NAME --out DIR``.
+The scenarios are defined in dv/tests/cases/cases.py. ``--list`` prints
+their names.
+"""
+
+import argparse
+import importlib.util
+import sys
+from pathlib import Path
+
+from . import top
+
+CASES_FILE = Path(__file__).resolve().parents[2] / "tests" / "cases" / "cases.py"
+
+
+def load_cases():
+    """The scenario module of the repository."""
+    spec = importlib.util.spec_from_file_location("dmd_cases", CASES_FILE)
+    module = importlib.util.module_from_spec(spec)
+    sys.modules["dmd_cases"] = module
+    spec.loader.exec_module(module)
+    return module
+
+
+# ----------------------------------------------------------------------------
+# File formats
+# ----------------------------------------------------------------------------
+def apb_line(op):
+    kind = op[0]
+    if kind in ("W", "E"):
+        return f"{kind} {op[1]:03x} {op[2] & top.MASK32:08x}"
+    if kind in ("R", "P"):
+        return f"{kind} {op[1]:03x} {op[2] & op[3]:08x} {op[3]:08x}"
+    if kind == "D":
+        return f"D {op[1]}"
+    if kind in ("A", "B"):
+        return f"{kind} {op[1]}"
+    if kind == "C":
+        return f"C {op[1]} {op[2]}"
+    raise ValueError(f"unknown APB operation {op!r}")
+
+
+def stream_line(op):
+    kind = op[0]
+    if kind == "T":
+        return f"{op[1]:04x} {int(op[2])} {op[3]:032x}"
+    if kind == "G":
+        return f"G {op[1]}"
+    if kind in ("A", "B"):
+        return f"{kind} {op[1]}"
+    raise ValueError(f"unknown stream operation {op!r}")
+
+
+def record_line(record, build):
+    tuser, tlast, tdata = top.record_words(record, build)
+    return f"{tuser:017x} {tlast} {tdata:0{build.rec_data_w // 4}x}"
+
+
+def resolve_reads(apb, reads):
+    """APB program with every open read given the model's value."""
+    out = []
+    values = iter(reads)
+    for op in apb:
+        if op[0] == "R":
+            addr, value = next(values)
+            assert addr == op[1]
+            if op[2] is None:
+                op = ("R", op[1], value, op[3])
+        out.append(op)
+    return out
+
+
+def write_case(case, out_dir):
+    """Run the model on a case and write its folder."""
+    records, reads, _ = top.run_checked(case.apb, case.chan, case.vec, case.build, case.orders)
+    apb = resolve_reads(case.apb, reads)
+    out = Path(out_dir)
+    out.mkdir(parents=True, exist_ok=True)
+    header = f"# {case.name}\n"
+
+    vectors = sum(1 for op in case.vec if op[0] == "T")
+    config = [
+        ("build", case.build.config_name),
+        ("vectors", vectors),
+        ("records", len(records)),
+        ("check_latency", int(case.check_latency)),
+    ]
+    if case.min_rate:
+        config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
+    config.append(("timeout", case.timeout_cycles()))
+    (out / "config.txt").write_text(header + "".join(f"{k} {v}\n" for k, v in config))
+    (out / "apb.txt").write_text(header + "".join(apb_line(op) + "\n" for op in apb))
+    (out / "chan.txt").write_text(header + "".join(stream_line(op) + "\n" for op in case.chan))
+    (out / "vec.txt").write_text(header + "".join(stream_line(op) + "\n" for op in case.vec))
+    (out / "expect.txt").write_text(header + "".join(record_line(r, case.build) + "\n" for r in records))
+    return records
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write a test case folder from a named scenario.")
+    parser.add_argument("--case", help="scenario name")
+    parser.add_argument("--out", help="output folder")
+    parser.add_argument("--list", action="store_true", help="print the scenario names")
+    args = parser.parse_args(argv)
+    cases = load_cases()
+    if args.list:
+        print("\n".join(cases.SCENARIOS))
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are required")
+    if args.case not in cases.SCENARIOS:
+        parser.error(f"unknown case {args.case!r}")
+    case = cases.SCENARIOS[args.case](args.case)
+    records = write_case(case, args.out)
+    errors = sum(1 for r in records if r.status != top.OK)
+    print(f"{args.case}: {len(records)} records ({errors} error records) in {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

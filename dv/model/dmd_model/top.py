@@ -1,0 +1,779 @@
+# ----------------------------------------------------------------------------
+# top.py: transaction-level model of the detector ports
+# ----------------------------------------------------------------------------
+"""Transaction-level model of dmd_top.
+
+The model consumes the three input scripts of a test case (APB program,
+channel beats, vector beats) and predicts every record in order. Cycle
+timing is not modelled: the scripts advance one operation at a time in an
+order that respects their barriers, and a held vector expires (when a hold
+limit is set) only once no script can make progress. A case is valid when
+its records do not depend on that order, which ``run_checked`` tests by
+replaying the scripts in several random orders.
+
+Script operations are tuples:
+
+* APB: ``("W", addr, data)``, ``("E", addr, data)``, ``("R", addr, data,
+  mask)`` with ``data`` None to take the model's value, ``("P", addr, data,
+  mask)``, ``("D", cycles)``, ``("B", name)``, ``("A", name)``, ``("C",
+  "CHAN" | "VEC" | "REC", count)``.
+* Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
+  ``("A", name)`` and ``("B", name)``.
+"""
+
+import random
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import fixed_det as fd
+from . import fixed_qrd as fq
+
+# ----------------------------------------------------------------------------
+# Constants
+# ----------------------------------------------------------------------------
+NCTX = 4
+NRX = 4
+LABEL_BITS = 12
+STAT_MAX = 0xFFFF
+MASK32 = 0xFFFFFFFF
+
+EMPTY, READY, DRAIN, WRITE = 0, 1, 2, 3
+OK, NOCHAN, STALE, RANGE, HOLD = 0, 1, 2, 3, 4
+
+ST_NOCHAN, ST_STALE, ST_RANGE, ST_HOLD, ST_CHAN, ST_MODE = (1 << i for i in range(6))
+STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD}
+
+# global register offsets
+ID, BUILD, LATENCY, CTRL, STATUS, IRQ_ENABLE, HOLD_LIMIT = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
+COUNTERS = {
+    0x020: "vectors",
+    0x024: "records",
+    0x028: "writes",
+    0x02C: "nochan",
+    0x030: "stale",
+    0x034: "range",
+    0x038: "hold",
+    0x03C: "chan",
+    0x040: "mode",
+    0x044: "saturated",
+    0x048: "clipped",
+}
+ID_VALUE = 0x444D4401
+
+# context register offsets
+CTX_BASE, CTX_STRIDE = 0x100, 0x40
+R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_ARM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
+R_STATE, R_SIGMA, R_DERIVED, R_ACTIVE_MODE, R_ACTIVE_N0, R_CNT_CTX = 0x1C, 0x20, 0x24, 0x28, 0x2C, 0x30
+SHADOW_MASK = {
+    R_MODE: 0x1FF77777,
+    R_N0: MASK32,
+    R_LLR: 0x00007FFF,
+    R_LABEL0: MASK32,
+    R_LABEL1: 0x0FFFFFFF,
+    R_STORE: 0x0FFF07FF,
+    R_ARM: 0x00000031,
+}
+SHADOW_RESET = {
+    R_MODE: 0x00100001,
+    R_N0: 0x00000100,
+    R_LLR: 0x00007F10,
+    R_LABEL0: 0x76543210,
+    R_LABEL1: 0x0000BA98,
+    R_STORE: 0x00400000,
+}
+ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE)
+N0_MIN = 16
+
+
+class CaseError(RuntimeError):
+    """The scripts contradict the model (a broken or timing-dependent case)."""
+
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+@dataclass(frozen=True)
+class Build:
+    """Build parameters of the design."""
+
+    nss_max: int = 4
+    k_max: int = 16
+    tones: int = 2048
+    llr_w: int = 8
+
+    @property
+    def par(self):
+        return min(self.k_max, 8)
+
+    @property
+    def latency(self):
+        select = (self.par - 1).bit_length() + (2 if self.k_max > 8 else 0)
+        stage1 = 7 + 1 + select + 1
+        stage = 7 + select + 1 + select + 1
+        return 3 + 4 + stage1 + (self.nss_max - 1) * stage + 7 + 2
+
+    @property
+    def rec_data_w(self):
+        bits = self.nss_max * LABEL_BITS * (self.llr_w + 1)
+        return (bits + 7) // 8 * 8
+
+    @property
+    def rec_user_w(self):
+        return 2 + 11 + 2 + 3 + 3 * 16
+
+    @property
+    def config_name(self):
+        if self == Build():
+            return "default"
+        if self == Build(2, 4, 128, 8):
+            return "reduced"
+        return f"custom {self.nss_max} {self.k_max} {self.tones} {self.llr_w}"
+
+    def build_register(self):
+        return (self.nss_max & 7) | (self.k_max & 0x1F) << 8 | (self.tones & 0xFFF) << 16 | (self.llr_w & 0xF) << 28
+
+
+DEFAULT = Build()
+
+
+# ----------------------------------------------------------------------------
+# Field helpers
+# ----------------------------------------------------------------------------
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def tuser_fields(tuser):
+    """``(ctx, tone, gen)`` of a channel or vector tuser."""
+    return field(tuser, 0, 2), field(tuser, 2, 11), field(tuser, 13, 2)
+
+
+def make_tuser(ctx, tone, gen):
+    return (ctx & 3) | (tone & 0x7FF) << 2 | (gen & 3) << 13
+
+
+def samples_of(tdata):
+    """Four complex samples of a 128-bit beat as ``(4, 2)`` ints."""
+    out = np.zeros((NRX, 2), dtype=np.int64)
+    for r in range(NRX):
+        for part in (0, 1):
+            raw = field(tdata, 32 * r + 16 * part, 16)
+            out[r, part] = raw - (1 << 16) if raw & 0x8000 else raw
+    return out
+
+
+def beat_of(samples):
+    """128-bit beat of four complex samples ``(4, 2)``."""
+    word = 0
+    for r in range(NRX):
+        for part in (0, 1):
+            word |= (int(samples[r][part]) & 0xFFFF) << (32 * r + 16 * part)
+    return word
+
+
+@dataclass
+class Mode:
+    """Decoded view of a MODE/LLR/LABEL/STORE/N0 register set."""
+
+    nss: int
+    mods: tuple
+    k: int
+    m: int
+    n0: int
+    llr_scale: int
+    clip: int
+    label_map: tuple
+    label_inv: tuple
+    base: int
+    length: int
+
+    @classmethod
+    def of(cls, regs):
+        mode = regs[R_MODE]
+        label = regs[R_LABEL0] | (regs[R_LABEL1] & 0xFFFF) << 32
+        return cls(
+            nss=field(mode, 0, 3),
+            mods=tuple(field(mode, 4 + 4 * i, 3) for i in range(4)),
+            k=field(mode, 20, 5),
+            m=field(mode, 25, 4),
+            n0=regs[R_N0],
+            llr_scale=field(regs[R_LLR], 0, 8),
+            clip=field(regs[R_LLR], 8, 7),
+            label_map=tuple(field(label, 4 * k, 4) for k in range(LABEL_BITS)),
+            label_inv=tuple(field(regs[R_LABEL1], 16 + k, 1) for k in range(LABEL_BITS)),
+            base=field(regs[R_STORE], 0, 11),
+            length=field(regs[R_STORE], 16, 12),
+        )
+
+
+@dataclass
+class Context:
+    """Per-context state of the model."""
+
+    shadow: dict
+    active: dict
+    arm: int = 0
+    state: int = EMPTY
+    gen: int = 0
+    failed: bool = False
+    failed_gen: int = 0
+    count: int = 0
+    pkt_vectors: int = 0
+    pkt_errors: int = 0
+    pkt_saturated: int = 0
+
+
+@dataclass
+class Record:
+    """One record before and after detection."""
+
+    ctx: int
+    tone: int
+    gen: int
+    last: int
+    status: int
+    mode: Mode = None
+    entry: dict = None
+    y: np.ndarray = None
+    llr: np.ndarray = None
+    hard: np.ndarray = None
+    saturated: int = 0
+    clipped: int = 0
+    stats: tuple = (0, 0, 0)
+    key: tuple = ()
+
+
+# ----------------------------------------------------------------------------
+# Model
+# ----------------------------------------------------------------------------
+class Model:
+    """State of the detector between script operations."""
+
+    def __init__(self, build=DEFAULT):
+        self.build = build
+        self.reset()
+
+    def reset(self):
+        self.contexts = [Context(dict(SHADOW_RESET), dict(SHADOW_RESET)) for _ in range(NCTX)]
+        self.status = 0
+        self.irq_enable = 0
+        self.hold_limit = 0
+        self.counters = dict.fromkeys(COUNTERS.values(), 0)
+        self.records = []
+        self.pending = 0
+        self.chan_beats = 0
+        self.vec_beats = 0
+        n = self.build.tones
+        p = self.build.nss_max
+        self.store = {
+            "perm": np.zeros((n, p), dtype=np.int64),
+            "mods": np.zeros((n, p), dtype=np.int64),
+            "rdiag": np.zeros((n, p), dtype=np.int64),
+            "roff": np.zeros((n, p * (p - 1) // 2, 2), dtype=np.int64),
+            "qh": np.zeros((n, p, NRX, 2), dtype=np.int64),
+        }
+        self.version = np.zeros(n, dtype=np.int64)
+        self.writes = 0
+        self.chin = {"state": "idle"}
+
+    # ------------------------------------------------------------------
+    # Counters and status
+    # ------------------------------------------------------------------
+    def count(self, name, amount=1):
+        self.counters[name] = (self.counters[name] + amount) & MASK32
+
+    def flag(self, bit):
+        self.status |= bit
+
+    # ------------------------------------------------------------------
+    # APB
+    # ------------------------------------------------------------------
+    def _ctx_reg(self, addr):
+        if CTX_BASE <= addr < CTX_BASE + NCTX * CTX_STRIDE:
+            return (addr - CTX_BASE) // CTX_STRIDE, (addr - CTX_BASE) % CTX_STRIDE
+        return None, None
+
+    def apb_read(self, addr):
+        """``(data, error)`` of a read."""
+        self.flush()
+        if addr & 3:
+            return 0, True
+        if addr == ID:
+            return ID_VALUE, False
+        if addr == BUILD:
+            return self.build.build_register(), False
+        if addr == LATENCY:
+            return self.build.latency & 0xFF, False
+        if addr == CTRL:
+            return 0, False
+        if addr == STATUS:
+            return self.status, False
+        if addr == IRQ_ENABLE:
+            return self.irq_enable, False
+        if addr == HOLD_LIMIT:
+            return self.hold_limit, False
+        if addr in COUNTERS:
+            return self.counters[COUNTERS[addr]], False
+        ctx, offset = self._ctx_reg(addr)
+        if ctx is None:
+            return 0, True
+        c = self.contexts[ctx]
+        if offset in SHADOW_MASK and offset != R_ARM:
+            return c.shadow[offset], False
+        if offset == R_ARM:
+            return c.arm, False
+        if offset == R_STATE:
+            failed = c.failed_gen if c.failed else 0
+            return c.state | c.gen << 4 | int(c.failed) << 6 | failed << 8, False
+        if offset == R_SIGMA:
+            return fd.noise_terms(c.shadow[R_N0])[0], False
+        if offset == R_DERIVED:
+            _, shift, inv = fd.noise_terms(c.shadow[R_N0])
+            return shift | inv << 8, False
+        if offset == R_ACTIVE_MODE:
+            return c.active[R_MODE], False
+        if offset == R_ACTIVE_N0:
+            return c.active[R_N0], False
+        if offset == R_CNT_CTX:
+            return c.count, False
+        return 0, True
+
+    def apb_write(self, addr, data):
+        """Write with every strobe set. Returns the error flag."""
+        self.flush()
+        data &= MASK32
+        if addr & 3:
+            return True
+        if addr == CTRL:
+            if data & 1:
+                self.counters = dict.fromkeys(self.counters, 0)
+                for c in self.contexts:
+                    c.count = 0
+            return False
+        if addr == STATUS:
+            self.status &= ~data & 0x3F
+            return False
+        if addr == IRQ_ENABLE:
+            self.irq_enable = data & 0x3F
+            return False
+        if addr == HOLD_LIMIT:
+            self.hold_limit = data & 0xFFFFFF
+            return False
+        if addr in (ID, BUILD, LATENCY) or addr in COUNTERS:
+            return True
+        ctx, offset = self._ctx_reg(addr)
+        if ctx is None:
+            return True
+        c = self.contexts[ctx]
+        if offset == R_N0:
+            if data < N0_MIN:
+                return True
+            c.shadow[R_N0] = data
+            return False
+        if offset == R_ARM:
+            c.arm = data & SHADOW_MASK[R_ARM]
+            return False
+        if offset in SHADOW_MASK:
+            c.shadow[offset] = data & SHADOW_MASK[offset]
+            return False
+        return True
+
+    # ------------------------------------------------------------------
+    # Channel stream
+    # ------------------------------------------------------------------
+    def _fail_write(self, ctx, gen, bit, counter):
+        c = self.contexts[ctx]
+        c.state = EMPTY
+        c.failed = True
+        c.failed_gen = gen
+        self.flag(bit)
+        self.count(counter)
+
+    def _mode_valid(self, ctx, mode):
+        b = self.build
+        if mode.nss == 0 or mode.nss > b.nss_max:
+            return False
+        if any(mode.mods[n] > 5 for n in range(mode.nss)):
+            return False
+        if mode.k == 0 or mode.k > b.k_max:
+            return False
+        if mode.m > 2 * mode.nss:
+            return False
+        if mode.length == 0 or mode.base + mode.length > b.tones:
+            return False
+        for other, c in enumerate(self.contexts):
+            if other == ctx or c.state == EMPTY:
+                continue
+            act = Mode.of(c.active)
+            if mode.base < act.base + act.length and act.base < mode.base + mode.length:
+                return False
+        return True
+
+    def _commit(self, ctx, gen):
+        """Commit of a write's first beat. Returns False when refused."""
+        c = self.contexts[ctx]
+        armed = bool(c.arm & 1) and field(c.arm, 4, 2) == gen
+        regs = c.shadow if armed else c.active
+        if not self._mode_valid(ctx, Mode.of(regs)):
+            self._fail_write(ctx, gen, ST_MODE, "mode")
+            return False
+        if armed:
+            c.active = dict(c.shadow)
+            c.arm = 0
+        c.state = WRITE
+        c.gen = gen
+        c.failed = False
+        return True
+
+    def _store_tones(self, write):
+        if not write["tones"]:
+            return
+        mode = write["mode"]
+        h = np.stack(write["tones"])
+        sigma = fd.noise_terms(mode.n0)[0]
+        entry = fq.qr_entry(h, mode.nss, list(mode.mods), sigma)
+        addr = mode.base + np.arange(write["stored"], write["stored"] + len(write["tones"]))
+        for name, value in entry.items():
+            self.store[name][addr] = value
+        self.writes += 1
+        self.version[addr] = self.writes
+        write["stored"] += len(write["tones"])
+        write["tones"] = []
+
+    def chan_beat(self, tuser, tlast, tdata):
+        self.chan_beats += 1
+        ctx, tone, gen = tuser_fields(tuser)
+        chin = self.chin
+        if chin["state"] == "drop":
+            if (ctx, gen) == (chin["ctx"], chin["gen"]):
+                if tlast:
+                    self.chin = {"state": "idle"}
+                return
+            self.chin = chin = {"state": "idle"}
+        if chin["state"] == "open":
+            if (ctx, gen) != (chin["ctx"], chin["gen"]):
+                self._store_tones(chin)
+                self._fail_write(chin["ctx"], chin["gen"], ST_CHAN, "chan")
+                self.chin = chin = {"state": "idle"}
+            else:
+                self._open_beat(tone, tlast, tdata)
+                return
+
+        # first beat of a write
+        # the beats after an error are dropped up to the next tlast, even
+        # when the failing beat carries tlast itself
+        if tone != 0:
+            self._fail_write(ctx, gen, ST_CHAN, "chan")
+            self.chin = {"state": "drop", "ctx": ctx, "gen": gen}
+            return
+        if not self._commit(ctx, gen):
+            self.chin = {"state": "drop", "ctx": ctx, "gen": gen}
+            return
+        self.chin = {
+            "state": "open",
+            "ctx": ctx,
+            "gen": gen,
+            "mode": Mode.of(self.contexts[ctx].active),
+            "tone": 0,
+            "beat": 0,
+            "columns": [],
+            "tones": [],
+            "stored": 0,
+        }
+        self._open_beat(tone, tlast, tdata)
+
+    def _open_beat(self, tone, tlast, tdata):
+        chin = self.chin
+        nss_max = self.build.nss_max
+        length = chin["mode"].length
+        final = chin["tone"] == length - 1 and chin["beat"] == nss_max - 1
+        error = tone != chin["tone"] or bool(tlast) != final
+        if error:
+            self._store_tones(chin)
+            self._fail_write(chin["ctx"], chin["gen"], ST_CHAN, "chan")
+            self.chin = {"state": "drop", "ctx": chin["ctx"], "gen": chin["gen"]}
+            return
+        chin["columns"].append(samples_of(tdata))
+        chin["beat"] += 1
+        if chin["beat"] == nss_max:
+            chin["tones"].append(np.stack(chin["columns"], axis=1))
+            chin["columns"] = []
+            chin["beat"] = 0
+            chin["tone"] += 1
+        if final:
+            self._store_tones(chin)
+            c = self.contexts[chin["ctx"]]
+            c.state = READY
+            self.count("writes")
+            self.chin = {"state": "idle"}
+
+    # ------------------------------------------------------------------
+    # Vector stream
+    # ------------------------------------------------------------------
+    def vec_decision(self, tuser):
+        """``"held"`` or the record status of the vector at the head."""
+        ctx, _, gen = tuser_fields(tuser)
+        c = self.contexts[ctx]
+        if c.failed and c.failed_gen == gen:
+            return NOCHAN
+        if c.state == EMPTY:
+            return "held"
+        if c.state in (READY, DRAIN):
+            if gen == c.gen:
+                return OK
+            if gen == (c.gen + 1) & 3:
+                return "held"
+            return STALE
+        if gen in (c.gen, (c.gen + 1) & 3):
+            return "held"
+        return STALE
+
+    def admit(self, tuser, tlast, tdata, status):
+        ctx, tone, gen = tuser_fields(tuser)
+        c = self.contexts[ctx]
+        record = Record(ctx, tone, gen, int(tlast), status)
+        if status == OK:
+            mode = Mode.of(c.active)
+            if tone >= mode.length:
+                record.status = RANGE
+            else:
+                addr = mode.base + tone
+                record.mode = mode
+                record.entry = {name: value[addr].copy() for name, value in self.store.items()}
+                record.y = samples_of(tdata)
+                record.key = (tuple(vars(mode).values()), addr, int(self.version[addr]))
+        if record.status != OK:
+            self.flag(STATUS_OF_RECORD[record.status])
+            self.count({NOCHAN: "nochan", STALE: "stale", RANGE: "range", HOLD: "hold"}[record.status])
+        if status == HOLD:
+            c.failed = True
+            c.failed_gen = gen
+        self.count("vectors")
+        self.count("records")
+        c.count = (c.count + 1) & MASK32
+        self.vec_beats += 1
+        self.records.append(record)
+
+    # ------------------------------------------------------------------
+    # Detection, statistics and record counters
+    # ------------------------------------------------------------------
+    def flush(self):
+        """Detect every record not yet detected and update the statistics."""
+        todo = self.records[self.pending :]
+        if not todo:
+            return
+        detect_records(todo, self.build)
+        for record in todo:
+            c = self.contexts[record.ctx]
+            c.pkt_vectors = min(STAT_MAX, c.pkt_vectors + 1)
+            c.pkt_errors = min(STAT_MAX, c.pkt_errors + (record.status != OK))
+            c.pkt_saturated = min(STAT_MAX, c.pkt_saturated + record.saturated)
+            if record.last:
+                record.stats = (c.pkt_vectors, c.pkt_errors, c.pkt_saturated)
+                c.pkt_vectors = c.pkt_errors = c.pkt_saturated = 0
+            self.count("saturated", record.saturated)
+            self.count("clipped", record.clipped)
+        self.pending = len(self.records)
+
+
+# ----------------------------------------------------------------------------
+# Batch detection of records
+# ----------------------------------------------------------------------------
+def detect_records(records, build):
+    """Fill ``llr``, ``hard``, ``saturated`` and ``clipped`` of records."""
+    ok = [r for r in records if r.status == OK]
+    groups = {}
+    for record in ok:
+        groups.setdefault(record.mode.k, []).append(record)
+    for k, group in groups.items():
+        n = len(group)
+        terms = [fd.noise_terms(r.mode.n0) for r in group]
+        meta = {
+            "nss": np.array([r.mode.nss for r in group]),
+            "k": np.full(n, k),
+            "m": np.array([r.mode.m for r in group]),
+            "ped_shift": np.array([t[1] for t in terms]),
+            "llr_factor": np.array([t[2] * r.mode.llr_scale for t, r in zip(terms, group)]),
+            "clip": np.array([r.mode.clip for r in group]),
+            "label_map": np.array([r.mode.label_map for r in group]),
+            "label_inv": np.array([r.mode.label_inv for r in group]),
+        }
+        lattice = {name: np.stack([r.entry[name] for r in group]) for name in group[0].entry}
+        y = np.stack([r.y for r in group])
+        out = fd.detect(meta, lattice, lattice["qh"], y, build.llr_w, width=k)
+        for i, record in enumerate(group):
+            record.llr = out["llr"][i]
+            record.hard = out["hard"][i]
+            record.saturated = int(out["sat_count"][i])
+            record.clipped = int(out["clip_count"][i])
+
+
+def record_words(record, build):
+    """``(tuser, tlast, tdata)`` integers of a record."""
+    tuser = record.ctx | record.tone << 2 | record.gen << 13 | record.status << 15
+    if record.last:
+        vectors, errors, saturated = record.stats
+        tuser |= vectors << 18 | errors << 34 | saturated << 50
+    tdata = 0
+    if record.status == OK:
+        width = build.llr_w
+        hard_base = LABEL_BITS * build.nss_max * width
+        for s in range(build.nss_max):
+            for b in range(LABEL_BITS):
+                index = LABEL_BITS * s + b
+                tdata |= (int(record.llr[s, b]) & ((1 << width) - 1)) << (index * width)
+                tdata |= int(record.hard[s, b]) << (hard_base + index)
+    return tuser, record.last, tdata
+
+
+# ----------------------------------------------------------------------------
+# Script runner
+# ----------------------------------------------------------------------------
+class Runner:
+    """Advances the three scripts against a model."""
+
+    def __init__(self, apb, chan, vec, build=DEFAULT, order=None):
+        self.model = Model(build)
+        self.scripts = {"apb": list(apb), "chan": list(chan), "vec": list(vec)}
+        self.position = dict.fromkeys(self.scripts, 0)
+        self.posted = set()
+        self.reads = []
+        self.random = random.Random(order) if order is not None else None
+
+    def _blocked_on_barrier(self, op):
+        return op[0] == "A" and op[1] not in self.posted
+
+    def step(self, name):
+        """Run one operation of a script. Returns True on progress."""
+        script = self.scripts[name]
+        index = self.position[name]
+        if index >= len(script):
+            return False
+        op = script[index]
+        kind = op[0]
+        model = self.model
+        if kind == "A":
+            if op[1] not in self.posted:
+                return False
+        elif kind == "B":
+            self.posted.add(op[1])
+        elif kind in ("G", "D"):
+            pass
+        elif name == "apb":
+            if not self._apb(op):
+                return False
+        elif name == "chan":
+            model.chan_beat(op[1], op[2], op[3])
+        else:
+            decision = model.vec_decision(op[1])
+            if decision == "held":
+                return False
+            model.admit(op[1], op[2], op[3], decision)
+        self.position[name] = index + 1
+        return True
+
+    def _apb(self, op):
+        model = self.model
+        kind = op[0]
+        if kind in ("W", "E"):
+            error = model.apb_write(op[1], op[2])
+            if error != (kind == "E"):
+                raise CaseError(f"APB write {op[1]:03x} {op[2]:08x}: PSLVERR {int(error)}, case expects {int(kind == 'E')}")
+            return True
+        if kind == "R":
+            data, error = model.apb_read(op[1])
+            if error:
+                raise CaseError(f"APB read {op[1]:03x} would complete with PSLVERR")
+            self.reads.append((op[1], data & op[3]))
+            if op[2] is not None and (data & op[3]) != (op[2] & op[3]):
+                raise CaseError(f"APB read {op[1]:03x}: model {data:08x}, case expects {op[2]:08x}")
+            return True
+        if kind == "P":
+            data, _ = model.apb_read(op[1])
+            return (data & op[3]) == (op[2] & op[3])
+        if kind == "C":
+            have = {"CHAN": model.chan_beats, "VEC": model.vec_beats, "REC": len(model.records)}[op[1]]
+            return have >= op[2]
+        raise CaseError(f"unknown APB operation {op!r}")
+
+    def done(self):
+        return all(self.position[n] >= len(s) for n, s in self.scripts.items())
+
+    def run(self):
+        names = ["apb", "chan", "vec"]
+        while not self.done():
+            if self.random is None:
+                progress = False
+                for name in names:
+                    while self.step(name):
+                        progress = True
+                if progress:
+                    continue
+            else:
+                ready = [n for n in names if self._can_step(n)]
+                if ready:
+                    self.step(self.random.choice(ready))
+                    continue
+            if not self._expire():
+                where = {n: self.scripts[n][self.position[n]] if self.position[n] < len(self.scripts[n]) else None for n in names}
+                raise CaseError(f"scripts deadlock at {where}")
+        self.model.flush()
+        return self.model.records
+
+    def _can_step(self, name):
+        script = self.scripts[name]
+        index = self.position[name]
+        if index >= len(script):
+            return False
+        op = script[index]
+        if op[0] == "A":
+            return op[1] in self.posted
+        if name == "vec" and op[0] == "T":
+            return self.model.vec_decision(op[1]) != "held"
+        if name == "apb" and op[0] in ("P", "C"):
+            snapshot = self.position["apb"]
+            if self._apb(op):
+                # condition met: the step itself will repeat the check
+                self.position["apb"] = snapshot
+                return True
+            return False
+        return True
+
+    def _expire(self):
+        """Hold expiry of the vector at the head once nothing else moves."""
+        model = self.model
+        index = self.position["vec"]
+        script = self.scripts["vec"]
+        if model.hold_limit == 0 or index >= len(script) or script[index][0] != "T":
+            return False
+        op = script[index]
+        if model.vec_decision(op[1]) != "held":
+            return False
+        model.admit(op[1], op[2], op[3], HOLD)
+        self.position["vec"] = index + 1
+        return True
+
+
+def run(apb, chan, vec, build=DEFAULT):
+    """Records and APB read values of a case in the model's own order."""
+    runner = Runner(apb, chan, vec, build)
+    records = runner.run()
+    return records, runner.reads, runner.model
+
+
+def signature(records, reads):
+    """What a timing-independent case must reproduce in every order."""
+    return [(r.ctx, r.tone, r.gen, r.last, r.status, r.key) for r in records], reads
+
+
+def run_checked(apb, chan, vec, build=DEFAULT, orders=2):
+    """``run`` plus replays in random orders, which must agree."""
+    records, reads, model = run(apb, chan, vec, build)
+    expected = signature(records, reads)
+    for seed in range(1, orders + 1):
+        runner = Runner(apb, chan, vec, build, order=seed)
+        got = runner.run()
+        if signature(got, runner.reads) != expected:
+            raise CaseError(f"records depend on the order of the scripts (replay {seed})")
+    return records, reads, model

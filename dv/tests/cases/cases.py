@@ -1,0 +1,883 @@
+# ----------------------------------------------------------------------------
+# cases.py: named top-level test scenarios
+# ----------------------------------------------------------------------------
+"""Scenarios of the top-level test cases.
+
+Each scenario builds the APB program and the two input streams of one case.
+The seed of every random draw is derived from the scenario name. Every case
+is written so that its records do not depend on cycle timing: a stream that
+needs a state reached by another one waits on a barrier, and the channel
+stream starts a context's next write only after the vector stream has posted
+that the last vector of the current generation was accepted.
+"""
+
+import numpy as np
+
+from dmd_model import constellation as cst
+from dmd_model import gen
+from dmd_model import top
+
+MASK32 = 0xFFFFFFFF
+STATE_MASK = 0x7F
+QPSK, QAM16, QAM64, QAM256, QAM1024, QAM4096 = range(6)
+
+
+def ctx_addr(ctx, offset):
+    return top.CTX_BASE + top.CTX_STRIDE * ctx + offset
+
+
+def mode_value(nss, mods, k, m):
+    """MODE register of a setting (``mods`` of up to four streams)."""
+    value = nss | k << 20 | m << 25
+    for i, code in enumerate(list(mods)[:4]):
+        value |= code << (4 + 4 * i)
+    return value
+
+
+# ----------------------------------------------------------------------------
+# Links: one channel write and the vectors sent over it
+# ----------------------------------------------------------------------------
+class Link:
+    """Channel of ``length`` tones with its mode, and vector generation."""
+
+    def __init__(self, case, nss, mods, snr_db, length, channel="iid", h=None, rank=1):
+        self.case = case
+        self.nss = nss
+        self.mods = list(mods) + [0] * (4 - len(mods))
+        self.length = length
+        self.n0 = gen.n0_of_snr(snr_db)
+        self.n0_int = max(16, int(gen.quantize_n0(self.n0)))
+        rng = case.rng
+        nss_max = case.build.nss_max
+        if h is None:
+            if channel == "iid":
+                h = gen.iid_channel(rng, length)
+            elif channel == "nearsing":
+                h = gen.near_singular_channel(rng, length, nss)
+            elif channel == "rank":
+                h = gen.rank_deficient_channel(rng, length, nss, rank)
+            else:
+                raise ValueError(channel)
+            h = h[:, :, :nss_max]
+        self.h = h
+        self.h_int = gen.quantize(h)
+
+    def beats(self, ctx, gen_, tones=None):
+        """Channel beats ``[(tone, column, tdata)]`` of the write."""
+        out = []
+        for tone in range(self.length) if tones is None else tones:
+            for column in range(self.case.build.nss_max):
+                out.append((tone, column, top.beat_of(self.h_int[tone, :, column])))
+        return out
+
+    def draw(self, count, tones=None):
+        """``(tones, y_int)`` of ``count`` noisy vectors."""
+        rng = self.case.rng
+        if tones is None:
+            tones = rng.integers(0, self.length, count)
+        bits = [m + 1 for m in self.mods[: self.nss]]
+        levels = gen.random_levels(rng, count, self.nss, bits)
+        x = gen.symbols_of(levels, self.nss, bits)[:, : self.case.build.nss_max]
+        y = np.einsum("nrs,ns->nr", self.h[tones][:, :, : x.shape[1]] * (np.arange(x.shape[1]) < self.nss), x)
+        y = y + gen.complex_normal(rng, (count, 4), self.n0)
+        return np.asarray(tones), gen.quantize(y)
+
+
+# ----------------------------------------------------------------------------
+# Case builder
+# ----------------------------------------------------------------------------
+class Case:
+    """Scripts and settings of one test case."""
+
+    def __init__(self, name, build=top.DEFAULT):
+        self.name = name
+        self.build = build
+        self.rng = np.random.default_rng(gen.seed_of(name))
+        self.apb = []
+        self.chan = []
+        self.vec = []
+        self.check_latency = False
+        self.min_rate = None
+        self.orders = 2
+        self.extra_cycles = 0
+
+    # APB program
+    def write(self, addr, data):
+        self.apb.append(("W", addr, data & MASK32))
+
+    def write_error(self, addr, data):
+        self.apb.append(("E", addr, data & MASK32))
+
+    def read(self, addr, data=None, mask=MASK32):
+        self.apb.append(("R", addr, data, mask))
+
+    def poll(self, addr, data, mask):
+        self.apb.append(("P", addr, data, mask))
+
+    def idle(self, cycles):
+        self.apb.append(("D", cycles))
+
+    def apb_post(self, name):
+        self.apb.append(("B", name))
+
+    def apb_wait(self, name):
+        self.apb.append(("A", name))
+
+    def apb_count(self, stream, count):
+        self.apb.append(("C", stream, count))
+
+    def program(self, ctx, link=None, *, nss=None, mods=None, k=2, m=0, n0=None, base=0, length=None,
+                llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None):
+        """Shadow registers of a context, then ARM when ``arm_gen`` is given."""
+        nss = link.nss if nss is None else nss
+        mods = (link.mods if mods is None else list(mods) + [0] * 4)[:4]
+        n0 = link.n0_int if n0 is None else n0
+        length = link.length if length is None else length
+        label_map = list(range(12)) if label_map is None else label_map
+        mode = mode_value(nss, mods, k, m)
+        label0 = sum(label_map[i] << (4 * i) for i in range(8))
+        label1 = sum(label_map[8 + i] << (4 * i) for i in range(4)) | label_inv << 16
+        self.write(ctx_addr(ctx, top.R_MODE), mode)
+        self.write(ctx_addr(ctx, top.R_N0), n0)
+        self.write(ctx_addr(ctx, top.R_LLR), llr_scale | clip << 8)
+        self.write(ctx_addr(ctx, top.R_LABEL0), label0)
+        self.write(ctx_addr(ctx, top.R_LABEL1), label1)
+        self.write(ctx_addr(ctx, top.R_STORE), base | length << 16)
+        if arm_gen is not None:
+            self.arm(ctx, arm_gen)
+
+    def arm(self, ctx, gen_):
+        self.write(ctx_addr(ctx, top.R_ARM), 1 | gen_ << 4)
+
+    def wait_ready(self, ctx, gen_):
+        """Poll until the context is READY with generation ``gen_``."""
+        self.poll(ctx_addr(ctx, top.R_STATE), top.READY | gen_ << 4, STATE_MASK)
+
+    def read_counters(self):
+        for addr in top.COUNTERS:
+            self.read(addr)
+        self.read(top.STATUS)
+        for ctx in range(top.NCTX):
+            self.read(ctx_addr(ctx, top.R_STATE), mask=0x3FF)
+            self.read(ctx_addr(ctx, top.R_CNT_CTX))
+
+    # Channel stream
+    def chan_beats(self, ctx, gen_, beats, last_index=None, tlast=True):
+        """Send ``beats`` of ``Link.beats``, tlast on the final one."""
+        for i, (tone, _, data) in enumerate(beats):
+            final = i == len(beats) - 1 if last_index is None else i == last_index
+            self.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(final and tlast), data))
+
+    def chan_write(self, ctx, gen_, link):
+        self.chan_beats(ctx, gen_, link.beats(ctx, gen_))
+
+    def chan_post(self, name):
+        self.chan.append(("B", name))
+
+    def chan_wait(self, name):
+        self.chan.append(("A", name))
+
+    # Vector stream
+    def vectors(self, ctx, gen_, link, count, last="end", tones=None):
+        """``count`` vectors of a link; ``last`` is "end", "none" or a period."""
+        tones, y = link.draw(count, tones)
+        for i in range(count):
+            if last == "end":
+                tlast = i == count - 1
+            elif last == "none":
+                tlast = False
+            else:
+                tlast = (i + 1) % last == 0 or i == count - 1
+            self.vec_raw(ctx, int(tones[i]), gen_, y[i], tlast)
+
+    def vec_raw(self, ctx, tone, gen_, y, tlast=False):
+        self.vec.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), top.beat_of(y)))
+
+    def vec_post(self, name):
+        self.vec.append(("B", name))
+
+    def vec_wait(self, name):
+        self.vec.append(("A", name))
+
+    def vec_gap(self, cycles):
+        self.vec.append(("G", cycles))
+
+    def vector_count(self):
+        return sum(1 for op in self.vec if op[0] == "T")
+
+    def timeout_cycles(self):
+        beats = len(self.chan) + len(self.vec)
+        waits = sum(op[1] for op in self.apb if op[0] == "D")
+        return 20000 + 8 * beats + 4 * len(self.apb) + waits + self.extra_cycles
+
+
+# ----------------------------------------------------------------------------
+# Common shapes
+# ----------------------------------------------------------------------------
+def single_context(name, nss, mods, k, m, snr_db, length, count, last="end", channel="iid", rank=1, ctx=0):
+    """One context, one write, ``count`` vectors, counters read at the end."""
+    case = Case(name)
+    link = Link(case, nss, mods, snr_db, length, channel=channel, rank=rank)
+    case.program(ctx, link, k=k, m=m, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    case.vectors(ctx, 0, link, count, last=last)
+    case.apb_count("REC", count)
+    case.read_counters()
+    return case
+
+
+def multi_context(name, specs, count, last=50):
+    """Several contexts written once, vectors spread over them at random.
+
+    ``specs`` holds ``(nss, mods, k, m, snr_db, length, channel)`` per
+    context, placed at consecutive store ranges.
+    """
+    case = Case(name)
+    links = []
+    base = 0
+    for ctx, (nss, mods, k, m, snr_db, length, channel) in enumerate(specs):
+        link = Link(case, nss, mods, snr_db, length, channel=channel)
+        case.program(ctx, link, k=k, m=m, base=base, arm_gen=0)
+        links.append(link)
+        base += length
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(len(links)):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    choice = case.rng.integers(0, len(links), count)
+    draws = [link.draw(int(np.sum(choice == ctx))) for ctx, link in enumerate(links)]
+    used = [0] * len(links)
+    remaining = [int(np.sum(choice == ctx)) for ctx in range(len(links))]
+    for ctx in choice:
+        ctx = int(ctx)
+        i = used[ctx]
+        used[ctx] += 1
+        remaining[ctx] -= 1
+        tlast = remaining[ctx] == 0 or (last and used[ctx] % last == 0)
+        case.vec_raw(ctx, int(draws[ctx][0][i]), 0, draws[ctx][1][i], tlast)
+    case.apb_count("REC", count)
+    case.read_counters()
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Datapath scenarios
+# ----------------------------------------------------------------------------
+def qpsk_1ss_smoke(name):
+    return single_context(name, 1, [QPSK], k=2, m=0, snr_db=10.0, length=8, count=16)
+
+
+def paper_4ss_16qam_k6_m3(name):
+    return single_context(name, 4, [QAM16] * 4, k=6, m=3, snr_db=16.0, length=64, count=300, last=100)
+
+
+def full_coverage_1ss(name):
+    specs = [
+        (1, [QAM64], 8, 0, 18.0, 32, "iid"),
+        (1, [QAM16], 4, 0, 12.0, 32, "iid"),
+        (1, [QAM256], 16, 0, 24.0, 32, "iid"),
+        (1, [QPSK], 2, 0, 4.0, 32, "iid"),
+    ]
+    return multi_context(name, specs, 400)
+
+
+def qpsk_2ss_k16(name):
+    return single_context(name, 2, [QPSK, QPSK], k=16, m=0, snr_db=6.0, length=32, count=200, last=50)
+
+
+def mixed_mod_2ss_swap(name):
+    case = Case(name)
+    length = 64
+    h = gen.iid_channel(case.rng, length)
+    # alternate the strong column from tone to tone so the sort order swaps
+    scale = np.ones((length, 1, 4))
+    scale[0::2, :, 0] = 2.0
+    scale[1::2, :, 1] = 2.0
+    links = [
+        Link(case, 2, [QAM256, QPSK], 26.0, length, h=h * scale),
+        Link(case, 2, [QPSK, QAM64], 22.0, length, h=gen.iid_channel(case.rng, length) * scale[:, :, ::-1]),
+    ]
+    case.program(0, links[0], k=8, m=1, base=0, arm_gen=0)
+    case.program(1, links[1], k=5, m=2, base=length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.chan_write(1, 0, links[1])
+    case.vec_wait("configured")
+    case.vectors(0, 0, links[0], 200, last=100)
+    case.vectors(1, 0, links[1], 200, last=100)
+    case.apb_count("REC", 400)
+    case.read_counters()
+    return case
+
+
+def m_full_depth(name):
+    specs = [
+        (4, [QAM16] * 4, 4, 8, 20.0, 32, "iid"),
+        (2, [QAM64, QAM16], 16, 4, 24.0, 32, "iid"),
+        (1, [QPSK], 2, 2, 8.0, 32, "iid"),
+    ]
+    return multi_context(name, specs, 300)
+
+
+def m_zero(name):
+    specs = [
+        (3, [QAM64] * 3, 8, 0, 24.0, 32, "iid"),
+        (4, [QPSK] * 4, 16, 0, 10.0, 32, "iid"),
+        (2, [QAM256, QAM256], 12, 0, 30.0, 32, "iid"),
+    ]
+    return multi_context(name, specs, 300)
+
+
+def m_odd_1ss(name):
+    specs = [
+        (1, [QAM256], 4, 1, 26.0, 32, "iid"),
+        (1, [QPSK], 2, 1, 6.0, 32, "iid"),
+        (3, [QAM16] * 3, 5, 3, 16.0, 32, "iid"),
+        (1, [QAM4096], 16, 1, 40.0, 32, "iid"),
+    ]
+    return multi_context(name, specs, 300)
+
+
+def equal_peds(name):
+    case = Case(name)
+    length = 8
+    # real, orthogonal columns of equal gain: father terms of y = 0 sit midway
+    h = np.zeros((length, 4, 4), dtype=complex)
+    for j in range(4):
+        h[:, j, j] = 0.5
+    h[4:] *= 1j
+    links = [
+        Link(case, 2, [QAM16, QAM16], 6.0, length, h=h),
+        Link(case, 1, [QPSK], 3.0, length, h=h),
+        Link(case, 4, [QAM64] * 4, 0.0, length, h=h),
+    ]
+    settings = [(6, 0), (2, 1), (16, 2)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    count = 0
+    for ctx, link in enumerate(links):
+        for tone in range(length):
+            grid = case.rng.integers(-1, 2, (6, 4, 2))
+            for y in [np.zeros((4, 2), dtype=np.int64)] + list(grid):
+                case.vec_raw(ctx, tone, 0, y)
+                count += 1
+        case.vectors(ctx, 0, link, 20)
+        count += 20
+    case.apb_count("REC", count)
+    case.read_counters()
+    return case
+
+
+def fullscale_4096qam(name):
+    case = Case(name)
+    length = 16
+    top_value = (1 << 15) - 1
+    signs = case.rng.choice([-1.0, 1.0], (length, 4, 4, 2))
+    h_full = (signs[..., 0] + 1j * signs[..., 1]) * (top_value / 4096.0)
+    links = [
+        Link(case, 2, [QAM4096, QAM4096], 40.0, length, h=h_full),
+        Link(case, 2, [QAM16, QAM16], 20.0, length, h=h_full[:, :, ::-1].copy()),
+        Link(case, 2, [QAM4096, QAM1024], 45.0, length),
+    ]
+    settings = [(16, 2), (8, 0), (16, 1)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, clip=100, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    count = 0
+    for ctx, link in enumerate(links):
+        for tone in range(length):
+            extremes = case.rng.choice([-(1 << 15), top_value], (4, 2))
+            case.vec_raw(ctx, tone, 0, extremes)
+            case.vec_raw(ctx, tone, 0, np.full((4, 2), -(1 << 15)))
+            count += 2
+        case.vectors(ctx, 0, link, 40)
+        count += 40
+    case.apb_count("REC", count)
+    case.read_counters()
+    return case
+
+
+def near_singular_floor_n0(name):
+    case = Case(name)
+    links = [
+        Link(case, 4, [QAM16] * 4, 60.0, 32, channel="nearsing"),
+        Link(case, 2, [QAM64] * 2, 60.0, 32, channel="nearsing"),
+    ]
+    settings = [(8, 2), (8, 0)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, n0=16, base=ctx * 32, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        case.vectors(ctx, 0, link, 150)
+    case.apb_count("REC", 300)
+    case.read(top.CTX_BASE + top.R_SIGMA, 64)
+    case.read_counters()
+    return case
+
+
+def rank_deficient(name):
+    case = Case(name)
+    links = [
+        Link(case, 2, [QAM16] * 2, 30.0, 32, channel="rank", rank=1),
+        Link(case, 4, [QPSK] * 4, 20.0, 32, channel="rank", rank=2),
+        Link(case, 3, [QAM64] * 3, 30.0, 32, channel="rank", rank=1),
+    ]
+    settings = [(8, 1), (16, 2), (8, 0)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * 32, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        case.vectors(ctx, 0, link, 100)
+    case.apb_count("REC", 300)
+    case.read_counters()
+    return case
+
+
+def nss_below_max_unused_cols(name):
+    specs = [
+        (2, [QAM64, QAM64], 8, 1, 24.0, 32, "iid"),
+        (1, [QAM16], 4, 0, 14.0, 32, "iid"),
+        (3, [QPSK, QAM16, QPSK], 6, 2, 16.0, 32, "iid"),
+    ]
+    return multi_context(name, specs, 300)
+
+
+# ----------------------------------------------------------------------------
+# Rate scenarios
+# ----------------------------------------------------------------------------
+def four_ctx_throughput(name):
+    specs = [
+        (4, [QAM16] * 4, 8, 2, 18.0, 64, "iid"),
+        (2, [QAM64, QPSK], 4, 1, 20.0, 64, "iid"),
+        (1, [QAM256], 2, 0, 26.0, 64, "iid"),
+        (3, [QPSK] * 3, 6, 0, 10.0, 64, "iid"),
+    ]
+    case = multi_context(name, specs, 10000, last=100)
+    case.check_latency = True
+    case.min_rate = (1, 1)
+    case.orders = 1
+    return case
+
+
+def two_slot_throughput(name):
+    specs = [
+        (4, [QAM16] * 4, 16, 2, 18.0, 64, "iid"),
+        (2, [QAM64] * 2, 12, 0, 22.0, 64, "iid"),
+        (1, [QAM256], 9, 0, 26.0, 64, "iid"),
+    ]
+    case = multi_context(name, specs, 3000, last=100)
+    case.check_latency = True
+    case.min_rate = (1, 2)
+    case.orders = 1
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Context and error scenarios
+# ----------------------------------------------------------------------------
+def ctx_rewrite_drain(name):
+    case = Case(name)
+    old = Link(case, 2, [QAM16, QAM16], 18.0, 32)
+    new = Link(case, 3, [QPSK, QAM64, QPSK], 20.0, 48)
+    other = Link(case, 1, [QAM64], 20.0, 32)
+    case.program(0, old, k=4, m=0, base=0, arm_gen=0)
+    case.program(1, other, k=8, m=1, base=64, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.program(0, new, k=8, m=1, base=0, arm_gen=1)
+    case.apb_post("rearmed")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_write(1, 0, other)
+    case.chan_wait("drained")
+    case.chan_wait("rearmed")
+    case.chan_write(0, 1, new)
+
+    # the old packet ends while context 1 keeps streaming
+    case.vec_wait("configured")
+    old_tones, old_y = old.draw(150)
+    other_tones, other_y = other.draw(300)
+    new_tones, new_y = new.draw(150)
+    j = 0
+    for i in range(150):
+        case.vec_raw(0, int(old_tones[i]), 0, old_y[i], i == 149)
+        if i % 2:
+            case.vec_raw(1, int(other_tones[j]), 0, other_y[j], False)
+            j += 1
+    case.vec_post("drained")
+    for i in range(150):
+        case.vec_raw(0, int(new_tones[i]), 1, new_y[i], i == 149)
+        if i % 2:
+            case.vec_raw(1, int(other_tones[j]), 0, other_y[j], j == 299)
+            j += 1
+    while j < 300:
+        case.vec_raw(1, int(other_tones[j]), 0, other_y[j], j == 299)
+        j += 1
+    case.apb_count("REC", 600)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE))
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read_counters()
+    return case
+
+
+def stale_and_hold(name):
+    case = Case(name)
+    link0 = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    link1 = Link(case, 1, [QAM64], 20.0, 16)
+    case.program(0, link0, k=4, m=1, base=0, arm_gen=1)
+    case.program(1, link1, k=8, m=0, base=16, arm_gen=2)
+    case.write(top.HOLD_LIMIT, 300)
+    case.write(top.IRQ_ENABLE, 0x3F)
+    case.apb_post("configured")
+    case.wait_ready(0, 1)
+    case.apb_post("ctx0_ready")
+    case.apb_wait("held_done")
+    case.wait_ready(1, 2)
+    case.apb_post("ctx1_ready")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 1, link0)
+    case.chan_wait("held_done")
+    case.chan_write(1, 2, link1)
+
+    case.vec_wait("ctx0_ready")
+    case.vectors(0, 1, link0, 10, last="none")
+    _, y = link0.draw(8)
+    for i, stale_gen in enumerate([3, 0, 3, 0]):
+        case.vec_raw(0, i, stale_gen, y[i])
+    case.vec_raw(0, 16, 1, y[4])
+    case.vec_raw(0, 300, 1, y[5])
+    case.vectors(0, 1, link0, 10)
+    # context 1 has no channel: the first vector expires, the rest are NOCHAN
+    _, y1 = link1.draw(6)
+    for i in range(6):
+        case.vec_raw(1, i, 2, y1[i], i == 5)
+    case.vec_post("held_done")
+    case.vec_wait("ctx1_ready")
+    case.vectors(1, 2, link1, 20)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, 0x0F)
+    case.write(top.STATUS, 0x05)
+    case.read(top.STATUS, 0x0A)
+    case.read_counters()
+    return case
+
+
+def empty_ctx_hold(name):
+    case = Case(name)
+    link0 = Link(case, 2, [QAM64, QPSK], 22.0, 16)
+    link2 = Link(case, 1, [QAM16], 14.0, 16)
+    # vectors arrive before any programming and wait for the first commit
+    case.vectors(0, 0, link0, 30, last=10)
+    case.vectors(2, 0, link2, 20)
+    case.vectors(0, 0, link0, 10)
+    case.idle(200)
+    case.program(0, link0, k=6, m=1, base=0, arm_gen=0)
+    case.program(2, link2, k=3, m=0, base=16, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(2, 0, link2)
+    case.chan_write(0, 0, link0)
+    case.apb_count("REC", 60)
+    case.read_counters()
+    return case
+
+
+def missing_tlast_next_gen(name):
+    case = Case(name)
+    bad = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    good = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    case.program(0, bad, k=4, m=2, base=0, arm_gen=0)
+    case.apb_post("configured")
+
+    case.chan_wait("configured")
+    case.chan_beats(0, 0, bad.beats(0, 0), tlast=False)
+    case.chan_wait("gen0_done")
+    case.chan_write(0, 1, good)
+
+    case.vec_wait("configured")
+    case.vectors(0, 0, bad, 10)
+    case.vec_post("gen0_done")
+    case.vectors(0, 1, good, 40, last=20)
+    case.apb_count("REC", 50)
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 1 << 4, STATE_MASK)
+    case.read_counters()
+    return case
+
+
+def malformed_writes(name):
+    case = Case(name)
+    length = 8
+    links = {key: Link(case, 2, [QAM16, QPSK], 18.0, length) for key in "abcdefgh"}
+    good = {key: Link(case, 2, [QAM16, QPSK], 18.0, length) for key in "abcdefgh"}
+    bases = [0, 8, 16, 24]
+    for ctx in range(4):
+        case.program(ctx, links["a"], k=4, m=1, base=bases[ctx], arm_gen=0)
+    case.apb_post("configured")
+
+    # first beat is not tone 0
+    case.chan_wait("configured")
+    beats = links["a"].beats(0, 0)[4:]
+    case.chan_beats(0, 0, beats)
+    # a tone is skipped
+    beats = links["b"].beats(1, 0)
+    case.chan_beats(1, 0, beats[:12] + beats[16:])
+    # tlast on tone 3 of 8
+    beats = links["c"].beats(2, 0)
+    case.chan_beats(2, 0, beats, last_index=15)
+    # the tone changes inside a tone
+    beats = links["d"].beats(3, 0)
+    case.chan_beats(3, 0, beats[:6] + beats[8:])
+
+    case.vec_wait("configured")
+    for ctx, key in enumerate("abcd"):
+        case.vectors(ctx, 0, links[key], 3)
+    case.vec_post("bad0_done")
+
+    # next generation of every context is good, armed again for it
+    case.apb_wait("bad0_done")
+    for ctx in range(4):
+        case.arm(ctx, 1)
+    case.apb_post("rearmed1")
+    case.chan_wait("bad0_done")
+    case.chan_wait("rearmed1")
+    for ctx, key in enumerate("abcd"):
+        case.chan_write(ctx, 1, good[key])
+    case.vec_wait("good1_ready")
+    for ctx, key in enumerate("abcd"):
+        case.vectors(ctx, 1, good[key], 5)
+    case.vec_post("good1_done")
+    for ctx in range(4):
+        case.wait_ready(ctx, 1)
+    case.apb_post("good1_ready")
+
+    # context 0 is cut by a beat of context 1, context 2 by its next generation
+    case.chan_wait("good1_done")
+    case.chan_beats(0, 2, links["e"].beats(0, 2)[:9])
+    case.chan_write(1, 2, good["e"])
+    case.chan_beats(2, 2, links["f"].beats(2, 2)[:6])
+    case.chan_write(2, 3, good["f"])
+    case.vec_wait("good1_done")
+    case.vectors(0, 2, links["e"], 3)
+    case.vec_wait("cut_ready")
+    case.vectors(1, 2, good["e"], 4)
+    case.vectors(2, 3, good["f"], 4)
+    case.vec_post("cut_done")
+    case.apb_wait("good1_done")
+    case.wait_ready(1, 2)
+    case.wait_ready(2, 3)
+    case.apb_post("cut_ready")
+
+    # context 3: invalid K, then a range overlapping context 1, then good
+    case.apb_wait("cut_done")
+    case.program(3, good["g"], k=0, m=1, base=24, arm_gen=2)
+    case.apb_post("bad_k_armed")
+    case.chan_wait("bad_k_armed")
+    case.chan_write(3, 2, links["g"])
+    case.vec_wait("bad_k_armed")
+    case.vectors(3, 2, links["g"], 3)
+    case.vec_post("bad_k_done")
+    case.apb_wait("bad_k_done")
+    case.read(ctx_addr(3, top.R_ARM), 0x21)
+    case.read(ctx_addr(3, top.R_STATE), 1 << 6 | 2 << 8, 0x3C3)
+    case.program(3, good["g"], k=4, m=1, base=10, arm_gen=3)
+    case.apb_post("overlap_armed")
+    case.chan_wait("overlap_armed")
+    case.chan_write(3, 3, links["h"])
+    case.vec_wait("overlap_armed")
+    case.vectors(3, 3, links["h"], 3)
+    case.vec_post("overlap_done")
+    case.apb_wait("overlap_done")
+    case.read(ctx_addr(3, top.R_ARM), 0x31)
+    case.program(3, good["h"], k=4, m=1, base=40, arm_gen=0)
+    case.apb_post("good3_armed")
+    case.chan_wait("good3_armed")
+    case.chan_write(3, 0, good["h"])
+    case.vec_wait("good3_armed")
+    case.vectors(3, 0, good["h"], 6)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(3, top.R_ARM), 0)
+    case.read_counters()
+    return case
+
+
+def arm_gen_mismatch(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    second = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    third = Link(case, 3, [QPSK, QAM64, QAM16], 22.0, 24)
+    case.program(0, first, k=4, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    # armed for generation 2, so the commit of generation 1 keeps the mode
+    case.program(0, third, k=8, m=2, base=32, clip=64, label_inv=0x0F0, arm_gen=2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 1)
+    case.read(ctx_addr(0, top.R_ARM), 0x21)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(2, [QAM16, QAM16], 4, 0))
+    case.apb_post("gen1_checked")
+    case.wait_ready(0, 2)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(3, [QPSK, QAM64, QAM16], 8, 2))
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.chan_wait("gen0_done")
+    case.chan_wait("armed2")
+    case.chan_write(0, 1, second)
+    case.chan_wait("gen1_done")
+    case.chan_wait("gen1_checked")
+    case.chan_write(0, 2, third)
+
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 20)
+    case.vec_post("gen0_done")
+    case.vectors(0, 1, second, 20)
+    case.vec_post("gen1_done")
+    case.vectors(0, 2, third, 20)
+    case.apb_count("REC", 60)
+    case.read_counters()
+    return case
+
+
+def apb_errors(name):
+    case = Case(name)
+    build = case.build
+    # reset values
+    case.read(top.ID, top.ID_VALUE)
+    case.read(top.BUILD, build.build_register())
+    case.read(top.LATENCY, build.latency)
+    case.read(top.STATUS, 0)
+    case.read(top.IRQ_ENABLE, 0)
+    case.read(top.HOLD_LIMIT, 0)
+    for ctx in range(4):
+        for offset, value in top.SHADOW_RESET.items():
+            case.read(ctx_addr(ctx, offset), value)
+            if offset in (top.R_MODE, top.R_N0):
+                active = top.R_ACTIVE_MODE if offset == top.R_MODE else top.R_ACTIVE_N0
+                case.read(ctx_addr(ctx, active), value)
+        case.read(ctx_addr(ctx, top.R_ARM), 0)
+        case.read(ctx_addr(ctx, top.R_STATE), 0, 0x3FF)
+        case.read(ctx_addr(ctx, top.R_SIGMA), 256)
+        case.read(ctx_addr(ctx, top.R_DERIVED), 4 | 65536 << 8)
+        case.read(ctx_addr(ctx, top.R_CNT_CTX), 0)
+    for addr in top.COUNTERS:
+        case.read(addr, 0)
+
+    # refused writes
+    for addr in [top.ID, top.BUILD, top.LATENCY, 0x020, 0x048, 0x01C, 0x04C, 0x0FC, 0x200, 0xFFC]:
+        case.write_error(addr, 0xFFFFFFFF)
+    for offset in [top.R_STATE, top.R_SIGMA, top.R_DERIVED, top.R_ACTIVE_MODE, top.R_ACTIVE_N0, top.R_CNT_CTX, 0x34, 0x3C]:
+        case.write_error(ctx_addr(2, offset), 0x12345678)
+    case.read(top.ID, top.ID_VALUE)
+    case.read(ctx_addr(2, top.R_STATE), 0, 0x3FF)
+
+    # N0 floor and derived terms
+    for value in [0, 1, 15]:
+        case.write_error(ctx_addr(1, top.R_N0), value)
+    case.read(ctx_addr(1, top.R_N0), 0x100)
+    case.write(ctx_addr(1, top.R_N0), 16)
+    case.read(ctx_addr(1, top.R_SIGMA), 64)
+    case.read(ctx_addr(1, top.R_DERIVED), 0 | 65536 << 8)
+    case.write(ctx_addr(1, top.R_N0), 1000)
+    case.read(ctx_addr(1, top.R_SIGMA), 505)
+    case.read(ctx_addr(1, top.R_DERIVED), 5 | 33554 << 8)
+    case.write(ctx_addr(1, top.R_N0), 0xFFFFFFFF)
+    case.read(ctx_addr(1, top.R_DERIVED), 27 | 32768 << 8)
+    case.read(ctx_addr(1, top.R_ACTIVE_N0), 0x100)
+
+    # field masks
+    case.write(ctx_addr(1, top.R_MODE), 0xFFFFFFFF)
+    case.read(ctx_addr(1, top.R_MODE), 0x1FF77777)
+    case.write(ctx_addr(1, top.R_LLR), 0xFFFFFFFF)
+    case.read(ctx_addr(1, top.R_LLR), 0x7FFF)
+    case.write(ctx_addr(1, top.R_LABEL1), 0xFFFFFFFF)
+    case.read(ctx_addr(1, top.R_LABEL1), 0x0FFFFFFF)
+    case.write(ctx_addr(1, top.R_STORE), 0xFFFFFFFF)
+    case.read(ctx_addr(1, top.R_STORE), 0x0FFF07FF)
+    case.write(ctx_addr(1, top.R_ARM), 0xFFFFFFFE)
+    case.read(ctx_addr(1, top.R_ARM), 0x30)
+    case.write(ctx_addr(1, top.R_ARM), 0)
+    case.write(top.HOLD_LIMIT, 0xFFFFFFFF)
+    case.read(top.HOLD_LIMIT, 0xFFFFFF)
+    case.write(top.HOLD_LIMIT, 0)
+    case.write(top.IRQ_ENABLE, 0xFFFFFFFF)
+    case.read(top.IRQ_ENABLE, 0x3F)
+    case.write(top.IRQ_ENABLE, 0)
+    case.read(ctx_addr(1, top.R_ACTIVE_MODE), 0x00100001)
+
+    # a little traffic on context 0 with its reset mode, then the counters
+    link = Link(case, 1, [QPSK], 8.0, 64)
+    case.write(ctx_addr(0, top.R_N0), link.n0_int)
+    case.arm(0, 1)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 1, link)
+    case.vec_wait("configured")
+    case.vectors(0, 1, link, 6, last="none")
+    _, y = link.draw(2)
+    case.vec_raw(0, 64, 1, y[0])
+    case.vec_raw(0, 3, 3, y[1], True)
+    case.apb_count("REC", 8)
+    case.read_counters()
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), 0x00100001)
+    case.write(top.CTRL, 1)
+    for addr in top.COUNTERS:
+        case.read(addr, 0)
+    case.read(ctx_addr(0, top.R_CNT_CTX), 0)
+    case.read(top.STATUS, 0x06)
+    case.write(top.STATUS, 0x3F)
+    case.read(top.STATUS, 0)
+    return case
+
+
+SCENARIOS = {
+    "qpsk_1ss_smoke": qpsk_1ss_smoke,
+    "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
+    "full_coverage_1ss": full_coverage_1ss,
+    "qpsk_2ss_k16": qpsk_2ss_k16,
+    "mixed_mod_2ss_swap": mixed_mod_2ss_swap,
+    "m_full_depth": m_full_depth,
+    "m_zero": m_zero,
+    "m_odd_1ss": m_odd_1ss,
+    "equal_peds": equal_peds,
+    "fullscale_4096qam": fullscale_4096qam,
+    "near_singular_floor_n0": near_singular_floor_n0,
+    "rank_deficient": rank_deficient,
+    "nss_below_max_unused_cols": nss_below_max_unused_cols,
+    "four_ctx_throughput": four_ctx_throughput,
+    "two_slot_throughput": two_slot_throughput,
+    "ctx_rewrite_drain": ctx_rewrite_drain,
+    "stale_and_hold": stale_and_hold,
+    "empty_ctx_hold": empty_ctx_hold,
+    "missing_tlast_next_gen": missing_tlast_next_gen,
+    "malformed_writes": malformed_writes,
+    "arm_gen_mismatch": arm_gen_mismatch,
+    "apb_errors": apb_errors,
+}
