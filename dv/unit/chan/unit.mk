@@ -31,3 +31,12 @@ unit-chan-verilator:
 	    -CFLAGS -O0 -Mdir $(CHAN_OUT)/verilator --top-module tb_chan -f $(CHAN_FILES) \
 	    > $(CHAN_OUT)/verilator-build.log 2>&1
 	cd $(CHAN_OUT) && ./verilator/Vtb_chan $(CHAN_ARGS) +verilator+coverage+file+chan.dat
+
+# Formal proof of the channel input in three builds, run apart from the unit tests
+SBY          ?= sby
+
+.PHONY: formal-chan
+
+formal-chan:
+	@mkdir -p $(CHAN_OUT)
+	$(SBY) -f --prefix $(CHAN_OUT)/formal dv/formal/chan/chin.sby
