@@ -6,7 +6,8 @@ module dmd_cordic
   import dmd_qrd_pkg::*;
 #(
     parameter int WIDTH  = RW_W,
-    parameter bit VECTOR = 1'b0
+    parameter bit VECTOR = 1'b0,
+    parameter bit LAG    = 1'b0
 ) (
     input  logic                            clk,
     input  logic signed [        WIDTH-1:0] cordic_x_in,
@@ -54,6 +55,25 @@ module dmd_cordic
     // Directions and skips come from this channel's own pair in vectoring mode
     logic unused_rotate_in;
     assign unused_rotate_in = ^{cordic_dir_in, cordic_skip_stage_in};
+    // verilator lint_on UNUSEDSIGNAL
+  end else if (LAG) begin : g_rotate_lag
+    // A lagging channel runs one cycle behind its vectoring channel and takes
+    // its own registered copy of the controls, which halves their load
+    logic [ CORDIC_STEPS-1:0] dir_lag_q;
+    logic [CORDIC_SKIP_W-1:0] skip_lag_q;
+
+    always_ff @(posedge clk) begin
+      dir_lag_q  <= cordic_dir_in;
+      skip_lag_q <= cordic_skip_stage_in;
+    end
+
+    assign skip = skip_lag_q;
+    assign dir  = dir_lag_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The skip of a rotation channel arrives stage by stage
+    logic unused_skip_in;
+    assign unused_skip_in = cordic_skip_in;
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_rotate
     assign skip = cordic_skip_stage_in;

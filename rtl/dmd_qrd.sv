@@ -23,7 +23,6 @@ module dmd_qrd
   localparam int DONE_LAT = ROWS_SPAN + NSS_MAX * PE_LAT;
 
   localparam int HROW_W = $bits(cpx16_t) * NSS_MAX;
-  localparam int STATE_W = $bits(rrow_t) + $bits(zrow_t);
   localparam int TAG_W = $bits(qrd_tag_t);
 
   // ---------------------------------------------------------------------------
@@ -94,6 +93,7 @@ module dmd_qrd
   // Row r of a tone reaches the array r * STEP_LAT cycles after row 0, and
   // STEP_LAT is 3 modulo 4, so row r owns the phase PHASE_T0 - r
   logic      [1:0] in_row;
+  logic      [1:0] in_row_q;
   logic            in_valid;
   qrd_meta_t       in_meta;
   rrow_t           in_u;
@@ -110,9 +110,14 @@ module dmd_qrd
       in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
     end
     for (int c = 0; c < NRX; c++) begin
-      in_v[c].re = (2'(c) == in_row) ? ZW_W'(1) <<< ZW_F : '0;
+      in_v[c].re = (2'(c) == in_row_q) ? ZW_W'(1) <<< ZW_F : '0;
       in_v[c].im = '0;
     end
+  end
+
+  // The identity row trails its H row by one cycle, as every Z word does
+  always_ff @(posedge clk) begin
+    in_row_q <= in_row;
   end
 
   // ---------------------------------------------------------------------------
@@ -153,33 +158,58 @@ module dmd_qrd
   // Finished state rows, held until the last position finishes
   // ---------------------------------------------------------------------------
   logic  [NSS_MAX-1:0] done_valid;
+  logic  [NSS_MAX-1:0] done_z_valid;
   rrow_t [NSS_MAX-1:0] done_r;
   zrow_t [NSS_MAX-1:0] done_z;
 
   for (genvar p = 0; p < NSS_MAX; p++) begin : g_done
     logic pe_final;
+    logic pe_final_z_q;
 
     assign pe_final = pe_valid[p+1] && (pe_meta[p+1].row == 2'(ROW_LAST));
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pe_final_z_q <= 1'b0;
+      end else begin
+        pe_final_z_q <= pe_final;
+      end
+    end
+
     if (p == NSS_MAX - 1) begin : g_last
-      assign done_valid[p] = pe_final;
-      assign done_r[p]     = pe_r[p];
-      assign done_z[p]     = pe_z[p];
+      assign done_valid[p]   = pe_final;
+      assign done_z_valid[p] = pe_final_z_q;
+      assign done_r[p]       = pe_r[p];
+      assign done_z[p]       = pe_z[p];
     end else begin : g_held
       localparam int FINISH = ROWS_SPAN + (p + 1) * PE_LAT;
       localparam int STROBE_PHASE = (PHASE_T0 + FINISH) % FRAME;
+      localparam int STROBE_Z_PHASE = (PHASE_T0 + FINISH + 1) % FRAME;
 
       dmd_qrd_delay #(
-          .WIDTH(STATE_W),
+          .WIDTH($bits(rrow_t)),
           .DELAY(DONE_LAT - FINISH)
-      ) u_done_delay (
+      ) u_done_r_delay (
           .clk            (clk),
           .rst_n          (rst_n),
           .delay_strobe   (frame_at[STROBE_PHASE]),
           .delay_valid_in (pe_final),
-          .delay_data_in  ({pe_r[p], pe_z[p]}),
+          .delay_data_in  (pe_r[p]),
           .delay_valid_out(done_valid[p]),
-          .delay_data_out ({done_r[p], done_z[p]})
+          .delay_data_out (done_r[p])
+      );
+
+      dmd_qrd_delay #(
+          .WIDTH($bits(zrow_t)),
+          .DELAY(DONE_LAT - FINISH)
+      ) u_done_z_delay (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .delay_strobe   (frame_at[STROBE_Z_PHASE]),
+          .delay_valid_in (pe_final_z_q),
+          .delay_data_in  (pe_z[p]),
+          .delay_valid_out(done_z_valid[p]),
+          .delay_data_out (done_z[p])
       );
     end
   end
@@ -225,7 +255,7 @@ module dmd_qrd
   // valids are checked by the bound checker only
   logic unused_tail;
   assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], pe_meta[NSS_MAX].sigma,
-                         done_valid[NSS_MAX-2:0], tag_valid};
+                         done_valid[NSS_MAX-2:0], done_z_valid, tag_valid};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

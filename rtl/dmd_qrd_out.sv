@@ -92,11 +92,10 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Stage 1: partial products
   // ---------------------------------------------------------------------------
-  logic                                 s1_valid_q;
-  qrd_tag_t                             s1_tag_q;
-  prod_t    [    NRE-1:0]               s1_hi_q;
-  prod_t    [    NRE-1:0]               s1_lo_q;
-  zword_t   [NSS_MAX-1:0][NRX-1:0][1:0] s1_z_q;
+  logic               s1_valid_q;
+  qrd_tag_t           s1_tag_q;
+  prod_t    [NRE-1:0] s1_hi_q;
+  prod_t    [NRE-1:0] s1_lo_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,17 +111,12 @@ module dmd_qrd_out
       s1_hi_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_W-1:D_SPLIT]});
       s1_lo_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_SPLIT-1:0]});
     end
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int c = 0; c < NRX; c++) begin
-        s1_z_q[p][c][0] <= out_z_in[p][c].re;
-        s1_z_q[p][c][1] <= out_z_in[p][c].im;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products with the rounding half
+  // Stage 2: products with the rounding half, Q1^H rounding
   // ---------------------------------------------------------------------------
+  // The Z words trail the R words by one cycle, so they enter here
   logic                                 s2_valid_q;
   qrd_tag_t                             s2_tag_q;
   sum_t     [    NRE-1:0]               s2_sum_q;
@@ -144,7 +138,8 @@ module dmd_qrd_out
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int c = 0; c < NRX; c++) begin
         for (int a = 0; a < 2; a++) begin
-          s2_q_q[p][c][a] <= QSUM_W'(s1_z_q[p][c][a]) + QSUM_W'(1 << (QSHIFT - 1));
+          s2_q_q[p][c][a] <= QSUM_W'(a == 0 ? out_z_in[p][c].re : out_z_in[p][c].im)
+                           + QSUM_W'(1 << (QSHIFT - 1));
         end
       end
     end

@@ -22,6 +22,8 @@ module dmd_qrd_pe
     output zrow_t     pe_z_out
 );
 
+  // Z words (v and the state z) trail the R words of their row by one cycle,
+  // so their channels take a delayed copy of the directions
   // ===========================================================================
   // Phase step
   // ===========================================================================
@@ -34,6 +36,7 @@ module dmd_qrd_pe
   logic      ph_valid_q;
   qrd_meta_t ph_meta_q;
   logic      ph_skip_q;
+  logic      ph_negate_q;
   rrow_t     ph_u_q;
   zrow_t     ph_v_q;
 
@@ -49,8 +52,9 @@ module dmd_qrd_pe
   end
 
   always_ff @(posedge clk) begin
-    ph_meta_q <= pe_meta_in;
-    ph_skip_q <= pre_skip;
+    ph_meta_q   <= pe_meta_in;
+    ph_skip_q   <= pre_skip;
+    ph_negate_q <= pre_negate;
     for (int k = 0; k < NSS_MAX; k++) begin
       if (k < POS) begin
         ph_u_q[k] <= '0;
@@ -61,8 +65,12 @@ module dmd_qrd_pe
         ph_u_q[k] <= pe_u_in[k];
       end
     end
+  end
+
+  // Z words arrive one cycle after the R words of their row
+  always_ff @(posedge clk) begin
     for (int c = 0; c < NRX; c++) begin
-      if (pre_negate) begin
+      if (ph_negate_q) begin
         ph_v_q[c].re <= -pe_v_in[c].re;
         ph_v_q[c].im <= -pe_v_in[c].im;
       end else begin
@@ -123,7 +131,8 @@ module dmd_qrd_pe
   for (genvar c = 0; c < NRX; c++) begin : g_ph_v
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0)
+        .VECTOR(1'b0),
+        .LAG   (1'b1)
     ) u_ph_rotate (
         .clk                  (clk),
         .cordic_x_in          (ph_v_q[c].re),
@@ -176,6 +185,7 @@ module dmd_qrd_pe
   // Row 0 of a tone starts from the sigma row, every later row takes the state
   // that the previous row of the same tone leaves in this very cycle
   logic      re_first;
+  logic      re_first_q;
   logic      re_valid_q;
   qrd_meta_t re_meta_q;
   logic      re_skip_q;
@@ -198,13 +208,20 @@ module dmd_qrd_pe
     re_meta_q <= ph_meta_pipe_q[CORDIC_LAT-1];
     re_skip_q <= ph_u_out[POS].re == '0;
     re_u_q    <= ph_u_out;
-    re_v_q    <= ph_v_out;
+    re_first_q <= re_first;
     if (re_first) begin
       re_r_q <= '0;
-      re_z_q <= '0;
       re_r_q[POS].re <= RW_W'(ph_meta_pipe_q[CORDIC_LAT-1].sigma) <<< (RW_F - SIGMA_F);
     end else begin
       re_r_q <= pe_r_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    re_v_q <= ph_v_out;
+    if (re_first_q) begin
+      re_z_q <= '0;
+    end else begin
       re_z_q <= pe_z_out;
     end
   end
@@ -279,7 +296,8 @@ module dmd_qrd_pe
   for (genvar c = 0; c < NRX; c++) begin : g_re_v
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0)
+        .VECTOR(1'b0),
+        .LAG   (1'b1)
     ) u_re_rotate_re (
         .clk                  (clk),
         .cordic_x_in          (re_z_q[c].re),
@@ -295,7 +313,8 @@ module dmd_qrd_pe
 
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0)
+        .VECTOR(1'b0),
+        .LAG   (1'b1)
     ) u_re_rotate_im (
         .clk                  (clk),
         .cordic_x_in          (re_z_q[c].im),

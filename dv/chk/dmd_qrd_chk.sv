@@ -16,6 +16,7 @@ module dmd_qrd_chk
     input logic      [  NSS_MAX:0] pe_valid,
     input qrd_meta_t [  NSS_MAX:0] pe_meta,
     input logic      [NSS_MAX-1:0] done_valid,
+    input logic      [NSS_MAX-1:0] done_z_valid,
     input logic                    tag_valid
 );
 
@@ -114,9 +115,23 @@ module dmd_qrd_chk
   // ---------------------------------------------------------------------------
   // Entry assembly
   // ---------------------------------------------------------------------------
+  logic done_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_last_q <= 1'b0;
+    end else begin
+      done_last_q <= done_valid[NSS_MAX-1];
+    end
+  end
+
   rows_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       !done_valid[NSS_MAX-1] || ((&done_valid) && tag_valid));
+
+  z_rows_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_z_valid[NSS_MAX-1] == done_last_q && (!done_last_q || (&done_z_valid)));
 
 endmodule
 
@@ -129,5 +144,6 @@ bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
     .pe_valid         (pe_valid),
     .pe_meta          (pe_meta),
     .done_valid       (done_valid),
+    .done_z_valid     (done_z_valid),
     .tag_valid        (tag_valid)
 );
