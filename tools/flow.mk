@@ -17,13 +17,14 @@ DONT_USE       := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_THREADS  ?= 8
 SYNTH_SDC      := syn/dmd_top.sdc syn/preplace.sdc
+SYNTH_KEEP_default := dmd_kenum dmd_zfl dmd_ksel dmd_candgen dmd_qrd_pe
 ELAB_OPTIONS   := --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
                   $(addprefix --blackbox ,$(MACROS))
 
 # Synthesis of one build into a folder: $(call synth_run,folder,build)
 synth_run = (SYNTH_OUT=$1 SYNTH_TOP=dmd_top SYNTH_FILE_LIST=rtl/dmd_top.f \
   SYNTH_DEFINES="$(BUILD_$2)" SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
-  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl 2>&1; \
+  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_KEEP="$(SYNTH_KEEP_$2)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl 2>&1; \
   echo $$? > $1/synth.rc) | tee $1/synth.log; exit $$(cat $1/synth.rc)
 
 .PHONY: elab elab-default elab-reduced synth pnr pnr-synth pnr-layout pnr-check pnr-equiv
@@ -56,6 +57,10 @@ PNR_SYNTH    := $(PNR_ROOT)/synth
 PNR_FLOW     := $(PNR_ROOT)/flow
 PNR_EQUIV    := $(PNR_ROOT)/equiv
 PNR_RUN      := asap7/dmd_top_reduced/base
+
+ifneq ($(filter $(abspath .)/%,$(PNR_ROOT)),)
+$(error PNR_HOME must lie outside the repository)
+endif
 ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
                 SYNTH_NETLIST_FILES=$(PNR_SYNTH)/dmd_top.v NUM_CORES=$(shell nproc)

@@ -30,6 +30,11 @@ read_rtl {*}$rtl_options {*}$files
 # Registers keep the polarity of the source for the equivalence check
 set_design_rules -same_polarity
 
+# Repeated modules are built once each, to bound memory on the full-size build
+if {$env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
+
 foreach sdc $env(SYNTH_SDC) {
   read_sdc $sdc
 }
