@@ -161,6 +161,7 @@ def _child_table(count):
 
 
 def _children_of(a0, delta, bits, count):
+    """Zig-zag list from the first child: alternate sides, then run out the longer one."""
     top = ((np.int64(1) << np.asarray(bits, dtype=np.int64)) - 1) + np.zeros_like(a0)
     ahead = ((top - delta * a0) >> 1)[..., None]
     behind = ((top + delta * a0) >> 1)[..., None]

@@ -641,9 +641,6 @@ class Runner:
         self.reads = []
         self.random = random.Random(order) if order is not None else None
 
-    def _blocked_on_barrier(self, op):
-        return op[0] == "A" and op[1] not in self.posted
-
     def step(self, name):
         """Run one operation of a script. Returns True on progress."""
         script = self.scripts[name]

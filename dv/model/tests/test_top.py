@@ -25,7 +25,8 @@ def float_hard(link, records, vec_ops, k, m):
     beats = [op for op in vec_ops if op[0] == "T"]
     tones = np.array([top.tuser_fields(op[1])[1] for op in beats])
     y = np.stack([top.samples_of(op[3]) for op in beats])
-    h = link.h_int[tones]
+    h = np.zeros((len(tones), 4, 4, 2), dtype=np.int64)
+    h[:, :, : link.h_int.shape[2]] = link.h_int[tones]
     det = fr.kbest_detect(
         (h[..., 0] + 1j * h[..., 1]) / 4096.0,
         (y[..., 0] + 1j * y[..., 1]) / 4096.0,
@@ -287,3 +288,22 @@ def test_qpsk_2ss_k16_case_llrs_equal_exhaustive():
                 l1 = min(ped for ped, bits in labelled if bits[stream][bit] == 1)
                 mag = min(127, (abs(l1 - l0) * factor + (1 << 23)) >> 24)
                 assert record.llr[stream, bit] == (mag if l1 > l0 else -mag)
+
+
+def test_reduced_build_records_follow_float_kbest():
+    build = top.Build(2, 4, 128, 8)
+    case = CASES.Case("reduced_float_check", build)
+    link = CASES.Link(case, 2, [1, 2], 26.0, 16)
+    case.program(1, link, k=4, m=1, base=100, arm_gen=1)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(1, 1, link)
+    case.vec_wait("configured")
+    case.vectors(1, 1, link, 200, last=50)
+    records, _, _ = detect_case(case)
+    assert build.config_name == "reduced" and build.rec_data_w == 216
+    hard = np.stack([r.hard for r in records])
+    expected = float_hard(link, records, case.vec, 4, 1)
+    assert hard.shape[1] == 2
+    assert np.mean(hard[:, 0, :4] == expected[:, 0, :4]) > 0.99
+    assert np.mean(hard[:, 1, :6] == expected[:, 1, :6]) > 0.99

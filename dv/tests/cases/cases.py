@@ -13,7 +13,6 @@ that the last vector of the current generation was accepted.
 
 import numpy as np
 
-from dmd_model import constellation as cst
 from dmd_model import gen
 from dmd_model import top
 
