@@ -53,11 +53,12 @@ module dmd_chin
   localparam logic [BEAT_W-1:0] BEAT_LAST = BEAT_W'(NSS_MAX - 1);
   localparam logic [LEN_W:0] TONES_LIMIT = (LEN_W + 1)'(TONES);
 
-  typedef enum logic [1:0] {
-    WR_IDLE   = 2'd0,
-    WR_PEND   = 2'd1,
-    WR_STREAM = 2'd2,
-    WR_DROP   = 2'd3
+  typedef enum logic [2:0] {
+    WR_IDLE   = 3'd0,
+    WR_PEND   = 3'd1,
+    WR_STREAM = 3'd2,
+    WR_DROP   = 3'd3,
+    WR_FAIL   = 3'd4
   } wr_state_e;
 
   // ---------------------------------------------------------------------------
@@ -150,21 +151,26 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   logic fire;
   logic commit_ready;
-  logic first_ok;
+  logic first_bad;
   logic first_done;
   logic commit;
   logic pend_err_chan;
   logic pend_err_mode;
+  logic fail_err;
 
   assign commit_ready = (state_q == WR_PEND) && vin_chin_idle[wr_ctx_q] && (qcnt_q[wr_ctx_q] == '0);
 
   // The first beat ends the write only in a one-stream build with LENGTH 1
   assign first_done = (NSS_MAX == 1) && (sel_mode.length == LEN_W'(1));
-  assign first_ok = (first_tone_q == '0) && (first_last_q == first_done);
+  assign first_bad = (first_last_q != first_done);
 
-  assign pend_err_chan = commit_ready && (first_tone_q != '0 || (mode_ok && !first_ok));
+  // A first beat that is not tone 0 fails without a commit. A first beat
+  // with the wrong tlast fails in the cycle after its commit, as any later
+  // beat would.
+  assign pend_err_chan = commit_ready && (first_tone_q != '0);
   assign pend_err_mode = commit_ready && (first_tone_q == '0) && !mode_ok;
-  assign commit = commit_ready && mode_ok && first_ok;
+  assign commit = commit_ready && (first_tone_q == '0) && mode_ok;
+  assign fail_err = (state_q == WR_FAIL);
 
   // ---------------------------------------------------------------------------
   // Beat handling
@@ -181,7 +187,7 @@ module dmd_chin
   // The synchronized reset gates ready directly, so the first beat can be
   // taken in the cycle right after the release edge.
   assign can_take = !asm_full_q || fire;
-  assign chan_tready = rst_n && (state_q != WR_PEND) && can_take;
+  assign chan_tready = rst_n && (state_q != WR_PEND) && (state_q != WR_FAIL) && can_take;
   assign beat = chan_tvalid && chan_tready;
   assign beat_other = (beat_ctx != wr_ctx_q) || (beat_gen != wr_gen_q);
   assign beat_tone_end = (exp_beat_q == BEAT_LAST);
@@ -189,7 +195,7 @@ module dmd_chin
   assign beat_bad = (beat_tone != exp_tone_q) || (chan_tlast != beat_write_end);
 
   assign stream_err = beat && (state_q == WR_STREAM) && (beat_other || beat_bad);
-  assign new_write = beat && ((state_q == WR_IDLE) || (state_q != WR_PEND && beat_other));
+  assign new_write = beat && ((state_q == WR_IDLE) || beat_other);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,12 +225,18 @@ module dmd_chin
           exp_tone_q <= '0;
           exp_beat_q <= BEAT_W'(1);
         end
-        state_q <= first_done ? WR_IDLE : WR_STREAM;
+        if (first_bad) begin
+          state_q <= WR_FAIL;
+        end else if (first_done) begin
+          state_q <= WR_IDLE;
+        end else begin
+          state_q <= WR_STREAM;
+        end
       end else if (pend_err_chan || pend_err_mode) begin
         pending_q <= '0;
-        state_q   <= first_last_q ? WR_IDLE : WR_DROP;
-      end else if (stream_err) begin
-        state_q <= chan_tlast ? WR_IDLE : WR_DROP;
+        state_q   <= WR_DROP;
+      end else if (stream_err || fail_err) begin
+        state_q <= WR_DROP;
       end else if (beat && state_q == WR_STREAM) begin
         if (beat_tone_end) begin
           exp_beat_q <= '0;
@@ -257,9 +269,9 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // Tone assembly and issue
   // ---------------------------------------------------------------------------
-  // A full tone waits while its write is still pending, so a one-stream
-  // build never issues the first beat before the commit.
-  assign fire = asm_full_q && (state_q != WR_PEND) && (space_q == '0);
+  // A full tone waits while its write is pending or failing on its first
+  // beat, so a one-stream build issues no first beat outside a good commit.
+  assign fire = asm_full_q && (state_q != WR_PEND) && (state_q != WR_FAIL) && (space_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,7 +288,7 @@ module dmd_chin
       if (new_write) begin
         asm_full_q <= (NSS_MAX == 1);
         asm_tone_q <= '0;
-      end else if (pend_err_chan || pend_err_mode || stream_err) begin
+      end else if (pend_err_chan || pend_err_mode || stream_err || fail_err) begin
         asm_full_q <= 1'b0;
       end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
         asm_full_q <= 1'b1;
@@ -335,10 +347,10 @@ module dmd_chin
   assign chin_commit_valid  = commit;
   assign chin_commit_ctx    = wr_ctx_q;
   assign chin_commit_gen    = wr_gen_q;
-  assign chin_error_valid   = pend_err_chan || pend_err_mode || stream_err;
+  assign chin_error_valid   = pend_err_chan || pend_err_mode || stream_err || fail_err;
   assign chin_error_ctx     = wr_ctx_q;
   assign chin_error_gen     = wr_gen_q;
-  assign chin_regs_err_chan = pend_err_chan || stream_err;
+  assign chin_regs_err_chan = pend_err_chan || stream_err || fail_err;
   assign chin_regs_err_mode = pend_err_mode;
 
 endmodule

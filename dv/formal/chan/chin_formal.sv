@@ -24,8 +24,8 @@ module chin_formal
   localparam int CNT_W = 8;
 
   // Write states of the channel input, by value
-  localparam logic [1:0] WR_PEND = 2'd1;
-  localparam logic [1:0] WR_STREAM = 2'd2;
+  localparam logic [2:0] WR_PEND = 3'd1;
+  localparam logic [2:0] WR_STREAM = 3'd2;
 
   logic                  chan_tready;
   logic      [ NCTX-1:0] chin_pending;

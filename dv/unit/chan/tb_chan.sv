@@ -366,7 +366,8 @@ module tb_chan;
     M_IDLE,
     M_PEND,
     M_STREAM,
-    M_DROP
+    M_DROP,
+    M_FAIL
   } mstate_e;
 
   mwords_t m_sh[NCTX];
@@ -625,8 +626,12 @@ module tb_chan;
       end
       chk(regs_hold_limit == m_hold, "hold limit output");
       chk(irq == m_irq_exp, "irq");
-      if (m_st == M_PEND) chk(!chan_tready, "chan_tready high while a write is pending");
-      if (NSS_MAX == 4 && m_st != M_PEND) chk(chan_tready, "bubble on the channel stream");
+      if (m_st == M_PEND || m_st == M_FAIL) begin
+        chk(!chan_tready, "chan_tready high while a write is pending or failing");
+      end
+      if (NSS_MAX == 4 && m_st != M_PEND && m_st != M_FAIL) begin
+        chk(chan_tready, "bubble on the channel stream");
+      end
 
       // Events of this cycle
       xfer         = apb_psel && apb_penable && apb_pready;
@@ -647,6 +652,15 @@ module tb_chan;
       end
       irq_next = |(m_status & m_irq_en);
 
+      // A first beat with the wrong tlast fails the write after its commit
+      if (m_st == M_FAIL) begin
+        exp_err = 1;
+        exp_err_chan = 1;
+        err_ctx = m_ctx;
+        err_gen = m_wgen;
+        m_st = M_DROP;
+      end
+
       // Commit decision
       if (m_st == M_PEND && vin_chin_idle[m_ctx] && tones_of(m_ctx) == 0) begin
         mwords_t sel;
@@ -661,14 +675,11 @@ module tb_chan;
         end else if (!mode_valid(sel, m_ctx)) begin
           exp_err = 1;
           exp_err_mode = 1;
-        end else if (m_first_last != first_done) begin
-          exp_err = 1;
-          exp_err_chan = 1;
         end else begin
           exp_commit = 1;
         end
         if (exp_err) begin
-          m_st = m_first_last ? M_IDLE : M_DROP;
+          m_st = M_DROP;
         end else begin
           if (m_arm[m_ctx] && m_arm_gen[m_ctx] == 2'(m_wgen)) begin
             m_act[m_ctx] = m_sh[m_ctx];
@@ -679,7 +690,11 @@ module tb_chan;
           m_nss   = sel.mode[2:0];
           m_mods  = {sel.mode[18:16], sel.mode[14:12], sel.mode[10:8], sel.mode[6:4]};
           m_sigma = sel.sigma;
-          if (NSS_MAX == 1) begin
+          if (m_first_last != first_done) begin
+            // the first beat's tlast fails the write in the next cycle
+            m_exp_tone = 0;
+            m_exp_beat = 0;
+          end else if (NSS_MAX == 1) begin
             push_tone(0);
             m_exp_tone = 1;
             m_exp_beat = 0;
@@ -687,7 +702,8 @@ module tb_chan;
             m_exp_tone = 0;
             m_exp_beat = 1;
           end
-          m_st = first_done ? M_IDLE : M_STREAM;
+          if (m_first_last != first_done) m_st = M_FAIL;
+          else m_st = first_done ? M_IDLE : M_STREAM;
         end
       end
 
@@ -714,7 +730,7 @@ module tb_chan;
                 exp_err_chan = 1;
                 err_ctx = m_ctx;
                 err_gen = m_wgen;
-                m_st = chan_tlast ? M_IDLE : M_DROP;
+                m_st = M_DROP;
               end else begin
                 m_cols[m_exp_beat] = chan_tdata;
                 if (tone_end) begin
@@ -1063,7 +1079,7 @@ module tb_chan;
   // ---------------------------------------------------------------------------
   task automatic wait_quiet(int limit = 40000);
     int n = 0;
-    while ((beat_q.size() > 0 || chan_tvalid || m_st == M_PEND || m_exp_tones.size() > 0
+    while ((beat_q.size() > 0 || chan_tvalid || m_st == M_PEND || m_st == M_FAIL || m_exp_tones.size() > 0
             || m_qcnt[0] != 0 || m_qcnt[1] != 0 || m_qcnt[2] != 0 || m_qcnt[3] != 0)
            && n < limit) begin
       @(negedge clk);
@@ -1535,7 +1551,7 @@ module tb_chan;
     if (NSS_MAX > 1 || WLEN > 1) malformed("tlast on the first beat", 9, 0);
     test_name = "malformed counters";
     apb_read(A_CNT0 + 12'h1C, cnt_after);
-    chk(cnt_after - cnt_before == 32'(9 + ((NSS_MAX > 1) ? 2 : 0)), $sformatf(
+    chk(cnt_after - cnt_before == 32'(8 + ((NSS_MAX > 1) ? 2 : 0)), $sformatf(
         "CNT_CHAN grew by %0d", cnt_after - cnt_before));
     apb_read(A_STATUS, cnt_after);
     chk(cnt_after[ST_CHAN], "STATUS.CHAN");
@@ -1811,7 +1827,11 @@ module tb_chan;
       len = int'((m_arm[c] && int'(m_arm_gen[c]) == g) ? m_sh[c].store[27:16] :
                  m_act[c].store[27:16]);
       if (len == 0 || len > rlen) len = rlen;
-      kind = $urandom_range(0, 11);
+      kind = $urandom_range(0, 12);
+      if (kind == 12) begin
+        push_beat(c, g, 0, 0, 1, seed);
+        len = 0;
+      end
       for (int t = 0; t < len + ((kind == 9) ? 1 : 0); t++) begin
         for (int j = 0; j < NSS_MAX; j++) begin
           bit last = (t == len - 1) && (j == NSS_MAX - 1);
