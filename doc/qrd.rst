@@ -251,6 +251,10 @@ four-cycle frame, which stays free of collisions only when every tone starts
 on a frame boundary. A tone therefore waits up to three cycles at the input
 for the next frame.
 
+The Z words of a row run one cycle behind its R words. Their channels take a
+registered copy of the directions of the vectoring channel, which halves the
+load on each direction bit. This changes neither a result nor the latency.
+
 The pipeline stages are given in the table below. Every CORDIC stage holds one
 micro-rotation, and every multiply spans two register stages.
 

@@ -11,8 +11,8 @@ Files in ``--out``:
 * ``exp_float.txt``: per tone ``perm mods``, then ``value tol`` for every
   r~_pp, ``re im tol`` for every r~_ij and ``re im`` for every Q1^H
   element followed by the Q tolerance of every row, all in store LSBs.
-* ``exp_exact.txt``: per tone the entry fields of the fixed-point model,
-  written only when the model is bit-exact.
+* ``exp_exact.txt``: per tone the entry fields of the fixed-point model.
+  The script fails when the model is not bit-exact yet.
 
 The float values come from the sorted MMSE QR of the floating-point
 reference, taken with the exact ordering of the model.
@@ -204,6 +204,8 @@ def main():
     rng = np.random.default_rng(0x51D)
     fixed = importlib.import_module(args.model)
     exact = model_is_exact(fixed)
+    if not exact:
+        sys.exit(f"gen_qrd: {args.model}.qr_entry is not bit-exact, the exact check cannot run")
     tones = scenario_tones(rng, nss_max, args.count)
     os.makedirs(args.out, exist_ok=True)
 
@@ -226,22 +228,16 @@ def main():
         fields = expected_float(h, sigma_int, nss, mods, perm, pos_mods, nss_max)
         float_lines.append(" ".join(str(v) for v in perm + pos_mods)
                            + " " + " ".join(f"{v:.4f}" for v in fields))
-        if exact:
-            exact_lines.append(" ".join(str(v) for v in
-                                        expected_exact(fixed, h, nss, mods, sigma_int, nss_max)))
+        exact_lines.append(" ".join(str(v) for v in
+                                    expected_exact(fixed, h, nss, mods, sigma_int, nss_max)))
 
     with open(os.path.join(args.out, "stim.txt"), "w") as f:
         f.write(f"{len(tones)}\n" + "\n".join(stim_lines) + "\n")
     with open(os.path.join(args.out, "exp_float.txt"), "w") as f:
         f.write("\n".join(float_lines) + "\n")
-    exact_path = os.path.join(args.out, "exp_exact.txt")
-    if exact:
-        with open(exact_path, "w") as f:
-            f.write("\n".join(exact_lines) + "\n")
-    elif os.path.exists(exact_path):
-        os.remove(exact_path)
-    print(f"gen_qrd: {len(tones)} tones, NSS_MAX {nss_max}, "
-          f"exact model {'found' if exact else 'not available'}")
+    with open(os.path.join(args.out, "exp_exact.txt"), "w") as f:
+        f.write("\n".join(exact_lines) + "\n")
+    print(f"gen_qrd: {len(tones)} tones, NSS_MAX {nss_max}, expected entries from {args.model}")
 
 
 if __name__ == "__main__":

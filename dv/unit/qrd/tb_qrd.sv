@@ -398,8 +398,8 @@ module tb_qrd;
       $display("tb_qrd: exact check run, %0d exact mismatches, %0d float mismatches", errors_exact,
                errors_float);
     end else begin
-      $display("tb_qrd: exact check NOT RUN (no bit-exact model), %0d float mismatches",
-               errors_float);
+      $display("tb_qrd: exact check NOT RUN, no exp_exact.txt from the model");
+      errors_exact++;
     end
     $display("tb_qrd: %0d order/latency/tag errors, %0d rate breaks at four-cycle spacing",
              errors_frame, rate_breaks);
