@@ -44,14 +44,26 @@ module dmd_llr
   typedef logic [KEY_W-1:0] key_t;
   localparam key_t KEY_NONE = '1;
 
+  // Counter-hypotheses saturate after the slot minimum, so the first levels
+  // carry one more bit
+  typedef logic [KEY_W:0] wide_key_t;
+  localparam wide_key_t WIDE_NONE = '1;
+
   // One entry per natural bit: [position][axis][label bit, MSB first]
   typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_bits_t;
   typedef key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_keys_t;
+
+  typedef wide_key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_wide_keys_t;
 
   typedef struct packed {
     nat_keys_t l0;
     nat_keys_t l1;
   } hyp_t;
+
+  typedef struct packed {
+    nat_wide_keys_t l0;
+    nat_wide_keys_t l1;
+  } wide_hyp_t;
 
   typedef struct packed {
     key_t      key;
@@ -83,17 +95,23 @@ module dmd_llr
     return (mod > MOD_W'(BITS_MAX - 1)) ? BITS_MAX : int'(mod) + 1;
   endfunction
 
-  // Gray label of a level, left aligned so that bit j (MSB first) is [5 - j]
+  // Gray label bits of a level in range, MSB first. With x = level >>> 1,
+  // bit 0 is the inverted sign and bit j is x[B-1-j] ^ x[B-j], inverted for
+  // j = 1.
   function automatic logic [BITS_MAX-1:0] gray_label(level_t level, logic [MOD_W-1:0] mod);
-    logic        [BITS_MAX-1:0] half;
-    logic        [BITS_MAX-1:0] index;
-    logic        [BITS_MAX-1:0] mask;
-    int unsigned                bits;
-    bits  = axis_bits(mod);
-    half  = BITS_MAX'(level >>> 1);
-    mask  = BITS_MAX'((1 << bits) - 1);
-    index = (half & mask) ^ BITS_MAX'(1 << (bits - 1));
-    return (index ^ (index >> 1)) << (BITS_MAX - bits);
+    logic [BITS_MAX-1:0] half;
+    logic [BITS_MAX-1:0] label;
+    int                  bits;
+    bits     = int'(axis_bits(mod));
+    half     = BITS_MAX'(level >>> 1);
+    label    = '0;
+    label[0] = !half[BITS_MAX-1];
+    for (int j = 1; j < BITS_MAX; j++) begin
+      if (j < bits) begin
+        label[j] = half[bits-1-j] ^ half[bits-j] ^ (j == 1);
+      end
+    end
+    return label;
   endfunction
 
   function automatic key_t key_min(key_t a, key_t b);
@@ -107,6 +125,43 @@ module dmd_llr
         for (int j = 0; j < BITS_MAX; j++) begin
           result.l0[p][a_x][j] = key_min(a.l0[p][a_x][j], b.l0[p][a_x][j]);
           result.l1[p][a_x][j] = key_min(a.l1[p][a_x][j], b.l1[p][a_x][j]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic wide_hyp_t wide_hyp_min(wide_hyp_t a, wide_hyp_t b);
+    wide_hyp_t result;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          result.l0[p][a_x][j] = (b.l0[p][a_x][j] < a.l0[p][a_x][j]) ? b.l0[p][a_x][j] :
+              a.l0[p][a_x][j];
+          result.l1[p][a_x][j] = (b.l1[p][a_x][j] < a.l1[p][a_x][j]) ? b.l1[p][a_x][j] :
+              a.l1[p][a_x][j];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic key_t saturate_key(wide_key_t key);
+    if (key[KEY_W]) begin
+      return KEY_NONE;
+    end else if (key[PED_W]) begin
+      return {1'b0, PED_MAX};
+    end
+    return {1'b0, key[PED_W-1:0]};
+  endfunction
+
+  function automatic hyp_t hyp_saturate(wide_hyp_t wide);
+    hyp_t result;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          result.l0[p][a_x][j] = saturate_key(wide.l0[p][a_x][j]);
+          result.l1[p][a_x][j] = saturate_key(wide.l1[p][a_x][j]);
         end
       end
     end
@@ -138,14 +193,16 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Stage 1: labels, counter-hypotheses, first minimum level
   // ---------------------------------------------------------------------------
-  logic       [NSS_MAX-1:0][1:0] s1_zf_layer;
-  hyp_t                          s1_hyp      [CAND_POW];
-  best_t                         s1_best     [CAND_POW];
-  logic                          s1_valid_q;
-  slot_meta_t                    s1_meta_q;
-  lat_part_t                     s1_lat_q;
-  hyp_t                          s1_hyp_q    [    HALF];
-  best_t                         s1_best_q   [    HALF];
+  logic           [NSS_MAX-1:0][1:0] s1_zf_layer;
+  wide_key_t                         s1_own      [CAND_POW];
+  nat_wide_keys_t                    s1_flip     [CAND_POW];
+  wide_hyp_t                         s1_pair     [    HALF];
+  best_t                             s1_best     [CAND_POW];
+  logic                              s1_valid_q;
+  slot_meta_t                        s1_meta_q;
+  lat_part_t                         s1_lat_q;
+  wide_hyp_t                         s1_hyp_q    [    HALF];
+  best_t                             s1_best_q   [    HALF];
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -165,30 +222,19 @@ module dmd_llr
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic void candidate(
       input surv_t surv, input zfpen_t pen, input logic [NSS_MAX-1:0][1:0] zf_layer,
-      input logic [NSS_MAX-1:0][MOD_W-1:0] mods, output hyp_t hyp, output best_t best);
-    key_t own_key;
-    own_key  = {1'b0, surv.ped};
-    hyp.l0   = {NAT_BITS{KEY_NONE}};
-    hyp.l1   = {NAT_BITS{KEY_NONE}};
+      input logic [NSS_MAX-1:0][MOD_W-1:0] mods, output wide_key_t own, output nat_wide_keys_t flip,
+      output best_t best);
+    own      = surv.valid ? {2'b00, surv.ped} : WIDE_NONE;
     best.key = {!surv.valid, surv.ped};
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         logic [BITS_MAX-1:0] label;
         label = gray_label(surv.sym[p][a_x], mods[p]);
         for (int j = 0; j < BITS_MAX; j++) begin
-          logic           bit_value;
-          logic [PED_W:0] flip_sum;
-          key_t           flip_key;
-          bit_value = label[BITS_MAX-1-j];
-          best.bits[p][a_x][j] = bit_value;
-          flip_sum = {1'b0, surv.ped} + {1'b0, pen[p][a_x][j]};
-          flip_key = flip_sum[PED_W] ? {1'b0, PED_MAX} : {1'b0, flip_sum[PED_W-1:0]};
-          if (!zf_layer[p][a_x]) begin
-            flip_key = KEY_NONE;
-          end
-          if (surv.valid) begin
-            hyp.l0[p][a_x][j] = bit_value ? flip_key : own_key;
-            hyp.l1[p][a_x][j] = bit_value ? own_key : flip_key;
+          best.bits[p][a_x][j] = label[j];
+          flip[p][a_x][j] = {1'b0, {1'b0, surv.ped} + {1'b0, pen[p][a_x][j]}};
+          if (!surv.valid || !zf_layer[p][a_x]) begin
+            flip[p][a_x][j] = WIDE_NONE;
           end
         end
       end
@@ -198,14 +244,70 @@ module dmd_llr
 
   always_comb begin
     for (int c = 0; c < PAR; c++) begin
-      candidate(stage_llr_surv[c], stage_llr_pen[c], s1_zf_layer, stage_llr_lat.mods, s1_hyp[c],
-                s1_best[c]);
+      candidate(stage_llr_surv[c], stage_llr_pen[c], s1_zf_layer, stage_llr_lat.mods, s1_own[c],
+                s1_flip[c], s1_best[c]);
     end
     for (int c = PAR; c < CAND_POW; c++) begin
-      s1_hyp[c].l0 = {NAT_BITS{KEY_NONE}};
-      s1_hyp[c].l1 = {NAT_BITS{KEY_NONE}};
+      s1_own[c] = WIDE_NONE;
+      s1_flip[c] = {NAT_BITS{WIDE_NONE}};
       s1_best[c].key = KEY_NONE;
       s1_best[c].bits = '0;
+    end
+  end
+
+  // First level per candidate pair. The label bits arrive late, so the four
+  // possible comparisons are made first and the bits only select.
+  always_comb begin
+    for (int i = 0; i < HALF; i++) begin
+      wide_key_t own_a;
+      wide_key_t own_b;
+      logic      own_less;
+      own_a    = s1_own[2*i];
+      own_b    = s1_own[2*i+1];
+      own_less = own_b < own_a;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a_x = 0; a_x < 2; a_x++) begin
+          for (int j = 0; j < BITS_MAX; j++) begin
+            wide_key_t flip_a;
+            wide_key_t flip_b;
+            logic      bit_a;
+            logic      bit_b;
+            logic      own_flip_less;
+            logic      flip_own_less;
+            logic      flip_flip_less;
+            logic      take_b;
+            flip_a         = s1_flip[2*i][p][a_x][j];
+            flip_b         = s1_flip[2*i+1][p][a_x][j];
+            bit_a          = s1_best[2*i].bits[p][a_x][j];
+            bit_b          = s1_best[2*i+1].bits[p][a_x][j];
+            own_flip_less  = flip_b < own_a;
+            flip_own_less  = own_b < flip_a;
+            flip_flip_less = flip_b < flip_a;
+
+            // value 0: a candidate whose bit is 0 offers its own PED
+            case ({
+              bit_a, bit_b
+            })
+              2'b00:   take_b = own_less;
+              2'b01:   take_b = own_flip_less;
+              2'b10:   take_b = flip_own_less;
+              default: take_b = flip_flip_less;
+            endcase
+            s1_pair[i].l0[p][a_x][j] = take_b ? (bit_b ? flip_b : own_b) : (bit_a ? flip_a : own_a);
+
+            // value 1
+            case ({
+              bit_a, bit_b
+            })
+              2'b11:   take_b = own_less;
+              2'b10:   take_b = own_flip_less;
+              2'b01:   take_b = flip_own_less;
+              default: take_b = flip_flip_less;
+            endcase
+            s1_pair[i].l1[p][a_x][j] = take_b ? (bit_b ? own_b : flip_b) : (bit_a ? own_a : flip_a);
+          end
+        end
+      end
     end
   end
 
@@ -223,7 +325,7 @@ module dmd_llr
       s1_lat_q.perm <= stage_llr_lat.perm;
       s1_lat_q.mods <= stage_llr_lat.mods;
       for (int i = 0; i < HALF; i++) begin
-        s1_hyp_q[i]  <= hyp_min(s1_hyp[2*i], s1_hyp[2*i+1]);
+        s1_hyp_q[i]  <= s1_pair[i];
         s1_best_q[i] <= best_min(s1_best[2*i], s1_best[2*i+1]);
       end
     end
@@ -232,26 +334,29 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Stage 2: remaining minimum levels of the slot
   // ---------------------------------------------------------------------------
-  hyp_t       s2_hyp         [HALF];
-  best_t      s2_best        [HALF];
+  wide_hyp_t  s2_hyp           [HALF];
+  best_t      s2_best          [HALF];
+  logic       s2_second;
   logic       s2_valid_q;
   slot_meta_t s2_meta_q;
   lat_part_t  s2_lat_q;
   hyp_t       s2_hyp_q;
   best_t      s2_best_q;
-  hyp_t       s2_prev_hyp_q;
-  best_t      s2_prev_best_q;
+  hyp_t       s2_second_hyp_q;
+  best_t      s2_second_best_q;
 
   always_comb begin
     s2_hyp  = s1_hyp_q;
     s2_best = s1_best_q;
     for (int width = HALF; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
-        s2_hyp[i]  = hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
+        s2_hyp[i]  = wide_hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
         s2_best[i] = best_min(s2_best[2*i], s2_best[2*i+1]);
       end
     end
   end
+
+  assign s2_second = (SLOTS_MAX > 1) && s1_valid_q && s1_meta_q.second;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,30 +370,64 @@ module dmd_llr
     if (s1_valid_q) begin
       s2_meta_q <= s1_meta_q;
       s2_lat_q  <= s1_lat_q;
-      s2_hyp_q  <= s2_hyp[0];
+      s2_hyp_q  <= hyp_saturate(s2_hyp[0]);
       s2_best_q <= s2_best[0];
     end
   end
 
-  // The first slot of a vector waits here for its second slot
+  // A second slot is kept apart and anything else offers no hypothesis, so
+  // the merge needs no select
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s2_prev_hyp_q  <= s2_hyp_q;
-      s2_prev_best_q <= s2_best_q;
+    if (s2_second) begin
+      s2_second_hyp_q  <= hyp_saturate(s2_hyp[0]);
+      s2_second_best_q <= s2_best[0];
+    end else begin
+      s2_second_hyp_q.l0    <= {NAT_BITS{KEY_NONE}};
+      s2_second_hyp_q.l1    <= {NAT_BITS{KEY_NONE}};
+      s2_second_best_q.key  <= KEY_NONE;
+      s2_second_best_q.bits <= '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: slot merge, differences and classes
+  // Stage 3: the first slot waits one cycle for its second slot, which
+  // stays in the stage 2 registers
   // ---------------------------------------------------------------------------
-  logic                                                   s3_merge;
-  hyp_t                                                   s3_hyp;
-  nat_bits_t                                              s3_best_bits;
-  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] s3_abs;
-  llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]            s3_class;
-  nat_bits_t                                              s3_neg;
-  nat_bits_t                                              s3_used;
+  logic       s3_wait_valid_q;
+  slot_meta_t s3_wait_meta_q;
+  lat_part_t  s3_wait_lat_q;
+  hyp_t       s3_wait_hyp_q;
+  best_t      s3_wait_best_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_wait_valid_q <= 1'b0;
+    end else begin
+      s3_wait_valid_q <= s2_valid_q && !s2_meta_q.second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_wait_meta_q <= s2_meta_q;
+      s3_wait_lat_q  <= s2_lat_q;
+      s3_wait_hyp_q  <= s2_hyp_q;
+      s3_wait_best_q <= s2_best_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: slot merge, differences and classes
+  // ---------------------------------------------------------------------------
+  logic                                                   s4_merge_valid;
+  hyp_t                                                   s4_hyp;
+  nat_bits_t                                              s4_best_bits;
+  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] s4_abs;
+  llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]            s4_class;
+  nat_bits_t                                              s4_neg;
+  nat_bits_t                                              s4_used;
+
+  // The factor is kept once per layer to limit its fanout into the products
   typedef struct packed {
     slot_meta_t                                       meta;
     lat_part_t                                        lat;
@@ -296,25 +435,22 @@ module dmd_llr
     llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]      cls;
     nat_bits_t                                        neg;
     nat_bits_t                                        hard;
+    logic [NSS_MAX-1:0][1:0][FACTOR_W-1:0]            factor;
   } diff_t;
 
-  logic  s3_valid_q;
-  diff_t s3_q;
-  logic  s3_delay_valid_q;
-  diff_t s3_delay_q;
+  logic  s4_diff_valid_q;
+  diff_t s4_diff_q;
 
-  assign s3_merge = (SLOTS_MAX > 1) && s2_meta_q.second;
+  // A one-slot vector is complete with its first slot, a two-slot vector
+  // with its second slot one cycle later
+  assign s4_merge_valid = (s3_wait_valid_q && !s3_wait_meta_q.two_slot) || (s2_valid_q && s2_meta_q.second);
 
   always_comb begin
-    s3_hyp       = s2_hyp_q;
-    s3_best_bits = s2_best_q.bits;
-    if (s3_merge) begin
-      s3_hyp = hyp_min(s2_prev_hyp_q, s2_hyp_q);
-      if (s2_best_q.key < s2_prev_best_q.key) begin
-        s3_best_bits = s2_best_q.bits;
-      end else begin
-        s3_best_bits = s2_prev_best_q.bits;
-      end
+    s4_hyp = hyp_min(s3_wait_hyp_q, s2_second_hyp_q);
+    if (s2_second_best_q.key < s3_wait_best_q.key) begin
+      s4_best_bits = s2_second_best_q.bits;
+    end else begin
+      s4_best_bits = s3_wait_best_q.bits;
     end
   end
 
@@ -326,25 +462,25 @@ module dmd_llr
           key_t             l1;
           logic [  PED_W:0] up;
           logic [PED_W-1:0] down;
-          l0 = s3_hyp.l0[p][a_x][j];
-          l1 = s3_hyp.l1[p][a_x][j];
+          l0 = s4_hyp.l0[p][a_x][j];
+          l1 = s4_hyp.l1[p][a_x][j];
           up = {1'b0, l1[PED_W-1:0]} - {1'b0, l0[PED_W-1:0]};
           down = l0[PED_W-1:0] - l1[PED_W-1:0];
-          s3_used[p][a_x][j] = (p >= NSS_MAX - int'(s2_meta_q.dmode.nss)) &&
-              (j < int'(axis_bits(s2_lat_q.mods[p])));
-          s3_abs[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
-          if (!s3_used[p][a_x][j]) begin
-            s3_class[p][a_x][j] = CLS_NONE;
-            s3_neg[p][a_x][j]   = 1'b0;
+          s4_used[p][a_x][j] = (p >= NSS_MAX - int'(s3_wait_meta_q.dmode.nss)) &&
+              (j < int'(axis_bits(s3_wait_lat_q.mods[p])));
+          s4_abs[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
+          if (!s4_used[p][a_x][j]) begin
+            s4_class[p][a_x][j] = CLS_NONE;
+            s4_neg[p][a_x][j]   = 1'b0;
           end else if (l0[PED_W]) begin
-            s3_class[p][a_x][j] = CLS_CLIP;
-            s3_neg[p][a_x][j]   = 1'b1;
+            s4_class[p][a_x][j] = CLS_CLIP;
+            s4_neg[p][a_x][j]   = 1'b1;
           end else if (l1[PED_W]) begin
-            s3_class[p][a_x][j] = CLS_CLIP;
-            s3_neg[p][a_x][j]   = 1'b0;
+            s4_class[p][a_x][j] = CLS_CLIP;
+            s4_neg[p][a_x][j]   = 1'b0;
           end else begin
-            s3_class[p][a_x][j] = CLS_BOTH;
-            s3_neg[p][a_x][j]   = up[PED_W];
+            s4_class[p][a_x][j] = CLS_BOTH;
+            s4_neg[p][a_x][j]   = up[PED_W];
           end
         end
       end
@@ -353,40 +489,30 @@ module dmd_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q       <= 1'b0;
-      s3_delay_valid_q <= 1'b0;
+      s4_diff_valid_q <= 1'b0;
     end else begin
-      s3_valid_q       <= s2_valid_q;
-      s3_delay_valid_q <= s3_valid_q;
+      s4_diff_valid_q <= s4_merge_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_q.meta     <= s2_meta_q;
-      s3_q.lat      <= s2_lat_q;
-      s3_q.abs_diff <= s3_abs;
-      s3_q.cls      <= s3_class;
-      s3_q.neg      <= s3_neg;
-      s3_q.hard     <= s3_best_bits & s3_used;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_valid_q) begin
-      s3_delay_q <= s3_q;
+    if (s4_merge_valid) begin
+      s4_diff_q.meta     <= s3_wait_meta_q;
+      s4_diff_q.lat      <= s3_wait_lat_q;
+      s4_diff_q.abs_diff <= s4_abs;
+      s4_diff_q.cls      <= s4_class;
+      s4_diff_q.neg      <= s4_neg;
+      s4_diff_q.hard     <= s4_best_bits & s4_used;
+      s4_diff_q.factor   <= {(2 * NSS_MAX) {s3_wait_meta_q.lmode.llr_factor}};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: one-slot and two-slot vectors align, scale partial products
+  // Stage 5: scale partial products
   // ---------------------------------------------------------------------------
-  logic                                    s4_pick_second;
-  logic                                    s4_in_valid;
-  diff_t                                   s4_in;
-  logic     [NAT_BITS-1:0]                 s4_clip_flags;
-  out_sel_t [ NSS_MAX-1:0][LABEL_BITS-1:0] s4_sel;
-  logic     [ NSS_MAX-1:0][   NSS_MAX-1:0] s4_match;
+  logic     [NAT_BITS-1:0]                 s5_clip_flags;
+  out_sel_t [ NSS_MAX-1:0][LABEL_BITS-1:0] s5_sel;
+  logic     [ NSS_MAX-1:0][   NSS_MAX-1:0] s5_match;
 
   typedef struct packed {
     slot_meta_t                                  meta;
@@ -398,20 +524,16 @@ module dmd_llr
     logic [NSS_MAX-1:0][NSS_MAX-1:0]             match;
   } side_t;
 
-  logic                                                s4_valid_q;
-  side_t                                               s4_q;
-  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_LO_W-1:0] s4_pp_lo_q;
-  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_HI_W-1:0] s4_pp_hi_q;
-
-  assign s4_pick_second = s3_valid_q && s3_q.meta.second;
-  assign s4_in = s4_pick_second ? s3_q : s3_delay_q;
-  assign s4_in_valid = s4_pick_second || (s3_delay_valid_q && !s3_delay_q.meta.two_slot);
+  logic                                                s5_valid_q;
+  side_t                                               s5_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_LO_W-1:0] s5_pp_lo_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_HI_W-1:0] s5_pp_hi_q;
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          s4_clip_flags[(p*2+a_x)*BITS_MAX+j] = (s4_in.cls[p][a_x][j] == CLS_CLIP);
+          s5_clip_flags[(p*2+a_x)*BITS_MAX+j] = (s4_diff_q.cls[p][a_x][j] == CLS_CLIP);
         end
       end
     end
@@ -420,44 +542,44 @@ module dmd_llr
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       int unsigned bits;
-      bits = axis_bits(s4_in.lat.mods[p]);
+      bits = axis_bits(s4_diff_q.lat.mods[p]);
       for (int k = 0; k < LABEL_BITS; k++) begin
         int unsigned source;
-        source = int'(s4_in.meta.lmode.label_map[k]);
-        s4_sel[p][k].ok = (source < 2 * bits);
-        s4_sel[p][k].axis = (source >= bits);
-        s4_sel[p][k].j = SEL_J_W'((source >= bits) ? source - bits : source);
+        source = int'(s4_diff_q.meta.lmode.label_map[k]);
+        s5_sel[p][k].ok = (source < 2 * bits);
+        s5_sel[p][k].axis = (source >= bits);
+        s5_sel[p][k].j = SEL_J_W'((source >= bits) ? source - bits : source);
       end
       for (int s = 0; s < NSS_MAX; s++) begin
-        s4_match[s][p] = (int'(s4_in.lat.perm[p]) == s) && (s < int'(s4_in.meta.dmode.nss));
+        s5_match[s][p] = (int'(s4_diff_q.lat.perm[p]) == s) && (s < int'(s4_diff_q.meta.dmode.nss));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
     end else begin
-      s4_valid_q <= s4_in_valid;
+      s5_valid_q <= s4_diff_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s4_in_valid) begin
-      s4_q.meta       <= s4_in.meta;
-      s4_q.cls        <= s4_in.cls;
-      s4_q.neg        <= s4_in.neg;
-      s4_q.hard       <= s4_in.hard;
-      s4_q.clip_count <= popcount(s4_clip_flags);
-      s4_q.sel        <= s4_sel;
-      s4_q.match      <= s4_match;
+    if (s4_diff_valid_q) begin
+      s5_q.meta       <= s4_diff_q.meta;
+      s5_q.cls        <= s4_diff_q.cls;
+      s5_q.neg        <= s4_diff_q.neg;
+      s5_q.hard       <= s4_diff_q.hard;
+      s5_q.clip_count <= popcount(s5_clip_flags);
+      s5_q.sel        <= s5_sel;
+      s5_q.match      <= s5_match;
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
-            s4_pp_lo_q[p][a_x][j] <= PP_LO_W'(s4_in.abs_diff[p][a_x][j][ABS_LO_W-1:0]) *
-                PP_LO_W'(s4_in.meta.lmode.llr_factor) + ROUND_HALF;
-            s4_pp_hi_q[p][a_x][j] <= PP_HI_W'(s4_in.abs_diff[p][a_x][j][PED_W-1:ABS_LO_W]) *
-                PP_HI_W'(s4_in.meta.lmode.llr_factor);
+            s5_pp_lo_q[p][a_x][j] <= PP_LO_W'(s4_diff_q.abs_diff[p][a_x][j][ABS_LO_W-1:0]) *
+                PP_LO_W'(s4_diff_q.factor[p][a_x]) + ROUND_HALF;
+            s5_pp_hi_q[p][a_x][j] <= PP_HI_W'(s4_diff_q.abs_diff[p][a_x][j][PED_W-1:ABS_LO_W]) *
+                PP_HI_W'(s4_diff_q.factor[p][a_x]);
           end
         end
       end
@@ -465,27 +587,27 @@ module dmd_llr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: products, rounding, saturation and clipping
+  // Stage 6: products, rounding, saturation and clipping
   // ---------------------------------------------------------------------------
-  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s5_mag;
-  logic      [  NAT_BITS-1:0]                                          s5_sat_flags;
-  logic      [     MAG_W-1:0]                                          s5_clip_mag;
-  logic                                                                s5_valid_q;
-  vtag_t                                                               s5_tag_q;
-  logic      [LABEL_BITS-1:0]                                          s5_inv_q;
-  nat_bits_t                                                           s5_neg_q;
-  nat_bits_t                                                           s5_hard_q;
-  logic      [   COUNT_W-1:0]                                          s5_clip_count_q;
-  out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s5_sel_q;
-  logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s5_match_q;
-  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s5_mag_q;
-  logic      [  NAT_BITS-1:0]                                          s5_sat_flags_q;
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s6_mag;
+  logic      [  NAT_BITS-1:0]                                          s6_sat_flags;
+  logic      [     MAG_W-1:0]                                          s6_clip_mag;
+  logic                                                                s6_valid_q;
+  vtag_t                                                               s6_tag_q;
+  logic      [LABEL_BITS-1:0]                                          s6_inv_q;
+  nat_bits_t                                                           s6_neg_q;
+  nat_bits_t                                                           s6_hard_q;
+  logic      [   COUNT_W-1:0]                                          s6_clip_count_q;
+  out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s6_sel_q;
+  logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s6_match_q;
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s6_mag_q;
+  logic      [  NAT_BITS-1:0]                                          s6_sat_flags_q;
 
   if (MAG_W >= CLIP_W) begin : g_clip_fits
-    assign s5_clip_mag = MAG_W'(s4_q.meta.lmode.clip);
+    assign s6_clip_mag = MAG_W'(s5_q.meta.lmode.clip);
   end else begin : g_clip_limit
-    assign s5_clip_mag = (s4_q.meta.lmode.clip > CLIP_W'(MAG_MAX)) ? MAG_MAX :
-        MAG_W'(s4_q.meta.lmode.clip);
+    assign s6_clip_mag = (s5_q.meta.lmode.clip > CLIP_W'(MAG_MAX)) ? MAG_MAX :
+        MAG_W'(s5_q.meta.lmode.clip);
   end
 
   always_comb begin
@@ -495,14 +617,14 @@ module dmd_llr
           logic [PROD_W-1:0] sum;
           logic [QUOT_W-1:0] quotient;
           logic              saturated;
-          sum = (PROD_W'(s4_pp_hi_q[p][a_x][j]) << ABS_LO_W) + PROD_W'(s4_pp_lo_q[p][a_x][j]);
+          sum = (PROD_W'(s5_pp_hi_q[p][a_x][j]) << ABS_LO_W) + PROD_W'(s5_pp_lo_q[p][a_x][j]);
           quotient = QUOT_W'(sum >> ROUND_SH);
           saturated = (quotient > QUOT_W'(MAG_MAX));
-          s5_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s4_q.cls[p][a_x][j] == CLS_BOTH);
-          case (s4_q.cls[p][a_x][j])
-            CLS_BOTH: s5_mag[p][a_x][j] = saturated ? MAG_MAX : quotient[MAG_W-1:0];
-            CLS_CLIP: s5_mag[p][a_x][j] = s5_clip_mag;
-            default:  s5_mag[p][a_x][j] = '0;
+          s6_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s5_q.cls[p][a_x][j] == CLS_BOTH);
+          case (s5_q.cls[p][a_x][j])
+            CLS_BOTH: s6_mag[p][a_x][j] = saturated ? MAG_MAX : quotient[MAG_W-1:0];
+            CLS_CLIP: s6_mag[p][a_x][j] = s6_clip_mag;
+            default:  s6_mag[p][a_x][j] = '0;
           endcase
         end
       end
@@ -511,36 +633,36 @@ module dmd_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s4_valid_q) begin
-      s5_tag_q        <= s4_q.meta.tag;
-      s5_inv_q        <= s4_q.meta.lmode.label_inv;
-      s5_neg_q        <= s4_q.neg;
-      s5_hard_q       <= s4_q.hard;
-      s5_clip_count_q <= s4_q.clip_count;
-      s5_sel_q        <= s4_q.sel;
-      s5_match_q      <= s4_q.match;
-      s5_mag_q        <= s5_mag;
-      s5_sat_flags_q  <= s5_sat_flags;
+    if (s5_valid_q) begin
+      s6_tag_q        <= s5_q.meta.tag;
+      s6_inv_q        <= s5_q.meta.lmode.label_inv;
+      s6_neg_q        <= s5_q.neg;
+      s6_hard_q       <= s5_q.hard;
+      s6_clip_count_q <= s5_q.clip_count;
+      s6_sel_q        <= s5_q.sel;
+      s6_match_q      <= s5_q.match;
+      s6_mag_q        <= s6_mag;
+      s6_sat_flags_q  <= s6_sat_flags;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: label map, inversion and stream order
+  // Stage 7: label map, inversion and stream order
   // ---------------------------------------------------------------------------
-  rec_data_t s6_data;
-  logic      s6_ok;
+  rec_data_t s7_data;
+  logic      s7_ok;
 
-  assign s6_ok = (s5_tag_q.status == ST_OK);
+  assign s7_ok = (s6_tag_q.status == ST_OK);
 
   always_comb begin
-    s6_data = '0;
+    s7_data = '0;
     for (int s = 0; s < NSS_MAX; s++) begin
       for (int k = 0; k < LABEL_BITS; k++) begin
         logic             present;
@@ -553,18 +675,18 @@ module dmd_llr
         hard = 1'b0;
         for (int p = 0; p < NSS_MAX; p++) begin
           out_sel_t sel;
-          sel = s5_sel_q[p][k];
-          if (s5_match_q[s][p] && sel.ok) begin
+          sel = s6_sel_q[p][k];
+          if (s6_match_q[s][p] && sel.ok) begin
             present = 1'b1;
-            mag     = mag | s5_mag_q[p][sel.axis][sel.j];
-            neg     = neg | s5_neg_q[p][sel.axis][sel.j];
-            hard    = hard | s5_hard_q[p][sel.axis][sel.j];
+            mag     = mag | s6_mag_q[p][sel.axis][sel.j];
+            neg     = neg | s6_neg_q[p][sel.axis][sel.j];
+            hard    = hard | s6_hard_q[p][sel.axis][sel.j];
           end
         end
-        if (present && s6_ok) begin
-          neg = neg ^ s5_inv_q[k];
-          s6_data.llr[s][k] = neg ? -LLR_W'(mag) : LLR_W'(mag);
-          s6_data.hard[s][k] = hard ^ s5_inv_q[k];
+        if (present && s7_ok) begin
+          neg = neg ^ s6_inv_q[k];
+          s7_data.llr[s][k] = neg ? -LLR_W'(mag) : LLR_W'(mag);
+          s7_data.hard[s][k] = hard ^ s6_inv_q[k];
         end
       end
     end
@@ -574,16 +696,16 @@ module dmd_llr
     if (!rst_n) begin
       llr_out_valid <= 1'b0;
     end else begin
-      llr_out_valid <= s5_valid_q;
+      llr_out_valid <= s6_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s5_valid_q) begin
-      llr_out_rec.tag        <= s5_tag_q;
-      llr_out_rec.data       <= s6_data;
-      llr_out_rec.sat_count  <= s6_ok ? popcount(s5_sat_flags_q) : '0;
-      llr_out_rec.clip_count <= s6_ok ? s5_clip_count_q : '0;
+    if (s6_valid_q) begin
+      llr_out_rec.tag        <= s6_tag_q;
+      llr_out_rec.data       <= s7_data;
+      llr_out_rec.sat_count  <= s7_ok ? popcount(s6_sat_flags_q) : '0;
+      llr_out_rec.clip_count <= s7_ok ? s6_clip_count_q : '0;
     end
   end
 

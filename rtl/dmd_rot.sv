@@ -53,7 +53,8 @@ module dmd_rot
   logic                              s1_valid_q;
   slot_meta_t                        s1_meta_q;
   lattice_t                          s1_lat_q;
-  cpx16_t     [    NRX-1:0]          s1_y_q;
+  // One copy of y per position keeps the multiplier input fanout low
+  cpx16_t     [NSS_MAX-1:0][NRX-1:0] s1_y_q;
   qh_t        [NSS_MAX-1:0][NRX-1:0] s1_qh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,7 +69,7 @@ module dmd_rot
     if (vin_rot_meta.valid) begin
       s1_meta_q <= vin_rot_meta;
       s1_lat_q  <= vin_rot_entry.lat;
-      s1_y_q    <= vin_rot_y;
+      s1_y_q    <= {NSS_MAX{vin_rot_y}};
       s1_qh_q   <= vin_rot_entry.qh;
     end
   end
@@ -96,10 +97,10 @@ module dmd_rot
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int r = 0; r < NRX; r++) begin
-        s2_pp[p][r].rr = half_products(s1_qh_q[p][r].re, s1_y_q[r].re);
-        s2_pp[p][r].ii = half_products(s1_qh_q[p][r].im, s1_y_q[r].im);
-        s2_pp[p][r].ri = half_products(s1_qh_q[p][r].re, s1_y_q[r].im);
-        s2_pp[p][r].ir = half_products(s1_qh_q[p][r].im, s1_y_q[r].re);
+        s2_pp[p][r].rr = half_products(s1_qh_q[p][r].re, s1_y_q[p][r].re);
+        s2_pp[p][r].ii = half_products(s1_qh_q[p][r].im, s1_y_q[p][r].im);
+        s2_pp[p][r].ri = half_products(s1_qh_q[p][r].re, s1_y_q[p][r].im);
+        s2_pp[p][r].ir = half_products(s1_qh_q[p][r].im, s1_y_q[p][r].re);
       end
     end
   end

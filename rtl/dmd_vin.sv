@@ -55,8 +55,9 @@ module dmd_vin
 );
 
   localparam int KPAR_MAX = 8;
-  localparam int SCALE_HALF = SCALE_W / 2;
-  localparam int PP_W = INV_W + SCALE_HALF;
+  localparam int SCALE_DIGIT = 2;
+  localparam int SCALE_DIGITS = SCALE_W / SCALE_DIGIT;
+  localparam int PP_W = INV_W + SCALE_DIGIT;
 
   // Error records travel with the smallest legal mode
   localparam dmode_t DMODE_ERROR = '{nss: NSS_W'(1), k: K_W'(1), m: '0, ped_shift: '0};
@@ -264,18 +265,17 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   // Stage 2: store address, factor partial products
   // ---------------------------------------------------------------------------
-  logic                               s2_valid_q;
-  logic                               s2_second_q;
-  logic                               s2_two_slot_q;
-  logic                               s2_read_q;
-  vtag_t                              s2_tag_q;
-  dmode_t                             s2_dmode_q;
-  logic   [      PP_W-1:0]            s2_factor_lo_q;
-  logic   [      PP_W-1:0]            s2_factor_hi_q;
-  logic   [    CLIP_W-1:0]            s2_clip_q;
-  logic   [LABEL_BITS-1:0][MAP_W-1:0] s2_label_map_q;
-  logic   [LABEL_BITS-1:0]            s2_label_inv_q;
-  cpx16_t [       NRX-1:0]            s2_y_q;
+  logic                                 s2_valid_q;
+  logic                                 s2_second_q;
+  logic                                 s2_two_slot_q;
+  logic                                 s2_read_q;
+  vtag_t                                s2_tag_q;
+  dmode_t                               s2_dmode_q;
+  logic   [SCALE_DIGITS-1:0][ PP_W-1:0] s2_factor_pp_q;
+  logic   [      CLIP_W-1:0]            s2_clip_q;
+  logic   [  LABEL_BITS-1:0][MAP_W-1:0] s2_label_map_q;
+  logic   [  LABEL_BITS-1:0]            s2_label_inv_q;
+  cpx16_t [         NRX-1:0]            s2_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,21 +295,37 @@ module dmd_vin
       s2_read_q        <= s1_read_q;
       s2_tag_q         <= s1_tag_q;
       s2_dmode_q       <= s1_dmode_q;
-      s2_factor_lo_q   <= s1_n0_inv_q * s1_scale_q[SCALE_HALF-1:0];
-      s2_factor_hi_q   <= s1_n0_inv_q * s1_scale_q[SCALE_W-1:SCALE_HALF];
-      s2_clip_q        <= s1_clip_q;
-      s2_label_map_q   <= s1_label_map_q;
-      s2_label_inv_q   <= s1_label_inv_q;
-      s2_y_q           <= s1_y_q;
+      for (int d = 0; d < SCALE_DIGITS; d++) begin
+        s2_factor_pp_q[d] <= s1_n0_inv_q * s1_scale_q[d*SCALE_DIGIT+:SCALE_DIGIT];
+      end
+      s2_clip_q      <= s1_clip_q;
+      s2_label_map_q <= s1_label_map_q;
+      s2_label_inv_q <= s1_label_inv_q;
+      s2_y_q         <= s1_y_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 3: store data arrives, slot to the rotation
   // ---------------------------------------------------------------------------
-  logic       s3_valid_q;
-  logic       s3_read_q;
-  slot_meta_t s3_meta_q;
+  logic                      s3_valid_q;
+  logic                      s3_read_q;
+  slot_meta_t                s3_meta_q;
+  logic       [FACTOR_W-1:0] s3_factor;
+
+  // LLR factor, two levels of adds
+  always_comb begin
+    logic [FACTOR_W-1:0] level[SCALE_DIGITS];
+    for (int d = 0; d < SCALE_DIGITS; d++) begin
+      level[d] = FACTOR_W'(s2_factor_pp_q[d]) << (d * SCALE_DIGIT);
+    end
+    for (int width = SCALE_DIGITS; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    s3_factor = level[0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,8 +343,7 @@ module dmd_vin
       s3_meta_q.second <= s2_second_q;
       s3_meta_q.tag <= s2_tag_q;
       s3_meta_q.dmode <= s2_dmode_q;
-      s3_meta_q.lmode.llr_factor <= FACTOR_W'(s2_factor_lo_q) +
-          (FACTOR_W'(s2_factor_hi_q) << SCALE_HALF);
+      s3_meta_q.lmode.llr_factor <= s3_factor;
       s3_meta_q.lmode.clip <= s2_clip_q;
       s3_meta_q.lmode.label_map <= s2_label_map_q;
       s3_meta_q.lmode.label_inv <= s2_label_inv_q;
