@@ -19,7 +19,7 @@ module dmd_ked
     input lattice_t             ked_in_lat,
     input surv_t      [PAR-1:0] ked_in_surv,
 
-    // Lattice of the slot two cycles before its Im selection
+    // Lattice of the slot two cycles before its gather
     input lattice_t ked_in_lat_coupling,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -86,11 +86,13 @@ module dmd_ked
 
   // Re survivor, father terms of later positions held exact
   typedef struct packed {
-    surv_t                          rec;
-    logic [LVL_W-1:0]               re_level;
-    logic [PTR_W-1:0]               ptr;
-    logic [K_MAX-1:0][LVL_W-1:0]    im_level;
-    logic [NCPL-1:0][1:0][CX_W-1:0] cx;
+    surv_t                           rec;
+    logic [LVL_W-1:0]                re_level;
+    logic [PTR_W-1:0]                ptr;
+    logic [K_MAX-1:0][LVL_W-1:0]     im_level;
+    logic [NCPL-1:0][1:0][CX_W-1:0]  cx;
+    logic                            re_negative;
+    logic [NCPL-1:0][1:0][MUL_W-1:0] term;
   } resurv_t;
 
   typedef logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] pen_set_t;
@@ -152,7 +154,6 @@ module dmd_ked
   logic [NGEN-1:0][RO_W-1:0] gen_r;
   logic [NGEN-1:0][NODD-1:0][MUL_W-1:0] gen_mult;
   logic [NODD-1:0][MUL_W-1:0] diag_e3_q;
-  logic [NODD-1:0][MUL_W-1:0] diag_e4_q;
 
   always_comb begin
     gen_r[0] = RO_W'(ked_in_lat.rdiag[POS]);
@@ -174,7 +175,6 @@ module dmd_ked
 
   always_ff @(posedge clk) begin
     diag_e3_q <= gen_mult[0];
-    diag_e4_q <= diag_e3_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -203,7 +203,6 @@ module dmd_ked
           .enum_in_k     (ctl_d[2].k),
           .enum_in_shift (ctl_d[2].shift),
           .enum_in_mult  (gen_mult[0]),
-          .enum_e3_mult  (diag_e3_q),
           .enum_e6_valid (rec_d[6][j].valid),
           .enum_e6_ped   ((axis == 0) ? rec_d[6][j].ped : '0),
           .enum_e6_bypass(ctl_d[6].bypass),
@@ -231,7 +230,7 @@ module dmd_ked
 
   assign ked_zfl_bits  = ctl_d[3].bits;
   assign ked_zfl_shift = ctl_d[3].shift;
-  assign ked_zfl_mult  = diag_e4_q;
+  assign ked_zfl_mult  = diag_e3_q;
 
   // ---------------------------------------------------------------------------
   // Re selection
@@ -256,14 +255,17 @@ module dmd_ked
     // The root's own Re list is the survivor list; the second slot takes its tail
     always_comb begin
       for (int n = 0; n < PAR; n++) begin
-        int rank;
+        int   rank;
+        logic fits;
         rank = n + (ctl_gather.second ? PAR : 0);
+        fits = rank < K_MAX;
+        if (!fits) rank = 0;
         if (ctl_gather.re_zf || ctl_gather.bypass) begin
           re_key[n] = parent_d[0][n].re_key[0];
           re_src[n] = make_src(ctl_gather.second, SRC_PAR_W'(n), '0);
         end else begin
-          re_key[n] = (rank < K_MAX) ? parent_d[ctl_gather.second?1 : 0][0].re_key[rank] : '1;
-          re_src[n] = make_src(1'b0, '0, (rank < K_MAX) ? SRC_RANK_W'(rank) : '0);
+          re_key[n] = fits ? parent_d[ctl_gather.second?1 : 0][0].re_key[rank] : KEY_NONE;
+          re_src[n] = make_src(1'b0, '0, SRC_RANK_W'(rank));
         end
       end
     end
@@ -308,6 +310,23 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
+  // Coupling multiples of the slot, from its gather to its update
+  // ---------------------------------------------------------------------------
+  logic [NCPL-1:0][1:0][NODD-1:0][MUL_W-1:0] cpl_d[LAT_SEL+2];
+
+  always_comb begin
+    cpl_d[0] = '0;
+    for (int i = 0; i < POS; i++) begin
+      cpl_d[0][i][0] = gen_mult[1+2*i];
+      cpl_d[0][i][1] = gen_mult[2+2*i];
+    end
+  end
+
+  for (genvar d = 1; d <= LAT_SEL + 1; d++) begin : g_cpl
+    always_ff @(posedge clk) cpl_d[d] <= cpl_d[d-1];
+  end
+
+  // ---------------------------------------------------------------------------
   // Im gather
   // ---------------------------------------------------------------------------
   parent_t [1:0][PAR-1:0] gather_slot;
@@ -326,6 +345,8 @@ module dmd_ked
       parent_t parent;
       // verilator lint_on UNUSEDSIGNAL
       logic [PED_W:0] sum;
+      logic [LVL_W-1:0] re_level;
+      logic [4:0] re_index;
       slot = re_src[n][SRC_W-1];
       list = int'(re_src[n][SRC_RANK_W+:SRC_PAR_W]);
       rank = int'(re_src[n][SRC_RANK_W-1:0]);
@@ -336,9 +357,14 @@ module dmd_ked
       resurv_g_q[n].re_level <= parent.re_level[rank];
       resurv_g_q[n].ptr      <= {slot, SRC_PAR_W'(list)};
       resurv_g_q[n].im_level <= parent.im_level;
+      re_level = parent.re_level[rank];
+      re_index = 5'(((re_level[LVL_W-1] ? -re_level : re_level) - LVL_W'(1)) >> 1);
+      resurv_g_q[n].re_negative <= re_level[LVL_W-1];
       for (int i = 0; i < NCPL; i++) begin
-        resurv_g_q[n].cx[i][0] <= CX_W'($signed(parent.rec.c[i][0]));
-        resurv_g_q[n].cx[i][1] <= CX_W'($signed(parent.rec.c[i][1]));
+        resurv_g_q[n].cx[i][0]   <= CX_W'($signed(parent.rec.c[i][0]));
+        resurv_g_q[n].cx[i][1]   <= CX_W'($signed(parent.rec.c[i][1]));
+        resurv_g_q[n].term[i][0] <= cpl_d[0][i][0][re_index];
+        resurv_g_q[n].term[i][1] <= cpl_d[0][i][1][re_index];
       end
       for (int r = 0; r < K_MAX; r++) begin
         sum = {1'b0, re_key[n][PED_W-1:0]} + {1'b0, parent.im_inc[r]};
@@ -389,21 +415,6 @@ module dmd_ked
     end
   end
 
-  // Coupling multiples of this slot, at the Im selection input and at the update
-  logic [NCPL-1:0][1:0][NODD-1:0][MUL_W-1:0] cpl_d[LAT_SEL+1];
-
-  always_comb begin
-    cpl_d[0] = '0;
-    for (int i = 0; i < POS; i++) begin
-      cpl_d[0][i][0] = gen_mult[1+2*i];
-      cpl_d[0][i][1] = gen_mult[2+2*i];
-    end
-  end
-
-  for (genvar d = 1; d <= LAT_SEL; d++) begin : g_cpl
-    always_ff @(posedge clk) cpl_d[d] <= cpl_d[d-1];
-  end
-
   // Exact c - r a for a signed odd level, one add
   function automatic logic signed [CX_W-1:0] remove(input logic signed [CX_W-1:0] value,
                                                     input logic [NODD-1:0][MUL_W-1:0] table_in,
@@ -426,12 +437,12 @@ module dmd_ked
     if (!ctl_im.bypass) begin
       for (int n = 0; n < PAR; n++) begin
         for (int i = 0; i < POS; i++) begin
-          resurv_d[1][n].cx[i][0] <= remove(
-              resurv_g_q[n].cx[i][0], cpl_d[0][i][0], resurv_g_q[n].re_level
-          );
-          resurv_d[1][n].cx[i][1] <= remove(
-              resurv_g_q[n].cx[i][1], cpl_d[0][i][1], resurv_g_q[n].re_level
-          );
+          for (int part = 0; part < 2; part++) begin
+            logic signed [CX_W-1:0] term;
+            term = CX_W'($signed(resurv_g_q[n].term[i][part]));
+            resurv_d[1][n].cx[i][part] <= resurv_g_q[n].re_negative ?
+                resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
+          end
         end
       end
     end
@@ -476,7 +487,10 @@ module dmd_ked
       logic slot;
       int list;
       int rank;
+      // verilator lint_off UNUSEDSIGNAL
+      // The Re term was removed before the update.
       resurv_t resurv;
+      // verilator lint_on UNUSEDSIGNAL
       logic [LVL_W-1:0] im_level;
       surv_t out;
       logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
@@ -494,8 +508,9 @@ module dmd_ked
         out.sym[POS][0] = resurv.re_level;
         out.sym[POS][1] = im_level;
         for (int i = 0; i < POS; i++) begin
-          out.c[i][0] = saturate(remove(resurv.cx[i][0], cpl_d[LAT_SEL][i][1], LVL_W'(-im_level)));
-          out.c[i][1] = saturate(remove(resurv.cx[i][1], cpl_d[LAT_SEL][i][0], im_level));
+          out.c[i][0] =
+              saturate(remove(resurv.cx[i][0], cpl_d[LAT_SEL+1][i][1], LVL_W'(-im_level)));
+          out.c[i][1] = saturate(remove(resurv.cx[i][1], cpl_d[LAT_SEL+1][i][0], im_level));
         end
       end
       ked_out_surv[n] <= out;

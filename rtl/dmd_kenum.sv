@@ -18,9 +18,6 @@ module dmd_kenum
     input logic [SH_W-1:0]            enum_in_shift,
     input logic [NODD-1:0][MUL_W-1:0] enum_in_mult,
 
-    // Diagonal multiples again, cycle 3
-    input logic [NODD-1:0][MUL_W-1:0] enum_e3_mult,
-
     // Parent PED and pass-through flag, cycle 6
     input logic             enum_e6_valid,
     input logic [PED_W-1:0] enum_e6_ped,
@@ -42,7 +39,6 @@ module dmd_kenum
   localparam int DIFF_W = MUL_W + 2;
   localparam int M_W16 = 16;
   localparam int SQ_W = 2 * M_W16;
-  localparam int MIR_W = LVL_W + 2;
 
   // An invalid key is all ones, so every list stays sorted over its whole key
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
@@ -64,76 +60,108 @@ module dmd_kenum
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cycle 2: comparisons of |c| with m r, count, children
+  // Child table: mirrored level of rank k for each bit count and slice count
   // ---------------------------------------------------------------------------
-  logic                    sign;
-  logic        [  C_W-2:0] folded;
-  logic        [ NMUL-1:0] therm;
-  logic        [      5:0] count;
-  logic        [      6:0] levels;
-  logic        [      6:0] half;
-  logic        [      5:0] pairs;
-  logic                    odd_count;
-  logic        [      6:0] outward;
-  logic        [      6:0] inward;
-  logic        [      6:0] first_side;
-  logic        [      6:0] second_side;
-  logic        [      6:0] shorter;
-  logic signed [MIR_W-1:0] first_level;
-  logic signed [MIR_W-1:0] child_level [K_MAX];
-  logic        [K_MAX-1:0] child_ok;
-  logic        [    C_W:0] mag;
+  typedef struct packed {
+    logic                    negative;
+    logic [4:0]              index;
+    logic signed [LVL_W-1:0] level;
+  } child_t;
+
+  typedef child_t [BITS_MAX:0][NMUL-1:0][K_MAX-1:0] child_rom_t;
+
+  // Count n of thresholds below |c| gives the first level 2 (n >> 1) + 1, and
+  // an odd n means the second child lies further out. Ranks past the level
+  // count repeat the first level.
+  function automatic child_rom_t build_children();
+    child_rom_t rom;
+    for (int code = 0; code <= BITS_MAX; code++) begin
+      for (int n = 0; n < NMUL; n++) begin
+        for (int k = 0; k < K_MAX; k++) begin
+          int bits;
+          int levels;
+          int first;
+          int outward;
+          int inward;
+          int first_side;
+          int second_side;
+          int shorter;
+          int step;
+          int level;
+          bit on_first;
+          bit goes_out;
+          bits        = (code == 0) ? 1 : code;
+          levels      = 1 << bits;
+          first       = 2 * (n / 2) + 1;
+          outward     = levels / 2 - 1 - n / 2;
+          inward      = levels / 2 + n / 2;
+          first_side  = (n % 2 == 1) ? outward : inward;
+          second_side = (n % 2 == 1) ? inward : outward;
+          shorter     = (first_side < second_side) ? first_side : second_side;
+          if (k <= 2 * shorter) begin
+            step     = (k + 1) / 2;
+            on_first = (k % 2) == 1;
+          end else begin
+            step     = k - shorter;
+            on_first = first_side > second_side;
+          end
+          goes_out = on_first ? (n % 2 == 1) : (n % 2 == 0);
+          level    = goes_out ? first + 2 * step : first - 2 * step;
+          if (k == 0 || k >= levels || n >= levels) level = first;
+          rom[code][n][k].negative = level < 0;
+          rom[code][n][k].index    = 5'(((level < 0 ? -level : level) - 1) / 2);
+          rom[code][n][k].level    = LVL_W'(level);
+        end
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam child_rom_t CHILD_ROM = build_children();
+
+  // ---------------------------------------------------------------------------
+  // Cycle 2: comparisons of |c| with m r, children and their multiples
+  // ---------------------------------------------------------------------------
+  logic             sign;
+  logic [  C_W-2:0] folded;
+  logic [   NMUL:0] therm;
+  logic [ NMUL-1:0] edge_at;
+  logic [      5:0] count;
+  logic [      6:0] levels;
+  logic [    C_W:0] mag;
+  logic [K_MAX-1:0] child_ok;
 
   assign sign   = enum_in_c[C_W-1];
   assign folded = sign ? ~enum_in_c[C_W-2:0] : enum_in_c[C_W-2:0];
   assign mag    = sign ? (C_W + 1)'(-$signed(enum_in_c)) : (C_W + 1)'(enum_in_c);
   assign levels = 7'd1 << enum_in_bits;
-  assign half   = levels >> 1;
 
   always_comb begin
-    therm[0] = 1'b1;
+    therm[0]    = 1'b1;
+    therm[NMUL] = 1'b0;
     for (int m = 1; m < NMUL; m++) begin
       therm[m] = (MUL_W'(folded) >= multiple(enum_in_mult, m)) && (7'(m) < levels);
     end
   end
 
-  // The thermometer is monotone, so its length is found by a binary search
+  // The thermometer is monotone, so its one edge encodes the count
   always_comb begin
     count = '0;
-    for (int b = 5; b >= 0; b--) begin
-      if (therm[count|6'(1<<b)]) count = count | 6'(1 << b);
+    for (int m = 0; m < NMUL; m++) begin
+      edge_at[m] = therm[m] && !therm[m+1];
+      if (edge_at[m]) count = count | 6'(m);
     end
   end
-
-  assign pairs       = count >> 1;
-  assign odd_count   = count[0];
-  assign first_level = MIR_W'(2 * pairs + 1);
-  assign outward     = half - 7'd1 - 7'(pairs);
-  assign inward      = half + 7'(pairs);
-  assign first_side  = odd_count ? outward : inward;
-  assign second_side = odd_count ? inward : outward;
-  assign shorter     = (first_side < second_side) ? first_side : second_side;
 
   always_comb begin
     for (int k = 0; k < K_MAX; k++) begin
-      logic [6:0] step;
-      logic       on_first;
-      logic       goes_out;
-      if (7'(k) <= 7'(2 * shorter)) begin
-        step     = 7'((k + 1) >> 1);
-        on_first = (k % 2) == 1;
-      end else begin
-        step     = 7'(k) - shorter;
-        on_first = first_side > second_side;
-      end
-      goes_out       = on_first ? odd_count : !odd_count;
-      child_ok[k]    = enum_in_valid && (7'(k) < levels) && (K_W'(k) < enum_in_k);
-      child_level[k] = goes_out ? first_level + MIR_W'(2 * step) : first_level - MIR_W'(2 * step);
-      if (k == 0 || !child_ok[k]) child_level[k] = first_level;
+      child_ok[k] = enum_in_valid && (7'(k) < levels) && (K_W'(k) < enum_in_k);
     end
   end
 
-  logic signed [MIR_W-1:0] level_e3_q [K_MAX];
+  logic        [MUL_W-1:0] product_e3_q  [K_MAX];
+  logic        [K_MAX-1:0] negative_e3_q;
+  logic signed [LVL_W-1:0] level_e3_q    [K_MAX];
   logic        [K_MAX-1:0] ok_e3_q;
   logic                    sign_e3_q;
   logic        [    C_W:0] mag_e3_q;
@@ -141,7 +169,13 @@ module dmd_kenum
   logic        [ SH_W-1:0] shift_e3_q;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < K_MAX; k++) level_e3_q[k] <= child_level[k];
+    for (int k = 0; k < K_MAX; k++) begin
+      child_t child;
+      child = CHILD_ROM[enum_in_bits][count][k];
+      product_e3_q[k]  <= enum_in_mult[child.index];
+      negative_e3_q[k] <= child.negative;
+      level_e3_q[k]    <= child.level;
+    end
     ok_e3_q    <= child_ok;
     sign_e3_q  <= sign;
     mag_e3_q   <= mag;
@@ -153,31 +187,32 @@ module dmd_kenum
   assign enum_out_mag   = mag_e3_q;
 
   // ---------------------------------------------------------------------------
-  // Cycle 3: exact |c - r a| of every child
+  // Cycle 3: exact |c - r a| of every child, scaled
   // ---------------------------------------------------------------------------
-  logic [ABS_W-1:0] abs_e4_q[K_MAX];
-  logic [LVL_W-1:0] level_e4_q[K_MAX];
+  logic [ABS_W-1:0] abs_e4_q       [K_MAX];
+  logic [LVL_W-1:0] level_e4_q     [K_MAX];
   logic [K_MAX-1:0] ok_e4_q;
-  logic [SH_W-1:0] shift_e4_q;
+  logic             odd_shift_e4_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K_MAX; k++) begin
-      logic [MIR_W-1:0] level_mag;
-      logic signed [DIFF_W-1:0] product;
-      logic signed [DIFF_W-1:0] near;
+      logic signed [DIFF_W-1:0] below;
       // verilator lint_off UNUSEDSIGNAL
-      // The top bits of the far side are never needed, it is at most r.
-      logic signed [DIFF_W-1:0] far;
+      // The far side is at most r, so its top bits are never needed.
+      logic signed [DIFF_W-1:0] above;
       // verilator lint_on UNUSEDSIGNAL
-      level_mag = level_e3_q[k][MIR_W-1] ? MIR_W'(-level_e3_q[k]) : MIR_W'(level_e3_q[k]);
-      product = DIFF_W'(enum_e3_mult[5'((level_mag-MIR_W'(1))>>1)]);
-      near = level_e3_q[k][MIR_W-1] ? DIFF_W'(mag_e3_q) + product : DIFF_W'(mag_e3_q) - product;
-      far = product - DIFF_W'(mag_e3_q);
-      abs_e4_q[k]   <= (!level_e3_q[k][MIR_W-1] && near[DIFF_W-1]) ? ABS_W'(far) : ABS_W'(near);
-      level_e4_q[k] <= sign_e3_q ? LVL_W'(-level_e3_q[k]) : LVL_W'(level_e3_q[k]);
+      logic        [ ABS_W-1:0] distance;
+      // A child below zero is always further than c, so one sum serves it
+      below = DIFF_W'(mag_e3_q) - DIFF_W'(product_e3_q[k]);
+      above = DIFF_W'(product_e3_q[k]) - DIFF_W'(mag_e3_q);
+      if (negative_e3_q[k]) distance = ABS_W'(DIFF_W'(mag_e3_q) + DIFF_W'(product_e3_q[k]));
+      else if (below[DIFF_W-1]) distance = ABS_W'(above);
+      else distance = ABS_W'(below);
+      abs_e4_q[k]   <= distance >> (shift_e3_q >> 1);
+      level_e4_q[k] <= sign_e3_q ? -level_e3_q[k] : level_e3_q[k];
     end
-    ok_e4_q    <= ok_e3_q;
-    shift_e4_q <= shift_e3_q;
+    ok_e4_q        <= ok_e3_q;
+    odd_shift_e4_q <= shift_e3_q[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -192,11 +227,9 @@ module dmd_kenum
   logic             odd_shift_e6_q;
 
   for (genvar k = 0; k < K_MAX; k++) begin : g_square
-    logic [ABS_W-1:0] scaled;
     logic [M_W16-1:0] clamped;
 
-    assign scaled  = abs_e4_q[k] >> (shift_e4_q >> 1);
-    assign clamped = (|scaled[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : scaled[M_W16-1:0];
+    assign clamped = (|abs_e4_q[k][ABS_W-1:M_W16]) ? {M_W16{1'b1}} : abs_e4_q[k][M_W16-1:0];
 
     dmd_sqr #(
         .IN_W(M_W16)
@@ -212,7 +245,7 @@ module dmd_kenum
     level_e6_q <= level_e5_q;
     ok_e5_q    <= ok_e4_q;
     ok_e6_q    <= ok_e5_q;
-    odd_shift_e5_q <= shift_e4_q[0];
+    odd_shift_e5_q <= odd_shift_e4_q;
     odd_shift_e6_q <= odd_shift_e5_q;
   end
 

@@ -27,7 +27,7 @@ module dmd_stage
   localparam int POS = NSS_MAX - STAGE;
   localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
-  localparam int T_COUPLING = LAT_ENUM + LAT_RE + LAT_GATHER - 2;
+  localparam int T_COUPLING = LAT_ENUM + LAT_RE - 2;
   localparam int NODD = 32;
   localparam int MUL_W = RO_W + 6;
 
@@ -106,7 +106,7 @@ module dmd_stage
           .zfl_in_mag  (zfl_mag[j][axis]),
           .zfl_in_bits (zfl_bits),
           .zfl_in_shift(zfl_shift),
-          .zfl_e4_mult (zfl_mult),
+          .zfl_e3_mult (zfl_mult),
           .zfl_e7_inc  (zfl_inc[j][axis]),
           .zfl_out_pen (zfl_pen[j][axis])
       );

@@ -16,8 +16,8 @@ module dmd_zfl
     input logic [     2:0] zfl_in_bits,
     input logic [SH_W-1:0] zfl_in_shift,
 
-    // Diagonal multiples, cycle 4
-    input logic [NODD-1:0][MUL_W-1:0] zfl_e4_mult,
+    // Diagonal multiples, cycle 3
+    input logic [NODD-1:0][MUL_W-1:0] zfl_e3_mult,
 
     // Increment of the best child, cycle 7
     input logic [PED_W-1:0] zfl_e7_inc,
@@ -26,93 +26,142 @@ module dmd_zfl
     output logic [BITS_MAX-1:0][PED_W-1:0] zfl_out_pen
 );
 
-  localparam int MIR_W = LVL_W + 2;
   localparam int ABS_W = MUL_W;
   localparam int DIFF_W = MUL_W + 2;
   localparam int M_W16 = 16;
   localparam int SQ_W = 2 * M_W16;
+  localparam int NMUL = 2 * NODD;
 
   // ---------------------------------------------------------------------------
-  // Cycle 3: nearest flipped level on each side of the best child's run
+  // Flip table: nearest levels with label bit j flipped, on both sides of the
+  // run of equal bit values that holds the best child
   // ---------------------------------------------------------------------------
-  logic signed [   MIR_W-1:0] left_e4_q     [BITS_MAX];
-  logic signed [   MIR_W-1:0] right_e4_q    [BITS_MAX];
-  logic        [BITS_MAX-1:0] left_ok_e4_q;
-  logic        [BITS_MAX-1:0] right_ok_e4_q;
-  logic        [BITS_MAX-1:0] bit_on_e4_q;
-  logic        [       C_W:0] mag_e4_q;
-  logic        [    SH_W-1:0] shift_e4_q;
+  typedef struct packed {
+    logic       on;
+    logic       left_ok;
+    logic       left_negative;
+    logic [4:0] left_index;
+    logic       right_ok;
+    logic       right_negative;
+    logic [4:0] right_index;
+  } flip_t;
+
+  typedef flip_t [BITS_MAX:0][NMUL-1:0][BITS_MAX-1:0] flip_rom_t;
+
+  // Gray bit q of index i is floor((i + 2^q) / 2^(q+1)) mod 2, so its runs
+  // start where i + 2^q is a multiple of 2^(q+1). Mirroring keeps the runs.
+  function automatic flip_rom_t build_flips();
+    flip_rom_t rom;
+    for (int bits = 0; bits <= BITS_MAX; bits++) begin
+      for (int n = 0; n < NMUL; n++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          int levels;
+          int first_index;
+          int q;
+          int run;
+          int low;
+          int high;
+          int left;
+          int right;
+          rom[bits][n][j] = '0;
+          if (j >= bits) continue;
+          levels                         = 1 << bits;
+          first_index                    = levels / 2 + n / 2;
+          q                              = bits - 1 - j;
+          run                            = 1 << q;
+          low                            = ((first_index + run) / (2 * run)) * (2 * run) - run;
+          high                           = low + 2 * run - 1;
+          left                           = 2 * (low - 1) - (levels - 1);
+          right                          = 2 * (high + 1) - (levels - 1);
+          rom[bits][n][j].on             = 1'b1;
+          rom[bits][n][j].left_ok        = low > 0;
+          rom[bits][n][j].left_negative  = left < 0;
+          rom[bits][n][j].left_index     = 5'((((left < 0) ? -left : left) - 1) / 2);
+          rom[bits][n][j].right_ok       = high < levels - 1;
+          rom[bits][n][j].right_negative = right < 0;
+          rom[bits][n][j].right_index    = 5'((((right < 0) ? -right : right) - 1) / 2);
+          if (low <= 0) rom[bits][n][j].left_index = '0;
+          if (high >= levels - 1) rom[bits][n][j].right_index = '0;
+        end
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam flip_rom_t FLIP_ROM = build_flips();
+
+  // ---------------------------------------------------------------------------
+  // Cycle 3: multiples of both candidates
+  // ---------------------------------------------------------------------------
+  logic [   MUL_W-1:0] left_e4_q      [BITS_MAX];
+  logic [   MUL_W-1:0] right_e4_q     [BITS_MAX];
+  logic [BITS_MAX-1:0] left_neg_e4_q;
+  logic [BITS_MAX-1:0] right_neg_e4_q;
+  logic [BITS_MAX-1:0] left_ok_e4_q;
+  logic [BITS_MAX-1:0] right_ok_e4_q;
+  logic [BITS_MAX-1:0] bit_on_e4_q;
+  logic [       C_W:0] mag_e4_q;
+  logic [    SH_W-1:0] shift_e4_q;
 
   always_ff @(posedge clk) begin
-    logic [7:0] levels;
-    logic [7:0] first_index;
-    levels      = 8'd1 << zfl_in_bits;
-    first_index = (levels >> 1) + 8'(zfl_in_count >> 1);
     for (int j = 0; j < BITS_MAX; j++) begin
-      logic [2:0] b;
-      logic signed [9:0] run_size;
-      logic signed [9:0] low;
-      logic signed [9:0] high;
-      b = 3'(zfl_in_bits - 3'd1 - 3'(j));
-      run_size = 10'sd1 <<< b;
-      low = ((($signed({2'b0, first_index}) + run_size) >>> (b + 3'd1)) <<< (b + 3'd1)) - run_size;
-      high = low + (run_size <<< 1) - 10'sd1;
-      bit_on_e4_q[j] <= 3'(j) < zfl_in_bits;
-      left_ok_e4_q[j] <= low > 10'sd0;
-      right_ok_e4_q[j] <= high < $signed({2'b0, levels}) - 10'sd1;
-      left_e4_q[j] <= MIR_W'(10'sd2 * (low - 10'sd1) - ($signed({2'b0, levels}) - 10'sd1));
-      right_e4_q[j] <= MIR_W'(10'sd2 * (high + 10'sd1) - ($signed({2'b0, levels}) - 10'sd1));
+      flip_t flip;
+      flip = FLIP_ROM[zfl_in_bits][zfl_in_count][j];
+      left_e4_q[j]      <= zfl_e3_mult[flip.left_index];
+      right_e4_q[j]     <= zfl_e3_mult[flip.right_index];
+      left_neg_e4_q[j]  <= flip.left_negative;
+      right_neg_e4_q[j] <= flip.right_negative;
+      left_ok_e4_q[j]   <= flip.left_ok;
+      right_ok_e4_q[j]  <= flip.right_ok;
+      bit_on_e4_q[j]    <= flip.on;
     end
     mag_e4_q   <= zfl_in_mag;
     shift_e4_q <= zfl_in_shift;
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 4: exact distances of both candidates
+  // Cycle 4: exact distances of both candidates, scaled
   // ---------------------------------------------------------------------------
-  function automatic logic [ABS_W-1:0] distance(input logic signed [MIR_W-1:0] level,
-                                                input logic [C_W:0] mag,
-                                                input logic [NODD-1:0][MUL_W-1:0] table_in);
-    logic [MIR_W-1:0] level_mag;
-    logic signed [DIFF_W-1:0] product;
-    logic signed [DIFF_W-1:0] near;
+  function automatic logic [ABS_W-1:0] distance(input logic [MUL_W-1:0] product,
+                                                input logic negative, input logic [C_W:0] mag,
+                                                input logic [SH_W-1:0] shift);
+    logic signed [DIFF_W-1:0] below;
     // verilator lint_off UNUSEDSIGNAL
-    // The top bits of the far side are never needed, it is at most r.
-    logic signed [DIFF_W-1:0] far;
+    // The far side is at most r, so its top bits are never needed.
+    logic signed [DIFF_W-1:0] above;
     // verilator lint_on UNUSEDSIGNAL
-    level_mag = level[MIR_W-1] ? MIR_W'(-level) : MIR_W'(level);
-    product   = DIFF_W'(table_in[5'((level_mag-MIR_W'(1))>>1)]);
-    near      = level[MIR_W-1] ? DIFF_W'(mag) + product : DIFF_W'(mag) - product;
-    far       = product - DIFF_W'(mag);
-    distance  = (!level[MIR_W-1] && near[DIFF_W-1]) ? ABS_W'(far) : ABS_W'(near);
+    logic        [ ABS_W-1:0] value;
+    below = DIFF_W'(mag) - DIFF_W'(product);
+    above = DIFF_W'(product) - DIFF_W'(mag);
+    if (negative) value = ABS_W'(DIFF_W'(mag) + DIFF_W'(product));
+    else if (below[DIFF_W-1]) value = ABS_W'(above);
+    else value = ABS_W'(below);
+    return value >> (shift >> 1);
   endfunction
 
-  logic [   ABS_W-1:0] left_e5_q     [BITS_MAX];
-  logic [   ABS_W-1:0] right_e5_q    [BITS_MAX];
+  logic [   ABS_W-1:0] left_e5_q      [BITS_MAX];
+  logic [   ABS_W-1:0] right_e5_q     [BITS_MAX];
   logic [BITS_MAX-1:0] left_ok_e5_q;
   logic [BITS_MAX-1:0] right_ok_e5_q;
   logic [BITS_MAX-1:0] bit_on_e5_q;
-  logic [    SH_W-1:0] shift_e5_q;
+  logic                odd_shift_e5_q;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < BITS_MAX; j++) begin
-      left_e5_q[j]  <= distance(left_e4_q[j], mag_e4_q, zfl_e4_mult);
-      right_e5_q[j] <= distance(right_e4_q[j], mag_e4_q, zfl_e4_mult);
+      left_e5_q[j]  <= distance(left_e4_q[j], left_neg_e4_q[j], mag_e4_q, shift_e4_q);
+      right_e5_q[j] <= distance(right_e4_q[j], right_neg_e4_q[j], mag_e4_q, shift_e4_q);
     end
-    left_ok_e5_q  <= left_ok_e4_q;
-    right_ok_e5_q <= right_ok_e4_q;
-    bit_on_e5_q   <= bit_on_e4_q;
-    shift_e5_q    <= shift_e4_q;
+    left_ok_e5_q   <= left_ok_e4_q;
+    right_ok_e5_q  <= right_ok_e4_q;
+    bit_on_e5_q    <= bit_on_e4_q;
+    odd_shift_e5_q <= shift_e4_q[0];
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: scale, keep the nearer side
+  // Cycle 5: clamp, keep the nearer side
   // ---------------------------------------------------------------------------
-  function automatic logic [M_W16-1:0] scale(input logic [ABS_W-1:0] value,
-                                             input logic [SH_W-1:0] shift);
-    logic [ABS_W-1:0] scaled;
-    scaled = value >> (shift >> 1);
-    scale  = (|scaled[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : scaled[M_W16-1:0];
+  function automatic logic [M_W16-1:0] clamp(input logic [ABS_W-1:0] value);
+    return (|value[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : value[M_W16-1:0];
   endfunction
 
   logic [   M_W16-1:0] near_e6_q      [BITS_MAX];
@@ -127,8 +176,8 @@ module dmd_zfl
     for (int j = 0; j < BITS_MAX; j++) begin
       logic [M_W16-1:0] left_m;
       logic [M_W16-1:0] right_m;
-      left_m  = scale(left_e5_q[j], shift_e5_q);
-      right_m = scale(right_e5_q[j], shift_e5_q);
+      left_m  = clamp(left_e5_q[j]);
+      right_m = clamp(right_e5_q[j]);
       if (!left_ok_e5_q[j]) near_e6_q[j] <= right_m;
       else if (!right_ok_e5_q[j]) near_e6_q[j] <= left_m;
       else near_e6_q[j] <= (left_m < right_m) ? left_m : right_m;
@@ -136,7 +185,7 @@ module dmd_zfl
     bit_on_e6_q <= bit_on_e5_q;
     bit_on_e7_q <= bit_on_e6_q;
     bit_on_e8_q <= bit_on_e7_q;
-    odd_shift_e6_q <= shift_e5_q[0];
+    odd_shift_e6_q <= odd_shift_e5_q;
     odd_shift_e7_q <= odd_shift_e6_q;
     odd_shift_e8_q <= odd_shift_e7_q;
   end
