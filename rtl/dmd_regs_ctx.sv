@@ -203,7 +203,8 @@ module dmd_regs_ctx
         arm_q     <= wr_arm[0];
         arm_gen_q <= wr_arm[5:4];
       end else if (copy) begin
-        arm_q <= 1'b0;
+        arm_q     <= 1'b0;
+        arm_gen_q <= '0;
       end
     end
   end

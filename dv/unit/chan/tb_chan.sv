@@ -622,7 +622,7 @@ module tb_chan;
         chk(regs_mode_shadow[c] === words_to_mode(m_sh[c]), $sformatf("ctx %0d shadow mode", c));
         chk(regs_mode_active[c] === words_to_mode(m_act[c]), $sformatf("ctx %0d active mode", c));
         chk(regs_arm[c] == m_arm[c], $sformatf("ctx %0d ARM", c));
-        if (m_arm[c]) chk(regs_arm_gen[c] == m_arm_gen[c], $sformatf("ctx %0d ARM_GEN", c));
+        chk(regs_arm_gen[c] == m_arm_gen[c], $sformatf("ctx %0d ARM_GEN", c));
       end
       chk(regs_hold_limit == m_hold, "hold limit output");
       chk(irq == m_irq_exp, "irq");
@@ -684,6 +684,7 @@ module tb_chan;
           if (m_arm[m_ctx] && m_arm_gen[m_ctx] == 2'(m_wgen)) begin
             m_act[m_ctx] = m_sh[m_ctx];
             m_arm[m_ctx] = 0;
+            m_arm_gen[m_ctx] = '0;
           end
           m_base  = int'(sel.store[10:0]);
           m_len   = int'(sel.store[27:16]);
@@ -1349,7 +1350,7 @@ module tb_chan;
     expect_state(0, CTX_READY, 1, 0, 0, "after write");
     apb_read_expect(ctx_addr(0, O_ACTIVE_MODE), mode_word(NSS_MAX, 2, K_MAX, 0), "ACTIVE_MODE");
     apb_read_expect(ctx_addr(0, O_ACTIVE_N0), 32'd5000, "ACTIVE_N0");
-    apb_read_expect(ctx_addr(0, O_ARM), 32'h10, "ARM cleared at commit");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h0, "ARM cleared at commit");
     apb_read_expect(A_CNT0 + 12'h8, 32'd1, "CNT_WRITES");
     check_store(ctx_base(0), WLEN, "basic");
 
@@ -1374,7 +1375,7 @@ module tb_chan;
     // Generation 3 takes the mode
     push_write(0, 3, WLEN, 22);
     wait_quiet();
-    apb_read_expect(ctx_addr(0, O_ARM), 32'h30, "ARM cleared");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h0, "ARM cleared");
     apb_read_expect(ctx_addr(0, O_ACTIVE_MODE), mode_word(1, 1, 2, 0), "active taken");
     check_store(ctx_base(0), WLEN, "armed");
   endtask
