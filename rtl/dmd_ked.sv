@@ -90,6 +90,8 @@ module dmd_ked
     logic [LVL_W-1:0]                re_level;
     logic [PTR_W-1:0]                ptr;
     logic [K_MAX-1:0][LVL_W-1:0]     im_level;
+    logic [K_MAX-1:0]                im_negative;
+    logic [K_MAX-1:0][4:0]           im_index;
     logic [NCPL-1:0][1:0][CX_W-1:0]  cx;
     logic                            re_negative;
     logic [NCPL-1:0][1:0][MUL_W-1:0] term;
@@ -357,6 +359,12 @@ module dmd_ked
       resurv_g_q[n].re_level <= parent.re_level[rank];
       resurv_g_q[n].ptr      <= {slot, SRC_PAR_W'(list)};
       resurv_g_q[n].im_level <= parent.im_level;
+      for (int r = 0; r < K_MAX; r++) begin
+        logic [LVL_W-1:0] level;
+        level = parent.im_level[r];
+        resurv_g_q[n].im_negative[r] <= level[LVL_W-1];
+        resurv_g_q[n].im_index[r]    <= 5'(((level[LVL_W-1] ? -level : level) - LVL_W'(1)) >> 1);
+      end
       re_level = parent.re_level[rank];
       re_index = 5'(((re_level[LVL_W-1] ? -re_level : re_level) - LVL_W'(1)) >> 1);
       resurv_g_q[n].re_negative <= re_level[LVL_W-1];
@@ -414,17 +422,6 @@ module dmd_ked
           make_src(ctl_update.second, SRC_PAR_W'(n), '0) : im_sel_src[n];
     end
   end
-
-  // Exact c - r a for a signed odd level, one add
-  function automatic logic signed [CX_W-1:0] remove(input logic signed [CX_W-1:0] value,
-                                                    input logic [NODD-1:0][MUL_W-1:0] table_in,
-                                                    input logic [LVL_W-1:0] level);
-    logic [LVL_W-1:0] level_mag;
-    logic signed [CX_W-1:0] product;
-    level_mag = level[LVL_W-1] ? LVL_W'(-level) : level;
-    product   = CX_W'($signed(table_in[5'((level_mag-LVL_W'(1))>>1)]));
-    remove    = level[LVL_W-1] ? value + product : value - product;
-  endfunction
 
   resurv_t [PAR-1:0] resurv_d[LAT_SEL+2];
 
@@ -508,9 +505,17 @@ module dmd_ked
         out.sym[POS][0] = resurv.re_level;
         out.sym[POS][1] = im_level;
         for (int i = 0; i < POS; i++) begin
-          out.c[i][0] =
-              saturate(remove(resurv.cx[i][0], cpl_d[LAT_SEL+1][i][1], LVL_W'(-im_level)));
-          out.c[i][1] = saturate(remove(resurv.cx[i][1], cpl_d[LAT_SEL+1][i][0], im_level));
+          logic signed [CX_W-1:0] term_re;
+          logic signed [CX_W-1:0] term_im;
+          term_re = CX_W'($signed(cpl_d[LAT_SEL+1][i][0][resurv.im_index[rank]]));
+          term_im = CX_W'($signed(cpl_d[LAT_SEL+1][i][1][resurv.im_index[rank]]));
+          if (resurv.im_negative[rank]) begin
+            out.c[i][0] = saturate(resurv.cx[i][0] - term_im);
+            out.c[i][1] = saturate(resurv.cx[i][1] + term_re);
+          end else begin
+            out.c[i][0] = saturate(resurv.cx[i][0] + term_im);
+            out.c[i][1] = saturate(resurv.cx[i][1] - term_re);
+          end
         end
       end
       ked_out_surv[n] <= out;
