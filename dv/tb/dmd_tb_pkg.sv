@@ -465,6 +465,10 @@ package dmd_tb_pkg;
       return $sformatf("%s end", file_name);
     endfunction
 
+    function int program_line();
+      return position < script.size() ? script[position].line : 0;
+    endfunction
+
     function void fetch();
       while (position < script.size()) begin
         dmd_cmd cmd = script[position];
@@ -523,7 +527,7 @@ package dmd_tb_pkg;
                      RESET_WINDOW_EDGES + 1
                      ));
           first_check = 0;
-          env.note_accept(stream);
+          env.note_accept(stream, program_line());
           presenting = 0;
           position++;
         end else begin
@@ -632,6 +636,7 @@ package dmd_tb_pkg;
     longint timeout;
     longint reset_at;
     bit check_latency;
+    bit trace;
     longint min_rate_num;
     longint min_rate_den;
     longint config_vectors;
@@ -988,11 +993,12 @@ package dmd_tb_pkg;
       void'($value$plusargs("src_gap_pct=%d", src_gap_percent));
       void'($value$plusargs("watchdog=%d", timeout));
       void'($value$plusargs("reset_at=%d", reset_at));
+      trace = $test$plusargs("trace");
 
-      host = new(this, apb_vif);
-      chan = new(this, chan_vif, STREAM_CHAN, "chan.txt", seed * 3 + 1, src_gap_percent);
-      vec  = new(this, vec_vif, STREAM_VEC, "vec.txt", seed * 3 + 2, src_gap_percent);
-      sink = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
+      host  = new(this, apb_vif);
+      chan  = new(this, chan_vif, STREAM_CHAN, "chan.txt", seed * 3 + 1, src_gap_percent);
+      vec   = new(this, vec_vif, STREAM_VEC, "vec.txt", seed * 3 + 2, src_gap_percent);
+      sink  = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
 
       load_config();
       load_apb(host.script);
@@ -1035,7 +1041,8 @@ package dmd_tb_pkg;
       endcase
     endfunction
 
-    function void note_accept(stream_e stream);
+    function void note_accept(stream_e stream, int line);
+      if (trace) $display("tb: cycle %0d %s line %0d accepted", cycle, stream.name(), line);
       phase_count[stream]++;
       total_count[stream]++;
       if (stream == STREAM_VEC) begin
@@ -1050,6 +1057,8 @@ package dmd_tb_pkg;
       int index = phase_records;
       int expected_count = phase < phase_size.size() ? phase_size[phase] : 0;
       longint latency;
+      if (trace)
+        $display("tb: cycle %0d record %0d phase %0d", cycle, total_count[STREAM_REC], phase);
       phase_records++;
       phase_count[STREAM_REC]++;
       total_count[STREAM_REC]++;
