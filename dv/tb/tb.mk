@@ -31,7 +31,7 @@ TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?=
 
 # Mid-traffic resets, as CASE@CYCLE
-TB_RESETS        ?= four_ctx_throughput@3000
+TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700
 
 TB_SMALL_DEFINES := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128 \
                     +define+DMD_LLR_W=8
@@ -49,6 +49,7 @@ TOP_TESTS += top-test-default top-test-small
 top-test-default: $(TB_RUNS_DEFAULT)
 
 top-test-small: $(TB_RUNS_SMALL)
+	@test -n "$(TB_CASES_SMALL)" || { echo "tb: no reduced-build case is listed"; exit 1; }
 
 # ------------------------------------------------------------------------------
 # Case folders from the model
