@@ -27,10 +27,10 @@ module dmd_llr
   localparam int CAND_POW = 1 << LEVELS;
   localparam int HALF = CAND_POW / 2;
   localparam int MAG_W = LLR_W - 1;
-  localparam int ABS_LO_W = (PED_W + 1) / 2;
-  localparam int ABS_HI_W = PED_W - ABS_LO_W;
-  localparam int PP_LO_W = ABS_LO_W + FACTOR_W + 1;
-  localparam int PP_HI_W = ABS_HI_W + FACTOR_W;
+  // The product splits both operands in two, so each part is short
+  localparam int DIFF_PART_W = PED_W / 2;
+  localparam int FACTOR_PART_W = (FACTOR_W + 1) / 2;
+  localparam int PP_W = DIFF_PART_W + FACTOR_PART_W;
   localparam int PROD_W = PED_W + FACTOR_W + 1;
   localparam int ROUND_SH = 24;
   localparam int QUOT_W = PROD_W - ROUND_SH;
@@ -38,7 +38,8 @@ module dmd_llr
   localparam int NAT_BITS = NSS_MAX * 2 * BITS_MAX;
   localparam int SEL_J_W = $clog2(BITS_MAX);
 
-  localparam logic [PP_LO_W-1:0] ROUND_HALF = PP_LO_W'(1) << (ROUND_SH - 1);
+  // Rounding half rides in the low difference times high factor part
+  localparam logic [PP_W-1:0] ROUND_HALF = PP_W'(1) << (ROUND_SH - 1 - FACTOR_PART_W);
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -524,10 +525,9 @@ module dmd_llr
     logic [NSS_MAX-1:0][NSS_MAX-1:0]             match;
   } side_t;
 
-  logic                                                s5_valid_q;
-  side_t                                               s5_q;
-  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_LO_W-1:0] s5_pp_lo_q;
-  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PP_HI_W-1:0] s5_pp_hi_q;
+  logic                                                       s5_valid_q;
+  side_t                                                      s5_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][1:0][1:0][PP_W-1:0] s5_pp_q;
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -576,10 +576,15 @@ module dmd_llr
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
-            s5_pp_lo_q[p][a_x][j] <= PP_LO_W'(s4_diff_q.abs_diff[p][a_x][j][ABS_LO_W-1:0]) *
-                PP_LO_W'(s4_diff_q.factor[p][a_x]) + ROUND_HALF;
-            s5_pp_hi_q[p][a_x][j] <= PP_HI_W'(s4_diff_q.abs_diff[p][a_x][j][PED_W-1:ABS_LO_W]) *
-                PP_HI_W'(s4_diff_q.factor[p][a_x]);
+            for (int d = 0; d < 2; d++) begin
+              for (int f = 0; f < 2; f++) begin
+                s5_pp_q[p][a_x][j][d][f] <=
+                    PP_W'(s4_diff_q.abs_diff[p][a_x][j][d*DIFF_PART_W+:DIFF_PART_W]) *
+                    PP_W'(FACTOR_W'(s4_diff_q.factor[p][a_x] >> (f * FACTOR_PART_W)) &
+                          FACTOR_W'((1 << FACTOR_PART_W) - 1)) +
+                    (((d == 0) && (f == 1)) ? ROUND_HALF : '0);
+              end
+            end
           end
         end
       end
@@ -617,7 +622,10 @@ module dmd_llr
           logic [PROD_W-1:0] sum;
           logic [QUOT_W-1:0] quotient;
           logic              saturated;
-          sum = (PROD_W'(s5_pp_hi_q[p][a_x][j]) << ABS_LO_W) + PROD_W'(s5_pp_lo_q[p][a_x][j]);
+          sum = (PROD_W'(s5_pp_q[p][a_x][j][0][0]) +
+                 (PROD_W'(s5_pp_q[p][a_x][j][0][1]) << FACTOR_PART_W)) +
+              ((PROD_W'(s5_pp_q[p][a_x][j][1][0]) << DIFF_PART_W) +
+               (PROD_W'(s5_pp_q[p][a_x][j][1][1]) << (DIFF_PART_W + FACTOR_PART_W)));
           quotient = QUOT_W'(sum >> ROUND_SH);
           saturated = (quotient > QUOT_W'(MAG_MAX));
           s6_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s5_q.cls[p][a_x][j] == CLS_BOTH);
