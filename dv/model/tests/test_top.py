@@ -122,6 +122,7 @@ def test_malformed_write_counts():
     assert model.counters["chan"] == 6
     assert model.counters["mode"] == 2
     assert model.counters["writes"] == 7
+    assert model.counters["hold"] == 1
 
 
 def test_packet_counts_saturate():

@@ -676,29 +676,48 @@ def malformed_writes(name):
         case.wait_ready(ctx, 1)
     case.apb_post("good1_ready")
 
-    # context 0 is cut by a beat of context 1, context 2 by its next generation
+    # context 0 is cut by a beat of context 1
     case.chan_wait("good1_done")
-    case.chan_beats(0, 2, links["e"].beats(0, 2)[:9])
+    case.chan_beats(0, 2, links["e"].beats(0, 2)[:9], tlast=False)
     case.chan_write(1, 2, good["e"])
-    case.chan_beats(2, 2, links["f"].beats(2, 2)[:6])
-    case.chan_write(2, 3, good["f"])
     case.vec_wait("good1_done")
     case.vectors(0, 2, links["e"], 3)
     case.vec_wait("cut_ready")
     case.vectors(1, 2, good["e"], 4)
-    case.vectors(2, 3, good["f"], 4)
     case.vec_post("cut_done")
     case.apb_wait("good1_done")
     case.wait_ready(1, 2)
-    case.wait_ready(2, 3)
     case.apb_post("cut_ready")
 
-    # context 3: invalid K, then a range overlapping context 1, then good
+    # context 2 is cut by its next generation. The source rule needs the
+    # packet of the open generation closed first, which only a hold expiry
+    # of its tlast vector can do while the write is open.
     case.apb_wait("cut_done")
+    case.write(top.HOLD_LIMIT, 64)
+    case.apb_post("hold_on")
+    case.chan_wait("hold_on")
+    case.chan_beats(2, 2, links["f"].beats(2, 2)[:6], tlast=False)
+    case.chan_wait("gen2_held")
+    case.chan_write(2, 3, good["f"])
+    case.vec_wait("hold_on")
+    _, y = links["f"].draw(1)
+    case.vec_raw(2, 0, 2, y[0], True)
+    case.vec_post("gen2_held")
+    case.apb_wait("gen2_held")
+    case.write(top.HOLD_LIMIT, 0)
+    case.wait_ready(2, 3)
+    case.apb_post("gen3_ready")
+    case.vec_wait("gen3_ready")
+    case.vectors(2, 3, good["f"], 4)
+    case.vec_post("gen3_done")
+
+    # context 3: invalid K, then a range overlapping context 1, then good
+    case.apb_wait("gen3_done")
     case.program(3, good["g"], k=0, m=1, base=24, arm_gen=2)
     case.apb_post("bad_k_armed")
     case.chan_wait("bad_k_armed")
     case.chan_write(3, 2, links["g"])
+    case.vec_wait("gen3_done")
     case.vec_wait("bad_k_armed")
     case.vectors(3, 2, links["g"], 3)
     case.vec_post("bad_k_done")
