@@ -9,7 +9,6 @@ module tb_ksel;
   // Test size
   // ---------------------------------------------------------------------------
   localparam int SLOTS = 6000;
-  localparam int CANDS = PAR * K_MAX;
   localparam int ORDER_W = KEY_W + SRC_W;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
   localparam logic [PED_W-1:0] PED_TOP = PED_MAX;
