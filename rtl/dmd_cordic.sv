@@ -92,24 +92,33 @@ module dmd_cordic
   // ---------------------------------------------------------------------------
   // Micro-rotations
   // ---------------------------------------------------------------------------
+  // A skipped step adds zero, so the controls act before the adder and no
+  // choice follows it
   for (genvar i = 0; i < CORDIC_STEPS; i++) begin : g_step
     logic signed [WIDTH-1:0] x_shift;
     logic signed [WIDTH-1:0] y_shift;
+    logic signed [WIDTH-1:0] x_term;
+    logic signed [WIDTH-1:0] y_term;
 
     assign x_shift = x_q[i] >>> i;
     assign y_shift = y_q[i] >>> i;
 
-    always_ff @(posedge clk) begin
+    always_comb begin
       if (skip[i]) begin
-        x_q[i+1] <= x_q[i];
-        y_q[i+1] <= y_q[i];
+        x_term = '0;
+        y_term = '0;
       end else if (dir[i]) begin
-        x_q[i+1] <= x_q[i] - y_shift;
-        y_q[i+1] <= y_q[i] + x_shift;
+        x_term = -y_shift;
+        y_term = x_shift;
       end else begin
-        x_q[i+1] <= x_q[i] + y_shift;
-        y_q[i+1] <= y_q[i] - x_shift;
+        x_term = y_shift;
+        y_term = -x_shift;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      x_q[i+1] <= x_q[i] + x_term;
+      y_q[i+1] <= y_q[i] + y_term;
     end
   end
 
