@@ -132,6 +132,8 @@ $(foreach r,$(TB_RESETS),$(eval $(call tb_reset_rule,$(r))))
 TB_VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                       --timescale 1ns/1ps -j 0
 TB_COVERAGE        ?=
+# Errors do not stop the run, so its log is searched for them as well: a failed
+# assertion alone leaves the exit status at zero
 TB_VERILATOR_ARGS  ?= +verilator+error+limit+1000000
 
 $(TB_OUT)/verilator/Vtb: $(TB_SOURCES)
@@ -148,7 +150,12 @@ top-test-verilator: $(TB_OUT)/verilator/Vtb $(foreach c,$(TB_CASES_DEFAULT),$(TB
 	  $(TB_OUT)/verilator/Vtb +case=$(TB_CASE_OUT)/$$c +seed=$(TB_SEED) $(TB_VERILATOR_ARGS) \
 	    $(TB_PLUSARGS) > $(TB_OUT)/logs/verilator-$$c.log 2>&1; rc=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_OUT)/logs/verilator-$$c.log | tail -n 1); \
-	  if [ $$rc -eq 0 ] && echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'; then \
+	  errors=$$(grep -c '%Error' $(TB_OUT)/logs/verilator-$$c.log); \
+	  if [ $$rc -eq 0 ] && [ $$errors -eq 0 ] && \
+	      echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'; then \
 	    echo "PASS verilator-$$c: $$summary"; \
-	  else echo "FAIL verilator-$$c: $${summary:-no summary}, exit $$rc"; failed=1; fi; \
+	  else \
+	    grep -m 10 '%Error' $(TB_OUT)/logs/verilator-$$c.log | cut -c 1-300; \
+	    echo "FAIL verilator-$$c: $${summary:-no summary}, exit $$rc, $$errors errors"; failed=1; \
+	  fi; \
 	done; exit $$failed
