@@ -105,8 +105,8 @@ module dmd_ksel_chk
   // ---------------------------------------------------------------------------
   // Reference by rank count
   // ---------------------------------------------------------------------------
-  // Survivor n is correct when it names a candidate with its key and exactly
-  // its overall rank of candidates rank ahead of it under (key, source).
+  // A survivor is correct when it names a candidate with its key and as many
+  // candidates rank ahead of it, by key and then source, as its overall rank.
   always_comb begin
     logic [        K_W-1:0] target;
     logic                   slot;
