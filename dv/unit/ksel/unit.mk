@@ -34,6 +34,8 @@ $(KSEL_SIM_RUNS): unit-ksel-sim-%:
 # ------------------------------------------------------------------------------
 # Verilator, the same testbench for coverage
 # ------------------------------------------------------------------------------
+# The log is searched for errors too, because a run that is told to go on past
+# a failed assertion still exits with zero.
 $(KSEL_VLT_RUNS): unit-ksel-vlt-%:
 	@mkdir -p $(KSEL_BUILD)/vlt_k$*
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps $(KSEL_VLT_FLAGS) \
@@ -43,6 +45,7 @@ $(KSEL_VLT_RUNS): unit-ksel-vlt-%:
 	cd $(KSEL_BUILD)/vlt_k$* && ./tb_ksel +seed=$(KSEL_SEED) > run.log 2>&1 \
 	  || { tail -n 40 run.log; exit 1; }
 	@grep -q '^PASS' $(KSEL_BUILD)/vlt_k$*/run.log \
+	  && ! grep -q '%Error' $(KSEL_BUILD)/vlt_k$*/run.log \
 	  || { tail -n 40 $(KSEL_BUILD)/vlt_k$*/run.log; exit 1; }
 	@grep '^K_MAX' $(KSEL_BUILD)/vlt_k$*/run.log
 
