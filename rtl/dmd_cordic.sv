@@ -10,6 +10,7 @@ module dmd_cordic
     parameter bit LAG    = 1'b0
 ) (
     input  logic                            clk,
+    input  logic                            rst_n,
     input  logic signed [        WIDTH-1:0] cordic_x_in,
     input  logic signed [        WIDTH-1:0] cordic_y_in,
     input  logic                            cordic_skip_in,
@@ -23,8 +24,6 @@ module dmd_cordic
 
   localparam int PROD_W = WIDTH + KINV_SPLIT + 1;
   localparam int SUM_W = WIDTH + KINV_W + 2;
-  localparam logic signed [KINV_SPLIT:0] KINV_HI = {1'b0, KINV[KINV_W-1:KINV_SPLIT]};
-  localparam logic signed [KINV_SPLIT:0] KINV_LO = {1'b0, KINV[KINV_SPLIT-1:0]};
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (KINV_W - 1);
 
   logic signed [WIDTH-1:0] x_q[CORDIC_STEPS+1];
@@ -54,17 +53,26 @@ module dmd_cordic
     // verilator lint_off UNUSEDSIGNAL
     // Directions and skips come from this channel's own pair in vectoring mode
     logic unused_rotate_in;
-    assign unused_rotate_in = ^{cordic_dir_in, cordic_skip_stage_in};
+    assign unused_rotate_in = ^{cordic_dir_in, cordic_skip_stage_in, rst_n};
     // verilator lint_on UNUSEDSIGNAL
   end else if (LAG) begin : g_rotate_lag
     // A lagging channel runs one cycle behind its vectoring channel and takes
-    // its own registered copy of the controls, which halves their load
+    // its own registered copy of the controls, which halves their load. The
+    // skip copy equals the next stage of the vectoring channel's skip, so it
+    // is reset to keep synthesis from joining the two.
     logic [ CORDIC_STEPS-1:0] dir_lag_q;
     logic [CORDIC_SKIP_W-1:0] skip_lag_q;
 
     always_ff @(posedge clk) begin
-      dir_lag_q  <= cordic_dir_in;
-      skip_lag_q <= cordic_skip_stage_in;
+      dir_lag_q <= cordic_dir_in;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        skip_lag_q <= '0;
+      end else begin
+        skip_lag_q <= cordic_skip_stage_in;
+      end
     end
 
     assign skip = skip_lag_q;
@@ -82,7 +90,7 @@ module dmd_cordic
     // verilator lint_off UNUSEDSIGNAL
     // The skip of a rotation channel arrives stage by stage
     logic unused_skip_in;
-    assign unused_skip_in = cordic_skip_in;
+    assign unused_skip_in = ^{cordic_skip_in, rst_n};
     // verilator lint_on UNUSEDSIGNAL
   end
 
@@ -125,25 +133,42 @@ module dmd_cordic
   // ---------------------------------------------------------------------------
   // Gain compensation, two stages
   // ---------------------------------------------------------------------------
-  // A skipped operation multiplies by 2^24 so the word passes unchanged
-  logic signed [PROD_W-1:0] x_hi_q;
-  logic signed [PROD_W-1:0] x_lo_q;
+  // Stage one forms the products by the bytes of KINV, stage two adds them
+  // with the rounding half. A skipped operation multiplies by 2^24 instead,
+  // so the word passes unchanged.
+  typedef logic signed [PROD_W-1:0] part_t;
+
+  function automatic part_t kinv_part(input logic signed [WIDTH-1:0] word, input int k,
+                                      input logic skip_word);
+    logic signed [KINV_SPLIT:0] digit;
+    digit = {1'b0, KINV[k*KINV_SPLIT+:KINV_SPLIT]};
+    if (!skip_word) begin
+      kinv_part = PROD_W'(word) * PROD_W'(digit);
+    end else if (k == KINV_PARTS - 1) begin
+      kinv_part = PROD_W'(word) <<< (KINV_W - k * KINV_SPLIT);
+    end else begin
+      kinv_part = '0;
+    end
+  endfunction
+
+  part_t x_part_q[KINV_PARTS];
   // verilator lint_off UNUSEDSIGNAL
   // Rounding drops the low bits, and the result is never wider than the input
-  logic signed [ SUM_W-1:0] x_sum;
+  logic signed [SUM_W-1:0] x_sum;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
-    if (skip[CORDIC_STEPS]) begin
-      x_hi_q <= PROD_W'(x_q[CORDIC_STEPS]) <<< KINV_SPLIT;
-      x_lo_q <= '0;
-    end else begin
-      x_hi_q <= PROD_W'(x_q[CORDIC_STEPS]) * PROD_W'(KINV_HI);
-      x_lo_q <= PROD_W'(x_q[CORDIC_STEPS]) * PROD_W'(KINV_LO);
+    for (int k = 0; k < KINV_PARTS; k++) begin
+      x_part_q[k] <= kinv_part(x_q[CORDIC_STEPS], k, skip[CORDIC_STEPS]);
     end
   end
 
-  assign x_sum = (SUM_W'(x_hi_q) <<< KINV_SPLIT) + SUM_W'(x_lo_q) + ROUND_HALF;
+  always_comb begin
+    x_sum = ROUND_HALF;
+    for (int k = 0; k < KINV_PARTS; k++) begin
+      x_sum = x_sum + (SUM_W'(x_part_q[k]) <<< (k * KINV_SPLIT));
+    end
+  end
 
   always_ff @(posedge clk) begin
     cordic_x_out <= x_sum[KINV_W+:WIDTH];
@@ -158,23 +183,23 @@ module dmd_cordic
     assign unused_y = ^y_q[CORDIC_STEPS];
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_y_comp
-    logic signed [PROD_W-1:0] y_hi_q;
-    logic signed [PROD_W-1:0] y_lo_q;
+    part_t y_part_q[KINV_PARTS];
     // verilator lint_off UNUSEDSIGNAL
-    logic signed [ SUM_W-1:0] y_sum;
+    logic signed [SUM_W-1:0] y_sum;
     // verilator lint_on UNUSEDSIGNAL
 
     always_ff @(posedge clk) begin
-      if (skip[CORDIC_STEPS]) begin
-        y_hi_q <= PROD_W'(y_q[CORDIC_STEPS]) <<< KINV_SPLIT;
-        y_lo_q <= '0;
-      end else begin
-        y_hi_q <= PROD_W'(y_q[CORDIC_STEPS]) * PROD_W'(KINV_HI);
-        y_lo_q <= PROD_W'(y_q[CORDIC_STEPS]) * PROD_W'(KINV_LO);
+      for (int k = 0; k < KINV_PARTS; k++) begin
+        y_part_q[k] <= kinv_part(y_q[CORDIC_STEPS], k, skip[CORDIC_STEPS]);
       end
     end
 
-    assign y_sum = (SUM_W'(y_hi_q) <<< KINV_SPLIT) + SUM_W'(y_lo_q) + ROUND_HALF;
+    always_comb begin
+      y_sum = ROUND_HALF;
+      for (int k = 0; k < KINV_PARTS; k++) begin
+        y_sum = y_sum + (SUM_W'(y_part_q[k]) <<< (k * KINV_SPLIT));
+      end
+    end
 
     always_ff @(posedge clk) begin
       cordic_y_out <= y_sum[KINV_W+:WIDTH];

@@ -95,6 +95,7 @@ module dmd_qrd_pe
       .VECTOR(1'b1)
   ) u_ph_vector (
       .clk                  (clk),
+      .rst_n                (rst_n),
       .cordic_x_in          (ph_u_q[POS].re),
       .cordic_y_in          (ph_u_q[POS].im),
       .cordic_skip_in       (ph_skip_q),
@@ -116,6 +117,7 @@ module dmd_qrd_pe
         .VECTOR(1'b0)
     ) u_ph_rotate (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (ph_u_q[k].re),
         .cordic_y_in          (ph_u_q[k].im),
         .cordic_skip_in       (1'b0),
@@ -135,6 +137,7 @@ module dmd_qrd_pe
         .LAG   (1'b1)
     ) u_ph_rotate (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (ph_v_q[c].re),
         .cordic_y_in          (ph_v_q[c].im),
         .cordic_skip_in       (1'b0),
@@ -238,6 +241,7 @@ module dmd_qrd_pe
       .VECTOR(1'b1)
   ) u_re_vector (
       .clk                  (clk),
+      .rst_n                (rst_n),
       .cordic_x_in          (re_r_q[POS].re),
       .cordic_y_in          (re_u_q[POS].re),
       .cordic_skip_in       (re_skip_q),
@@ -265,6 +269,7 @@ module dmd_qrd_pe
         .VECTOR(1'b0)
     ) u_re_rotate_re (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (re_r_q[k].re),
         .cordic_y_in          (re_u_q[k].re),
         .cordic_skip_in       (1'b0),
@@ -281,6 +286,7 @@ module dmd_qrd_pe
         .VECTOR(1'b0)
     ) u_re_rotate_im (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (re_r_q[k].im),
         .cordic_y_in          (re_u_q[k].im),
         .cordic_skip_in       (1'b0),
@@ -300,6 +306,7 @@ module dmd_qrd_pe
         .LAG   (1'b1)
     ) u_re_rotate_re (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (re_z_q[c].re),
         .cordic_y_in          (re_v_q[c].re),
         .cordic_skip_in       (1'b0),
@@ -317,6 +324,7 @@ module dmd_qrd_pe
         .LAG   (1'b1)
     ) u_re_rotate_im (
         .clk                  (clk),
+        .rst_n                (rst_n),
         .cordic_x_in          (re_z_q[c].im),
         .cordic_y_in          (re_v_q[c].im),
         .cordic_skip_in       (1'b0),

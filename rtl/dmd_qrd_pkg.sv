@@ -23,7 +23,8 @@ package dmd_qrd_pkg;
   localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
   localparam int CORDIC_LAT = CORDIC_STEPS + 2;
   localparam int KINV_W = 24;
-  localparam int KINV_SPLIT = 12;
+  localparam int KINV_SPLIT = 8;
+  localparam int KINV_PARTS = KINV_W / KINV_SPLIT;
   localparam logic [KINV_W-1:0] KINV = 24'd10188014;
 
   // ---------------------------------------------------------------------------
