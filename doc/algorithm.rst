@@ -86,7 +86,7 @@ The APB write of N0 derives three terms, all exactly:
 * E = floor(log2(N0)), the position of the leading one (4 to 31), and
   PED_SHIFT = E - 4. One PED LSB is 2^PED_SHIFT y LSB squared, between N0/32
   and N0/16.
-* N0_INV = floor(2^(E + 16) / N0), between 2^15 + 1 and 2^16.
+* N0_INV = floor(2^(E + 16) / N0), between 2^15 and 2^16.
 
 The floor N0 = 16 keeps SIGMA at 64 or more, so every r_pp is at least sigma
 and no reciprocal is formed anywhere in detection.
