@@ -66,7 +66,7 @@ c                        s26.6     Father terms, y LSB
 level a                  s7.0      Odd, -63 to 63
 PED, increment, penalty  u18.0     PED units, saturate at PED_MAX = 262,143
 PED_SHIFT                u5.0      0 to 27
-N0_INV                   u17.16    2^15 to 2^16     
+N0_INV                   u17.16    2^15 to 2^16
 LLR_SCALE                u8.4      Per context
 LLR factor F             u25.0     N0_INV x LLR_SCALE
 LLR                      sLLR_W.0  Symmetric, magnitude at most 2^(LLR_W-1) - 1
