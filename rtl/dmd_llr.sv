@@ -28,10 +28,8 @@ module dmd_llr
   localparam int HALF = CAND_POW / 2;
   localparam int MAG_W = LLR_W - 1;
   // The product splits both operands in two, so each part is short
-  localparam int DIFF_PART_W = PED_W / 2;
-  localparam int FACTOR_PART_W = (FACTOR_W + 1) / 2;
-  localparam int PP_W = DIFF_PART_W + FACTOR_PART_W;
   localparam int PROD_W = PED_W + FACTOR_W + 1;
+  localparam int ROWS = PED_W + 1;
   localparam int ROUND_SH = 24;
   localparam int QUOT_W = PROD_W - ROUND_SH;
   localparam int COUNT_W = 6;
@@ -39,32 +37,20 @@ module dmd_llr
   localparam int SEL_J_W = $clog2(BITS_MAX);
 
   // Rounding half rides in the low difference times high factor part
-  localparam logic [PP_W-1:0] ROUND_HALF = PP_W'(1) << (ROUND_SH - 1 - FACTOR_PART_W);
+  localparam logic [PROD_W-1:0] ROUND_HALF = PROD_W'(1) << (ROUND_SH - 1);
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   typedef logic [KEY_W-1:0] key_t;
   localparam key_t KEY_NONE = '1;
 
-  // Counter-hypotheses saturate after the slot minimum, so the first levels
-  // carry one more bit
-  typedef logic [KEY_W:0] wide_key_t;
-  localparam wide_key_t WIDE_NONE = '1;
-
   // One entry per natural bit: [position][axis][label bit, MSB first]
   typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_bits_t;
   typedef key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_keys_t;
-
-  typedef wide_key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_wide_keys_t;
 
   typedef struct packed {
     nat_keys_t l0;
     nat_keys_t l1;
   } hyp_t;
-
-  typedef struct packed {
-    nat_wide_keys_t l0;
-    nat_wide_keys_t l1;
-  } wide_hyp_t;
 
   typedef struct packed {
     key_t      key;
@@ -115,8 +101,83 @@ module dmd_llr
     return label;
   endfunction
 
+  // Unsigned a < b as a tree of less and equal flags over bit groups, which
+  // is shallower than the ripple compare synthesis gives a plain relation
+  localparam int CMP_W = 32;
+
+  function automatic logic less(logic [CMP_W-1:0] a, logic [CMP_W-1:0] b);
+    logic [CMP_W-1:0] lt;
+    logic [CMP_W-1:0] eq;
+    lt = ~a & b;
+    eq = ~(a ^ b);
+    for (int width = CMP_W; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        lt[i] = lt[2*i+1] | (eq[2*i+1] & lt[2*i]);
+        eq[i] = eq[2*i+1] & eq[2*i];
+      end
+    end
+    return lt[0];
+  endfunction
+
+  // Sum with a parallel-prefix carry network
+  function automatic logic [PROD_W-1:0] fast_add(logic [PROD_W-1:0] a, logic [PROD_W-1:0] b,
+                                                 logic carry_in);
+    logic [PROD_W-1:0] generate_bits;
+    logic [PROD_W-1:0] propagate_bits;
+    logic [PROD_W-1:0] half_sum;
+    logic [PROD_W-1:0] carry;
+    half_sum         = a ^ b;
+    generate_bits    = a & b;
+    propagate_bits   = half_sum;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int distance = 1; distance < PROD_W; distance = distance * 2) begin
+      for (int i = PROD_W - 1; i >= distance; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-distance];
+      end
+    end
+    carry = {generate_bits[PROD_W-2:0], carry_in};
+    return half_sum ^ carry;
+  endfunction
+
+  // Product rows reduced by carry-save adders to a sum row and a carry row,
+  // with the rounding half as one more row
+  function automatic void product_rows(
+      input logic [PED_W-1:0] diff, input logic [FACTOR_W-1:0] factor,
+      output logic [PROD_W-1:0] sum_row, output logic [PROD_W-1:0] carry_row);
+    logic [PROD_W-1:0] rows  [ROWS];
+    logic [PROD_W-1:0] next  [ROWS];
+    int                count;
+    int                kept;
+    for (int i = 0; i < PED_W; i++) begin
+      rows[i] = diff[i] ? (PROD_W'(factor) << i) : '0;
+    end
+    rows[PED_W] = ROUND_HALF;
+    count = ROWS;
+    while (count > 2) begin
+      kept = 0;
+      for (int i = 0; i < ROWS; i++) begin
+        next[i] = '0;
+      end
+      for (int i = 0; i + 2 < count; i += 3) begin
+        next[kept] = rows[i] ^ rows[i+1] ^ rows[i+2];
+        next[kept+1] = ((rows[i] & rows[i+1]) | (rows[i] & rows[i+2]) |
+                        (rows[i+1] & rows[i+2])) << 1;
+        kept += 2;
+      end
+      for (int i = (count / 3) * 3; i < count; i++) begin
+        next[kept] = rows[i];
+        kept += 1;
+      end
+      rows  = next;
+      count = kept;
+    end
+    sum_row   = rows[0];
+    carry_row = rows[1];
+  endfunction
+
   function automatic key_t key_min(key_t a, key_t b);
-    return (b < a) ? b : a;
+    return less(CMP_W'(b), CMP_W'(a)) ? b : a;
   endfunction
 
   function automatic hyp_t hyp_min(hyp_t a, hyp_t b);
@@ -132,46 +193,9 @@ module dmd_llr
     return result;
   endfunction
 
-  function automatic wide_hyp_t wide_hyp_min(wide_hyp_t a, wide_hyp_t b);
-    wide_hyp_t result;
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int a_x = 0; a_x < 2; a_x++) begin
-        for (int j = 0; j < BITS_MAX; j++) begin
-          result.l0[p][a_x][j] = (b.l0[p][a_x][j] < a.l0[p][a_x][j]) ? b.l0[p][a_x][j] :
-              a.l0[p][a_x][j];
-          result.l1[p][a_x][j] = (b.l1[p][a_x][j] < a.l1[p][a_x][j]) ? b.l1[p][a_x][j] :
-              a.l1[p][a_x][j];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic key_t saturate_key(wide_key_t key);
-    if (key[KEY_W]) begin
-      return KEY_NONE;
-    end else if (key[PED_W]) begin
-      return {1'b0, PED_MAX};
-    end
-    return {1'b0, key[PED_W-1:0]};
-  endfunction
-
-  function automatic hyp_t hyp_saturate(wide_hyp_t wide);
-    hyp_t result;
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int a_x = 0; a_x < 2; a_x++) begin
-        for (int j = 0; j < BITS_MAX; j++) begin
-          result.l0[p][a_x][j] = saturate_key(wide.l0[p][a_x][j]);
-          result.l1[p][a_x][j] = saturate_key(wide.l1[p][a_x][j]);
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // The left entry holds the lower rank and wins a tie
   function automatic best_t best_min(best_t a, best_t b);
-    return (b.key < a.key) ? b : a;
+    return less(CMP_W'(b.key), CMP_W'(a.key)) ? b : a;
   endfunction
 
   // Count per axis first, then add the axis counts
@@ -194,16 +218,17 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Stage 1: labels, counter-hypotheses, first minimum level
   // ---------------------------------------------------------------------------
-  logic           [NSS_MAX-1:0][1:0] s1_zf_layer;
-  wide_key_t                         s1_own      [CAND_POW];
-  nat_wide_keys_t                    s1_flip     [CAND_POW];
-  wide_hyp_t                         s1_pair     [    HALF];
-  best_t                             s1_best     [CAND_POW];
-  logic                              s1_valid_q;
-  slot_meta_t                        s1_meta_q;
-  lat_part_t                         s1_lat_q;
-  wide_hyp_t                         s1_hyp_q    [    HALF];
-  best_t                             s1_best_q   [    HALF];
+  logic       [NSS_MAX-1:0][1:0]                        s1_zf_layer;
+  logic       [  PED_W-1:0]                             s1_ped      [CAND_POW];
+  logic                                                 s1_present  [CAND_POW];
+  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W:0] s1_sum      [CAND_POW];
+  hyp_t                                                 s1_pair     [    HALF];
+  best_t                                                s1_best     [CAND_POW];
+  logic                                                 s1_valid_q;
+  slot_meta_t                                           s1_meta_q;
+  lat_part_t                                            s1_lat_q;
+  hyp_t                                                 s1_hyp_q    [    HALF];
+  best_t                                                s1_best_q   [    HALF];
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -219,13 +244,11 @@ module dmd_llr
     end
   end
 
-  // Own and counter-hypotheses of one candidate, father terms unused
+  // Labels and counter sums of one candidate, father terms unused
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic void candidate(
-      input surv_t surv, input zfpen_t pen, input logic [NSS_MAX-1:0][1:0] zf_layer,
-      input logic [NSS_MAX-1:0][MOD_W-1:0] mods, output wide_key_t own, output nat_wide_keys_t flip,
-      output best_t best);
-    own      = surv.valid ? {2'b00, surv.ped} : WIDE_NONE;
+      input surv_t surv, input zfpen_t pen, input logic [NSS_MAX-1:0][MOD_W-1:0] mods,
+      output logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W:0] sum, output best_t best);
     best.key = {!surv.valid, surv.ped};
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
@@ -233,10 +256,7 @@ module dmd_llr
         label = gray_label(surv.sym[p][a_x], mods[p]);
         for (int j = 0; j < BITS_MAX; j++) begin
           best.bits[p][a_x][j] = label[j];
-          flip[p][a_x][j] = {1'b0, {1'b0, surv.ped} + {1'b0, pen[p][a_x][j]}};
-          if (!surv.valid || !zf_layer[p][a_x]) begin
-            flip[p][a_x][j] = WIDE_NONE;
-          end
+          sum[p][a_x][j] = (PED_W + 1)'(fast_add(PROD_W'(surv.ped), PROD_W'(pen[p][a_x][j]), 1'b0));
         end
       end
     end
@@ -245,67 +265,83 @@ module dmd_llr
 
   always_comb begin
     for (int c = 0; c < PAR; c++) begin
-      candidate(stage_llr_surv[c], stage_llr_pen[c], s1_zf_layer, stage_llr_lat.mods, s1_own[c],
-                s1_flip[c], s1_best[c]);
+      s1_ped[c] = stage_llr_surv[c].ped;
+      s1_present[c] = stage_llr_surv[c].valid;
+      candidate(stage_llr_surv[c], stage_llr_pen[c], stage_llr_lat.mods, s1_sum[c], s1_best[c]);
     end
     for (int c = PAR; c < CAND_POW; c++) begin
-      s1_own[c] = WIDE_NONE;
-      s1_flip[c] = {NAT_BITS{WIDE_NONE}};
+      s1_ped[c] = '0;
+      s1_present[c] = 1'b0;
+      s1_sum[c] = '0;
       s1_best[c].key = KEY_NONE;
       s1_best[c].bits = '0;
     end
   end
 
-  // First level per candidate pair. The label bits arrive late, so the four
-  // possible comparisons are made first and the bits only select.
+  // First level per candidate pair. The four comparisons of raw values are
+  // made first, and the late label bits, the validity and the zero-forcing
+  // flags only select. Saturation follows the minimum, which it commutes with.
   always_comb begin
     for (int i = 0; i < HALF; i++) begin
-      wide_key_t own_a;
-      wide_key_t own_b;
-      logic      own_less;
-      own_a    = s1_own[2*i];
-      own_b    = s1_own[2*i+1];
-      own_less = own_b < own_a;
+      logic [PED_W-1:0] ped_a;
+      logic [PED_W-1:0] ped_b;
+      logic             own_less;
+      ped_a    = s1_ped[2*i];
+      ped_b    = s1_ped[2*i+1];
+      own_less = less(CMP_W'(ped_b), CMP_W'(ped_a));
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
-            wide_key_t flip_a;
-            wide_key_t flip_b;
-            logic      bit_a;
-            logic      bit_b;
-            logic      own_flip_less;
-            logic      flip_own_less;
-            logic      flip_flip_less;
-            logic      take_b;
-            flip_a         = s1_flip[2*i][p][a_x][j];
-            flip_b         = s1_flip[2*i+1][p][a_x][j];
-            bit_a          = s1_best[2*i].bits[p][a_x][j];
-            bit_b          = s1_best[2*i+1].bits[p][a_x][j];
-            own_flip_less  = flip_b < own_a;
-            flip_own_less  = own_b < flip_a;
-            flip_flip_less = flip_b < flip_a;
-
-            // value 0: a candidate whose bit is 0 offers its own PED
-            case ({
-              bit_a, bit_b
-            })
-              2'b00:   take_b = own_less;
-              2'b01:   take_b = own_flip_less;
-              2'b10:   take_b = flip_own_less;
-              default: take_b = flip_flip_less;
-            endcase
-            s1_pair[i].l0[p][a_x][j] = take_b ? (bit_b ? flip_b : own_b) : (bit_a ? flip_a : own_a);
-
-            // value 1
-            case ({
-              bit_a, bit_b
-            })
-              2'b11:   take_b = own_less;
-              2'b10:   take_b = own_flip_less;
-              2'b01:   take_b = flip_own_less;
-              default: take_b = flip_flip_less;
-            endcase
-            s1_pair[i].l1[p][a_x][j] = take_b ? (bit_b ? own_b : flip_b) : (bit_a ? own_a : flip_a);
+            logic [PED_W:0] flip_a;
+            logic [PED_W:0] flip_b;
+            logic           own_flip_less;
+            logic           flip_own_less;
+            logic           flip_flip_less;
+            flip_a         = s1_sum[2*i][p][a_x][j];
+            flip_b         = s1_sum[2*i+1][p][a_x][j];
+            own_flip_less  = less(CMP_W'(flip_b), CMP_W'(ped_a));
+            flip_own_less  = less(CMP_W'(ped_b), CMP_W'(flip_a));
+            flip_flip_less = less(CMP_W'(flip_b), CMP_W'(flip_a));
+            for (int v = 0; v < 2; v++) begin
+              logic           own_a;
+              logic           own_b;
+              logic           present_a;
+              logic           present_b;
+              logic           raw_less;
+              logic           take_b;
+              logic [PED_W:0] value;
+              key_t           key;
+              own_a = (s1_best[2*i].bits[p][a_x][j] == 1'(v));
+              own_b = (s1_best[2*i+1].bits[p][a_x][j] == 1'(v));
+              present_a = s1_present[2*i] && (own_a || s1_zf_layer[p][a_x]);
+              present_b = s1_present[2*i+1] && (own_b || s1_zf_layer[p][a_x]);
+              case ({
+                own_a, own_b
+              })
+                2'b11:   raw_less = own_less;
+                2'b10:   raw_less = own_flip_less;
+                2'b01:   raw_less = flip_own_less;
+                default: raw_less = flip_flip_less;
+              endcase
+              take_b = present_b && (!present_a || raw_less);
+              if (take_b) begin
+                value = own_b ? {1'b0, ped_b} : flip_b;
+              end else begin
+                value = own_a ? {1'b0, ped_a} : flip_a;
+              end
+              if (!present_a && !present_b) begin
+                key = KEY_NONE;
+              end else if (value[PED_W]) begin
+                key = {1'b0, PED_MAX};
+              end else begin
+                key = {1'b0, value[PED_W-1:0]};
+              end
+              if (v == 0) begin
+                s1_pair[i].l0[p][a_x][j] = key;
+              end else begin
+                s1_pair[i].l1[p][a_x][j] = key;
+              end
+            end
           end
         end
       end
@@ -335,7 +371,7 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Stage 2: remaining minimum levels of the slot
   // ---------------------------------------------------------------------------
-  wide_hyp_t  s2_hyp           [HALF];
+  hyp_t       s2_hyp           [HALF];
   best_t      s2_best          [HALF];
   logic       s2_second;
   logic       s2_valid_q;
@@ -351,7 +387,7 @@ module dmd_llr
     s2_best = s1_best_q;
     for (int width = HALF; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
-        s2_hyp[i]  = wide_hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
+        s2_hyp[i]  = hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
         s2_best[i] = best_min(s2_best[2*i], s2_best[2*i+1]);
       end
     end
@@ -371,7 +407,7 @@ module dmd_llr
     if (s1_valid_q) begin
       s2_meta_q <= s1_meta_q;
       s2_lat_q  <= s1_lat_q;
-      s2_hyp_q  <= hyp_saturate(s2_hyp[0]);
+      s2_hyp_q  <= s2_hyp[0];
       s2_best_q <= s2_best[0];
     end
   end
@@ -380,7 +416,7 @@ module dmd_llr
   // the merge needs no select
   always_ff @(posedge clk) begin
     if (s2_second) begin
-      s2_second_hyp_q  <= hyp_saturate(s2_hyp[0]);
+      s2_second_hyp_q  <= s2_hyp[0];
       s2_second_best_q <= s2_best[0];
     end else begin
       s2_second_hyp_q.l0    <= {NAT_BITS{KEY_NONE}};
@@ -423,7 +459,8 @@ module dmd_llr
   logic                                                   s4_merge_valid;
   hyp_t                                                   s4_hyp;
   nat_bits_t                                              s4_best_bits;
-  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] s4_abs;
+  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][  PED_W:0] s4_up;
+  logic       [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] s4_down;
   llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]            s4_class;
   nat_bits_t                                              s4_neg;
   nat_bits_t                                              s4_used;
@@ -432,7 +469,8 @@ module dmd_llr
   typedef struct packed {
     slot_meta_t                                       meta;
     lat_part_t                                        lat;
-    logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] abs_diff;
+    logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W:0]   up;
+    logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] down;
     llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0]      cls;
     nat_bits_t                                        neg;
     nat_bits_t                                        hard;
@@ -448,7 +486,7 @@ module dmd_llr
 
   always_comb begin
     s4_hyp = hyp_min(s3_wait_hyp_q, s2_second_hyp_q);
-    if (s2_second_best_q.key < s3_wait_best_q.key) begin
+    if (less(CMP_W'(s2_second_best_q.key), CMP_W'(s3_wait_best_q.key))) begin
       s4_best_bits = s2_second_best_q.bits;
     end else begin
       s4_best_bits = s3_wait_best_q.bits;
@@ -465,11 +503,12 @@ module dmd_llr
           logic [PED_W-1:0] down;
           l0 = s4_hyp.l0[p][a_x][j];
           l1 = s4_hyp.l1[p][a_x][j];
-          up = {1'b0, l1[PED_W-1:0]} - {1'b0, l0[PED_W-1:0]};
-          down = l0[PED_W-1:0] - l1[PED_W-1:0];
+          up = (PED_W + 1)'(fast_add(PROD_W'(l1[PED_W-1:0]), ~PROD_W'(l0[PED_W-1:0]), 1'b1));
+          down = PED_W'(fast_add(PROD_W'(l0[PED_W-1:0]), ~PROD_W'(l1[PED_W-1:0]), 1'b1));
           s4_used[p][a_x][j] = (p >= NSS_MAX - int'(s3_wait_meta_q.dmode.nss)) &&
               (j < int'(axis_bits(s3_wait_lat_q.mods[p])));
-          s4_abs[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
+          s4_up[p][a_x][j] = up;
+          s4_down[p][a_x][j] = down;
           if (!s4_used[p][a_x][j]) begin
             s4_class[p][a_x][j] = CLS_NONE;
             s4_neg[p][a_x][j]   = 1'b0;
@@ -481,7 +520,7 @@ module dmd_llr
             s4_neg[p][a_x][j]   = 1'b0;
           end else begin
             s4_class[p][a_x][j] = CLS_BOTH;
-            s4_neg[p][a_x][j]   = up[PED_W];
+            s4_neg[p][a_x][j]   = 1'b0;
           end
         end
       end
@@ -498,22 +537,38 @@ module dmd_llr
 
   always_ff @(posedge clk) begin
     if (s4_merge_valid) begin
-      s4_diff_q.meta     <= s3_wait_meta_q;
-      s4_diff_q.lat      <= s3_wait_lat_q;
-      s4_diff_q.abs_diff <= s4_abs;
-      s4_diff_q.cls      <= s4_class;
-      s4_diff_q.neg      <= s4_neg;
-      s4_diff_q.hard     <= s4_best_bits & s4_used;
-      s4_diff_q.factor   <= {(2 * NSS_MAX) {s3_wait_meta_q.lmode.llr_factor}};
+      s4_diff_q.meta   <= s3_wait_meta_q;
+      s4_diff_q.lat    <= s3_wait_lat_q;
+      s4_diff_q.up     <= s4_up;
+      s4_diff_q.down   <= s4_down;
+      s4_diff_q.cls    <= s4_class;
+      s4_diff_q.neg    <= s4_neg;
+      s4_diff_q.hard   <= s4_best_bits & s4_used;
+      s4_diff_q.factor <= {(2 * NSS_MAX) {s3_wait_meta_q.lmode.llr_factor}};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 5: scale partial products
   // ---------------------------------------------------------------------------
-  logic     [NAT_BITS-1:0]                 s5_clip_flags;
-  out_sel_t [ NSS_MAX-1:0][LABEL_BITS-1:0] s5_sel;
-  logic     [ NSS_MAX-1:0][   NSS_MAX-1:0] s5_match;
+  logic [NAT_BITS-1:0]                                     s5_clip_flags;
+  logic [ NSS_MAX-1:0][1:0][BITS_MAX-1:0][1:0][PROD_W-1:0] s5_rows;
+
+  // First half of the scale product: carry-save rows
+  always_comb begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          product_rows(
+              s4_diff_q.up[p][a_x][j][PED_W] ? s4_diff_q.down[p][a_x][j] :
+                           s4_diff_q.up[p][a_x][j][PED_W-1:0],
+              s4_diff_q.factor[p][a_x], s5_rows[p][a_x][j][0], s5_rows[p][a_x][j][1]);
+        end
+      end
+    end
+  end
+  out_sel_t [NSS_MAX-1:0][LABEL_BITS-1:0] s5_sel;
+  logic     [NSS_MAX-1:0][   NSS_MAX-1:0] s5_match;
 
   typedef struct packed {
     slot_meta_t                                  meta;
@@ -525,9 +580,9 @@ module dmd_llr
     logic [NSS_MAX-1:0][NSS_MAX-1:0]             match;
   } side_t;
 
-  logic                                                       s5_valid_q;
-  side_t                                                      s5_q;
-  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][1:0][1:0][PP_W-1:0] s5_pp_q;
+  logic                                                    s5_valid_q;
+  side_t                                                   s5_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][1:0][PROD_W-1:0] s5_pp_q;
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -566,9 +621,16 @@ module dmd_llr
 
   always_ff @(posedge clk) begin
     if (s4_diff_valid_q) begin
-      s5_q.meta       <= s4_diff_q.meta;
-      s5_q.cls        <= s4_diff_q.cls;
-      s5_q.neg        <= s4_diff_q.neg;
+      s5_q.meta <= s4_diff_q.meta;
+      s5_q.cls  <= s4_diff_q.cls;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a_x = 0; a_x < 2; a_x++) begin
+          for (int j = 0; j < BITS_MAX; j++) begin
+            s5_q.neg[p][a_x][j] <= s4_diff_q.neg[p][a_x][j] ||
+                ((s4_diff_q.cls[p][a_x][j] == CLS_BOTH) && s4_diff_q.up[p][a_x][j][PED_W]);
+          end
+        end
+      end
       s5_q.hard       <= s4_diff_q.hard;
       s5_q.clip_count <= popcount(s5_clip_flags);
       s5_q.sel        <= s5_sel;
@@ -576,15 +638,7 @@ module dmd_llr
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
-            for (int d = 0; d < 2; d++) begin
-              for (int f = 0; f < 2; f++) begin
-                s5_pp_q[p][a_x][j][d][f] <=
-                    PP_W'(s4_diff_q.abs_diff[p][a_x][j][d*DIFF_PART_W+:DIFF_PART_W]) *
-                    PP_W'(FACTOR_W'(s4_diff_q.factor[p][a_x] >> (f * FACTOR_PART_W)) &
-                          FACTOR_W'((1 << FACTOR_PART_W) - 1)) +
-                    (((d == 0) && (f == 1)) ? ROUND_HALF : '0);
-              end
-            end
+            s5_pp_q[p][a_x][j] <= s5_rows[p][a_x][j];
           end
         end
       end
@@ -622,10 +676,7 @@ module dmd_llr
           logic [PROD_W-1:0] sum;
           logic [QUOT_W-1:0] quotient;
           logic              saturated;
-          sum = (PROD_W'(s5_pp_q[p][a_x][j][0][0]) +
-                 (PROD_W'(s5_pp_q[p][a_x][j][0][1]) << FACTOR_PART_W)) +
-              ((PROD_W'(s5_pp_q[p][a_x][j][1][0]) << DIFF_PART_W) +
-               (PROD_W'(s5_pp_q[p][a_x][j][1][1]) << (DIFF_PART_W + FACTOR_PART_W)));
+          sum = fast_add(s5_pp_q[p][a_x][j][0], s5_pp_q[p][a_x][j][1], 1'b0);
           quotient = QUOT_W'(sum >> ROUND_SH);
           saturated = (quotient > QUOT_W'(MAG_MAX));
           s6_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s5_q.cls[p][a_x][j] == CLS_BOTH);
