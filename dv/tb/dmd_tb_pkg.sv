@@ -1092,15 +1092,17 @@ package dmd_tb_pkg;
 
       if (index >= expected_count) begin
         records_failed++;
-        $error(
-            "[cycle %0d] record %0d (phase %0d index %0d): unexpected, seen tuser %h tlast %b tdata %h",
-            cycle, total_count[STREAM_REC] - 1, phase, index, beat.user, beat.last, beat.data);
+        $error("[cycle %0d] record %0d (phase %0d index %0d): unexpected, %s", cycle,
+               total_count[STREAM_REC] - 1, phase, index,
+               $sformatf("seen tuser %h tlast %b tdata %h", beat.user, beat.last, beat.data));
         return;
       end
       compare(beat, expected[phase_first[phase]+index], index);
     endfunction
 
     function void compare(rec_beat_t seen, rec_beat_t want, int index);
+      localparam int STATUS_LSB = VEC_USER_W;
+      localparam int COUNTS_LSB = VEC_USER_W + STATUS_W;
       string fields;
       if (seen === want) begin
         records_passed++;
@@ -1109,16 +1111,16 @@ package dmd_tb_pkg;
       records_failed++;
       fields = "";
       if (seen.user[VEC_USER_W-1:0] !== want.user[VEC_USER_W-1:0]) fields = {fields, " tag"};
-      if (seen.user[VEC_USER_W+STATUS_W-1:VEC_USER_W] !== want.user[VEC_USER_W+STATUS_W-1:VEC_USER_W])
+      if (seen.user[COUNTS_LSB-1:STATUS_LSB] !== want.user[COUNTS_LSB-1:STATUS_LSB])
         fields = {fields, " status"};
-      if (seen.user[REC_USER_W-1:VEC_USER_W+STATUS_W] !== want.user[REC_USER_W-1:VEC_USER_W+STATUS_W])
+      if (seen.user[REC_USER_W-1:COUNTS_LSB] !== want.user[REC_USER_W-1:COUNTS_LSB])
         fields = {fields, " counts"};
       if (seen.last !== want.last) fields = {fields, " tlast"};
       if (seen.data !== want.data) fields = {fields, " tdata"};
-      $error(
-          "[cycle %0d] record %0d (phase %0d index %0d) differs in%s\n  expected tuser %h tlast %b tdata %h\n  seen     tuser %h tlast %b tdata %h",
-          cycle, total_count[STREAM_REC] - 1, phase, index, fields, want.user, want.last,
-          want.data, seen.user, seen.last, seen.data);
+      $error("[cycle %0d] record %0d (phase %0d index %0d) differs in%s\n%s\n%s", cycle,
+             total_count[STREAM_REC] - 1, phase, index, fields,
+             $sformatf("  expected tuser %h tlast %b tdata %h", want.user, want.last, want.data),
+             $sformatf("  seen     tuser %h tlast %b tdata %h", seen.user, seen.last, seen.data));
     endfunction
 
     // -------------------------------------------------------------------------
