@@ -5,10 +5,13 @@
 [tasks]
 k4
 k3
+merge8
 
 [options]
-mode prove
-depth 4
+~merge8: mode prove
+~merge8: depth 4
+merge8: mode bmc
+merge8: depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -16,7 +19,9 @@ smtbmc bitwuzla
 [script]
 k4: read_slang -DDMD_K_MAX=4 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
 k3: read_slang -DDMD_K_MAX=3 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
-prep -top ksel_formal
+merge8: read_slang dmd_merge.sv merge_formal.sv --top merge_formal
+~merge8: prep -top ksel_formal
+merge8: prep -top merge_formal
 
 [files]
 rtl/dmd_pkg.sv
@@ -24,3 +29,4 @@ rtl/dmd_merge.sv
 rtl/dmd_ksel.sv
 dv/chk/dmd_ksel_chk.sv
 dv/formal/ksel/ksel_formal.sv
+dv/formal/ksel/merge_formal.sv

@@ -50,7 +50,7 @@ $(KSEL_VLT_RUNS): unit-ksel-vlt-%:
 	@grep '^K_MAX' $(KSEL_BUILD)/vlt_k$*/run.log
 
 # ------------------------------------------------------------------------------
-# Formal proof at K_MAX 4 and 3, run apart from the unit tests
+# Formal proofs at K_MAX 4 and 3 and of the merge cell, apart from the unit tests
 # ------------------------------------------------------------------------------
 formal-ksel:
 	@mkdir -p $(KSEL_BUILD)
