@@ -151,7 +151,7 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
-  // Shared multiples: diagonal at the input, couplings before the Im selection
+  // Shared multiples: diagonal at the input, couplings before the gather
   // ---------------------------------------------------------------------------
   logic [NGEN-1:0][RO_W-1:0] gen_r;
   logic [NGEN-1:0][NODD-1:0][MUL_W-1:0] gen_mult;
@@ -200,7 +200,7 @@ module dmd_ked
       ) u_kenum (
           .clk           (clk),
           .enum_in_valid (rec_d[2][j].valid),
-          .enum_in_c     (rec_d[2][j].c[POS][axis]),
+          .enum_e1_c     (rec_d[1][j].c[POS][axis]),
           .enum_in_bits  (ctl_d[2].bits),
           .enum_in_k     (ctl_d[2].k),
           .enum_in_shift (ctl_d[2].shift),
@@ -471,12 +471,12 @@ module dmd_ked
   assign pen_slot[0]    = ctl_update.second ? pen_d[D_PEN+1] : pen_d[D_PEN];
   assign pen_slot[1]    = ctl_update.second ? pen_d[D_PEN] : pen_d[PEN_NEXT];
 
+  // In range when the bits above the result all match its sign
   function automatic logic signed [C_W-1:0] saturate(input logic signed [CX_W-1:0] value);
-    localparam logic signed [CX_W-1:0] HIGH = CX_W'((1 << (C_W - 1)) - 1);
-    localparam logic signed [CX_W-1:0] LOW = -CX_W'(1 << (C_W - 1));
-    if (value > HIGH) saturate = HIGH[C_W-1:0];
-    else if (value < LOW) saturate = LOW[C_W-1:0];
-    else saturate = value[C_W-1:0];
+    logic [CX_W-C_W:0] top;
+    top = value[CX_W-1:C_W-1];
+    if (top == '0 || top == '1) saturate = value[C_W-1:0];
+    else saturate = value[CX_W-1] ? {1'b1, {(C_W - 1) {1'b0}}} : {1'b0, {(C_W - 1) {1'b1}}};
   endfunction
 
   always_ff @(posedge clk) begin

@@ -10,9 +10,11 @@ module dmd_kenum
 ) (
     input logic clk,
 
-    // Parent axis and mode, cycle 2
+    // Parent father term, cycle 1
+    input logic [C_W-1:0] enum_e1_c,
+
+    // Parent validity and mode, cycle 2
     input logic                       enum_in_valid,
-    input logic [ C_W-1:0]            enum_in_c,
     input logic [     2:0]            enum_in_bits,
     input logic [ K_W-1:0]            enum_in_k,
     input logic [SH_W-1:0]            enum_in_shift,
@@ -62,85 +64,92 @@ module dmd_kenum
   // ---------------------------------------------------------------------------
   // Child table: mirrored level of rank k for each bit count and slice count
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic                    negative;
-    logic [4:0]              index;
-    logic signed [LVL_W-1:0] level;
-  } child_t;
-
-  typedef child_t [BITS_MAX:0][NMUL-1:0][K_MAX-1:0] child_rom_t;
-
   // Count n of thresholds below |c| gives the first level 2 (n >> 1) + 1, and
   // an odd n means the second child lies further out. Ranks past the level
   // count repeat the first level.
-  function automatic child_rom_t build_children();
-    child_rom_t rom;
-    for (int code = 0; code <= BITS_MAX; code++) begin
-      for (int n = 0; n < NMUL; n++) begin
-        for (int k = 0; k < K_MAX; k++) begin
-          int bits;
-          int levels;
-          int first;
-          int outward;
-          int inward;
-          int first_side;
-          int second_side;
-          int shorter;
-          int step;
-          int level;
-          bit on_first;
-          bit goes_out;
-          bits        = (code == 0) ? 1 : code;
-          levels      = 1 << bits;
-          first       = 2 * (n / 2) + 1;
-          outward     = levels / 2 - 1 - n / 2;
-          inward      = levels / 2 + n / 2;
-          first_side  = (n % 2 == 1) ? outward : inward;
-          second_side = (n % 2 == 1) ? inward : outward;
-          shorter     = (first_side < second_side) ? first_side : second_side;
-          if (k <= 2 * shorter) begin
-            step     = (k + 1) / 2;
-            on_first = (k % 2) == 1;
-          end else begin
-            step     = k - shorter;
-            on_first = first_side > second_side;
-          end
-          goes_out = on_first ? (n % 2 == 1) : (n % 2 == 0);
-          level    = goes_out ? first + 2 * step : first - 2 * step;
-          if (k == 0 || k >= levels || n >= levels) level = first;
-          rom[code][n][k].negative = level < 0;
-          rom[code][n][k].index    = 5'(((level < 0 ? -level : level) - 1) / 2);
-          rom[code][n][k].level    = LVL_W'(level);
-        end
-      end
+  function automatic int child_level(input int bits, input int n, input int k);
+    int levels;
+    int first;
+    int outward;
+    int inward;
+    int first_side;
+    int second_side;
+    int shorter;
+    int step;
+    bit on_first;
+    bit goes_out;
+    levels      = 1 << bits;
+    first       = 2 * (n / 2) + 1;
+    outward     = levels / 2 - 1 - n / 2;
+    inward      = levels / 2 + n / 2;
+    first_side  = (n % 2 == 1) ? outward : inward;
+    second_side = (n % 2 == 1) ? inward : outward;
+    shorter     = (first_side < second_side) ? first_side : second_side;
+    if (k <= 2 * shorter) begin
+      step     = (k + 1) / 2;
+      on_first = (k % 2) == 1;
+    end else begin
+      step     = k - shorter;
+      on_first = first_side > second_side;
     end
-    return rom;
+    goes_out = on_first ? (n % 2 == 1) : (n % 2 == 0);
+    if (k == 0 || k >= levels || n >= levels) return first;
+    return goes_out ? first + 2 * step : first - 2 * step;
   endfunction
 
-  localparam child_rom_t CHILD_ROM = build_children();
+  // One table row per rank and slice count, one entry per bit count: the
+  // multiple index as a one-hot select, and the sign above the level
+  typedef logic [BITS_MAX:0][NODD-1:0] row_select_t;
+  typedef logic [BITS_MAX:0][LVL_W:0] row_level_t;
+
+  function automatic row_select_t build_select(input int n, input int k);
+    row_select_t row;
+    row = '0;
+    for (int bits = 1; bits <= BITS_MAX; bits++) begin
+      int level;
+      level = child_level(bits, n, k);
+      row[bits][((level<0)?-level : level)/2] = 1'b1;
+    end
+    return row;
+  endfunction
+
+  function automatic row_level_t build_level(input int n, input int k);
+    row_level_t row;
+    row = '0;
+    for (int bits = 1; bits <= BITS_MAX; bits++) begin
+      int level;
+      level     = child_level(bits, n, k);
+      row[bits] = {level < 0, LVL_W'(level)};
+    end
+    return row;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Cycle 2: comparisons of |c| with m r, children and their multiples
   // ---------------------------------------------------------------------------
-  logic             sign;
-  logic [  C_W-2:0] folded;
+  logic             sign_e2_q;
+  logic [  C_W-2:0] folded_e2_q;
+  logic [    C_W:0] mag_e2_q;
   logic [   NMUL:0] therm;
   logic [ NMUL-1:0] edge_at;
   logic [      5:0] count;
   logic [      6:0] levels;
-  logic [    C_W:0] mag;
   logic [K_MAX-1:0] child_ok;
 
-  assign sign   = enum_in_c[C_W-1];
-  assign folded = sign ? ~enum_in_c[C_W-2:0] : enum_in_c[C_W-2:0];
-  assign mag    = sign ? (C_W + 1)'(-$signed(enum_in_c)) : (C_W + 1)'(enum_in_c);
+  // Cycle 1: fold the father term
+  always_ff @(posedge clk) begin
+    sign_e2_q   <= enum_e1_c[C_W-1];
+    folded_e2_q <= enum_e1_c[C_W-1] ? ~enum_e1_c[C_W-2:0] : enum_e1_c[C_W-2:0];
+    mag_e2_q    <= enum_e1_c[C_W-1] ? (C_W + 1)'(-$signed(enum_e1_c)) : (C_W + 1)'(enum_e1_c);
+  end
+
   assign levels = 7'd1 << enum_in_bits;
 
   always_comb begin
     therm[0]    = 1'b1;
     therm[NMUL] = 1'b0;
     for (int m = 1; m < NMUL; m++) begin
-      therm[m] = (MUL_W'(folded) >= multiple(enum_in_mult, m)) && (7'(m) < levels);
+      therm[m] = (MUL_W'(folded_e2_q) >= multiple(enum_in_mult, m)) && (7'(m) < levels);
     end
   end
 
@@ -168,17 +177,44 @@ module dmd_kenum
   logic        [      5:0] count_e3_q;
   logic        [ SH_W-1:0] shift_e3_q;
 
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < K_MAX; k++) begin
-      child_t child;
-      child = CHILD_ROM[enum_in_bits][count][k];
-      product_e3_q[k]  <= enum_in_mult[child.index];
-      negative_e3_q[k] <= child.negative;
-      level_e3_q[k]    <= child.level;
+  // The edge of the thermometer picks one table row per child; the row's
+  // entry for the bit count is chosen beside the comparisons
+  for (genvar k = 0; k < K_MAX; k++) begin : g_child
+    logic [NMUL-1:0][NODD-1:0] select_at;
+    logic [NMUL-1:0][ LVL_W:0] level_at;
+
+    for (genvar n = 0; n < NMUL; n++) begin : g_count
+      localparam row_select_t SELECT = build_select(n, k);
+      localparam row_level_t LEVEL = build_level(n, k);
+
+      assign select_at[n] = edge_at[n] ? SELECT[enum_in_bits] : '0;
+      assign level_at[n]  = edge_at[n] ? LEVEL[enum_in_bits] : '0;
     end
+
+    always_ff @(posedge clk) begin
+      logic [ NODD-1:0] select;
+      logic [  LVL_W:0] level;
+      logic [MUL_W-1:0] product;
+      select = '0;
+      level  = '0;
+      for (int n = 0; n < NMUL; n++) begin
+        select = select | select_at[n];
+        level  = level | level_at[n];
+      end
+      product = '0;
+      for (int o = 0; o < NODD; o++) begin
+        if (select[o]) product = product | enum_in_mult[o];
+      end
+      product_e3_q[k]  <= product;
+      level_e3_q[k]    <= level[LVL_W-1:0];
+      negative_e3_q[k] <= level[LVL_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     ok_e3_q    <= child_ok;
-    sign_e3_q  <= sign;
-    mag_e3_q   <= mag;
+    sign_e3_q  <= sign_e2_q;
+    mag_e3_q   <= mag_e2_q;
     count_e3_q <= count;
     shift_e3_q <= enum_in_shift;
   end

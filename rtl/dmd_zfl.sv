@@ -46,7 +46,7 @@ module dmd_zfl
     logic [4:0] right_index;
   } flip_t;
 
-  typedef flip_t [BITS_MAX:0][NMUL-1:0][BITS_MAX-1:0] flip_rom_t;
+  typedef logic [$bits(flip_t)-1:0] flip_rom_t[(BITS_MAX+1)*NMUL*BITS_MAX];
 
   // Gray bit q of index i is floor((i + 2^q) / 2^(q+1)) mod 2, so its runs
   // start where i + 2^q is a multiple of 2^(q+1). Mirroring keeps the runs.
@@ -63,25 +63,28 @@ module dmd_zfl
           int high;
           int left;
           int right;
-          rom[bits][n][j] = '0;
-          if (j >= bits) continue;
-          levels                         = 1 << bits;
-          first_index                    = levels / 2 + n / 2;
-          q                              = bits - 1 - j;
-          run                            = 1 << q;
-          low                            = ((first_index + run) / (2 * run)) * (2 * run) - run;
-          high                           = low + 2 * run - 1;
-          left                           = 2 * (low - 1) - (levels - 1);
-          right                          = 2 * (high + 1) - (levels - 1);
-          rom[bits][n][j].on             = 1'b1;
-          rom[bits][n][j].left_ok        = low > 0;
-          rom[bits][n][j].left_negative  = left < 0;
-          rom[bits][n][j].left_index     = 5'((((left < 0) ? -left : left) - 1) / 2);
-          rom[bits][n][j].right_ok       = high < levels - 1;
-          rom[bits][n][j].right_negative = right < 0;
-          rom[bits][n][j].right_index    = 5'((((right < 0) ? -right : right) - 1) / 2);
-          if (low <= 0) rom[bits][n][j].left_index = '0;
-          if (high >= levels - 1) rom[bits][n][j].right_index = '0;
+          flip_t entry;
+          entry = '0;
+          if (j < bits) begin
+            levels               = 1 << bits;
+            first_index          = levels / 2 + n / 2;
+            q                    = bits - 1 - j;
+            run                  = 1 << q;
+            low                  = ((first_index + run) / (2 * run)) * (2 * run) - run;
+            high                 = low + 2 * run - 1;
+            left                 = 2 * (low - 1) - (levels - 1);
+            right                = 2 * (high + 1) - (levels - 1);
+            entry.on             = 1'b1;
+            entry.left_ok        = low > 0;
+            entry.left_negative  = left < 0;
+            entry.left_index     = 5'((((left < 0) ? -left : left) - 1) / 2);
+            entry.right_ok       = high < levels - 1;
+            entry.right_negative = right < 0;
+            entry.right_index    = 5'((((right < 0) ? -right : right) - 1) / 2);
+            if (low <= 0) entry.left_index = '0;
+            if (high >= levels - 1) entry.right_index = '0;
+          end
+          rom[(bits*NMUL+n)*BITS_MAX+j] = entry;
         end
       end
     end
@@ -106,7 +109,7 @@ module dmd_zfl
   always_ff @(posedge clk) begin
     for (int j = 0; j < BITS_MAX; j++) begin
       flip_t flip;
-      flip = FLIP_ROM[zfl_in_bits][zfl_in_count][j];
+      flip = flip_t'(FLIP_ROM[(int'(zfl_in_bits)*NMUL+int'(zfl_in_count))*BITS_MAX+j]);
       left_e4_q[j]      <= zfl_e3_mult[flip.left_index];
       right_e4_q[j]     <= zfl_e3_mult[flip.right_index];
       left_neg_e4_q[j]  <= flip.left_negative;
