@@ -43,13 +43,24 @@ TB_RUNS_SMALL    := $(addprefix top-small-,$(TB_CASES_SMALL))
 
 TOP_TESTS += top-test-default top-test-small
 
-.PHONY: top-test-default top-test-small tb-build-default tb-build-small \
+.PHONY: top-test-default top-test-small tb-runs-default tb-runs-small tb-build-default \
+        tb-build-small \
         tb-verilator top-test-verilator $(TB_RUNS_DEFAULT) $(TB_RUNS_SMALL)
 
-top-test-default: $(TB_RUNS_DEFAULT)
+# The runs are independent, so they go in parallel even when make was called
+# without -j
+TB_JOBS ?= $(shell nproc)
 
-top-test-small: $(TB_RUNS_SMALL)
+top-test-default:
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-default
+
+top-test-small:
 	@test -n "$(TB_CASES_SMALL)" || { echo "tb: no reduced-build case is listed"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-small
+
+tb-runs-default: $(TB_RUNS_DEFAULT)
+
+tb-runs-small: $(TB_RUNS_SMALL)
 
 # ------------------------------------------------------------------------------
 # Case folders from the model
