@@ -282,7 +282,7 @@ streams.
 =========
 
 The latency is fixed per build by the stage budget below, where S is the depth
-of one selection: the merge levels log2(min(K_MAX, 8)), plus two (one cycle
+of one selection: the merge levels ceil(log2(min(K_MAX, 8))), plus two (one cycle
 waiting for the second slot and the fold) when K_MAX is above 8.
 
 ===================================================  ====================================

@@ -131,7 +131,7 @@ the first cycle in which all of the following hold:
 
 * the pending flag was set in an earlier cycle,
 * the context has no vector in flight, and no vector of the context is
-  admitted in the same cycle,
+  admitted with status OK in the same cycle,
 * no tone of an earlier write of the same context is still in the QR unit.
 
 At the commit the context's mode is checked (section 7.4) and, if ARM is set
@@ -141,11 +141,30 @@ then stream at one tone per four cycles at most. In the default build this is
 one beat per cycle, with no bubble between tones or between writes apart from
 the commit.
 
+Each tone is written into the store 69 + 38 NSS_MAX + w cycles after it enters
+the QR unit, where w (0 to 3) aligns it to the unit's four-cycle frame (221 + w
+cycles in the default build). The context becomes READY in the cycle after the
+store write of tone LENGTH - 1, and ``CNT_WRITES`` counts in that cycle. A tone
+of a failed write that is still in the QR unit is written into the store but
+changes no state.
+
+The context states, as read in ``STATE[1:0]``, are listed below.
+
+=====  =====  ===============================================================
+Code   State  Meaning
+=====  =====  ===============================================================
+0      EMPTY  No complete write since reset, or the last write failed
+1      READY  The write of generation G_c is complete in the store
+2      DRAIN  READY with the first beat of the next write pending
+3      WRITE  Committed, tones of generation G_c still to be stored
+=====  =====  ===============================================================
+
 The cases below end a write as an error. The context becomes EMPTY, its failed
 generation becomes the write's generation, ``STATUS.CHAN`` or ``STATUS.MODE``
 is set and the matching counter counts.
 
-* The first beat of a write is not beat 0 of tone 0.
+* The first beat of a write is not beat 0 of tone 0. The write fails without
+  a commit.
 * A beat's tone or beat index is not the next one expected.
 * ``tlast`` on any beat other than the last beat of tone LENGTH - 1, or the
   last beat of tone LENGTH - 1 without ``tlast``.
@@ -153,14 +172,26 @@ is set and the matching counter counts.
   write fails and the beat is the first beat of a new write.
 * The mode is invalid at the commit (``STATUS.MODE``).
 
-After an error the following beats are accepted and dropped up to and
-including the next beat with ``tlast``, or up to the next beat whose context or
-generation differs from the failed write's, which starts a new write.
+A first beat that carries ``tlast`` where the write needs more beats is found
+only once the committed LENGTH is known, so that write commits (the shadow is
+copied if ARM matches) and fails in the next cycle.
+
+After an error the beats that follow the failing beat are accepted and
+dropped up to and including the next beat with ``tlast``, or up to the next
+beat whose context or generation differs from the failed write's, which starts
+a new write. A failing beat's own ``tlast`` does not end the drop. A resend of
+a failed write must therefore carry the next generation, because a resend with
+the same generation is dropped whole.
 
 The channel source must not start the write of a context's next generation
 before the vector carrying ``tlast`` of the current generation of that context
 has been accepted. Otherwise vectors of the old packet that are still queued
-become stale error records. The bound checker flags a violation.
+become stale error records. The bound checker flags a violation. A write that
+waits for this rule must not delay the writes of other contexts, so a source
+that queues writes in estimation order must let a later context's write pass a
+waiting one. Otherwise a held vector of the later context can block the tlast
+vector that the waiting write needs, and both streams stop. A nonzero
+``HOLD_LIMIT`` bounds such a stop.
 
 5.2 Vector Stream
 -----------------
@@ -189,16 +220,25 @@ the list below that applies, where arithmetic on generations is modulo 4.
 5. The context is WRITE and G_v = G_c or G_c + 1: held.
 6. Otherwise: error record ``STALE``.
 
-A held vector blocks the stream behind it. When ``HOLD_LIMIT`` is nonzero and
-a vector has been held for ``HOLD_LIMIT`` cycles, it is admitted as an error
-record ``HOLD`` and G_v becomes the context's failed generation, so later
-vectors of that generation are answered at once by rule 1. A commit of the
-context clears its failed generation. A commit and a hold expiry of one
-context in the same cycle leave no failed generation.
+A held vector blocks the stream behind it. The hold count of the head vector
+advances in every cycle in which ``vec_tvalid`` is high, a hold rule applies
+and the context has no write pending or in WRITE. It stays while such a write
+is in progress, saturates, and returns to zero when the head vector is
+admitted. When ``HOLD_LIMIT`` is nonzero and the count is at least
+``HOLD_LIMIT``, the vector is admitted as an error record ``HOLD`` and G_v
+becomes the context's failed generation, so later vectors of that generation
+are answered at once by rule 1. A commit of the context clears its failed
+generation. A commit and a hold expiry of one context in the same cycle leave
+no failed generation.
 
-Admission needs a free credit (section 6). A vector of K 9 to 16 takes two
-consecutive slots, so ``vec_tready`` is low in the cycle after it is accepted.
-Every admitted vector, error or not, yields exactly one record.
+A vector is accepted only in a cycle in which it is admitted. ``vec_tready``
+depends on ``vec_tvalid`` and ``vec_tuser`` of the head vector, on the credits
+and on the slot, and no vector waits inside the detector. Admission needs a
+free credit (section 6). A vector of K 9 to 16 takes two consecutive slots, so
+``vec_tready`` is low in the cycle after it is accepted. Every admitted
+vector, error or not, yields exactly one record. Only vectors admitted with
+status OK count as in flight, because error records read neither the store
+nor the mode, so error records never delay a commit.
 
 5.3 Record Stream
 -----------------
@@ -249,8 +289,8 @@ which its record is valid is the constant ``LATENCY`` of the build, readable in
 the ``LATENCY`` register, when the record stream is idle and ready. It is 87
 cycles in the default build and is the same for every mode.
 
-A vector is in flight from its admission until its record is written into the
-output buffer. The output buffer has D_OUT = LATENCY + 4 entries and one credit
+A vector admitted with status OK is in flight from its admission until its
+record is written into the output buffer. The output buffer has D_OUT = LATENCY + 4 entries and one credit
 per entry. A credit is taken at admission and returned two cycles after its
 record leaves on the record stream. The pipeline never stalls. With
 ``rec_tready`` held high the detector accepts one vector per cycle for K up to
@@ -338,7 +378,9 @@ shadow in one cycle. A value below 16 completes at once with ``PSLVERR`` and
 leaves the shadow unchanged. A commit during the wait copies the old shadow.
 
 The host writes the shadow fields and writes ARM last, with ARM_GEN set to the
-generation of the channel write that is to take the mode. At the commit of a
+generation of the channel write that is to take the mode. ARM must be written
+before that write commits. An ARM written later waits for the next write with
+the same generation value, four packets on. At the commit of a
 write of that generation the shadow is copied to the active mode and ARM
 clears. A commit of any other generation leaves ARM and the active mode as they
 are. An APB write in the cycle of a commit lands after the copy, so it changes
