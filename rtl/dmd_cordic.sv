@@ -134,44 +134,40 @@ module dmd_cordic
   // Gain compensation, two stages
   // ---------------------------------------------------------------------------
   // Stage one forms the products by the bytes of KINV, stage two adds them
-  // with the rounding half. A skipped operation multiplies by 2^24 instead,
-  // so the word passes unchanged.
+  // with the rounding half. A skipped operation passes its word unchanged.
   typedef logic signed [PROD_W-1:0] part_t;
 
-  function automatic part_t kinv_part(input logic signed [WIDTH-1:0] word, input int k,
-                                      input logic skip_word);
+  function automatic part_t kinv_part(input logic signed [WIDTH-1:0] word, input int k);
     logic signed [KINV_SPLIT:0] digit;
     digit = {1'b0, KINV[k*KINV_SPLIT+:KINV_SPLIT]};
-    if (!skip_word) begin
-      kinv_part = PROD_W'(word) * PROD_W'(digit);
-    end else if (k == KINV_PARTS - 1) begin
-      kinv_part = PROD_W'(word) <<< (KINV_W - k * KINV_SPLIT);
-    end else begin
-      kinv_part = '0;
-    end
+    kinv_part = PROD_W'(word) * PROD_W'(digit);
   endfunction
 
-  part_t x_part_q[KINV_PARTS];
-  // verilator lint_off UNUSEDSIGNAL
-  // Rounding drops the low bits, and the result is never wider than the input
-  logic signed [SUM_W-1:0] x_sum;
-  // verilator lint_on UNUSEDSIGNAL
+  function automatic logic signed [WIDTH-1:0] kinv_sum(input part_t parts[KINV_PARTS]);
+    logic signed [SUM_W-1:0] sum;
+    sum = ROUND_HALF;
+    for (int k = 0; k < KINV_PARTS; k++) begin
+      sum = sum + (SUM_W'(parts[k]) <<< (k * KINV_SPLIT));
+    end
+    // Rounding drops the low bits, and the result is never wider than the input
+    kinv_sum = sum[KINV_W+:WIDTH];
+  endfunction
+
+  logic                    skip_comp;
+  part_t                   x_part_q  [KINV_PARTS];
+  logic signed [WIDTH-1:0] x_keep_q;
+
+  assign skip_comp = skip[CORDIC_SKIP_W-1];
 
   always_ff @(posedge clk) begin
+    x_keep_q <= x_q[CORDIC_STEPS];
     for (int k = 0; k < KINV_PARTS; k++) begin
-      x_part_q[k] <= kinv_part(x_q[CORDIC_STEPS], k, skip[CORDIC_STEPS]);
+      x_part_q[k] <= kinv_part(x_q[CORDIC_STEPS], k);
     end
   end
 
-  always_comb begin
-    x_sum = ROUND_HALF;
-    for (int k = 0; k < KINV_PARTS; k++) begin
-      x_sum = x_sum + (SUM_W'(x_part_q[k]) <<< (k * KINV_SPLIT));
-    end
-  end
-
   always_ff @(posedge clk) begin
-    cordic_x_out <= x_sum[KINV_W+:WIDTH];
+    cordic_x_out <= skip_comp ? x_keep_q : kinv_sum(x_part_q);
   end
 
   if (VECTOR) begin : g_y_drop
@@ -183,26 +179,18 @@ module dmd_cordic
     assign unused_y = ^y_q[CORDIC_STEPS];
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_y_comp
-    part_t y_part_q[KINV_PARTS];
-    // verilator lint_off UNUSEDSIGNAL
-    logic signed [SUM_W-1:0] y_sum;
-    // verilator lint_on UNUSEDSIGNAL
+    part_t                   y_part_q [KINV_PARTS];
+    logic signed [WIDTH-1:0] y_keep_q;
 
     always_ff @(posedge clk) begin
+      y_keep_q <= y_q[CORDIC_STEPS];
       for (int k = 0; k < KINV_PARTS; k++) begin
-        y_part_q[k] <= kinv_part(y_q[CORDIC_STEPS], k, skip[CORDIC_STEPS]);
-      end
-    end
-
-    always_comb begin
-      y_sum = ROUND_HALF;
-      for (int k = 0; k < KINV_PARTS; k++) begin
-        y_sum = y_sum + (SUM_W'(y_part_q[k]) <<< (k * KINV_SPLIT));
+        y_part_q[k] <= kinv_part(y_q[CORDIC_STEPS], k);
       end
     end
 
     always_ff @(posedge clk) begin
-      cordic_y_out <= y_sum[KINV_W+:WIDTH];
+      cordic_y_out <= skip_comp ? y_keep_q : kinv_sum(y_part_q);
     end
   end
 

@@ -20,7 +20,7 @@ package dmd_qrd_pkg;
   // CORDIC
   // ---------------------------------------------------------------------------
   localparam int CORDIC_STEPS = 16;
-  localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
+  localparam int CORDIC_SKIP_W = CORDIC_STEPS + 2;
   localparam int CORDIC_LAT = CORDIC_STEPS + 2;
   localparam int KINV_W = 24;
   localparam int KINV_SPLIT = 8;
