@@ -223,12 +223,13 @@ module dmd_kenum
   assign enum_out_mag   = mag_e3_q;
 
   // ---------------------------------------------------------------------------
-  // Cycle 3: exact |c - r a| of every child, scaled
+  // Cycle 3: exact |c - r a| of every child, coarsely scaled
   // ---------------------------------------------------------------------------
-  logic [ABS_W-1:0] abs_e4_q       [K_MAX];
-  logic [LVL_W-1:0] level_e4_q     [K_MAX];
+  logic [ABS_W-1:0] abs_e4_q        [K_MAX];
+  logic [LVL_W-1:0] level_e4_q      [K_MAX];
   logic [K_MAX-1:0] ok_e4_q;
   logic             odd_shift_e4_q;
+  logic [      1:0] fine_shift_e4_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K_MAX; k++) begin
@@ -244,11 +245,12 @@ module dmd_kenum
       if (negative_e3_q[k]) distance = ABS_W'(DIFF_W'(mag_e3_q) + DIFF_W'(product_e3_q[k]));
       else if (below[DIFF_W-1]) distance = ABS_W'(above);
       else distance = ABS_W'(below);
-      abs_e4_q[k]   <= distance >> (shift_e3_q >> 1);
+      abs_e4_q[k]   <= distance >> {shift_e3_q[4:3], 2'b00};
       level_e4_q[k] <= sign_e3_q ? -level_e3_q[k] : level_e3_q[k];
     end
-    ok_e4_q        <= ok_e3_q;
-    odd_shift_e4_q <= shift_e3_q[0];
+    ok_e4_q         <= ok_e3_q;
+    odd_shift_e4_q  <= shift_e3_q[0];
+    fine_shift_e4_q <= shift_e3_q[2:1];
   end
 
   // ---------------------------------------------------------------------------
@@ -263,9 +265,12 @@ module dmd_kenum
   logic             odd_shift_e6_q;
 
   for (genvar k = 0; k < K_MAX; k++) begin : g_square
+    logic [ABS_W-1:0] scaled;
     logic [M_W16-1:0] clamped;
 
-    assign clamped = (|abs_e4_q[k][ABS_W-1:M_W16]) ? {M_W16{1'b1}} : abs_e4_q[k][M_W16-1:0];
+    // The PED shift is split: multiples of four before the register, the rest here
+    assign scaled  = abs_e4_q[k] >> fine_shift_e4_q;
+    assign clamped = (|scaled[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : scaled[M_W16-1:0];
 
     dmd_sqr #(
         .IN_W(M_W16)

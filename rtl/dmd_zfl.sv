@@ -123,11 +123,10 @@ module dmd_zfl
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 4: exact distances of both candidates, scaled
+  // Cycle 4: exact distances of both candidates
   // ---------------------------------------------------------------------------
   function automatic logic [ABS_W-1:0] distance(input logic [MUL_W-1:0] product,
-                                                input logic negative, input logic [C_W:0] mag,
-                                                input logic [SH_W-1:0] shift);
+                                                input logic negative, input logic [C_W:0] mag);
     logic signed [DIFF_W-1:0] below;
     // verilator lint_off UNUSEDSIGNAL
     // The far side is at most r, so its top bits are never needed.
@@ -139,29 +138,29 @@ module dmd_zfl
     if (negative) value = ABS_W'(DIFF_W'(mag) + DIFF_W'(product));
     else if (below[DIFF_W-1]) value = ABS_W'(above);
     else value = ABS_W'(below);
-    return value >> (shift >> 1);
+    return value;
   endfunction
 
-  logic [   ABS_W-1:0] left_e5_q      [BITS_MAX];
-  logic [   ABS_W-1:0] right_e5_q     [BITS_MAX];
+  logic [   ABS_W-1:0] left_e5_q     [BITS_MAX];
+  logic [   ABS_W-1:0] right_e5_q    [BITS_MAX];
   logic [BITS_MAX-1:0] left_ok_e5_q;
   logic [BITS_MAX-1:0] right_ok_e5_q;
   logic [BITS_MAX-1:0] bit_on_e5_q;
-  logic                odd_shift_e5_q;
+  logic [    SH_W-1:0] shift_e5_q;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < BITS_MAX; j++) begin
-      left_e5_q[j]  <= distance(left_e4_q[j], left_neg_e4_q[j], mag_e4_q, shift_e4_q);
-      right_e5_q[j] <= distance(right_e4_q[j], right_neg_e4_q[j], mag_e4_q, shift_e4_q);
+      left_e5_q[j]  <= distance(left_e4_q[j], left_neg_e4_q[j], mag_e4_q);
+      right_e5_q[j] <= distance(right_e4_q[j], right_neg_e4_q[j], mag_e4_q);
     end
-    left_ok_e5_q   <= left_ok_e4_q;
-    right_ok_e5_q  <= right_ok_e4_q;
-    bit_on_e5_q    <= bit_on_e4_q;
-    odd_shift_e5_q <= shift_e4_q[0];
+    left_ok_e5_q  <= left_ok_e4_q;
+    right_ok_e5_q <= right_ok_e4_q;
+    bit_on_e5_q   <= bit_on_e4_q;
+    shift_e5_q    <= shift_e4_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: clamp, keep the nearer side
+  // Cycle 5: scale, clamp, keep the nearer side
   // ---------------------------------------------------------------------------
   function automatic logic [M_W16-1:0] clamp(input logic [ABS_W-1:0] value);
     return (|value[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : value[M_W16-1:0];
@@ -179,8 +178,8 @@ module dmd_zfl
     for (int j = 0; j < BITS_MAX; j++) begin
       logic [M_W16-1:0] left_m;
       logic [M_W16-1:0] right_m;
-      left_m  = clamp(left_e5_q[j]);
-      right_m = clamp(right_e5_q[j]);
+      left_m  = clamp(left_e5_q[j] >> (shift_e5_q >> 1));
+      right_m = clamp(right_e5_q[j] >> (shift_e5_q >> 1));
       if (!left_ok_e5_q[j]) near_e6_q[j] <= right_m;
       else if (!right_ok_e5_q[j]) near_e6_q[j] <= left_m;
       else near_e6_q[j] <= (left_m < right_m) ? left_m : right_m;
@@ -188,7 +187,7 @@ module dmd_zfl
     bit_on_e6_q <= bit_on_e5_q;
     bit_on_e7_q <= bit_on_e6_q;
     bit_on_e8_q <= bit_on_e7_q;
-    odd_shift_e6_q <= odd_shift_e5_q;
+    odd_shift_e6_q <= shift_e5_q[0];
     odd_shift_e7_q <= odd_shift_e6_q;
     odd_shift_e8_q <= odd_shift_e7_q;
   end
