@@ -17,7 +17,7 @@ DONT_USE       := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_THREADS  ?= 8
 SYNTH_SDC      := syn/dmd_top.sdc syn/preplace.sdc
-SYNTH_KEEP_default := dmd_kenum dmd_zfl dmd_ksel dmd_candgen dmd_qrd_pe
+SYNTH_KEEP_default := dmd_stage dmd_ked dmd_kenum dmd_zfl dmd_ksel dmd_candgen dmd_qrd dmd_qrd_pe
 ELAB_OPTIONS   := --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
                   $(addprefix --blackbox ,$(MACROS))
 
