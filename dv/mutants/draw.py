@@ -312,6 +312,9 @@ def main():
     parser.add_argument("--seed", default="datca-mld mutants draw 1")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append to an existing table")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw only this kind, to replace a row of it")
+    parser.add_argument("--unit", choices=sorted(UNIT_FILES), help="draw only from this unit")
     args = parser.parse_args()
 
     existing = []
@@ -321,13 +324,17 @@ def main():
         existing = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in existing}
 
-    pool = [row for row in candidates(args.rtl) if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(args.rtl) if (row[1], str(row[2])) not in taken
+            and args.unit in (None, row[0])]
     keys = {f"{row[1]}:{row[2]}": row for row in pool}
     order = shuf(sorted(keys), args.seed)
 
     # Half control, half datapath, taken in turn over the units
     picked = []
-    for kind, share in (("control", args.count // 2), ("datapath", args.count - args.count // 2)):
+    shares = (("control", args.count // 2), ("datapath", args.count - args.count // 2))
+    if args.kind:
+        shares = ((args.kind, args.count),)
+    for kind, share in shares:
         queues = {unit: [keys[k] for k in order if keys[k][0] == unit and keys[k][3] == kind]
                   for unit in UNIT_FILES}
         taken_here = 0
@@ -339,14 +346,18 @@ def main():
         if taken_here < share:
             sys.exit(f"draw: only {taken_here} {kind} lines for {share} rows")
 
-    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    # Ids of rows that left the table are not reused
+    used = [int(number) for number in re.findall(r"\bm(\d+)\b", open(args.table).read())] \
+        if existing else []
+    next_id = 1 + max(used or [0])
     with open(args.table, "a" if existing else "w", encoding="utf-8") as handle:
         if not existing:
             handle.write(HEADER)
             handle.write(f"# draw 1: seed \"{args.seed}\", {args.count} rows\n")
             handle.write("\t".join(COLUMNS) + "\n")
         else:
-            handle.write(f"# draw: seed \"{args.seed}\", {args.count} rows added\n")
+            scope = " ".join(part for part in (args.unit, args.kind) if part)
+            handle.write(f"# draw: seed \"{args.seed}\", {args.count} {scope} rows added\n")
         for unit, file, number, kind, line in picked:
             op, new = fault(args.seed, file, number, line)
             handle.write("\t".join([f"m{next_id:02d}", unit, kind, op, file, str(number),

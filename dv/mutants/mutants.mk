@@ -11,3 +11,23 @@ MUTANTS_IDS  ?=
 # Every row whose unit passes its own tests on the unchanged RTL
 mutants:
 	dv/mutants/run.sh --build $(MUTANTS_OUT) --jobs $(MUTANTS_JOBS) $(MUTANTS_IDS)
+
+# ------------------------------------------------------------------------------
+# Tests added for mutants
+# ------------------------------------------------------------------------------
+# The channel testbench waits without a bound in places, so a fault can hang it.
+# This run binds a cycle watchdog into it and is otherwise unit-chan.
+UNIT_TESTS += unit-chan-watchdog
+
+CHAN_WATCHDOG_BUILDS := $(addprefix unit-chan-watchdog-,default small one)
+
+.PHONY: unit-chan-watchdog $(CHAN_WATCHDOG_BUILDS)
+
+unit-chan-watchdog: $(CHAN_WATCHDOG_BUILDS)
+
+$(CHAN_WATCHDOG_BUILDS): unit-chan-watchdog-%:
+	@mkdir -p $(CHAN_OUT)
+	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) \
+	    dv/unit/chan/tb_chan_watchdog.sv --top tb_chan $(CHAN_ARGS) \
+	    > $(CHAN_OUT)/watchdog-$*.log 2>&1 || (tail -n 20 $(CHAN_OUT)/watchdog-$*.log; exit 1)
+	@echo "unit-chan-watchdog-$*: $$(tail -n 1 $(CHAN_OUT)/watchdog-$*.log)"

@@ -27,6 +27,7 @@ while [ $# -gt 0 ]; do
     --table) table=$2; shift 2 ;;
     --one) mode_one=$2; shift 2 ;;
     --base) mode_base=$2; shift 2 ;;
+    --apply) mode_apply=$2; shift 2 ;;
     *) ids+=("$1"); shift ;;
   esac
 done
@@ -118,9 +119,11 @@ mutant_one() {
     printf '%-4s %-10s %s\n' "$id" "$1" "$2"
   }
 
-  read -r base_state base_seconds < "$build/base-$unit/status"
+  if [ -z "${apply_only:-}" ]; then
+    read -r base_state base_seconds < "$build/base-$unit/status"
+  fi
   workspace "$dir"
-  if [ "$base_state" != pass ]; then
+  if [ -z "${apply_only:-}" ] && [ "$base_state" != pass ]; then
     report pending "tests of $unit fail on the unchanged RTL"
     return
   fi
@@ -143,6 +146,10 @@ mutant_one() {
     return
   fi
   diff "$repo/$file" "$dir/$file" > "$dir/fault.diff"
+  if [ -n "${apply_only:-}" ]; then
+    report applied "$file:$at"
+    return
+  fi
 
   # Build check by the open front end, both shipped builds
   local define_sets=("" "-DDMD_NSS_MAX=2 -DDMD_K_MAX=4 -DDMD_TONES=128 -DDMD_LLR_W=8")
@@ -155,7 +162,7 @@ mutant_one() {
     fi
   done
 
-  limit=${MUTANTS_TIMEOUT:-$((base_seconds * 5 + 60))}
+  limit=${MUTANTS_TIMEOUT:-$((base_seconds * 10 + 300))}
   # shellcheck disable=SC2086
   set -- $(run_targets "$dir" "$limit" $test)
   case $1 in
@@ -168,6 +175,12 @@ mutant_one() {
 if [ -n "${mode_base:-}" ]; then
   base_one "$mode_base"
   exit 0
+fi
+if [ -n "${mode_apply:-}" ]; then
+  apply_only=1
+  mutant_one "$mode_apply"
+  [ "$(cut -f 2 "$build/$mode_apply/result")" = applied ]
+  exit
 fi
 if [ -n "${mode_one:-}" ]; then
   mutant_one "$mode_one"
