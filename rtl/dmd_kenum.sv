@@ -238,11 +238,14 @@ module dmd_kenum
       // The far side is at most r, so its top bits are never needed.
       logic signed [DIFF_W-1:0] above;
       // verilator lint_on UNUSEDSIGNAL
+      logic        [ ABS_W-1:0] sum;
       logic        [ ABS_W-1:0] distance;
-      // A child below zero is always further than c, so one sum serves it
+      // A child below zero is always further than c, so one sum serves it.
+      // All three are formed at once so that no adder is shared on the flag.
       below = DIFF_W'(mag_e3_q) - DIFF_W'(product_e3_q[k]);
       above = DIFF_W'(product_e3_q[k]) - DIFF_W'(mag_e3_q);
-      if (negative_e3_q[k]) distance = ABS_W'(DIFF_W'(mag_e3_q) + DIFF_W'(product_e3_q[k]));
+      sum   = ABS_W'(mag_e3_q) + ABS_W'(product_e3_q[k]);
+      if (negative_e3_q[k]) distance = sum;
       else if (below[DIFF_W-1]) distance = ABS_W'(above);
       else distance = ABS_W'(below);
       abs_e4_q[k]   <= distance >> {shift_e3_q[4:3], 2'b00};

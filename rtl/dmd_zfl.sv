@@ -132,10 +132,12 @@ module dmd_zfl
     // The far side is at most r, so its top bits are never needed.
     logic signed [DIFF_W-1:0] above;
     // verilator lint_on UNUSEDSIGNAL
+    logic        [ ABS_W-1:0] sum;
     logic        [ ABS_W-1:0] value;
     below = DIFF_W'(mag) - DIFF_W'(product);
     above = DIFF_W'(product) - DIFF_W'(mag);
-    if (negative) value = ABS_W'(DIFF_W'(mag) + DIFF_W'(product));
+    sum   = ABS_W'(mag) + ABS_W'(product);
+    if (negative) value = sum;
     else if (below[DIFF_W-1]) value = ABS_W'(above);
     else value = ABS_W'(below);
     return value;
