@@ -3,11 +3,12 @@
 # equiv.sh : prove a surviving mutant equivalent to the unchanged RTL
 # ==============================================================================
 #
-# Usage: equiv.sh BUILD_DIR ID TOP [DEFINE ...]
+# Usage: equiv.sh BUILD_DIR ID TOP [--nomatch NET ...] [DEFINE ...]
 #
 # The fault is applied to a copy of rtl/ as for the mutant run. The module TOP
 # of the copy (gate) is then compared with that of rtl/ (gold) by eqy, each
-# read by the slang front end with the given defines.
+# read by the slang front end with the given defines. A net named by
+# --nomatch is not a match point, for a fault in logic that no output reads.
 
 set -eu
 cd "$(dirname "$0")/../.."
@@ -17,7 +18,15 @@ id=$2
 top=$3
 shift 3
 defines=""
-for define in "$@"; do defines="$defines -D$define"; done
+nomatch=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    --nomatch) nomatch="$nomatch
+gate-nomatch $2
+gold-nomatch $2"; shift 2 ;;
+    *) defines="$defines -D$1"; shift ;;
+  esac
+done
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -42,6 +51,8 @@ read_slang $defines $(files "$dir") --top $top
 prep -top $top
 memory_map
 opt_clean
+
+[match *]$nomatch
 
 [strategy sat]
 use sat

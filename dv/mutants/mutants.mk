@@ -31,3 +31,13 @@ $(CHAN_WATCHDOG_BUILDS): unit-chan-watchdog-%:
 	    dv/unit/chan/tb_chan_watchdog.sv --top tb_chan $(CHAN_ARGS) \
 	    > $(CHAN_OUT)/watchdog-$*.log 2>&1 || (tail -n 20 $(CHAN_OUT)/watchdog-$*.log; exit 1)
 	@echo "unit-chan-watchdog-$*: $$(tail -n 1 $(CHAN_OUT)/watchdog-$*.log)"
+
+# The LLR testbench reads the output valid only when it is high, so an unknown
+# valid after reset passes it. This run holds the input idle after each reset.
+UNIT_TESTS += unit-vec-llr-reset
+
+.PHONY: unit-vec-llr-reset
+
+unit-vec-llr-reset:
+	$(SIM_RUN) -f dv/unit/vec/llr_reset.f --top tb_llr_reset
+	$(SIM_RUN) $(VEC_SMALL) -f dv/unit/vec/llr_reset.f --top tb_llr_reset

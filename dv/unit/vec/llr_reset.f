@@ -1,0 +1,3 @@
+rtl/dmd_pkg.sv
+rtl/dmd_llr.sv
+dv/unit/vec/tb_llr_reset.sv
