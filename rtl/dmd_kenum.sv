@@ -223,13 +223,12 @@ module dmd_kenum
   assign enum_out_mag   = mag_e3_q;
 
   // ---------------------------------------------------------------------------
-  // Cycle 3: exact |c - r a| of every child, coarsely scaled
+  // Cycle 3: exact |c - r a| of every child, scaled
   // ---------------------------------------------------------------------------
-  logic [ABS_W-1:0] abs_e4_q        [K_MAX];
-  logic [LVL_W-1:0] level_e4_q      [K_MAX];
+  logic [ABS_W-1:0] abs_e4_q       [K_MAX];
+  logic [LVL_W-1:0] level_e4_q     [K_MAX];
   logic [K_MAX-1:0] ok_e4_q;
   logic             odd_shift_e4_q;
-  logic [      1:0] fine_shift_e4_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < K_MAX; k++) begin
@@ -238,22 +237,18 @@ module dmd_kenum
       // The far side is at most r, so its top bits are never needed.
       logic signed [DIFF_W-1:0] above;
       // verilator lint_on UNUSEDSIGNAL
-      logic        [ ABS_W-1:0] sum;
       logic        [ ABS_W-1:0] distance;
-      // A child below zero is always further than c, so one sum serves it.
-      // All three are formed at once so that no adder is shared on the flag.
+      // A child below zero is always further than c, so one sum serves it
       below = DIFF_W'(mag_e3_q) - DIFF_W'(product_e3_q[k]);
       above = DIFF_W'(product_e3_q[k]) - DIFF_W'(mag_e3_q);
-      sum   = ABS_W'(mag_e3_q) + ABS_W'(product_e3_q[k]);
-      if (negative_e3_q[k]) distance = sum;
+      if (negative_e3_q[k]) distance = ABS_W'(DIFF_W'(mag_e3_q) + DIFF_W'(product_e3_q[k]));
       else if (below[DIFF_W-1]) distance = ABS_W'(above);
       else distance = ABS_W'(below);
-      abs_e4_q[k]   <= distance >> {shift_e3_q[4:3], 2'b00};
+      abs_e4_q[k]   <= distance >> (shift_e3_q >> 1);
       level_e4_q[k] <= sign_e3_q ? -level_e3_q[k] : level_e3_q[k];
     end
-    ok_e4_q         <= ok_e3_q;
-    odd_shift_e4_q  <= shift_e3_q[0];
-    fine_shift_e4_q <= shift_e3_q[2:1];
+    ok_e4_q        <= ok_e3_q;
+    odd_shift_e4_q <= shift_e3_q[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -268,12 +263,9 @@ module dmd_kenum
   logic             odd_shift_e6_q;
 
   for (genvar k = 0; k < K_MAX; k++) begin : g_square
-    logic [ABS_W-1:0] scaled;
     logic [M_W16-1:0] clamped;
 
-    // The PED shift is split: multiples of four before the register, the rest here
-    assign scaled  = abs_e4_q[k] >> fine_shift_e4_q;
-    assign clamped = (|scaled[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : scaled[M_W16-1:0];
+    assign clamped = (|abs_e4_q[k][ABS_W-1:M_W16]) ? {M_W16{1'b1}} : abs_e4_q[k][M_W16-1:0];
 
     dmd_sqr #(
         .IN_W(M_W16)

@@ -123,46 +123,45 @@ module dmd_zfl
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 4: exact distances of both candidates
+  // Cycle 4: exact distances of both candidates, scaled
   // ---------------------------------------------------------------------------
   function automatic logic [ABS_W-1:0] distance(input logic [MUL_W-1:0] product,
-                                                input logic negative, input logic [C_W:0] mag);
+                                                input logic negative, input logic [C_W:0] mag,
+                                                input logic [SH_W-1:0] shift);
     logic signed [DIFF_W-1:0] below;
     // verilator lint_off UNUSEDSIGNAL
     // The far side is at most r, so its top bits are never needed.
     logic signed [DIFF_W-1:0] above;
     // verilator lint_on UNUSEDSIGNAL
-    logic        [ ABS_W-1:0] sum;
     logic        [ ABS_W-1:0] value;
     below = DIFF_W'(mag) - DIFF_W'(product);
     above = DIFF_W'(product) - DIFF_W'(mag);
-    sum   = ABS_W'(mag) + ABS_W'(product);
-    if (negative) value = sum;
+    if (negative) value = ABS_W'(DIFF_W'(mag) + DIFF_W'(product));
     else if (below[DIFF_W-1]) value = ABS_W'(above);
     else value = ABS_W'(below);
-    return value;
+    return value >> (shift >> 1);
   endfunction
 
-  logic [   ABS_W-1:0] left_e5_q     [BITS_MAX];
-  logic [   ABS_W-1:0] right_e5_q    [BITS_MAX];
+  logic [   ABS_W-1:0] left_e5_q      [BITS_MAX];
+  logic [   ABS_W-1:0] right_e5_q     [BITS_MAX];
   logic [BITS_MAX-1:0] left_ok_e5_q;
   logic [BITS_MAX-1:0] right_ok_e5_q;
   logic [BITS_MAX-1:0] bit_on_e5_q;
-  logic [    SH_W-1:0] shift_e5_q;
+  logic                odd_shift_e5_q;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < BITS_MAX; j++) begin
-      left_e5_q[j]  <= distance(left_e4_q[j], left_neg_e4_q[j], mag_e4_q);
-      right_e5_q[j] <= distance(right_e4_q[j], right_neg_e4_q[j], mag_e4_q);
+      left_e5_q[j]  <= distance(left_e4_q[j], left_neg_e4_q[j], mag_e4_q, shift_e4_q);
+      right_e5_q[j] <= distance(right_e4_q[j], right_neg_e4_q[j], mag_e4_q, shift_e4_q);
     end
-    left_ok_e5_q  <= left_ok_e4_q;
-    right_ok_e5_q <= right_ok_e4_q;
-    bit_on_e5_q   <= bit_on_e4_q;
-    shift_e5_q    <= shift_e4_q;
+    left_ok_e5_q   <= left_ok_e4_q;
+    right_ok_e5_q  <= right_ok_e4_q;
+    bit_on_e5_q    <= bit_on_e4_q;
+    odd_shift_e5_q <= shift_e4_q[0];
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: scale, clamp, keep the nearer side
+  // Cycle 5: clamp, keep the nearer side
   // ---------------------------------------------------------------------------
   function automatic logic [M_W16-1:0] clamp(input logic [ABS_W-1:0] value);
     return (|value[ABS_W-1:M_W16]) ? {M_W16{1'b1}} : value[M_W16-1:0];
@@ -180,8 +179,8 @@ module dmd_zfl
     for (int j = 0; j < BITS_MAX; j++) begin
       logic [M_W16-1:0] left_m;
       logic [M_W16-1:0] right_m;
-      left_m  = clamp(left_e5_q[j] >> (shift_e5_q >> 1));
-      right_m = clamp(right_e5_q[j] >> (shift_e5_q >> 1));
+      left_m  = clamp(left_e5_q[j]);
+      right_m = clamp(right_e5_q[j]);
       if (!left_ok_e5_q[j]) near_e6_q[j] <= right_m;
       else if (!right_ok_e5_q[j]) near_e6_q[j] <= left_m;
       else near_e6_q[j] <= (left_m < right_m) ? left_m : right_m;
@@ -189,7 +188,7 @@ module dmd_zfl
     bit_on_e6_q <= bit_on_e5_q;
     bit_on_e7_q <= bit_on_e6_q;
     bit_on_e8_q <= bit_on_e7_q;
-    odd_shift_e6_q <= shift_e5_q[0];
+    odd_shift_e6_q <= odd_shift_e5_q;
     odd_shift_e7_q <= odd_shift_e6_q;
     odd_shift_e8_q <= odd_shift_e7_q;
   end
