@@ -158,7 +158,8 @@ module dmd_out
   // ---------------------------------------------------------------------------
   // Returns
   // ---------------------------------------------------------------------------
-  assign out_vin_done     = llr_out_valid;
+  // Only records of vectors admitted OK were in flight
+  assign out_vin_done     = llr_out_valid && (llr_out_rec.tag.status == ST_OK);
   assign out_vin_done_ctx = llr_out_rec.tag.ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,10 +22,7 @@ module dmd_vin
     input logic       [  NCTX-1:0][GEN_W-1:0] chst_gen,
     input logic       [  NCTX-1:0]            chst_fail_valid,
     input logic       [  NCTX-1:0][GEN_W-1:0] chst_fail_gen,
-    // The pending flag already shows as DRAIN in chst_state
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic       [  NCTX-1:0]            chin_pending,
-    /* verilator lint_on UNUSEDSIGNAL */
     input entry_t                             chst_vin_rd_entry,
 
     // Output buffer returns
@@ -82,6 +79,7 @@ module dmd_vin
   logic                     head_held;
   rec_status_e              head_status;
   logic                     head_two_slot;
+  logic                     head_ok;
 
   assign head_ctx = vec_tuser[CTX_W-1:0];
   assign head_tone = vec_tuser[CTX_W+:TONE_W];
@@ -117,10 +115,16 @@ module dmd_vin
   // Hold limit
   // ---------------------------------------------------------------------------
   logic [HOLD_W-1:0] hold_count_q;
+  logic              hold_advance;
 
+  // The count stands still while a write of the context is pending or in
+  // progress, so the hold limit bounds only waits that no write will end
+  assign hold_advance = vec_tvalid && head_rule_held && !chin_pending[head_ctx] &&
+      (head_state != CTX_WRITE);
   assign head_expired = (regs_hold_limit != '0) && (hold_count_q >= regs_hold_limit);
   assign head_held = head_rule_held && !head_expired;
   assign head_status = head_rule_held ? ST_HOLD : head_rule_status;
+  assign head_ok = (head_status == ST_OK);
   assign head_two_slot = (K_MAX > KPAR_MAX) && (head_status == ST_OK) &&
       (head_mode.k > K_W'(KPAR_MAX));
 
@@ -145,12 +149,10 @@ module dmd_vin
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_count_q <= '0;
-    end else if (vec_tvalid && head_rule_held && !admit) begin
-      if (hold_count_q != '1) begin
-        hold_count_q <= hold_count_q + HOLD_W'(1);
-      end
-    end else begin
+    end else if (admit) begin
       hold_count_q <= '0;
+    end else if (hold_advance && (hold_count_q != '1)) begin
+      hold_count_q <= hold_count_q + HOLD_W'(1);
     end
   end
 
@@ -168,7 +170,9 @@ module dmd_vin
   // In-flight counts
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
-    assign admit_ctx[c] = admit && (head_ctx == CTX_W'(c));
+    // Error records read neither the store nor the mode, so only vectors
+    // admitted OK are in flight
+    assign admit_ctx[c] = admit && head_ok && (head_ctx == CTX_W'(c));
     assign done_ctx[c]  = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -215,9 +219,7 @@ module dmd_vin
   logic   [LABEL_BITS-1:0][MAP_W-1:0] s1_label_map_q;
   logic   [LABEL_BITS-1:0]            s1_label_inv_q;
   cpx16_t [       NRX-1:0]            s1_y_q;
-  logic                               head_ok;
 
-  assign head_ok = (head_status == ST_OK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

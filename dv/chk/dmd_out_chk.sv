@@ -99,7 +99,7 @@ module dmd_out_chk
 
   a_done_on_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_vin_done == llr_out_valid) &&
+      (out_vin_done == (llr_out_valid && (llr_out_rec.tag.status == ST_OK))) &&
       (!llr_out_valid || (out_vin_done_ctx == llr_out_rec.tag.ctx)));
 
   // ---------------------------------------------------------------------------

@@ -45,7 +45,12 @@ module dmd_vin_chk
   logic [ NCTX-1:0]              idle_model;
   logic                          handshake;
 
+  logic                          accept_ok;
+
   assign handshake = vec_tvalid && vec_tready;
+
+  // Only vectors admitted OK count as in flight
+  assign accept_ok = vin_regs_accept && (vin_regs_accept_status == ST_OK);
 
   always_comb begin
     adm_now.valid    = vin_regs_accept;
@@ -72,7 +77,7 @@ module dmd_vin_chk
           (D_OUT_W + 1)'(out_vin_credit);
       for (int c = 0; c < NCTX; c++) begin
         inflight_model_q[c] <= inflight_model_q[c] +
-            D_OUT_W'(vin_regs_accept && (vin_regs_accept_ctx == CTX_W'(c))) -
+            D_OUT_W'(accept_ok && (vin_regs_accept_ctx == CTX_W'(c))) -
             D_OUT_W'(out_vin_done && (out_vin_done_ctx == CTX_W'(c)));
       end
     end
@@ -81,7 +86,7 @@ module dmd_vin_chk
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
       idle_model[c] = (vin_regs_inflight[c] == '0) &&
-          !(vin_regs_accept && (vin_regs_accept_ctx == CTX_W'(c)));
+          !(accept_ok && (vin_regs_accept_ctx == CTX_W'(c)));
     end
   end
 

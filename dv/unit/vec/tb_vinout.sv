@@ -35,6 +35,7 @@ module tb_vinout;
   ctx_state_e  [      NCTX-1:0]              state;
   logic        [      NCTX-1:0][  GEN_W-1:0] gen;
   logic        [      NCTX-1:0]              fail_valid;
+  logic        [      NCTX-1:0]              pending_write;
   logic        [      NCTX-1:0][  GEN_W-1:0] fail_gen;
   entry_t                                    store_entry;
   logic                                      credit;
@@ -76,7 +77,7 @@ module tb_vinout;
       .chst_gen              (gen),
       .chst_fail_valid       (fail_valid),
       .chst_fail_gen         (fail_gen),
-      .chin_pending          ('0),
+      .chin_pending          (pending_write),
       .chst_vin_rd_entry     (store_entry),
       .out_vin_credit        (credit),
       .out_vin_done          (done),
@@ -459,6 +460,7 @@ module tb_vinout;
     state = {CTX_READY, CTX_WRITE, CTX_EMPTY, CTX_READY};
     gen = {GEN_W'(0), GEN_W'(2), GEN_W'(0), GEN_W'(1)};
     fail_valid = 4'b1000;
+    pending_write = '0;
     fail_gen = {GEN_W'(3), GEN_W'(0), GEN_W'(0), GEN_W'(0)};
 
     // Reset: ready stays low
@@ -523,6 +525,27 @@ module tb_vinout;
     hold_limit = HOLD_W'(1);
     state[2]   = CTX_EMPTY;
     send_expect(2, 9, 1, 1'b0, ST_HOLD, 1);
+    // The count stands still while a write is pending: 12 cycles pending,
+    // then 5 counted
+    hold_limit = HOLD_W'(5);
+    pending_write[1] = 1'b1;
+    fork
+      send_expect(1, 11, 3, 1'b0, ST_HOLD, 17);
+      begin
+        repeat (12) @(negedge clk);
+        pending_write[1] = 1'b0;
+      end
+    join
+    // and while the context is in WRITE, where the vector then goes OK
+    state[2] = CTX_WRITE;
+    gen[2]   = GEN_W'(2);
+    fork
+      send_expect(2, 12, 2, 1'b0, ST_OK, 12);
+      begin
+        repeat (12) @(negedge clk);
+        state[2] = CTX_READY;
+      end
+    join
     hold_limit = '0;
     drain();
 
