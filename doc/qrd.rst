@@ -255,6 +255,10 @@ The Z words of a row run one cycle behind its R words. Their channels take a
 registered copy of the directions of the vectoring channel, which halves the
 load on each direction bit. This changes neither a result nor the latency.
 
+Rows 1 to 3 of a tone, its tag and every finished state row but the last wait
+in shift registers that move once per frame, so their storage holds one word
+per tone in flight rather than one per cycle.
+
 The pipeline stages are given in the table below. Every CORDIC stage holds one
 micro-rotation, and every multiply spans two register stages.
 
@@ -272,8 +276,9 @@ Entry register                                 1            1
 =============================================  ===========  ===========
 
 A tone presented in cycle t is written in cycle t + 69 + 38 N + w, that is
-221 + w cycles in the default build (N = 4) and 145 + w cycles with N = 2. w is 0 to 3 and is the same for all tones of a stream that arrive
-exactly four cycles apart.
+221 + w cycles in the default build (N = 4) and 145 + w cycles with N = 2.
+w is 0 to 3 and is the same for all tones of a stream that arrive exactly four
+cycles apart.
 
 7.2 Resources
 -------------
