@@ -41,3 +41,17 @@ UNIT_TESTS += unit-vec-llr-reset
 unit-vec-llr-reset:
 	$(SIM_RUN) -f dv/unit/vec/llr_reset.f --top tb_llr_reset
 	$(SIM_RUN) $(VEC_SMALL) -f dv/unit/vec/llr_reset.f --top tb_llr_reset
+
+# ------------------------------------------------------------------------------
+# Equivalence proofs of the surviving mutants, run apart from the mutant run
+# ------------------------------------------------------------------------------
+MUTANTS_SMALL := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
+
+.PHONY: mutants-equiv
+
+mutants-equiv:
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m03 m03 dmd_qrd_out
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17-k2 m17 dmd_ksel --nomatch '*a_first' DMD_K_MAX=2
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17 m17 dmd_ksel --nomatch '*a_first'
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m26 m26 dmd_chin
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m26-small m26 dmd_chin $(MUTANTS_SMALL)
