@@ -12,7 +12,8 @@ Datca-MLD Design Review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
-findings of section 5. The tables give the failing case, its severity, the fix
+findings of section 5, and a review of the revised specification those of
+section 6. The tables give the failing case, its severity, the fix
 that the specification carries (or the reason for none) and the test or run
 that covers it.
 
@@ -181,3 +182,65 @@ plan.
      - High
      - Dropping after an error also ends at a beat whose generation differs from the failed write's, which starts a new write.
      - missing_tlast_next_gen
+
+6 Review of the Revised Specification
+======================================
+
+The specification that answered section 5 was reviewed again by a reviewer who
+had only the requirements, the plan and the specification. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Two contexts whose packets come in different orders on the two streams. A held vector of context 1 blocks the tlast vector of context 0, whose next write waits for it by the source rule, and context 1's write waits behind context 0's on the channel stream. Both streams stop.
+     - High
+     - The source rule now says that a write waiting for it must not delay another context's write. A nonzero HOLD_LIMIT bounds a stop. No change to the detector.
+     - Interface Specification section 5.1. The case writer's sources follow the rule; no case builds the deadlock.
+   * - V2
+     - HOLD_LIMIT 4,096 and LENGTH 2,048. The next packet's first vector expires while its own write is still being stored, its generation is marked failed, and the whole packet comes back as NOCHAN.
+     - High
+     - The hold count stops while the context has a write pending or in WRITE.
+     - Vector unit test (hold across a pending write)
+   * - V3
+     - A failed generation answers 2,047 vectors at once with NOCHAN records. Each counted as in flight, so the next commit, and with it the channel stream for every context, waited on the vector stream.
+     - Medium
+     - Only vectors admitted with status OK count as in flight. Error records never delay a commit.
+     - Vector unit test, bound checkers of the vector input and output units
+   * - V4
+     - The specification gave no time for WRITE to become READY, no state codes and no rule for a malformed first beat, so a model could admit a vector before its entry was stored.
+     - High
+     - READY in the cycle after the store write of the last tone, with the QR latency, the state codes and the first-beat rules stated.
+     - Channel unit test (cycle model of every output)
+   * - V5
+     - Accepted and admitted were not said to be one cycle. A register slice at the port could accept a tlast vector that waits for a credit, and the next write could then commit and make it stale.
+     - Medium
+     - A vector is accepted only in the cycle in which it is admitted. No vector waits inside the detector.
+     - Vector unit test, admission assertions of the vector input checker
+   * - V6
+     - An ARM written after its generation's commit is taken by the write of the same generation value four packets later.
+     - Medium
+     - None yet. The specification states the behaviour and that ARM must precede the commit. A refusal of such a late ARM is listed in the known issues.
+     - None
+   * - V7
+     - A failed write resent with the same generation is dropped whole, because only a tlast or a change of context or generation ends the drop.
+     - Low
+     - None. The specification requires a resend to carry the next generation.
+     - malformed_writes
+   * - V8
+     - For K_MAX of 3, 5, 6 or 7 the stated selection depth log2(min(K_MAX, 8)) is not an integer.
+     - Low
+     - The depth is the ceiling of the logarithm, as the package already computes it.
+     - Selection unit test at K_MAX 3, 5, 6 and 7
+   * - V9
+     - The hold count had no definition, so a limit written after a long hold could expire at once or after 16 million cycles.
+     - Low
+     - The count is defined: cycles at the head under a hold rule, stopped during a write, saturating, with expiry at HOLD_LIMIT or more.
+     - Vector unit test
