@@ -1,0 +1,299 @@
+// =============================================================================
+// out_formal.sv : formal harness of the output buffer
+// =============================================================================
+
+module out_formal
+  import dmd_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           llr_out_valid,
+    input llr_rec_t       llr_out_rec,
+    input logic           rec_tready,
+    input logic     [7:0] watch_seq
+);
+
+  localparam int SEQ_W = 8;
+  localparam int BUF_AW = $clog2(D_OUT);
+  localparam int TAG_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W;
+  localparam int STATS_W = 3 * STAT_W;
+
+  typedef struct packed {
+    logic                  last;
+    logic [STATS_W-1:0]    stats;
+    logic [TAG_USER_W-1:0] tag;
+    logic [REC_DATA_W-1:0] data;
+  } beat_t;
+
+  logic                  rec_tvalid;
+  logic [REC_DATA_W-1:0] rec_tdata;
+  logic                  rec_tlast;
+  logic [REC_USER_W-1:0] rec_tuser;
+  logic                  out_vin_credit;
+  logic                  out_vin_done;
+  logic [     CTX_W-1:0] out_vin_done_ctx;
+  logic                  out_regs_sent;
+
+  dmd_out u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .llr_out_valid   (llr_out_valid),
+      .llr_out_rec     (llr_out_rec),
+      .rec_tvalid      (rec_tvalid),
+      .rec_tready      (rec_tready),
+      .rec_tdata       (rec_tdata),
+      .rec_tlast       (rec_tlast),
+      .rec_tuser       (rec_tuser),
+      .out_vin_credit  (out_vin_credit),
+      .out_vin_done    (out_vin_done),
+      .out_vin_done_ctx(out_vin_done_ctx),
+      .out_regs_sent   (out_regs_sent)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Start from reset, keep it released
+  // ---------------------------------------------------------------------------
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record counts and credits held by the pipeline
+  // ---------------------------------------------------------------------------
+  logic             sent;
+  logic [SEQ_W-1:0] wr_count_q;
+  logic [SEQ_W-1:0] rd_count_q;
+  logic [SEQ_W-1:0] sent_count_q;
+  logic [SEQ_W-1:0] held;
+  logic [D_OUT_W:0] taken_q;
+  logic             sent_q;
+  logic             pending_q;
+
+  assign sent = rec_tvalid && rec_tready;
+  assign held = wr_count_q - sent_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_count_q   <= '0;
+      rd_count_q   <= '0;
+      sent_count_q <= '0;
+      taken_q      <= '0;
+      sent_q       <= 1'b0;
+      pending_q    <= 1'b0;
+    end else begin
+      wr_count_q   <= wr_count_q + SEQ_W'(llr_out_valid);
+      rd_count_q   <= rd_count_q + SEQ_W'(u_dut.rd_en);
+      sent_count_q <= sent_count_q + SEQ_W'(sent);
+      taken_q      <= taken_q + (D_OUT_W + 1)'(llr_out_valid) - (D_OUT_W + 1)'(out_vin_credit);
+      sent_q       <= sent;
+      pending_q    <= held > SEQ_W'(sent);
+    end
+  end
+
+  // A record is written only against a credit that has not come back
+  always_comb begin
+    if (llr_out_valid) begin
+      assume (taken_q < (D_OUT_W + 1)'(D_OUT));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One record watched from its write to its send
+  // ---------------------------------------------------------------------------
+  logic  [ SEQ_W-1:0] watch_seq_q;
+  logic               watch_written_q;
+  logic               watch_read_q;
+  logic               watch_sent_q;
+  logic  [BUF_AW-1:0] watch_addr_q;
+  beat_t              watch_q;
+  beat_t              written;
+  beat_t              seen;
+  logic               watch_write;
+  logic               watch_read;
+  logic               watch_send;
+
+  always_comb begin
+    written.last = llr_out_rec.tag.last;
+    written.stats = u_dut.wr_entry.user.stats;
+    written.tag = {
+      llr_out_rec.tag.status, llr_out_rec.tag.gen, llr_out_rec.tag.tone, llr_out_rec.tag.ctx
+    };
+    written.data = REC_DATA_W'(llr_out_rec.data);
+    seen.last = rec_tlast;
+    seen.stats = rec_tuser[REC_USER_W-1:TAG_USER_W];
+    seen.tag = rec_tuser[TAG_USER_W-1:0];
+    seen.data = rec_tdata;
+  end
+
+  // The watched place is a free input held constant over the run
+  always_ff @(posedge clk) begin
+    watch_seq_q <= watch_seq;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (watch_seq == watch_seq_q);
+    end
+  end
+
+  assign watch_write = llr_out_valid && !watch_written_q && (wr_count_q == watch_seq);
+  assign watch_read  = u_dut.rd_en && watch_written_q && !watch_read_q && (rd_count_q == watch_seq);
+  assign watch_send  = sent && watch_read_q && !watch_sent_q && (sent_count_q == watch_seq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_written_q <= 1'b0;
+      watch_read_q    <= 1'b0;
+      watch_sent_q    <= 1'b0;
+    end else begin
+      if (watch_write) begin
+        watch_written_q <= 1'b1;
+      end
+      if (watch_read) begin
+        watch_read_q <= 1'b1;
+      end
+      if (watch_send) begin
+        watch_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (watch_write) begin
+      watch_q      <= written;
+      watch_addr_q <= u_dut.wr_ptr_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic  stall_q;
+  beat_t stall_beat_q;
+
+  always_ff @(posedge clk) begin
+    stall_q      <= rst_n && rec_tvalid && !rec_tready;
+    stall_beat_q <= seen;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Buffer never overfills and never sends what was not written
+      assert (held <= SEQ_W'(D_OUT));
+      if (sent) begin
+        assert (held != '0);
+      end
+
+      // The record sent in place n is the record written in place n, so each
+      // record leaves once and in write order
+      if (sent && watch_written_q && !watch_sent_q && (sent_count_q == watch_seq)) begin
+        assert (seen == watch_q);
+      end
+
+      // Beat stable while stalled
+      if (stall_q) begin
+        assert (rec_tvalid);
+        assert (seen == stall_beat_q);
+      end
+
+      // Returns
+      assert (out_vin_credit == sent_q);
+      assert (out_regs_sent == sent_q);
+      assert (out_vin_done == (llr_out_valid && (llr_out_rec.tag.status == ST_OK)));
+      if (out_vin_done) begin
+        assert (out_vin_done_ctx == llr_out_rec.tag.ctx);
+      end
+      assert (taken_q == (D_OUT_W + 1)'(held) + (D_OUT_W + 1)'(sent_q));
+
+      // A record still buffered at the end of a cycle is offered in the next,
+      // so with rec_tready high a record written in cycle t with n records
+      // ahead of it leaves in cycle t + 2 + n
+      if (pending_q) begin
+        assert (rec_tvalid);
+      end
+      if (rec_tvalid) begin
+        assert (held != '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that close the induction
+  // ---------------------------------------------------------------------------
+  localparam int DATA_W = $bits(rec_data_t);
+  localparam int BUF_W = DATA_W + REC_USER_W + 1;
+
+  logic  [SEQ_W-1:0] watch_ahead;
+  logic  [BUF_W-1:0] watch_word;
+  beat_t             watch_stored;
+
+  assign watch_ahead = watch_seq - rd_count_q;
+  assign watch_word  = u_dut.u_buffer.g_flops.mem_q[watch_addr_q];
+
+  always_comb begin
+    watch_stored.last  = watch_word[BUF_W-1];
+    watch_stored.stats = watch_word[BUF_W-2-:STATS_W];
+    watch_stored.tag   = watch_word[DATA_W+:TAG_USER_W];
+    watch_stored.data  = REC_DATA_W'(watch_word[DATA_W-1:0]);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (int'(u_dut.wr_ptr_q) < D_OUT);
+      assert (int'(u_dut.rd_ptr_q) < D_OUT);
+      assert (wr_count_q - rd_count_q == SEQ_W'(u_dut.unread_q));
+      assert (rd_count_q - sent_count_q == SEQ_W'(u_dut.head_valid_q));
+      assert (rec_tvalid == u_dut.head_valid_q);
+      if (u_dut.unread_q == D_OUT_W'(D_OUT)) begin
+        assert (u_dut.wr_ptr_q == u_dut.rd_ptr_q);
+      end else if (u_dut.wr_ptr_q >= u_dut.rd_ptr_q) begin
+        assert (D_OUT_W'(u_dut.wr_ptr_q - u_dut.rd_ptr_q) == u_dut.unread_q);
+      end else begin
+        assert (D_OUT_W'(D_OUT) + D_OUT_W'(u_dut.wr_ptr_q) - D_OUT_W'(u_dut.rd_ptr_q)
+                == u_dut.unread_q);
+      end
+
+      // Watched record in the array, at the head, or gone
+      if (watch_sent_q) begin
+        assert (watch_read_q);
+      end
+      if (watch_read_q) begin
+        assert (watch_written_q);
+      end
+      if (watch_written_q && !watch_read_q) begin
+        assert (watch_ahead < SEQ_W'(u_dut.unread_q));
+        assert (watch_stored == watch_q);
+        if (int'(u_dut.rd_ptr_q) + int'(watch_ahead) < D_OUT) begin
+          assert (int'(watch_addr_q) == int'(u_dut.rd_ptr_q) + int'(watch_ahead));
+        end else begin
+          assert (int'(watch_addr_q) == int'(u_dut.rd_ptr_q) + int'(watch_ahead) - D_OUT);
+        end
+      end
+      if (watch_read_q && !watch_sent_q) begin
+        assert (u_dut.head_valid_q);
+        assert (sent_count_q == watch_seq);
+        assert (seen == watch_q);
+      end
+      if (!watch_written_q) begin
+        assert (SEQ_W'(watch_seq - sent_count_q) >= held);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability of a full buffer and of a record sent after a wrap
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n) begin
+      cover (held == SEQ_W'(D_OUT));
+      cover (watch_send && (watch_seq == SEQ_W'(D_OUT + 1)));
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+# ==============================================================================
+# vin.sby : admission table, credits, in-flight counts and slots
+# ==============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=16 -DDMD_TONES=64 -DFORMAL dmd_pkg.sv dmd_vin.sv vin_formal.sv --top vin_formal
+prep -top vin_formal
+
+[files]
+rtl/dmd_pkg.sv
+rtl/dmd_vin.sv
+dv/formal/vin/vin_formal.sv
