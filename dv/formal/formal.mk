@@ -1,0 +1,25 @@
+# ==============================================================================
+# formal.mk : formal proofs of every unit, run in parallel
+# ==============================================================================
+
+FORMAL_OUT   := $(BUILD)/formal
+FORMAL_UNITS := out vin chst
+FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS))
+FORMAL_JOBS  ?= $(shell nproc)
+# Seconds for one proof file; a proof cut off by the limit fails
+FORMAL_LIMIT ?= 900
+SBY          ?= sby
+
+.PHONY: formal formal-runs $(FORMAL_RUNS)
+
+# Every task must end in PASS; FAIL, UNKNOWN, TIMEOUT and ERROR all stop the run
+formal:
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) formal-runs
+
+formal-runs: formal-ksel formal-chan $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(FORMAL_OUT)/$* dv/formal/$*/$*.sby \
+	    > $(FORMAL_OUT)/$*.log 2>&1 || { tail -n 30 $(FORMAL_OUT)/$*.log; exit 1; }
+	@grep -E 'summary: Elapsed clock time|DONE' $(FORMAL_OUT)/$*.log | sed 's/^SBY [0-9:]* //'
