@@ -26,6 +26,7 @@ MACRO_MODELS  := $(sort $(wildcard dv/models/fakeregfile_*.sv))
 
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+-include dv/cover/cover.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 include lint/lint.mk
