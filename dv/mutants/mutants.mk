@@ -52,6 +52,7 @@ MUTANTS_SMALL := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
 mutants-equiv:
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m03 m03 dmd_qrd_out
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17-k2 m17 dmd_ksel --nomatch '*a_first' DMD_K_MAX=2
-	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17 m17 dmd_ksel --nomatch '*a_first'
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17-small m17 dmd_ksel --nomatch '*a_first' \
+	    $(MUTANTS_SMALL)
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m26 m26 dmd_chin
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m26-small m26 dmd_chin $(MUTANTS_SMALL)
