@@ -7,9 +7,10 @@ The model consumes the three input scripts of a test case (APB program,
 channel beats, vector beats) and predicts every record in order. Cycle
 timing is not modelled: the scripts advance one operation at a time in an
 order that respects their barriers, and a held vector expires (when a hold
-limit is set) only once no script can make progress. A case is valid when
-its records do not depend on that order, which ``run_checked`` tests by
-replaying the scripts in several random orders.
+limit is set) only once no script can make progress and its context has no
+write pending or open. A case is valid when its records do not depend on
+that order, which ``run_checked`` tests by replaying the scripts in several
+random orders.
 
 Script operations are tuples:
 
@@ -508,6 +509,10 @@ class Model:
             self.count("writes")
             self.chin = {"state": "idle"}
 
+    def write_open(self, ctx):
+        """True while a write of the context is pending or in WRITE."""
+        return self.chin["state"] == "open" and self.chin["ctx"] == ctx
+
     # ------------------------------------------------------------------
     # Vector stream
     # ------------------------------------------------------------------
@@ -746,6 +751,9 @@ class Runner:
             return False
         op = script[index]
         if model.vec_decision(op[1]) != "held":
+            return False
+        # the hold count stays while the context's write is pending or open
+        if model.write_open(tuser_fields(op[1])[0]):
             return False
         model.admit(op[1], op[2], op[3], HOLD)
         self.position["vec"] = index + 1

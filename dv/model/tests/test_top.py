@@ -118,11 +118,50 @@ def test_stale_and_hold_statuses():
 
 def test_malformed_write_counts():
     case = CASES.SCENARIOS["malformed_writes"]("malformed_writes")
-    _, _, model = detect_case(case)
+    records, _, model = detect_case(case)
     assert model.counters["chan"] == 6
     assert model.counters["mode"] == 2
-    assert model.counters["writes"] == 7
-    assert model.counters["hold"] == 1
+    assert model.counters["writes"] == 8
+    assert model.counters["hold"] == 0
+    cut = [r for r in records if r.ctx == 2 and r.gen == 2]
+    assert [(r.status, r.last) for r in cut] == [(top.NOCHAN, 1)]
+
+
+def hold_case(name, cut):
+    """Context 0 opens a write and its next-generation vector waits for it."""
+    case = CASES.Case(name)
+    link = CASES.Link(case, 1, [0], 10.0, 4)
+    case.program(0, link, k=2, m=0, arm_gen=0)
+    case.program(1, link, k=2, m=0, base=8, arm_gen=0)
+    case.write(top.HOLD_LIMIT, 16)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.chan_post("written")
+    case.chan_wait("gen0_done")
+    case.chan_beats(0, 1, link.beats(0, 1)[:2], tlast=False)
+    if cut:
+        case.chan_write(1, 0, link)
+    case.chan_post("open")
+    case.vec_wait("written")
+    case.vectors(0, 0, link, 2)
+    case.vec_post("gen0_done")
+    case.vec_wait("open")
+    case.vectors(0, 1, link, 1)
+    return case
+
+
+def test_hold_waits_for_open_write():
+    case = hold_case("hold_open_write", cut=False)
+    with pytest.raises(top.CaseError, match="deadlock"):
+        top.run(case.apb, case.chan, case.vec)
+
+
+def test_cut_write_answers_nochan():
+    case = hold_case("hold_cut_write", cut=True)
+    records, _, model = top.run_checked(case.apb, case.chan, case.vec, orders=4)
+    assert [r.status for r in records] == [top.OK, top.OK, top.NOCHAN]
+    assert model.counters["hold"] == 0 and model.counters["chan"] == 1
 
 
 def test_packet_counts_saturate():

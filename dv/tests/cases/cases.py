@@ -689,22 +689,24 @@ def malformed_writes(name):
     case.wait_ready(1, 2)
     case.apb_post("cut_ready")
 
-    # context 2 is cut by its next generation. The source rule needs the
-    # packet of the open generation closed first, which only a hold expiry
-    # of its tlast vector can do while the write is open.
-    case.apb_wait("cut_done")
-    case.write(top.HOLD_LIMIT, 64)
-    case.apb_post("hold_on")
-    case.chan_wait("hold_on")
+    # context 2 is cut by a full write of context 0, so its generation 2
+    # fails and the tlast vector of that generation is answered NOCHAN. The
+    # vector waits for the cut so that no hold count can start.
+    case.chan_wait("cut_done")
     case.chan_beats(2, 2, links["f"].beats(2, 2)[:6], tlast=False)
-    case.chan_wait("gen2_held")
+    case.chan_write(0, 3, good["a"])
+    case.chan_post("gen2_cut")
+    case.chan_wait("gen2_closed")
+    case.chan_wait("gen2_checked")
     case.chan_write(2, 3, good["f"])
-    case.vec_wait("hold_on")
+    case.vec_wait("gen2_cut")
     _, y = links["f"].draw(1)
     case.vec_raw(2, 0, 2, y[0], True)
-    case.vec_post("gen2_held")
-    case.apb_wait("gen2_held")
-    case.write(top.HOLD_LIMIT, 0)
+    case.vec_post("gen2_closed")
+    case.vectors(0, 3, good["a"], 3)
+    case.apb_wait("gen2_cut")
+    case.read(ctx_addr(2, top.R_STATE), 1 << 6 | 2 << 8 | 2 << 4, 0x3F3)
+    case.apb_post("gen2_checked")
     case.wait_ready(2, 3)
     case.apb_post("gen3_ready")
     case.vec_wait("gen3_ready")
