@@ -28,7 +28,7 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors \
                     $(TB_CASES_RATE)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
-TB_CASES_SMALL   ?=
+TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
 
 # Mid-traffic resets, as CASE@CYCLE
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700

@@ -213,9 +213,10 @@ class Case:
 # ----------------------------------------------------------------------------
 # Common shapes
 # ----------------------------------------------------------------------------
-def single_context(name, nss, mods, k, m, snr_db, length, count, last="end", channel="iid", rank=1, ctx=0):
+def single_context(name, nss, mods, k, m, snr_db, length, count, last="end", channel="iid", rank=1, ctx=0,
+                   build=top.DEFAULT):
     """One context, one write, ``count`` vectors, counters read at the end."""
-    case = Case(name)
+    case = Case(name, build)
     link = Link(case, nss, mods, snr_db, length, channel=channel, rank=rank)
     case.program(ctx, link, k=k, m=m, arm_gen=0)
     case.apb_post("configured")
@@ -228,13 +229,13 @@ def single_context(name, nss, mods, k, m, snr_db, length, count, last="end", cha
     return case
 
 
-def multi_context(name, specs, count, last=50):
+def multi_context(name, specs, count, last=50, build=top.DEFAULT):
     """Several contexts written once, vectors spread over them at random.
 
     ``specs`` holds ``(nss, mods, k, m, snr_db, length, channel)`` per
     context, placed at consecutive store ranges.
     """
-    case = Case(name)
+    case = Case(name, build)
     links = []
     base = 0
     for ctx, (nss, mods, k, m, snr_db, length, channel) in enumerate(specs):
@@ -492,6 +493,40 @@ def two_slot_throughput(name):
     case = multi_context(name, specs, 3000, last=100)
     case.check_latency = True
     case.min_rate = (1, 2)
+    case.orders = 1
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Reduced-build scenarios
+# ----------------------------------------------------------------------------
+REDUCED = top.Build(2, 4, 128, 8)
+
+
+def reduced_qpsk_2ss(name):
+    return single_context(name, 2, [QPSK, QPSK], k=4, m=0, snr_db=8.0, length=32, count=200, last=50,
+                          ctx=1, build=REDUCED)
+
+
+def reduced_16qam_k4_m1(name):
+    specs = [
+        (2, [QAM16, QAM16], 4, 1, 18.0, 64, "iid"),
+        (1, [QAM16], 4, 1, 12.0, 32, "iid"),
+        (2, [QAM16, QPSK], 4, 1, 16.0, 32, "nearsing"),
+    ]
+    return multi_context(name, specs, 400, build=REDUCED)
+
+
+def reduced_throughput(name):
+    specs = [
+        (2, [QAM16, QAM16], 4, 1, 18.0, 32, "iid"),
+        (1, [QAM256], 3, 2, 26.0, 32, "iid"),
+        (2, [QAM64, QPSK], 2, 0, 22.0, 32, "iid"),
+        (2, [QAM4096, QAM1024], 4, 4, 45.0, 32, "iid"),
+    ]
+    case = multi_context(name, specs, 4000, last=100, build=REDUCED)
+    case.check_latency = True
+    case.min_rate = (1, 1)
     case.orders = 1
     return case
 
@@ -900,4 +935,7 @@ SCENARIOS = {
     "malformed_writes": malformed_writes,
     "arm_gen_mismatch": arm_gen_mismatch,
     "apb_errors": apb_errors,
+    "reduced_qpsk_2ss": reduced_qpsk_2ss,
+    "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
+    "reduced_throughput": reduced_throughput,
 }
