@@ -26,12 +26,12 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
                     nss_below_max_unused_cols ctx_rewrite_drain stale_and_hold empty_ctx_hold \
                     missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors \
-                    $(TB_CASES_RATE)
+                    reset_mid_traffic $(TB_CASES_RATE)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
 
 # Mid-traffic resets, as CASE@CYCLE
-TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700
+TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620
 
 TB_SMALL_DEFINES := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128 \
                     +define+DMD_LLR_W=8

@@ -75,15 +75,35 @@ def resolve_reads(apb, reads):
     return out
 
 
+def case_phases(case):
+    """``[(apb, chan, vec)]`` of a case, one per reset phase."""
+    return list(getattr(case, "phases", [])) + [(case.apb, case.chan, case.vec)]
+
+
 def write_case(case, out_dir):
-    """Run the model on a case and write its folder."""
-    records, reads, _ = top.run_checked(case.apb, case.chan, case.vec, case.build, case.orders)
-    apb = resolve_reads(case.apb, reads)
+    """Run the model on a case and write its folder.
+
+    Every phase starts from reset, so the model predicts each one alone and
+    the files hold the phases split by ``reset`` lines.
+    """
+    files = {"apb": [], "chan": [], "vec": [], "expect": []}
+    records = []
+    vectors = 0
+    for index, (apb, chan, vec) in enumerate(case_phases(case)):
+        phase_records, reads, _ = top.run_checked(apb, chan, vec, case.build, case.orders)
+        if index:
+            for lines in files.values():
+                lines.append("reset")
+        files["apb"] += [apb_line(op) for op in resolve_reads(apb, reads)]
+        files["chan"] += [stream_line(op) for op in chan]
+        files["vec"] += [stream_line(op) for op in vec]
+        files["expect"] += [record_line(r, case.build) for r in phase_records]
+        records += phase_records
+        vectors += sum(1 for op in vec if op[0] == "T")
+
     out = Path(out_dir)
     out.mkdir(parents=True, exist_ok=True)
     header = f"# {case.name}\n"
-
-    vectors = sum(1 for op in case.vec if op[0] == "T")
     config = [
         ("build", case.build.config_name),
         ("vectors", vectors),
@@ -94,10 +114,8 @@ def write_case(case, out_dir):
         config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
     config.append(("timeout", case.timeout_cycles()))
     (out / "config.txt").write_text(header + "".join(f"{k} {v}\n" for k, v in config))
-    (out / "apb.txt").write_text(header + "".join(apb_line(op) + "\n" for op in apb))
-    (out / "chan.txt").write_text(header + "".join(stream_line(op) + "\n" for op in case.chan))
-    (out / "vec.txt").write_text(header + "".join(stream_line(op) + "\n" for op in case.vec))
-    (out / "expect.txt").write_text(header + "".join(record_line(r, case.build) + "\n" for r in records))
+    for name, lines in files.items():
+        (out / f"{name}.txt").write_text(header + "".join(line + "\n" for line in lines))
     return records
 
 

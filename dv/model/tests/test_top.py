@@ -246,6 +246,25 @@ def test_case_folder(name, tmp_path):
     assert "None" not in apb
 
 
+def test_reset_phases_start_from_reset(tmp_path):
+    case = CASES.SCENARIOS["reset_mid_traffic"]("reset_mid_traffic")
+    records = make_case.write_case(case, tmp_path)
+    files = {}
+    for name in ("apb", "chan", "vec", "expect"):
+        lines = [line for line in (tmp_path / f"{name}.txt").read_text().splitlines() if not line.startswith("#")]
+        assert lines.count("reset") == 1
+        files[name] = lines
+    # the second phase opens with a channel beat for the reset mode
+    first = files["chan"][files["chan"].index("reset") + 1].split()
+    assert len(first) == 3 and top.tuser_fields(int(first[0], 16)) == (0, 0, 0)
+    split = files["expect"].index("reset")
+    assert split == 91 and len(records) == 131
+    # packet counts of context 0 restart in the second phase
+    second = records[split:]
+    assert [r.stats for r in second if r.last][0][:2] == (20, 0)
+    assert all(r.status == top.OK for r in second)
+
+
 # ----------------------------------------------------------------------------
 # Full-coverage scenarios against a fixed-point exhaustive search
 # ----------------------------------------------------------------------------

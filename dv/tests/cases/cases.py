@@ -95,6 +95,7 @@ class Case:
         self.apb = []
         self.chan = []
         self.vec = []
+        self.phases = []
         self.check_latency = False
         self.min_rate = None
         self.orders = 2
@@ -201,13 +202,21 @@ class Case:
     def vec_gap(self, cycles):
         self.vec.append(("G", cycles))
 
+    def next_phase(self):
+        """Close the scripts of this phase; a reset separates it from the next."""
+        self.phases.append((self.apb, self.chan, self.vec))
+        self.apb, self.chan, self.vec = [], [], []
+
     def vector_count(self):
+        """Vectors of the current phase."""
         return sum(1 for op in self.vec if op[0] == "T")
 
     def timeout_cycles(self):
-        beats = len(self.chan) + len(self.vec)
-        waits = sum(op[1] for op in self.apb if op[0] == "D")
-        return 20000 + 8 * beats + 4 * len(self.apb) + waits + self.extra_cycles
+        scripts = self.phases + [(self.apb, self.chan, self.vec)]
+        beats = sum(len(chan) + len(vec) for _, chan, vec in scripts)
+        lines = sum(len(apb) for apb, _, _ in scripts)
+        waits = sum(op[1] for apb, _, _ in scripts for op in apb if op[0] == "D")
+        return 20000 * len(scripts) + 8 * beats + 4 * lines + waits + self.extra_cycles
 
 
 # ----------------------------------------------------------------------------
@@ -782,6 +791,61 @@ def malformed_writes(name):
     return case
 
 
+def reset_mid_traffic(name):
+    case = Case(name)
+    link0 = Link(case, 2, [QAM16, QAM16], 18.0, 32)
+    link1 = Link(case, 1, [QAM64], 20.0, 16)
+    next1 = Link(case, 1, [QAM64], 20.0, 16)
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+
+    # phase 1: two contexts, an open packet, an error and an open write
+    case.program(0, link0, k=4, m=1, base=0, arm_gen=0)
+    case.program(1, link1, k=8, m=0, base=32, arm_gen=0)
+    case.program(2, link1, k=3, m=1, base=64, arm_gen=1)
+    case.write(top.HOLD_LIMIT, 500)
+    case.write(top.IRQ_ENABLE, 0x3F)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link0)
+    case.chan_write(1, 0, link1)
+    case.chan_wait("ctx1_done")
+    case.chan_beats(1, 1, next1.beats(1, 1)[:5], tlast=False)
+    case.chan_post("ctx1_open")
+    case.vec_wait("configured")
+    case.vectors(0, 0, link0, 60, last="none")
+    case.vectors(1, 0, link1, 30)
+    _, y = link0.draw(1)
+    case.vec_raw(0, 3, 2, y[0])
+    case.vec_post("ctx1_done")
+    case.apb_count("REC", case.vector_count())
+    case.apb_wait("ctx1_open")
+    case.read(ctx_addr(1, top.R_STATE), top.WRITE | 1 << 4, 0x3FF)
+    case.read(top.STATUS, top.ST_STALE)
+    case.read(ctx_addr(2, top.R_ARM), 0x11)
+    case.read_counters()
+    case.next_phase()
+
+    # phase 2: context 0 is written at once with the reset mode, and its
+    # vectors are held until the write is stored
+    case.chan_write(0, 0, plain)
+    case.vectors(0, 0, plain, 40, last=20)
+    case.read(top.HOLD_LIMIT, 0)
+    case.read(top.IRQ_ENABLE, 0)
+    case.read(top.STATUS, 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), top.SHADOW_RESET[top.R_MODE])
+    case.read(ctx_addr(0, top.R_ACTIVE_N0), top.SHADOW_RESET[top.R_N0])
+    for ctx in (1, 2):
+        case.read(ctx_addr(ctx, top.R_STATE), 0, 0x3FF)
+        case.read(ctx_addr(ctx, top.R_ARM), 0)
+        case.read(ctx_addr(ctx, top.R_CNT_CTX), 0)
+        for offset, value in top.SHADOW_RESET.items():
+            case.read(ctx_addr(ctx, offset), value)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0x3FF)
+    case.read_counters()
+    return case
+
+
 def arm_gen_mismatch(name):
     case = Case(name)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
@@ -934,6 +998,7 @@ SCENARIOS = {
     "missing_tlast_next_gen": missing_tlast_next_gen,
     "malformed_writes": malformed_writes,
     "arm_gen_mismatch": arm_gen_mismatch,
+    "reset_mid_traffic": reset_mid_traffic,
     "apb_errors": apb_errors,
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
