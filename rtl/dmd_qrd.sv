@@ -255,7 +255,7 @@ module dmd_qrd
   // valids are checked by the bound checker only
   logic unused_tail;
   assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], pe_meta[NSS_MAX].sigma,
-                         done_valid[NSS_MAX-2:0], done_z_valid, tag_valid};
+                         done_valid, done_z_valid, tag_valid};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
