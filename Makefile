@@ -25,16 +25,37 @@ BUILDS        := default reduced nss1 nss3 k2 k8 tones64 llr5 llr6
 MACRO_MODELS  := $(sort $(wildcard dv/models/fakeregfile_*.sv))
 
 -include dv/unit/*/unit.mk
--include dv/tb/tb.mk
--include dv/cover/cover.mk
--include dv/mutants/mutants.mk
--include dv/formal/formal.mk
+include dv/tb/tb.mk
+include dv/cover/cover.mk
+include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 include lint/lint.mk
--include tools/flow.mk
+include tools/flow.mk
 
-.PHONY: all test model-test unit-test top-test lint elab snr clean
+.PHONY: all check test model-test unit-test top-test lint elab snr clean
 
-all: lint elab test
+all: check
+
+# ------------------------------------------------------------------------------
+# Every CI check in turn, each with its own parallel jobs, then one tally
+# ------------------------------------------------------------------------------
+CHECKS     ?= lint elab test coverage formal mutants
+CHECK_JOBS ?= $(shell nproc)
+LINT_JOBS  ?= 4
+TEST_JOBS  ?= 4
+
+check:
+	@failed=""; \
+	for target in $(CHECKS); do \
+	  jobs=$(CHECK_JOBS); [ $$target = lint ] && jobs=$(LINT_JOBS); [ $$target = test ] && jobs=$(TEST_JOBS); \
+	  echo "=== make $$target"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j $$jobs $$target || failed="$$failed $$target"; \
+	  echo "=== make $$target: $$(( $$(date +%s) - start )) s"; \
+	done; \
+	count=$$(echo $$failed | wc -w); \
+	[ -z "$$failed" ] || echo "failed:$$failed"; \
+	echo "$$(( $(words $(CHECKS)) - count )) passed, $$count failed"; \
+	[ -z "$$failed" ]
 
 model-test:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests
