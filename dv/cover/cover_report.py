@@ -62,8 +62,25 @@ def point_lines(info):
 # ------------------------------------------------------------------------------
 # Exclusions
 # ------------------------------------------------------------------------------
-def read_exclusions(path):
-    """Entries FILE LINE[-LINE] KIND REASON, KIND being line, branch or both."""
+def function_lines(path, name):
+    """First and last line of function NAME in the source file, or None."""
+    start = None
+    pattern = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                if start is None and pattern.search(line):
+                    start = number
+                elif start is not None and re.search(r"\bendfunction\b", line):
+                    return start, number
+    except OSError:
+        return None
+    return None
+
+
+def read_exclusions(path, root):
+    """Entries FILE WHERE KIND REASON. WHERE is a line, a range (120-130) or
+    function:NAME for the whole of a function, and KIND line, branch or both."""
     entries = []
     errors = []
     if not path or not os.path.exists(path):
@@ -74,18 +91,28 @@ def read_exclusions(path):
             if not text:
                 continue
             parts = text.split(None, 3)
+            where = f"{path}:{number}"
             if len(parts) < 4 or parts[2] not in ("line", "branch", "both"):
-                errors.append(f"{path}:{number}: needs FILE LINES KIND REASON")
+                errors.append(f"{where}: needs FILE WHERE KIND REASON")
                 continue
-            low, _, high = parts[1].partition("-")
+            if parts[1].startswith("function:"):
+                span = function_lines(os.path.join(root, parts[0]), parts[1][9:])
+                if span is None:
+                    errors.append(f"{where}: no {parts[1]} in {parts[0]}")
+                    continue
+                low, high = span
+            else:
+                low, _, high = parts[1].partition("-")
+                low, high = int(low), int(high or low)
             entries.append({
                 "file": parts[0],
-                "low": int(low),
-                "high": int(high or low),
+                "what": parts[1],
+                "low": low,
+                "high": high,
                 "kind": parts[2],
                 "reason": parts[3],
                 "used": 0,
-                "where": f"{path}:{number}",
+                "where": where,
             })
     return entries, errors
 
@@ -128,7 +155,7 @@ def main():
 
     root = os.path.abspath(args.root)
     points = read_points(args.databases)
-    entries, failures = read_exclusions(args.exclusions)
+    entries, failures = read_exclusions(args.exclusions, root)
 
     # Per file: line -> hit, and branch point -> hit
     line_hit = defaultdict(dict)
@@ -142,8 +169,8 @@ def main():
         if kind == "v_user":
             if args.cover_module in info.get("h", "") or \
                     os.path.basename(path).startswith(args.cover_module):
-                name = f"{info.get('h', '')}.{info.get('o', '')}"
-                name = re.sub(r"^.*?u_dmd_cover\.?", "", name)
+                # Points of one source line share a count, so the label names them
+                name = f"{info.get('o', '')} (line {info.get('l', '')})"
                 cover_hits[name] = cover_hits.get(name, 0) + count
             continue
         if not path.startswith(args.rtl) or path in args.skip:
@@ -230,7 +257,7 @@ def main():
     # Exclusions
     print()
     for entry in entries:
-        print(f"Excluded {entry['file']}:{entry['low']}-{entry['high']} "
+        print(f"Excluded {entry['file']} {entry['what']} (lines {entry['low']}-{entry['high']}) "
               f"{entry['kind']}, {entry['used']} points: {entry['reason']}")
         if not entry["used"]:
             print(f"  warning: {entry['where']} matches no point")

@@ -26,8 +26,6 @@ module dmd_cover
     input llr_rec_t                    llr_out_rec
 );
 
-  localparam int MOD_CODES = 6;
-  localparam int STATUS_CODES = 5;
   localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
 
   // ---------------------------------------------------------------------------
@@ -71,19 +69,55 @@ module dmd_cover
   // ---------------------------------------------------------------------------
   // Modulation at every stream position, and every NSS
   // ---------------------------------------------------------------------------
-  for (genvar p = 0; p < NSS_MAX; p++) begin : g_position
-    for (genvar code = 0; code < MOD_CODES; code++) begin : g_mod
-      cover_position_mod :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          vector_ok && (32'(slot_nss) >= NSS_MAX - p) &&
-          (vin_rot_entry.lat.mods[p] == MOD_W'(code)));
-    end
+  // Every point is written out on a line of its own, because points of a
+  // generate loop share one source location and so one count in the database.
+  `define DMD_COVER_POSITION_MOD(POSITION, CODE) \
+  if (POSITION < NSS_MAX) begin : g_position``POSITION``_mod``CODE \
+    cover_position``POSITION``_mod``CODE : \
+    cover property (@(posedge clk) disable iff (!rst_n) \
+        vector_ok && (32'(slot_nss) >= NSS_MAX - POSITION) && \
+        (vin_rot_entry.lat.mods[POSITION] == MOD_W'(CODE))); \
   end
 
-  for (genvar n = 1; n <= NSS_MAX; n++) begin : g_nss
-    cover_nss :
-    cover property (@(posedge clk) disable iff (!rst_n) vector_ok && (slot_nss == NSS_W'(n)));
+  `DMD_COVER_POSITION_MOD(0, 0)
+  `DMD_COVER_POSITION_MOD(0, 1)
+  `DMD_COVER_POSITION_MOD(0, 2)
+  `DMD_COVER_POSITION_MOD(0, 3)
+  `DMD_COVER_POSITION_MOD(0, 4)
+  `DMD_COVER_POSITION_MOD(0, 5)
+  `DMD_COVER_POSITION_MOD(1, 0)
+  `DMD_COVER_POSITION_MOD(1, 1)
+  `DMD_COVER_POSITION_MOD(1, 2)
+  `DMD_COVER_POSITION_MOD(1, 3)
+  `DMD_COVER_POSITION_MOD(1, 4)
+  `DMD_COVER_POSITION_MOD(1, 5)
+  `DMD_COVER_POSITION_MOD(2, 0)
+  `DMD_COVER_POSITION_MOD(2, 1)
+  `DMD_COVER_POSITION_MOD(2, 2)
+  `DMD_COVER_POSITION_MOD(2, 3)
+  `DMD_COVER_POSITION_MOD(2, 4)
+  `DMD_COVER_POSITION_MOD(2, 5)
+  `DMD_COVER_POSITION_MOD(3, 0)
+  `DMD_COVER_POSITION_MOD(3, 1)
+  `DMD_COVER_POSITION_MOD(3, 2)
+  `DMD_COVER_POSITION_MOD(3, 3)
+  `DMD_COVER_POSITION_MOD(3, 4)
+  `DMD_COVER_POSITION_MOD(3, 5)
+
+  `undef DMD_COVER_POSITION_MOD
+
+  `define DMD_COVER_NSS(NSS) \
+  if (NSS <= NSS_MAX) begin : g_nss``NSS \
+    cover_nss``NSS : \
+    cover property (@(posedge clk) disable iff (!rst_n) vector_ok && (slot_nss == NSS_W'(NSS))); \
   end
+
+  `DMD_COVER_NSS(1)
+  `DMD_COVER_NSS(2)
+  `DMD_COVER_NSS(3)
+  `DMD_COVER_NSS(4)
+
+  `undef DMD_COVER_NSS
 
   // ---------------------------------------------------------------------------
   // K and slots
@@ -123,17 +157,28 @@ module dmd_cover
   // ---------------------------------------------------------------------------
   // Record status, and context state seen by an arriving vector
   // ---------------------------------------------------------------------------
-  for (genvar code = 0; code < STATUS_CODES; code++) begin : g_status
-    cover_record_status :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        rec_beat && (rec_status == rec_status_e'(code)));
-  end
+  `define DMD_COVER_STATUS(STATUS) \
+  cover_record_``STATUS : \
+  cover property (@(posedge clk) disable iff (!rst_n) rec_beat && (rec_status == STATUS));
 
-  for (genvar state = 0; state < NCTX; state++) begin : g_state
-    cover_arrival_state :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        vec_arrival && (vec_state == ctx_state_e'(state)));
-  end
+  `DMD_COVER_STATUS(ST_OK)
+  `DMD_COVER_STATUS(ST_NOCHAN)
+  `DMD_COVER_STATUS(ST_STALE)
+  `DMD_COVER_STATUS(ST_RANGE)
+  `DMD_COVER_STATUS(ST_HOLD)
+
+  `undef DMD_COVER_STATUS
+
+  `define DMD_COVER_STATE(STATE) \
+  cover_arrival_``STATE : \
+  cover property (@(posedge clk) disable iff (!rst_n) vec_arrival && (vec_state == STATE));
+
+  `DMD_COVER_STATE(CTX_EMPTY)
+  `DMD_COVER_STATE(CTX_READY)
+  `DMD_COVER_STATE(CTX_DRAIN)
+  `DMD_COVER_STATE(CTX_WRITE)
+
+  `undef DMD_COVER_STATE
 
   // ---------------------------------------------------------------------------
   // Commits against admission
