@@ -30,8 +30,7 @@ COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
                     nss_below_max_unused_cols ctx_rewrite_drain stale_and_hold empty_ctx_hold \
                     missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors
-COVER_STRESS     ?= paper_4ss_16qam_k6_m3 qpsk_2ss_k16 ctx_rewrite_drain stale_and_hold \
-                    malformed_writes
+COVER_STRESS     ?= paper_4ss_16qam_k6_m3 qpsk_2ss_k16 ctx_rewrite_drain stale_and_hold
 COVER_RESETS     ?= four_ctx_throughput@3000 stale_and_hold@700
 COVER_STRESS_ARGS ?= +sink_ready_pct=60 +src_gap_pct=20
 

@@ -78,9 +78,23 @@ def function_lines(path, name):
     return None
 
 
+def text_lines(path, pattern):
+    """First line holding PATTERN, spaces ignored on both sides, or None."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                if pattern in re.sub(r"\s+", "", line):
+                    return number
+    except OSError:
+        return None
+    return None
+
+
 def read_exclusions(path, root):
-    """Entries FILE WHERE KIND REASON. WHERE is a line, a range (120-130) or
-    function:NAME for the whole of a function, and KIND line, branch or both."""
+    """Entries FILE WHERE KIND REASON. WHERE is a line, a range (120-130),
+    function:NAME for the whole of a function or text:TEXT+N for the first line
+    holding TEXT (spaces removed) and N lines after it. KIND is line, branch or
+    both."""
     entries = []
     errors = []
     if not path or not os.path.exists(path):
@@ -95,7 +109,14 @@ def read_exclusions(path, root):
             if len(parts) < 4 or parts[2] not in ("line", "branch", "both"):
                 errors.append(f"{where}: needs FILE WHERE KIND REASON")
                 continue
-            if parts[1].startswith("function:"):
+            if parts[1].startswith("text:"):
+                pattern, extra = re.match(r"^(.*?)(?:\+(\d+))?$", parts[1][5:]).groups()
+                span = text_lines(os.path.join(root, parts[0]), pattern)
+                if span is None:
+                    errors.append(f"{where}: no line holds {pattern} in {parts[0]}")
+                    continue
+                low, high = span, span + int(extra or 0)
+            elif parts[1].startswith("function:"):
                 span = function_lines(os.path.join(root, parts[0]), parts[1][9:])
                 if span is None:
                     errors.append(f"{where}: no {parts[1]} in {parts[0]}")
