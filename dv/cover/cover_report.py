@@ -79,20 +79,21 @@ def function_lines(path, name):
 
 
 def text_lines(path, pattern):
-    """First line holding PATTERN, spaces ignored on both sides, or None."""
+    """Every line holding PATTERN, spaces ignored on both sides."""
+    found = []
     try:
         with open(path, encoding="utf-8") as handle:
             for number, line in enumerate(handle, 1):
                 if pattern in re.sub(r"\s+", "", line):
-                    return number
+                    found.append(number)
     except OSError:
-        return None
-    return None
+        pass
+    return found
 
 
 def read_exclusions(path, root):
     """Entries FILE WHERE KIND REASON. WHERE is a line, a range (120-130),
-    function:NAME for the whole of a function or text:TEXT+N for the first line
+    function:NAME for the whole of a function or text:TEXT+N for every line
     holding TEXT (spaces removed) and N lines after it. KIND is line, branch or
     both."""
     entries = []
@@ -111,30 +112,31 @@ def read_exclusions(path, root):
                 continue
             if parts[1].startswith("text:"):
                 pattern, extra = re.match(r"^(.*?)(?:\+(\d+))?$", parts[1][5:]).groups()
-                span = text_lines(os.path.join(root, parts[0]), pattern)
-                if span is None:
+                found = text_lines(os.path.join(root, parts[0]), pattern)
+                if not found:
                     errors.append(f"{where}: no line holds {pattern} in {parts[0]}")
                     continue
-                low, high = span, span + int(extra or 0)
+                spans = [(line, line + int(extra or 0)) for line in found]
             elif parts[1].startswith("function:"):
                 span = function_lines(os.path.join(root, parts[0]), parts[1][9:])
                 if span is None:
                     errors.append(f"{where}: no {parts[1]} in {parts[0]}")
                     continue
-                low, high = span
+                spans = [span]
             else:
                 low, _, high = parts[1].partition("-")
-                low, high = int(low), int(high or low)
-            entries.append({
-                "file": parts[0],
-                "what": parts[1],
-                "low": low,
-                "high": high,
-                "kind": parts[2],
-                "reason": parts[3],
-                "used": 0,
-                "where": where,
-            })
+                spans = [(int(low), int(high or low))]
+            for low, high in spans:
+                entries.append({
+                    "file": parts[0],
+                    "what": parts[1],
+                    "low": low,
+                    "high": high,
+                    "kind": parts[2],
+                    "reason": parts[3],
+                    "used": 0,
+                    "where": where,
+                })
     return entries, errors
 
 
