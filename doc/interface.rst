@@ -229,7 +229,8 @@ admitted. When ``HOLD_LIMIT`` is nonzero and the count is at least
 becomes the context's failed generation, so later vectors of that generation
 are answered at once by rule 1. A commit of the context clears its failed
 generation. A commit and a hold expiry of one context in the same cycle leave
-no failed generation.
+no failed generation. A write error and a hold expiry of one context in the
+same cycle leave the write's generation as the failed one.
 
 A vector is accepted only in a cycle in which it is admitted. ``vec_tready``
 depends on ``vec_tvalid`` and ``vec_tuser`` of the head vector, on the credits
