@@ -21,17 +21,16 @@ COVER_POINTS     ?= 49
 # ------------------------------------------------------------------------------
 # Runs
 # ------------------------------------------------------------------------------
-# The coverage build runs about fifty cycles a second, so the two rate cases
-# (10,000 and 3,000 vectors) are left out: the reset run of four_ctx_throughput
-# covers its start, and qpsk_2ss_k16 has two-slot vectors back to back. The
-# stress and reset runs reach the stall, hold and reset paths.
-COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
-                    mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
-                    fullscale_4096qam near_singular_floor_n0 rank_deficient \
-                    nss_below_max_unused_cols ctx_rewrite_drain stale_and_hold empty_ctx_hold \
-                    missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors
-COVER_STRESS     ?= paper_4ss_16qam_k6_m3 qpsk_2ss_k16 ctx_rewrite_drain stale_and_hold
-COVER_RESETS     ?= four_ctx_throughput@3000 stale_and_hold@700
+# The coverage build runs about fifty cycles a second, so only the cases that
+# add coverage run. Every other default-build case, stress run and reset run
+# added no line, branch or cover point hit when all were measured together,
+# and malformed_writes runs to its watchdog at this speed.
+COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 qpsk_2ss_k16 mixed_mod_2ss_swap \
+                    m_full_depth m_zero m_odd_1ss equal_peds fullscale_4096qam \
+                    nss_below_max_unused_cols stale_and_hold empty_ctx_hold \
+                    missing_tlast_next_gen arm_gen_mismatch apb_errors
+COVER_STRESS     ?= ctx_rewrite_drain stale_and_hold
+COVER_RESETS     ?=
 COVER_STRESS_ARGS ?= +sink_ready_pct=60 +src_gap_pct=20
 
 COVER_RUNS       := $(addprefix cover-case-,$(COVER_CASES)) \
