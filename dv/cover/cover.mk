@@ -24,7 +24,7 @@ COVER_POINTS     ?= 49
 # The coverage build runs about fifty cycles a second, so only the cases that
 # add coverage run. Every other default-build case, stress run and reset run
 # added no line, branch or cover point hit when all were measured together,
-# and malformed_writes runs to its watchdog at this speed.
+# and malformed_writes needs more than six minutes of CPU in this build.
 COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 qpsk_2ss_k16 mixed_mod_2ss_swap \
                     m_full_depth m_zero m_odd_1ss equal_peds fullscale_4096qam \
                     nss_below_max_unused_cols stale_and_hold empty_ctx_hold \
