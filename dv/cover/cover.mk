@@ -135,6 +135,7 @@ cover-report:
 	  --exclusions dv/cover/exclusions.txt --skip rtl/dmd_pkg.sv --skip rtl/dmd_qrd_pkg.sv \
 	  --line-min $(COVER_LINE_MIN) --branch-min $(COVER_BRANCH_MIN) \
 	  --cover-expect $(COVER_POINTS) --uncovered $(COVER_OUT)/uncovered.txt \
+	  --known-unhit dv/cover/known_unhit.txt \
 	  | tee $(COVER_OUT)/report.txt; exit $${PIPESTATUS[0]}
 
 # The report is written even when a run failed, and the target fails then too

@@ -159,6 +159,23 @@ def relative(path, root):
     return path
 
 
+def read_known_unhit(path):
+    """Cover points listed as not reached yet, each with its reason."""
+    known = {}
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                raise SystemExit(f"cover_report: {name} has no reason in {path}")
+            known[name] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("databases", nargs="+")
@@ -173,6 +190,8 @@ def main():
     parser.add_argument("--cover-expect", type=int, default=1,
                         help="least number of cover points expected")
     parser.add_argument("--uncovered", help="file for the list of missed lines")
+    parser.add_argument("--known-unhit",
+                        help="cover points that no case reaches yet, one per line with a reason")
     parser.add_argument("--worst", type=int, default=4)
     args = parser.parse_args()
 
@@ -294,8 +313,17 @@ def main():
     if len(cover_hits) < args.cover_expect:
         failures.append(f"only {len(cover_hits)} cover points in the database, "
                         f"{args.cover_expect} expected")
+    known = read_known_unhit(args.known_unhit)
     for name in never:
-        failures.append(f"cover point never hit: {name}")
+        label = name.split(" (line", 1)[0]
+        if label in known:
+            print(f"KNOWN unhit cover point: {label}: {known[label]}")
+        else:
+            failures.append(f"cover point never hit: {name}")
+    for label in sorted(known):
+        if not any(name.split(" (line", 1)[0] == label for name in never):
+            print(f"NOTE: cover point {label} is listed as unhit but was hit "
+                  "or does not exist: take it off the list")
 
     if line_total < args.line_min:
         failures.append(f"line coverage {line_total:.1f}% below {args.line_min}%")
@@ -310,7 +338,8 @@ def main():
     if failures:
         return 1
     print(f"PASS coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
-          f"{len(cover_hits)} cover points hit")
+          f"{len(cover_hits) - len(never)} of {len(cover_hits)} cover points hit, "
+          f"{len(never)} listed as not reached")
     return 0
 
 
