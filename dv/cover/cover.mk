@@ -27,8 +27,9 @@ COVER_POINTS     ?= 49
 # and malformed_writes needs more than six minutes of CPU in this build.
 COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 qpsk_2ss_k16 mixed_mod_2ss_swap \
                     m_full_depth m_zero m_odd_1ss equal_peds fullscale_4096qam \
-                    nss_below_max_unused_cols stale_and_hold empty_ctx_hold \
-                    missing_tlast_next_gen arm_gen_mismatch apb_errors
+                    nss_below_max_unused_cols hiqam_4ss_positions drain_commit_cross_ctx \
+                    stale_and_hold empty_ctx_hold missing_tlast_next_gen arm_gen_mismatch \
+                    apb_errors
 COVER_STRESS     ?= ctx_rewrite_drain stale_and_hold
 COVER_RESETS     ?=
 COVER_STRESS_ARGS ?= +sink_ready_pct=60 +src_gap_pct=20

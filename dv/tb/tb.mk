@@ -24,9 +24,10 @@ TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
-                    nss_below_max_unused_cols ctx_rewrite_drain stale_and_hold empty_ctx_hold \
-                    missing_tlast_next_gen malformed_writes arm_gen_mismatch apb_errors \
-                    reset_mid_traffic $(TB_CASES_RATE)
+                    nss_below_max_unused_cols hiqam_4ss_positions ctx_rewrite_drain \
+                    drain_commit_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
+                    malformed_writes arm_gen_mismatch apb_errors reset_mid_traffic \
+                    $(TB_CASES_RATE)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
 

@@ -476,6 +476,28 @@ def nss_below_max_unused_cols(name):
     return multi_context(name, specs, 300)
 
 
+def hiqam_4ss_positions(name):
+    case = Case(name)
+    length = 16
+    # rotate column gains over the tones, so each stream takes every sorted position
+    gains = np.array([0.4, 0.7, 1.0, 1.4])
+    scale = np.ones((length, 1, 4))
+    for tone in range(length):
+        scale[tone, 0, :] = np.roll(gains, tone)
+    h = gen.iid_channel(case.rng, length) * scale
+    link = Link(case, 4, [QAM256, QAM1024, QAM4096, QAM256], 40.0, length, h=h)
+    case.program(0, link, k=4, m=2, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.vec_wait("configured")
+    case.vectors(0, 0, link, 4 * length, last=32, tones=np.arange(4 * length) % length)
+    case.vectors(0, 0, link, 96, last=48)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
 # ----------------------------------------------------------------------------
 # Rate scenarios
 # ----------------------------------------------------------------------------
@@ -585,6 +607,43 @@ def ctx_rewrite_drain(name):
     case.apb_count("REC", 600)
     case.read(ctx_addr(0, top.R_ACTIVE_MODE))
     case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read_counters()
+    return case
+
+
+def drain_commit_cross_ctx(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    second = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    third = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    other = Link(case, 1, [QAM64], 20.0, 16)
+    case.program(0, first, k=4, m=1, base=0, arm_gen=0)
+    case.program(1, other, k=4, m=0, base=16, arm_gen=0)
+    case.apb_post("configured")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.chan_write(1, 0, other)
+    case.chan_wait("gen0_done")
+    case.chan_write(0, 1, second)
+    case.chan_wait("gen1_done")
+    case.chan_write(0, 2, third)
+
+    # the first vector of generation 1 arrives while context 0 drains, and is
+    # held until its write is stored
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 30)
+    case.vec_post("gen0_done")
+    case.vec_gap(4)
+    case.vectors(0, 1, second, 30)
+    case.vec_post("gen1_done")
+
+    # context 1 streams through the drain and the commit of generation 2
+    case.vectors(1, 0, other, 200, last="none")
+    case.vectors(0, 2, third, 30)
+    case.vectors(1, 0, other, 10)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 2 << 4, STATE_MASK)
     case.read_counters()
     return case
 
@@ -990,9 +1049,11 @@ SCENARIOS = {
     "near_singular_floor_n0": near_singular_floor_n0,
     "rank_deficient": rank_deficient,
     "nss_below_max_unused_cols": nss_below_max_unused_cols,
+    "hiqam_4ss_positions": hiqam_4ss_positions,
     "four_ctx_throughput": four_ctx_throughput,
     "two_slot_throughput": two_slot_throughput,
     "ctx_rewrite_drain": ctx_rewrite_drain,
+    "drain_commit_cross_ctx": drain_commit_cross_ctx,
     "stale_and_hold": stale_and_hold,
     "empty_ctx_hold": empty_ctx_hold,
     "missing_tlast_next_gen": missing_tlast_next_gen,
