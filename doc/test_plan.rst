@@ -90,6 +90,12 @@ missing_tlast_next_gen     A write without tlast followed by the next generation
 malformed_writes           Each malformed channel write with traffic after it
 arm_gen_mismatch           An armed mode is not taken by a commit of another generation
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
+reset_mid_traffic          Reset between two phases of traffic, reset values read back
+hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
+drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
+reduced_qpsk_2ss           Reduced build, two-stream QPSK
+reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
+reduced_throughput         Reduced build, rate and latency over four contexts
 =========================  ================================================================
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
