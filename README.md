@@ -88,6 +88,9 @@ that produced it.
 | 64-QAM, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles, QR latency 221 to 224 cycles | `make unit-chan`, `make unit-qrd` |
+| RTL line and branch coverage | 90% each | 98.3% lines, 96.7% branches | `make coverage` |
+| Planted faults | 30, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Formal proofs | every task decided | 13 tasks proved (k-induction, depth 4 to 8) | `make formal` |
 | Clock | 575 MHz | not met, see Known Issues | `make synth` |
 | Cells, reduced build | above 40,000 | 650,888 | `make pnr-synth` |
 
@@ -131,3 +134,10 @@ by review, with its reason.
 - Random-initial-state runs are not in the suite. Two reset assertions fire on
   the first edge when the internal reset starts low, which looks like an
   artefact of the start state rather than a design fault.
+- The equivalence proof of one planted fault in the merge cell finishes only in
+  the reduced build. The default-build proof did not finish.
+- The output-buffer proof runs on a build with LLR_W of 4, below the shipped
+  range, so that the buffer stays in flops. The RAM macro path of larger
+  builds is covered by simulation only.
+- The channel unit testbench has no cycle watchdog of its own. A second run
+  with a bound watchdog (`make unit-chan-watchdog`) covers it.
