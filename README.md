@@ -90,7 +90,7 @@ that produced it.
 | QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles, QR latency 221 to 224 cycles | `make unit-chan`, `make unit-qrd` |
 | RTL line and branch coverage | 90% each | 98.3% lines, 96.7% branches | `make coverage` |
 | Planted faults | 30, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs | every task decided | 13 tasks proved (k-induction, depth 4 to 8) | `make formal` |
+| Formal proofs | every task decided | 13 tasks pass: k-induction proofs and their cover tasks | `make formal` |
 | Clock | 575 MHz | not met, see Known Issues | `make synth` |
 | Cells, reduced build | above 40,000 | 650,888 | `make pnr-synth` |
 
