@@ -55,7 +55,10 @@ make check
 ```
 
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
-each with parallel jobs, and ends with a tally of the targets that passed.
+each with parallel jobs, and ends with a tally of the targets that passed. A
+full run from a fresh clone took 53 minutes on 8 cores while other jobs
+shared the machine (lint 20, test 8, coverage 19, mutants 3 and formal 1.5
+minutes).
 
 | Target | What it runs |
 |---|---|
@@ -93,7 +96,6 @@ that produced it.
 | Formal proofs | every task decided | 13 tasks pass: k-induction proofs and their cover tasks | `make formal` |
 | Clock | 575 MHz | not met, see Known Issues | `make synth` |
 | Cells, reduced build | above 40,000 | 650,888 | `make pnr-synth` |
-
 
 ## Known Issues
 
