@@ -214,12 +214,29 @@ Every valid parent, the root included, keeps exactly its first child a0, and
 the order does not change. For each label bit j of the axis (j = 0 is the most
 significant bit of the Gray label), the penalty is
 
-  pen_j = inc(a_f) - inc(a0),
+  pen_j = inc(a_j) - inc(a0),
 
-where a_f is the level whose label bit j differs from that of a0 with the
-smallest increment, and inc is the increment of section 6.2. Penalties of label
-bits at or above B are zero. The increments of later layers are held fixed in
-this approximation.
+where inc is the increment of section 6.2 and a_j is the flipped level of bit
+j. Penalties of label bits at or above B are zero. The increments of later
+layers are held fixed in this approximation.
+
+The flipped level a_j is the level nearest to a0 by level index whose label
+bit j differs from that of a0. The levels with bit j equal to that of a0 form
+a run of consecutive indices around a0, so a_j is one of the two levels just
+outside that run. If only one of them exists it is taken. If both exist, the
+one at the smaller index distance from a0 is taken, and at equal distances the
+one on the side of c (above a0 if c >= r a0, below otherwise). Equal
+distances do not arise with these labels, because every run inside the axis
+has the even length 2^(B - j), but the side rule keeps the choice defined.
+
+For the sign bit (j = 0) the flipped level is always the innermost level
+across zero (-1 for a positive a0, +1 for a negative one), so its error is
+abs(c) + r.
+
+The rule gives the same penalty as a search for the flipped level of smallest
+increment. Because c lies in the decision region of a0, or beyond the outer
+level when a0 is clamped, a level at a larger index distance from a0 is never
+nearer to c than one at a smaller distance, and inc is monotone in abs(e).
 
 6.5 Update
 ----------

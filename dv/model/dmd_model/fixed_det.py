@@ -205,24 +205,47 @@ def flip_neighbours(a0, bits, j):
     return 2 * left - top, left >= 0, 2 * right - top, right < count
 
 
+def flip_level(c, r, a0, bits, j):
+    """Flipped level of label bit ``j`` by the rule of section 6.4.
+
+    The nearer of the two run neighbours by level index, a tie going to the
+    side of ``c``. For the sign bit this is the innermost level across zero.
+    """
+    left, left_ok, right, right_ok = flip_neighbours(a0, bits, j)
+    above = np.asarray(c, dtype=np.int64) >= np.asarray(r, dtype=np.int64) * a0
+    nearer_right = (right - a0) < (a0 - left)
+    tie = (right - a0) == (a0 - left)
+    take_right = right_ok & (~left_ok | nearer_right | (tie & above))
+    return np.where(take_right, right, left)
+
+
 def zf_penalties(c, r, bits, a0, ped_shift):
     """Penalties ``(..., 6)`` of a zero-forcing axis, bits at or above B zero."""
     inc0 = increment(c, r, a0, ped_shift)
     out = np.zeros(np.shape(a0) + (BITS_MAX,), dtype=np.int64)
     for j in range(BITS_MAX):
         used = j < bits
-        left, left_ok, right, right_ok = flip_neighbours(a0, bits, j)
-        best = np.minimum(
-            np.where(left_ok, increment(c, r, left, ped_shift), NONE),
-            np.where(right_ok, increment(c, r, right, ped_shift), NONE),
-        )
-        out[..., j] = np.where(used, best - inc0, 0)
+        flipped = flip_level(c, r, a0, bits, j)
+        out[..., j] = np.where(used, increment(c, r, flipped, ped_shift) - inc0, 0)
     return out
 
 
 # ----------------------------------------------------------------------------
 # Layers
 # ----------------------------------------------------------------------------
+class OrderError(AssertionError):
+    """A parent's child list is not sorted, which the merge network needs."""
+
+
+def check_sorted(key):
+    """Raise ``OrderError`` unless every list along the last axis is non-decreasing."""
+    key = np.asarray(key)
+    falls = np.diff(key, axis=-1) < 0
+    if np.any(falls):
+        where = tuple(int(i) for i in np.argwhere(falls)[0])
+        raise OrderError(f"child list {where[:-1]} falls after rank {where[-1]}")
+
+
 def _gather(array, parent):
     rows = np.arange(array.shape[0])[:, None]
     return array[rows, parent]
@@ -239,8 +262,11 @@ def kbest_layer(surv, position, axis, r, bits, k, ped_shift):
     level, child_ok = children(term, _col(r), _col(bits), width)
     child_ok &= np.arange(width)[None, None, :] < _col(k)[:, :, None]
     inc = increment(term[..., None], _col(r)[:, :, None], level, _col(ped_shift)[:, :, None])
-    cand_ped = np.minimum(PED_MAX, surv["ped"][..., None] + inc).reshape(n, -1)
-    cand_valid = (surv["valid"][..., None] & child_ok).reshape(n, -1)
+    cand_ped = np.minimum(PED_MAX, surv["ped"][..., None] + inc)
+    cand_valid = surv["valid"][..., None] & child_ok
+    check_sorted(np.where(cand_valid, cand_ped, PED_MAX + 1))
+    cand_ped = cand_ped.reshape(n, -1)
+    cand_valid = cand_valid.reshape(n, -1)
 
     key = np.where(cand_valid, cand_ped, PED_MAX + 1)
     select = np.argsort(key, axis=1, kind="stable")[:, :width]
