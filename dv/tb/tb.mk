@@ -24,7 +24,7 @@ TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
-                    nss_below_max_unused_cols hiqam_4ss_positions ctx_rewrite_drain \
+                    nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels ctx_rewrite_drain \
                     drain_commit_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
                     malformed_writes arm_gen_mismatch apb_errors reset_mid_traffic \
                     $(TB_CASES_RATE)

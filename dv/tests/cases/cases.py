@@ -13,6 +13,7 @@ that the last vector of the current generation was accepted.
 
 import numpy as np
 
+from dmd_model import constellation as cst
 from dmd_model import gen
 from dmd_model import top
 
@@ -80,6 +81,22 @@ class Link:
         y = np.einsum("nrs,ns->nr", self.h[tones][:, :, : x.shape[1]] * (np.arange(x.shape[1]) < self.nss), x)
         y = y + gen.complex_normal(rng, (count, 4), self.n0)
         return np.asarray(tones), gen.quantize(y)
+
+    def place(self, tones, targets):
+        """Noise-free y whose father terms sit near ``targets`` in level units.
+
+        ``targets`` is ``(count, nss, 2)`` per stream and axis. The columns
+        must be orthogonal, so that each father term is the stream's own
+        level scaled by the MMSE shrink ``|h|^2 / (|h|^2 + N0)``.
+        """
+        tones = np.asarray(tones)
+        h = self.h[tones][:, :, : self.nss]
+        power = np.sum(np.abs(h) ** 2, axis=1)
+        shrink = power / (power + self.n0_int / float(1 << gen.N0_FRAC_BITS))
+        targets = np.asarray(targets, dtype=np.float64)
+        step = np.array([cst.step(m + 1) for m in self.mods[: self.nss]])
+        x = step * (targets[..., 0] + 1j * targets[..., 1]) / shrink
+        return gen.quantize(np.einsum("nrs,ns->nr", h, x))
 
 
 # ----------------------------------------------------------------------------
@@ -494,6 +511,59 @@ def hiqam_4ss_positions(name):
     case.vectors(0, 0, link, 4 * length, last=32, tones=np.arange(4 * length) % length)
     case.vectors(0, 0, link, 96, last=48)
     case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def orthogonal_channel(rng, length, gains):
+    """Channels with orthogonal columns of the given gains."""
+    q, _ = np.linalg.qr(gen.complex_normal(rng, (length, 4, 4)))
+    return q * np.asarray(gains, dtype=np.float64)[None, None, :]
+
+
+# father-term targets in level units: the outer levels, inside and past them, and near zero
+OUTER_TARGETS = [63.0, 62.4, 63.8, 66.0, 90.0]
+ZERO_TARGETS = [0.0, 0.4, -0.6, 1.5]
+
+
+def zf_4096qam_outer_levels(name):
+    case = Case(name)
+    length = 8
+    gains = [0.9, 1.0, 1.1, 0.8]
+    links = [
+        Link(case, 1, [QAM4096], 25.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 2, [QAM4096, QAM4096], 30.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 2, [QAM4096, QAM4096], 28.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 4, [QAM4096] * 4, 50.0, length, h=orthogonal_channel(case.rng, length, [0.5, 0.6, 0.7, 0.8])),
+    ]
+    settings = [(1, 2), (16, 2), (4, 3), (8, 8)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+
+    corners = [(a, b) for a in (63.0, -63.0) for b in (63.0, -63.0)]
+    mixed = [(63.8, -62.4), (-66.0, 63.0), (90.0, -90.0), (63.0, 0.4), (-0.6, -63.0), (1.5, 63.8)]
+    values = OUTER_TARGETS + [-v for v in OUTER_TARGETS] + ZERO_TARGETS
+    count = 0
+    for ctx, link in enumerate(links):
+        for tone in range(length):
+            # every corner and mix on every stream, then random picks
+            pairs = corners + mixed
+            targets = np.array([[pair] * link.nss for pair in pairs], dtype=np.float64)
+            picks = case.rng.choice(values, (4, link.nss, 2))
+            targets = np.concatenate([targets, picks])
+            y = link.place(np.full(len(targets), tone), targets)
+            case.vec_raw(ctx, tone, 0, np.zeros((4, 2), dtype=np.int64))
+            for row in y:
+                case.vec_raw(ctx, tone, 0, row)
+            count += len(targets) + 1
+        case.vec_raw(ctx, 0, 0, np.zeros((4, 2), dtype=np.int64), True)
+        count += 1
+    case.apb_count("REC", count)
     case.read_counters()
     return case
 
@@ -1050,6 +1120,7 @@ SCENARIOS = {
     "rank_deficient": rank_deficient,
     "nss_below_max_unused_cols": nss_below_max_unused_cols,
     "hiqam_4ss_positions": hiqam_4ss_positions,
+    "zf_4096qam_outer_levels": zf_4096qam_outer_levels,
     "four_ctx_throughput": four_ctx_throughput,
     "two_slot_throughput": two_slot_throughput,
     "ctx_rewrite_drain": ctx_rewrite_drain,

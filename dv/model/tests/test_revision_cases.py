@@ -1,0 +1,59 @@
+# ----------------------------------------------------------------------------
+# test_revision_cases.py: what the directed revision cases reach
+# ----------------------------------------------------------------------------
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from dmd_model import fixed_det as fd  # noqa: E402
+from dmd_model import make_case  # noqa: E402
+from dmd_model import top  # noqa: E402
+
+PED_MAX = (1 << 18) - 1
+TOP_LEVEL = 63
+
+CASES = make_case.load_cases()
+
+
+def run_case(name):
+    case = CASES.SCENARIOS[name](name)
+    records = []
+    for apb, chan, vec in make_case.case_phases(case):
+        records += top.run(apb, chan, vec, case.build)[0]
+    return case, records
+
+
+def test_zf_4096qam_outer_levels_reaches_every_corner(monkeypatch):
+    seen = []
+    rule = fd.zf_penalties
+
+    def collect(c, r, bits, a0, ped_shift):
+        pen = rule(c, r, bits, a0, ped_shift)
+        c, r, bits, a0, ped_shift = np.broadcast_arrays(c, r, bits, a0, ped_shift)
+        flipped = pen[..., 0] + fd.increment(c, r, a0, ped_shift)
+        seen.append((c.ravel(), r.ravel(), bits.ravel(), a0.ravel(), flipped.ravel()))
+        return pen
+
+    monkeypatch.setattr(fd, "zf_penalties", collect)
+    _, records = run_case("zf_4096qam_outer_levels")
+    assert all(record.status == top.OK for record in records)
+    c, r, bits, a0, flipped = (np.concatenate(part) for part in zip(*seen))
+    wide = bits == 6
+    c, r, a0, flipped = c[wide], r[wide], a0[wide], flipped[wide]
+
+    # c in each outer level's region, past it, and exactly zero
+    for sign in (1, -1):
+        outer = a0 == sign * TOP_LEVEL
+        inside = outer & (np.abs(c) <= r * (TOP_LEVEL + 1))
+        beyond = outer & (np.abs(c) > r * (TOP_LEVEL + 1))
+        assert np.count_nonzero(inside) >= 20
+        assert np.count_nonzero(beyond) >= 20
+        # the sign-bit flip lane, both unsaturated and saturated
+        assert np.any(inside & (flipped < PED_MAX))
+        assert np.any(inside & (flipped == PED_MAX))
+    assert np.count_nonzero(c == 0) >= 20
+    assert np.any((c == 0) & (a0 == 1))
+    assert np.any(np.abs(a0) == 1)
