@@ -20,7 +20,7 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 # ------------------------------------------------------------------------------
 # Cases
 # ------------------------------------------------------------------------------
-TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput
+TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

@@ -57,3 +57,16 @@ def test_zf_4096qam_outer_levels_reaches_every_corner(monkeypatch):
     assert np.count_nonzero(c == 0) >= 20
     assert np.any((c == 0) & (a0 == 1))
     assert np.any(np.abs(a0) == 1)
+
+
+def test_latency_every_mode_covers_the_default_build():
+    case, records = run_case("latency_every_mode")
+    assert case.check_latency and case.build == top.DEFAULT
+    assert all(record.status == top.OK for record in records)
+    seen = {(r.mode.nss, r.mode.mods, r.mode.k, r.mode.m) for r in records}
+    for nss in range(1, top.DEFAULT.nss_max + 1):
+        modes = [mode for mode in seen if mode[0] == nss]
+        assert {code for mode in modes for code in mode[1][:nss]} == set(range(6))
+        assert any(mode[2] <= 8 for mode in modes) and any(mode[2] > 8 for mode in modes)
+        assert {mode[3] for mode in modes} >= {0, 2 * nss}
+    assert {1, 8, 9, 16} <= {mode[2] for mode in seen}

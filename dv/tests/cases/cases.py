@@ -598,6 +598,72 @@ def two_slot_throughput(name):
     return case
 
 
+def every_mode(build):
+    """Modes ``(nss, mods, k, m)`` over every NSS, K slot count and M extreme.
+
+    Modulations are dealt round the streams so that every one appears at every
+    NSS. One-slot K runs 1 to 8 and two-slot K 9 to 16.
+    """
+    modes = []
+    deal = 0
+    one_slot = [1, 8, 5, 3, 2, 7]
+    two_slot = [16, 9, 12, 14]
+    for nss in range(1, build.nss_max + 1):
+        count = max(4, -(-6 // nss))
+        for i in range(count):
+            mods = [(deal + s) % 6 for s in range(nss)]
+            deal += nss
+            k = one_slot[(nss + i) % len(one_slot)] if i % 2 == 0 else two_slot[(nss + i) % len(two_slot)]
+            m = 0 if (i // 2) % 2 == 0 else 2 * nss
+            modes.append((nss, mods, min(k, build.k_max), m))
+    return modes
+
+
+def latency_every_mode(name):
+    case = Case(name)
+    length = 16
+    per_mode = 24
+    modes = every_mode(case.build)
+    rounds = [modes[i : i + top.NCTX] for i in range(0, len(modes), top.NCTX)]
+    snr = {QPSK: 10.0, QAM16: 16.0, QAM64: 22.0, QAM256: 28.0, QAM1024: 34.0, QAM4096: 40.0}
+    for index, settings in enumerate(rounds):
+        gen_ = index % 4
+        links = []
+        if index:
+            case.apb_wait(f"ready{index - 1}")
+        for ctx, (nss, mods, k, m) in enumerate(settings):
+            link = Link(case, nss, mods, max(snr[code] for code in mods), length)
+            links.append(link)
+            case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=gen_)
+        case.apb_post(f"armed{index}")
+        for ctx in range(len(settings)):
+            case.wait_ready(ctx, gen_)
+        case.apb_post(f"ready{index}")
+
+        case.chan_wait(f"armed{index}")
+        if index:
+            case.chan_wait(f"sent{index - 1}")
+        for ctx, link in enumerate(links):
+            case.chan_write(ctx, gen_, link)
+
+        # vectors of the round's contexts interleaved, tlast on each one's last
+        case.vec_wait(f"ready{index}")
+        draws = [link.draw(per_mode) for link in links]
+        order = case.rng.permutation(np.repeat(np.arange(len(links)), per_mode))
+        used = [0] * len(links)
+        for ctx in order:
+            ctx = int(ctx)
+            i = used[ctx]
+            used[ctx] += 1
+            case.vec_raw(ctx, int(draws[ctx][0][i]), gen_, draws[ctx][1][i], used[ctx] == per_mode)
+        case.vec_post(f"sent{index}")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.LATENCY, case.build.latency)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
 # ----------------------------------------------------------------------------
 # Reduced-build scenarios
 # ----------------------------------------------------------------------------
@@ -1123,6 +1189,7 @@ SCENARIOS = {
     "zf_4096qam_outer_levels": zf_4096qam_outer_levels,
     "four_ctx_throughput": four_ctx_throughput,
     "two_slot_throughput": two_slot_throughput,
+    "latency_every_mode": latency_every_mode,
     "ctx_rewrite_drain": ctx_rewrite_drain,
     "drain_commit_cross_ctx": drain_commit_cross_ctx,
     "stale_and_hold": stale_and_hold,
