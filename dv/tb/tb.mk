@@ -25,7 +25,7 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
                     nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels ctx_rewrite_drain \
-                    drain_commit_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
+                    drain_commit_cross_ctx source_rule_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
                     malformed_writes arm_gen_mismatch apb_errors reset_mid_traffic \
                     $(TB_CASES_RATE)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))

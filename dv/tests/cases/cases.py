@@ -827,6 +827,49 @@ def stale_and_hold(name):
     return case
 
 
+def source_rule_cross_ctx(name):
+    case = Case(name)
+    old = Link(case, 2, [QAM16, QAM64], 20.0, 16)
+    new = Link(case, 2, [QAM64, QAM16], 22.0, 16)
+    other = Link(case, 1, [QAM256], 26.0, 16)
+    later = Link(case, 3, [QPSK, QAM16, QPSK], 14.0, 16)
+    case.program(0, old, k=4, m=1, base=0, arm_gen=0)
+    case.program(1, other, k=8, m=0, base=16, arm_gen=0)
+    case.program(2, later, k=6, m=2, base=32, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.program(0, new, k=12, m=2, base=0, arm_gen=1)
+    case.apb_post("rearmed")
+
+    # Context 0's next write waits for its tlast vector, which is queued
+    # behind held vectors of contexts 1 and 2, so their writes pass it
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_post("ctx0_written")
+    case.chan_wait("ctx1_at_head")
+    case.chan_write(1, 0, other)
+    case.chan_write(2, 0, later)
+    case.chan_wait("ctx0_tlast_sent")
+    case.chan_wait("rearmed")
+    case.chan_write(0, 1, new)
+
+    case.vec_wait("ctx0_written")
+    case.vectors(0, 0, old, 30, last="none")
+    case.vec_post("ctx1_at_head")
+    case.vectors(1, 0, other, 12, last="none")
+    case.vectors(2, 0, later, 12, last="none")
+    _, y = old.draw(1)
+    case.vec_raw(0, 5, 0, y[0], True)
+    case.vec_post("ctx0_tlast_sent")
+    case.vectors(0, 1, new, 30)
+    case.vectors(1, 0, other, 8)
+    case.vectors(2, 0, later, 8)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE))
+    case.read_counters()
+    return case
+
+
 def empty_ctx_hold(name):
     case = Case(name)
     link0 = Link(case, 2, [QAM64, QPSK], 22.0, 16)
@@ -1193,6 +1236,7 @@ SCENARIOS = {
     "ctx_rewrite_drain": ctx_rewrite_drain,
     "drain_commit_cross_ctx": drain_commit_cross_ctx,
     "stale_and_hold": stale_and_hold,
+    "source_rule_cross_ctx": source_rule_cross_ctx,
     "empty_ctx_hold": empty_ctx_hold,
     "missing_tlast_next_gen": missing_tlast_next_gen,
     "malformed_writes": malformed_writes,
