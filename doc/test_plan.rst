@@ -57,7 +57,10 @@ Each K-best layer keeps exactly the K smallest PEDs          Model tests
 PEDs never decrease along a path                             Model tests
 Full-coverage cases equal the fixed-point exhaustive search  Model tests, full_coverage_1ss, qpsk_2ss_k16
 One record per accepted vector, in order, with its tag       Testbench scoreboard, bound checker
-Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput
+Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput,
+                                                             latency_every_mode
+Every parent's child list is sorted by key                   Model, in every K-best layer
+Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep and every case)
 ===========================================================  ============================================
 
 4 Test List
@@ -92,7 +95,12 @@ arm_gen_mismatch           An armed mode is not taken by a commit of another gen
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
 reset_mid_traffic          Reset between two phases of traffic, reset values read back
 hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
+zf_4096qam_outer_levels    4096-QAM zero-forcing layers with c at, inside and past the outer
+                           levels and at zero
+latency_every_mode         Latency of every record against LATENCY over every modulation,
+                           NSS 1 to 4, one- and two-slot K, M of 0 and full depth
 drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
+source_rule_cross_ctx      Writes of two contexts pass a write that waits for its tlast vector
 reduced_qpsk_2ss           Reduced build, two-stream QPSK
 reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
 reduced_throughput         Reduced build, rate and latency over four contexts
