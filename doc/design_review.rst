@@ -12,10 +12,11 @@ Datca-MLD Design Review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
-findings of section 5, and a review of the revised specification those of
-section 6. The tables give the failing case, its severity, the fix
-that the specification carries (or the reason for none) and the test or run
-that covers it.
+findings of section 5, a review of the revised specification those of
+section 6, and the review of the revision for area and timing those of
+section 7. The tables give the failing case, its severity, the fix that the
+specification carries (or the reason for none) and the test or run that
+covers it.
 
 2 Ordinary Operation
 ====================
@@ -244,3 +245,44 @@ listed below.
      - Low
      - The count is defined: cycles at the head under a hold rule, stopped during a write, saturating, with expiry at HOLD_LIMIT or more.
      - Vector unit test
+
+7 Revision for Area and Timing
+==============================
+
+The revision of the plan for area and timing was reviewed once by a reviewer
+who had only the requirements and the plan. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A2
+     - In a 4096-QAM zero-forcing layer the sign-bit flip lane needs a step of up to 32 levels (s of -32 at a0 of 63), so lanes built from adds alone would need a 32-way select of two wide operands, or a product.
+     - Medium
+     - The sign bit always flips to the innermost level across zero, so its error is abs(c) + r~_ii, one term per parent axis. Every other lane selects among at most 16 steps. The Algorithm Specification states the flip rule.
+     - zf_4096qam_outer_levels, model tests of the flip rule against the smallest-increment search
+   * - A3
+     - At the default build the penalty band of one position is 1,728 bits wide, under a width threshold of 2,000 bits, so the RAM rule never applies and about 166,000 flops stay in delay lines.
+     - Medium
+     - A band goes into register-file RAM when its width times its wait exceeds about 16,000 bits.
+     - Flop count per stage from synthesis (make synth)
+   * - A5
+     - The latency table still counted 4 cycles of enumeration. The slice, the delta products and the lane sums need about 9, which gives 94 cycles, and merge levels of two cycles would give about 116.
+     - Medium
+     - A new latency table with the enumeration depth, and every merge level closing in one cycle.
+     - latency_every_mode, four_ctx_throughput
+   * - A6
+     - Coupling multiples regenerated in the update cycle chain three adds (43 r = 8 (5 r) + 3 r, then the subtraction from c).
+     - Low
+     - The multiples are regenerated one cycle before the update.
+     - Worst slack of a stage from synthesis (make synth)
+   * - A7
+     - The lattice was to be shed by row, but the stage of position p is the last reader of column p. The modulation codes were listed as read only by the LLR unit, but every stage reads its own.
+     - Low
+     - The lattice is shed by column, and each modulation code rides to its own stage and to the LLR unit.
+     - mixed_mod_2ss_swap, hiqam_4ss_positions
