@@ -15,9 +15,8 @@ WC_CELL_LIBS   := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 WC_LIBS        := $(WC_CELL_LIBS) $(patsubst %,$(ASAP7_LIB_DIR)/%.lib,$(MACROS))
 DONT_USE       := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYNTH_THREADS  ?= 8
+SYNTH_THREADS  ?= 4
 SYNTH_SDC      := syn/dmd_top.sdc syn/preplace.sdc
-SYNTH_KEEP_default := dmd_stage dmd_ked dmd_kenum dmd_zfl dmd_ksel dmd_candgen dmd_qrd dmd_qrd_pe
 ELAB_OPTIONS   := --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
                   $(addprefix --blackbox ,$(MACROS))
 
@@ -27,7 +26,7 @@ synth_run = (SYNTH_OUT=$1 SYNTH_TOP=dmd_top SYNTH_FILE_LIST=rtl/dmd_top.f \
   SYNTH_SDC="$(SYNTH_SDC)" SYNTH_KEEP="$(SYNTH_KEEP_$2)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl 2>&1; \
   echo $$? > $1/synth.rc) | tee $1/synth.log; exit $$(cat $1/synth.rc)
 
-.PHONY: elab elab-default elab-reduced synth pnr pnr-synth pnr-layout pnr-check pnr-equiv
+.PHONY: elab elab-default elab-reduced synth synth-unit pnr pnr-synth pnr-layout pnr-check pnr-equiv
 
 # ------------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -40,52 +39,138 @@ elab-default elab-reduced: elab-%:
 	  --lists $(BUILD)/elab/$*_ -f rtl/dmd_top.f
 
 # ------------------------------------------------------------------------------
-# Synthesis of the default build at the slow corner
+# Bottom-up synthesis of the default build at the slow corner
 # ------------------------------------------------------------------------------
+# Every unit under the top alone with port budgets, then the top with the units
+# as black boxes, then one timing run of all the netlists together. SYNTH_LOCK
+# names a file locked around each run on a shared machine.
+SYNTH_CONFIG   ?= default
+SYNTH_JOBS     ?= 1
+SYNTH_GLUE     := dmd_rst_sync
+SYNTH_LOCK     ?=
+SYNTH_TIMING_GB ?= 12
+
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(BUILD)/synth,default)
-	@grep -h "FLOW-040" $(BUILD)/synth/synth.log
-	@cat $(BUILD)/synth/groups.rpt
+	env SYNTH=$(SYNTH) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	  $(PYTHON) tools/synth_parts.py --out $(BUILD)/synth --file-list rtl/dmd_top.f \
+	  --defines "$(BUILD_$(SYNTH_CONFIG))" --glue "$(SYNTH_GLUE)" --jobs $(SYNTH_JOBS) \
+	  --lock "$(SYNTH_LOCK)" --timing-limit-gb $(SYNTH_TIMING_GB)
+
+# One unit alone, as in the bottom-up run: make synth-unit UNIT=dmd_stage STAGE=2
+UNIT           ?= dmd_top
+UNIT_PARAMS    ?= $(if $(STAGE),STAGE=$(STAGE))
+UNIT_BUDGET    := $(if $(filter dmd_top,$(UNIT)),top,unit)
+UNIT_OUT       := $(BUILD)/synth-unit/$(UNIT)$(subst =,_,$(addprefix __,$(UNIT_PARAMS)))
+
+synth-unit:
+	@mkdir -p $(UNIT_OUT)
+	(SYNTH_OUT=$(UNIT_OUT) SYNTH_TOP=$(UNIT) SYNTH_FILE_LIST=rtl/dmd_top.f \
+	  SYNTH_DEFINES="$(BUILD_$(SYNTH_CONFIG))" SYNTH_PARAMETERS="$(UNIT_PARAMS)" \
+	  SYNTH_PORT_BUDGET=$(UNIT_BUDGET) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl \
+	  > $(UNIT_OUT)/synth.log 2>&1; echo $$? > $(UNIT_OUT)/synth.rc)
+	@test "$$(cat $(UNIT_OUT)/synth.rc)" = 0 || { tail -20 $(UNIT_OUT)/synth.log; exit 1; }
+	@grep -E "^(cells|registers|worst slack|peak memory) " $(UNIT_OUT)/results.rpt
+	@test $$(grep -cE "^(cells|registers|worst slack) " $(UNIT_OUT)/results.rpt) = 3
+	@cat $(UNIT_OUT)/groups.rpt
 
 # ------------------------------------------------------------------------------
 # Layout of the reduced build under the stock flow, outside CI
 # ------------------------------------------------------------------------------
+# PNR_TOP may name one unit, to lay it out alone from the same config and SDC
+PNR_TOP      ?= dmd_top
+PNR_CONFIG   ?= reduced
 PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
-PNR_ROOT     := $(abspath $(PNR_HOME))
+PNR_ROOT     := $(abspath $(PNR_HOME))/$(PNR_TOP)
 PNR_SYNTH    := $(PNR_ROOT)/synth
 PNR_FLOW     := $(PNR_ROOT)/flow
 PNR_EQUIV    := $(PNR_ROOT)/equiv
-PNR_RUN      := asap7/dmd_top_reduced/base
+PNR_GATES    := $(PNR_ROOT)/gates
+PNR_NICKNAME := $(PNR_TOP)_$(PNR_CONFIG)
+PNR_RUN      := asap7/$(PNR_NICKNAME)/base
+PNR_REPORT   := $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
+NUM_CORES    ?= 4
 
 ifneq ($(filter $(abspath .)/%,$(PNR_ROOT)),)
 $(error PNR_HOME must lie outside the repository)
 endif
 ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
-                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/dmd_top.v NUM_CORES=$(shell nproc)
+                DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NICKNAME) \
+                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_TOP).v NUM_CORES=$(NUM_CORES)
+
+.PHONY: pnr-gates pnr-gates-test pnr-gates-reset
 
 pnr: pnr-equiv
 
+# Registers keep their source names, so the word-level reference of the same
+# run pairs them under the control rule
 pnr-synth:
-	rm -rf $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)
+	rm -rf $(PNR_ROOT)
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
-	$(call synth_run,$(PNR_SYNTH),reduced)
+	(SYNTH_OUT=$(PNR_SYNTH) SYNTH_TOP=$(PNR_TOP) SYNTH_FILE_LIST=rtl/dmd_top.f \
+	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_WORDS=$(PNR_EQUIV)/in/words.v SYNTH_THREADS=$(SYNTH_THREADS) \
+	  $(SYNTH) tools/synth.tcl 2>&1; echo $$? > $(PNR_SYNTH)/synth.rc) > $(PNR_SYNTH)/synth.log
+	@test "$$(cat $(PNR_SYNTH)/synth.rc)" = 0 || { tail -20 $(PNR_SYNTH)/synth.log; exit 1; }
+	@grep -E "^(cells|registers|worst slack|peak memory) " $(PNR_SYNTH)/results.rpt
 
 pnr-layout: pnr-synth
 	$(ORFS)
 
 pnr-check: pnr-layout
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/signoff.tcl)
-	@cat $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
-	@grep -q "^result pass" $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
+	$(PYTHON) syn/pnr_summary.py $(PNR_REPORT)
 
-# The checker refuses inputs in its working folder, so they sit one below
+# The checker refuses inputs in its working folder, so they sit one below. The
+# first job pairs registers with the word-level reference under the control
+# rule; the second proves against the independent reference, which has no
+# flip-flop cells for the rule to pair.
+EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
+
 pnr-equiv: pnr-check
-	$(SYNTH) ref --top dmd_top $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_reduced)) \
+	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
 	  --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
 	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
 	cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
-	sed -e 's|@TOP@|dmd_top|' -e "s|@LIBS@|$(foreach lib,$(WC_LIBS),'$(lib)',)|" \
-	  -e 's|,\]|]|' tools/equiv.yaml > $(PNR_EQUIV)/job.yaml
-	cd $(PNR_EQUIV) && $(EQUIV) --config job.yaml
+	for job in words reference; do \
+	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
+	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
+	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
+	  grep -h "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \
+	  [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; exit 1; }; \
+	done
+
+# ------------------------------------------------------------------------------
+# Gate-level runs of the reduced netlist, outside CI
+# ------------------------------------------------------------------------------
+# Cells run without timing, from unknown values. The top checker binds to the
+# ports alone, so it stays; the unit checkers need the RTL hierarchy.
+GATE_CELLS  := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*RVT*.v)) \
+               $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_NETLIST ?= $(PNR_SYNTH)/dmd_top.v
+GATE_FILES   = rtl/dmd_pkg.sv rtl/dmd_qrd_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) \
+               $(MACRO_MODELS) dv/chk/dmd_top_chk.sv dv/tb/dmd_tb_if.sv dv/tb/dmd_tb_pkg.sv
+GATE_CASE   ?= reduced_qpsk_2ss
+GATE_SIM     = $(SIM_RUN) -nospecify $(TB_SMALL_DEFINES)
+
+pnr-gates: pnr-gates-reset pnr-gates-test
+
+pnr-gates-test: $(TB_CASE_OUT)/$(GATE_CASE)/config.txt
+	@test -f $(GATE_NETLIST) || { echo "gates: no netlist $(GATE_NETLIST), run make pnr-synth"; exit 1; }
+	@mkdir -p $(PNR_GATES)
+	$(GATE_SIM) $(GATE_FILES) dv/tb/tb_top.sv --top tb +case=$(TB_CASE_OUT)/$(GATE_CASE) \
+	  +seed=$(TB_SEED) > $(PNR_GATES)/$(GATE_CASE).log 2>&1; rc=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(PNR_GATES)/$(GATE_CASE).log | tail -n 1); \
+	echo "gates $(GATE_CASE): $${summary:-no summary}, exit $$rc"; \
+	[ $$rc -eq 0 ] && echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'
+
+pnr-gates-reset:
+	@test -f $(GATE_NETLIST) || { echo "gates: no netlist $(GATE_NETLIST), run make pnr-synth"; exit 1; }
+	@mkdir -p $(PNR_GATES)
+	$(GATE_SIM) $(GATE_FILES) dv/gate/dmd_gate_reset_tb.sv --top dmd_gate_reset_tb \
+	  > $(PNR_GATES)/reset.log 2>&1; rc=$$?; \
+	grep -E "^reset:" $(PNR_GATES)/reset.log; \
+	[ $$rc -eq 0 ] && grep -q "^reset: every control output known" $(PNR_GATES)/reset.log

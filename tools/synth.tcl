@@ -1,9 +1,16 @@
 # ==============================================================================
-# synth.tcl : gatesyn synthesis with per-group timing reports
+# synth.tcl : gatesyn synthesis of one part with timing reports
 # ==============================================================================
 
 set out $env(SYNTH_OUT)
 file mkdir $out
+
+proc env_or {name fallback} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
+  }
+  return $fallback
+}
 
 # ------------------------------------------------------------------------------
 # Libraries, macros last since the first sets the time unit
@@ -25,16 +32,35 @@ set rtl_options [list -top $env(SYNTH_TOP)]
 foreach define $env(SYNTH_DEFINES) {
   lappend rtl_options -define $define
 }
+foreach parameter [env_or SYNTH_PARAMETERS ""] {
+  lappend rtl_options -parameter $parameter
+}
+foreach box [env_or SYNTH_BLACKBOXES ""] {
+  lappend rtl_options -blackbox $box
+}
+
+# The word-level reference pairs registers by name, so they keep the names of
+# the source and undefined values are fixed in both
+set words [env_or SYNTH_WORDS ""]
+if {$words ne ""} {
+  lappend rtl_options -undefined fixed
+}
 read_rtl {*}$rtl_options {*}$files
+if {$words ne ""} {
+  set_register_policy keep
+}
 
 # Registers keep the polarity of the source for the equivalence check
 set_design_rules -same_polarity
 
 # Repeated modules are built once each, to bound memory on the full-size build
-if {$env(SYNTH_KEEP) ne ""} {
+if {[env_or SYNTH_KEEP ""] ne ""} {
   set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
 }
 
+# The constraints read port_budget: "unit" times every port against a
+# registered driver or receiver in a neighbouring unit
+set port_budget [env_or SYNTH_PORT_BUDGET top]
 foreach sdc $env(SYNTH_SDC) {
   read_sdc $sdc
 }
@@ -42,7 +68,11 @@ foreach sdc $env(SYNTH_SDC) {
 # ------------------------------------------------------------------------------
 # Build and write
 # ------------------------------------------------------------------------------
-synthesize -stages $out/stages
+if {$words ne ""} {
+  synthesize -stages $out/stages -words $words
+} else {
+  synthesize -stages $out/stages
+}
 write_netlist $out/$env(SYNTH_TOP).v
 
 report_results > $out/results.rpt

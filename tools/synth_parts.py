@@ -1,0 +1,332 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# synth_parts.py : bottom-up gatesyn synthesis and whole-design timing
+# ==============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+TOOLS = Path(__file__).resolve().parent
+TIMING_BYTES_PER_CELL = 5000
+
+
+# ------------------------------------------------------------------------------
+# Part discovery from the elaborated top, every module a black box
+# ------------------------------------------------------------------------------
+def source_modules(files):
+    modules = []
+    for name in files:
+        text = Path(name).read_text()
+        modules += re.findall(r"^\s*module\s+(\w+)", text, re.M)
+    return modules
+
+
+def parameter_value(text):
+    text = text.strip().replace("_", "")
+    sized = re.fullmatch(r"\d*'s?([bodh])([0-9a-fA-F]+)", text)
+    if sized:
+        base = {"b": 2, "o": 8, "d": 10, "h": 16}[sized.group(1)]
+        value = int(sized.group(2), base)
+        width = re.match(r"(\d+)'s", text)
+        if width and value >= 1 << (int(width.group(1)) - 1):
+            value -= 1 << int(width.group(1))
+        return value
+    return int(text)
+
+
+def discover(args, out):
+    files = args.files
+    modules = source_modules(files)
+    boxes = [module for module in modules if module != args.top]
+    elab = out / "top_elab.sv"
+    command = [args.synth, "elab", "--top", args.top, "-o", str(elab)]
+    for module in boxes:
+        command += ["--blackbox", module]
+    command += [f"-D{define}" for define in args.defines]
+    command += files
+    run(command, out / "discover.log")
+
+    instances = []
+    pattern = re.compile(r"^\s*(\w+)\s*(?:#\((.*)\))?\s+(\\\S+|\w+)\s*\($")
+    for line in elab.read_text().splitlines():
+        found = pattern.match(line)
+        if not found or found.group(1) not in boxes:
+            continue
+        module, parameter_text, instance = found.groups()
+        parameters = []
+        for name, value in re.findall(r"\.(\w+)\(([^()]*)\)", parameter_text or ""):
+            parameters.append((name, parameter_value(value)))
+        instances.append((instance.lstrip("\\"), module, tuple(parameters)))
+    if not instances:
+        fail(f"no instance found under {args.top}")
+    return instances
+
+
+def variant_name(module, parameters):
+    return module + "".join(f"__{name}_{value}" for name, value in parameters)
+
+
+# ------------------------------------------------------------------------------
+# Runs
+# ------------------------------------------------------------------------------
+def fail(message):
+    print(f"synth: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def run(command, log, env=None, lock=""):
+    if lock:
+        command = ["flock", lock] + command
+    with open(log, "w") as channel:
+        result = subprocess.run(command, stdout=channel, stderr=subprocess.STDOUT, env=env)
+    if result.returncode != 0:
+        tail = log.read_text().splitlines()[-15:]
+        print("\n".join(tail), file=sys.stderr)
+        fail(f"{' '.join(command[-2:])} failed with exit code {result.returncode}, see {log}")
+
+
+def synth_env(args, folder, top, parameters=(), boxes=(), budget="top"):
+    env = dict(os.environ)
+    env.update(
+        SYNTH_OUT=str(folder),
+        SYNTH_TOP=top,
+        SYNTH_FILE_LIST=args.file_list,
+        SYNTH_DEFINES=" ".join(args.defines),
+        SYNTH_PARAMETERS=" ".join(f"{name}={value}" for name, value in parameters),
+        SYNTH_BLACKBOXES=" ".join(boxes),
+        SYNTH_PORT_BUDGET=budget,
+        SYNTH_KEEP="",
+    )
+    return env
+
+
+def read_results(path):
+    figures = {}
+    if not path.is_file():
+        fail(f"missing report {path}")
+    for line in path.read_text().splitlines():
+        found = re.match(r"(cells|registers|worst slack|peak memory) (\S+)", line)
+        if found:
+            figures[found.group(1)] = found.group(2)
+    for key in ("cells", "registers", "worst slack", "peak memory"):
+        if key not in figures:
+            fail(f"{path} has no line '{key}'")
+    return figures
+
+
+def synth_part(args, folder, top, parameters=(), boxes=(), budget="top"):
+    folder.mkdir(parents=True, exist_ok=True)
+    env = synth_env(args, folder, top, parameters, boxes, budget)
+    netlist = folder / f"{top}.v"
+    results = folder / "results.rpt"
+
+    # A part is built again unless its settings and every input are unchanged
+    keys = ("SYNTH_TOP", "SYNTH_DEFINES", "SYNTH_PARAMETERS", "SYNTH_BLACKBOXES",
+            "SYNTH_PORT_BUDGET", "SYNTH_LIBS", "SYNTH_DONT_USE", "SYNTH_SDC")
+    settings = "\n".join(f"{key}={env.get(key, '')}" for key in keys) + "\n"
+    stamp = folder / "settings.txt"
+    inputs = args.files + env["SYNTH_SDC"].split() + [str(TOOLS / "synth.tcl")]
+    newest = max(Path(name).stat().st_mtime for name in inputs)
+    if (stamp.is_file() and stamp.read_text() == settings and netlist.is_file()
+            and results.is_file() and results.stat().st_mtime > newest):
+        return read_results(results)
+
+    if stamp.exists():
+        stamp.unlink()
+    run([args.synth, str(TOOLS / "synth.tcl")], folder / "synth.log", env, args.lock)
+    if not netlist.is_file():
+        fail(f"missing netlist {netlist}")
+    figures = read_results(results)
+    stamp.write_text(settings)
+    return figures
+
+
+# ------------------------------------------------------------------------------
+# Netlist assembly: each unit variant under a name of its own
+# ------------------------------------------------------------------------------
+def rename_unit(source, target, module, variant):
+    text = source.read_text()
+    defined = re.findall(r"^module\s+(\\\S+|\w+)", text, re.M)
+    if module not in defined:
+        fail(f"{source} defines no module {module}")
+    names = {name: (variant if name == module else f"{variant}__{name.lstrip(chr(92))}") for name in defined}
+
+    def replace(found):
+        return found.group(1) + names[found.group(2)]
+
+    pattern = "|".join(re.escape(name) for name in sorted(names, key=len, reverse=True))
+    text = re.sub(rf"^(module\s+|\s+)({pattern})(?=[\s(])", replace, text, flags=re.M)
+    target.write_text(text)
+
+
+def rename_boxes(source, target, variants):
+    lines = source.read_text().splitlines(keepends=True)
+    placed = set()
+    pattern = re.compile(r"^(\s*)(\w+)(\s*(?:#\(.*?\))?\s+)(\\\S+|\w+)(\s*\(.*)$", re.S)
+    for index, line in enumerate(lines):
+        found = pattern.match(line)
+        if not found:
+            continue
+        instance = found.group(4).lstrip("\\")
+        if instance in variants and found.group(2) == variants[instance][0]:
+            indent, _, _, written, rest = found.groups()
+            lines[index] = f"{indent}{variants[instance][1]} {written}{rest}"
+            placed.add(instance)
+    missing = sorted(set(variants) - placed)
+    if missing:
+        fail(f"{source} lacks the black boxes {' '.join(missing)}")
+    target.write_text("".join(lines))
+
+
+def unit_of(point, instances):
+    for instance in sorted(instances, key=len, reverse=True):
+        for separator in (".", "/"):
+            if point.startswith(instance + separator) or point.startswith("\\" + instance + separator):
+                return instance
+    return "top"
+
+
+def path_ends(report):
+    start = re.search(r"^Startpoint ([^\s,]+)", report, re.M)
+    end = re.search(r"^Endpoint (\S+), slack (\S+)", report, re.M)
+    if not start or not end:
+        return None
+    return start.group(1), end.group(1), end.group(2)
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--top", default="dmd_top")
+    parser.add_argument("--file-list", required=True)
+    parser.add_argument("--defines", default="")
+    parser.add_argument("--glue", default="", help="modules that stay in the top run")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--endpoints", type=int, default=2000)
+    parser.add_argument("--lock", default="", help="file locked around every run")
+    parser.add_argument("--timing-limit-gb", type=float, default=12)
+    args = parser.parse_args()
+    args.synth = os.environ.get("SYNTH", "gatesyn")
+    args.defines = args.defines.split()
+    args.files = Path(args.file_list).read_text().split()
+    glue = set(args.glue.split())
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    summary = out / "summary.rpt"
+    if summary.exists():
+        summary.unlink()
+
+    # Parts
+    instances = [item for item in discover(args, out) if item[1] not in glue]
+    variants = {}
+    for instance, module, parameters in instances:
+        variants[instance] = (module, variant_name(module, parameters), parameters)
+    distinct = {}
+    for module, variant, parameters in variants.values():
+        distinct[variant] = (module, parameters)
+
+    # Units, largest memory first is not known, so in name order
+    figures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {
+            variant: pool.submit(synth_part, args, out / "units" / variant, module, parameters,
+                                 (), "unit")
+            for variant, (module, parameters) in sorted(distinct.items())
+        }
+        for variant, job in jobs.items():
+            figures[variant] = job.result()
+            print(f"synth: {variant} done, {figures[variant]['cells']} cells", flush=True)
+
+    # Top with every unit as a black box
+    unit_modules = sorted({module for module, _ in distinct.values()})
+    figures["top"] = synth_part(args, out / "top", args.top, (), unit_modules, "top")
+
+    # Whole design, timed with no optimisation. Linking took about 5 kB a cell
+    # (4.1 GB for 835,000 cells), so a run that cannot fit is refused up front
+    # rather than left to the out-of-memory killer on a shared machine.
+    copies = {}
+    for _, variant, _ in variants.values():
+        copies[variant] = copies.get(variant, 0) + 1
+    cells = sum(copies[variant] * int(figures[variant]["cells"]) for variant in copies)
+    needed_gb = cells * TIMING_BYTES_PER_CELL / 1e9
+    if needed_gb > args.timing_limit_gb:
+        fail(f"the timing run of {cells} cells needs about {needed_gb:.0f} GB, over the "
+             f"limit of {args.timing_limit_gb} GB (SYNTH_TIMING_GB); the parts are in {out}")
+
+    timing = out / "timing"
+    timing.mkdir(exist_ok=True)
+    netlists = [timing / f"{args.top}.v"]
+    rename_boxes(out / "top" / f"{args.top}.v", netlists[0],
+                 {instance: (module, variant) for instance, (module, variant, _) in variants.items()})
+    for variant, (module, _) in sorted(distinct.items()):
+        netlists.append(timing / f"{variant}.v")
+        rename_unit(out / "units" / variant / f"{module}.v", netlists[-1], module, variant)
+    env = dict(os.environ)
+    env.update(SYNTH_OUT=str(timing), SYNTH_TOP=args.top,
+               SYNTH_NETLISTS=" ".join(str(path) for path in netlists),
+               SYNTH_ENDPOINTS=str(args.endpoints))
+    run([args.synth, str(TOOLS / "timing.tcl")], timing / "timing.log", env, args.lock)
+    whole = read_results(timing / "results.rpt")
+
+    worst_report = (timing / "worst_path.rpt").read_text() if (timing / "worst_path.rpt").is_file() else ""
+    worst = path_ends(worst_report)
+    if worst is None:
+        fail(f"{timing / 'worst_path.rpt'} has no start and end point")
+
+    crossing = None
+    endpoints = timing / "endpoints.rpt"
+    if not endpoints.is_file():
+        fail(f"missing report {endpoints}")
+    for line in endpoints.read_text().splitlines():
+        found = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line)
+        if not found:
+            continue
+        if unit_of(found.group(1), variants) != unit_of(found.group(3), variants):
+            crossing = (found.group(3), found.group(1), found.group(2))
+            break
+
+    # Summary
+    lines = []
+    row = "{:<40} {:>6} {:>10} {:>10} {:>11} {:>10}"
+    lines.append(row.format("part", "copies", "cells", "flops", "slack ps", "memory MB"))
+    sum_cells = 0
+    sum_flops = 0
+    for variant in sorted(distinct) + ["top"]:
+        part = figures[variant]
+        count = copies.get(variant, 1)
+        name = variant if variant != "top" else f"{args.top} (units as black boxes)"
+        lines.append(row.format(name, count, part["cells"], part["registers"], part["worst slack"],
+                                part["peak memory"]))
+        sum_flops += count * int(part["registers"])
+        sum_cells += count * int(part["cells"])
+    boxes = len(variants)
+    lines.append(row.format("sum of parts, less the black boxes", "", sum_cells - boxes, sum_flops, "", ""))
+    lines.append(row.format("whole design, timed", "", whole["cells"], whole["registers"],
+                            whole["worst slack"], whole["peak memory"]))
+
+    def ends(path):
+        start, end, slack = path
+        start_unit = unit_of(start, variants)
+        end_unit = unit_of(end, variants)
+        return f"{slack} ps, from {start_unit} ({start}) to {end_unit} ({end})"
+
+    lines.append(f"worst path: {ends(worst)}")
+    if crossing:
+        lines.append(f"worst path between parts: {ends(crossing)}")
+    else:
+        lines.append(f"worst path between parts: none among the worst {args.endpoints} endpoints")
+    summary.write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+
+
+if __name__ == "__main__":
+    main()
