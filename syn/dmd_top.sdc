@@ -9,15 +9,34 @@ set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # ------------------------------------------------------------------------------
-# Port budgets: a fifth of the period outside, and a short hold path
+# Port budgets
 # ------------------------------------------------------------------------------
 set port_inputs  [all_inputs -no_clocks]
 set port_outputs [all_outputs]
 
-set_input_delay  -clock clk -max 350 $port_inputs
-set_input_delay  -clock clk -min 40  $port_inputs
-set_output_delay -clock clk -max 350 $port_outputs
-set_output_delay -clock clk -min 10  $port_outputs
+# The top leaves a fifth of the period outside on each side. A unit run
+# (port_budget set to unit) instead sees a register in the next unit on every
+# port, so the logic before its first register and after its last is timed.
+if {![info exists port_budget]} {
+  set port_budget top
+}
+
+set register_clock_to_q 100
+set register_setup      40
+set wire_allowance      150
+
+if {$port_budget eq "unit"} {
+  set input_delay_max  [expr {$register_clock_to_q + $wire_allowance}]
+  set output_delay_max [expr {$register_setup + $wire_allowance}]
+} else {
+  set input_delay_max  350
+  set output_delay_max 350
+}
+
+set_input_delay  -clock clk -max $input_delay_max  $port_inputs
+set_input_delay  -clock clk -min 40                $port_inputs
+set_output_delay -clock clk -max $output_delay_max $port_outputs
+set_output_delay -clock clk -min 10                $port_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $port_inputs
 set_load 4 $port_outputs
@@ -26,7 +45,7 @@ set_load 4 $port_outputs
 # Exceptions
 # ------------------------------------------------------------------------------
 
-# rst_n reaches only the asynchronous clear of the reset synchronizer. Its
-# assertion is asynchronous by design and its release is retimed there, so no
-# path from the port has a clock relation.
+# rst_n reaches only asynchronous clears. At the top it feeds the reset
+# synchronizer, whose release is retimed there, and in a unit run it is the
+# synchronized reset, whose recovery is timed in layout.
 set_false_path -from [get_ports rst_n]

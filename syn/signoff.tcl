@@ -58,5 +58,23 @@ if {$open_nets > 0} {
   incr failures
 }
 
+# ------------------------------------------------------------------------------
+# Cells and area, without fill and tap cells
+# ------------------------------------------------------------------------------
+set block [ord::get_db_block]
+set microns [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_SPACER CORE_WELLTAP ENDCAP}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
+}
+puts $report [format "%-10s %10d" cells $cells]
+puts $report [format "%-10s %10.1f" area_um2 $area]
+
 puts $report [expr {$failures == 0 ? "result pass" : "result fail"}]
 close $report

@@ -1,0 +1,100 @@
+// =============================================================================
+// dmd_gate_reset_tb.sv : netlist reset from unknown state
+// =============================================================================
+
+module dmd_gate_reset_tb;
+
+  import dmd_pkg::*;
+
+  localparam int RESET_CYCLES = 8;
+  localparam int CHECK_CYCLES = 64;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic                   apb_pready;
+  logic [           31:0] apb_prdata;
+  logic                   apb_pslverr;
+  logic                   chan_tready;
+  logic                   vec_tready;
+  logic                   rec_tvalid;
+  logic [ REC_DATA_W-1:0] rec_tdata;
+  logic                   rec_tlast;
+  logic [ REC_USER_W-1:0] rec_tuser;
+  logic                   irq;
+  logic [            6:0] controls;
+  int                     errors = 0;
+
+  always #1ns clk = ~clk;
+
+  dmd_top u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (1'b0),
+      .apb_penable(1'b0),
+      .apb_pwrite (1'b0),
+      .apb_paddr  ('0),
+      .apb_pwdata ('0),
+      .apb_pstrb  ('0),
+      .apb_pprot  ('0),
+      .apb_pready (apb_pready),
+      .apb_prdata (apb_prdata),
+      .apb_pslverr(apb_pslverr),
+      .chan_tvalid(1'b0),
+      .chan_tready(chan_tready),
+      .chan_tdata ('0),
+      .chan_tlast (1'b0),
+      .chan_tuser ('0),
+      .vec_tvalid (1'b0),
+      .vec_tready (vec_tready),
+      .vec_tdata  ('0),
+      .vec_tlast  (1'b0),
+      .vec_tuser  ('0),
+      .rec_tvalid (rec_tvalid),
+      .rec_tready (1'b1),
+      .rec_tdata  (rec_tdata),
+      .rec_tlast  (rec_tlast),
+      .rec_tuser  (rec_tuser),
+      .irq        (irq)
+  );
+
+  assign controls = {apb_pready, apb_pslverr, chan_tready, vec_tready, rec_tvalid, rec_tlast, irq};
+
+  // ---------------------------------------------------------------------------
+  // Reset from unknown state, then idle
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // In reset
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      if ($isunknown(controls)) begin
+        $error("reset: control output unknown in reset (%b)", controls);
+        errors++;
+      end
+      if (apb_pready || chan_tready || vec_tready) begin
+        $error("reset: a port accepts in reset");
+        errors++;
+      end
+    end
+
+    // After release
+    rst_n = 1'b1;
+    repeat (CHECK_CYCLES) begin
+      @(negedge clk);
+      if ($isunknown(controls)) begin
+        $error("reset: control output unknown after release (%b)", controls);
+        errors++;
+      end
+    end
+
+    if (errors == 0) begin
+      $display("reset: every control output known in reset and for %0d cycles after", CHECK_CYCLES);
+    end else begin
+      $display("reset: %0d unknown or wrong control outputs", errors);
+    end
+    $finish;
+  end
+
+endmodule
