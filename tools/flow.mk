@@ -159,7 +159,7 @@ GATE_SIM     = $(SIM_RUN) -nospecify $(TB_SMALL_DEFINES)
 pnr-gates: pnr-gates-reset pnr-gates-test
 
 pnr-gates-test: $(TB_CASE_OUT)/$(GATE_CASE)/config.txt
-	@test -f $(GATE_NETLIST) || { echo "gates: no netlist $(GATE_NETLIST), run make pnr-synth"; exit 1; }
+	@for file in $(GATE_NETLIST); do test -f $$file || { echo "gates: no netlist $$file, run make pnr-synth"; exit 1; }; done
 	@mkdir -p $(PNR_GATES)
 	$(GATE_SIM) $(GATE_FILES) dv/tb/tb_top.sv --top tb +case=$(TB_CASE_OUT)/$(GATE_CASE) \
 	  +seed=$(TB_SEED) > $(PNR_GATES)/$(GATE_CASE).log 2>&1; rc=$$?; \
@@ -168,7 +168,7 @@ pnr-gates-test: $(TB_CASE_OUT)/$(GATE_CASE)/config.txt
 	[ $$rc -eq 0 ] && echo "$$summary" | grep -qE '^[0-9]+ passed, 0 failed$$'
 
 pnr-gates-reset:
-	@test -f $(GATE_NETLIST) || { echo "gates: no netlist $(GATE_NETLIST), run make pnr-synth"; exit 1; }
+	@for file in $(GATE_NETLIST); do test -f $$file || { echo "gates: no netlist $$file, run make pnr-synth"; exit 1; }; done
 	@mkdir -p $(PNR_GATES)
 	$(GATE_SIM) $(GATE_FILES) dv/gate/dmd_gate_reset_tb.sv --top dmd_gate_reset_tb \
 	  > $(PNR_GATES)/reset.log 2>&1; rc=$$?; \
