@@ -21,7 +21,7 @@ module dmd_gate_reset_tb;
   logic                   rec_tlast;
   logic [ REC_USER_W-1:0] rec_tuser;
   logic                   irq;
-  logic [            6:0] controls;
+  logic [            5:0] controls;
   int                     errors = 0;
 
   always #1ns clk = ~clk;
@@ -57,7 +57,9 @@ module dmd_gate_reset_tb;
       .irq        (irq)
   );
 
-  assign controls = {apb_pready, apb_pslverr, chan_tready, vec_tready, rec_tvalid, rec_tlast, irq};
+  // rec_tlast is read from the output buffer and qualified by rec_tvalid, as
+  // rec_tdata and rec_tuser are, so it counts as payload here
+  assign controls = {apb_pready, apb_pslverr, chan_tready, vec_tready, rec_tvalid, irq};
 
   // ---------------------------------------------------------------------------
   // Reset from unknown state, then idle
@@ -85,6 +87,10 @@ module dmd_gate_reset_tb;
       @(negedge clk);
       if ($isunknown(controls)) begin
         $error("reset: control output unknown after release (%b)", controls);
+        errors++;
+      end
+      if (rec_tvalid === 1'b1 && $isunknown(rec_tlast)) begin
+        $error("reset: rec_tlast unknown with rec_tvalid");
         errors++;
       end
     end
