@@ -184,11 +184,22 @@ def rename_boxes(source, target, variants):
 
 
 def unit_of(point, instances):
+    if "/" not in point and "." not in point:
+        return "port"
     for instance in sorted(instances, key=len, reverse=True):
         for separator in (".", "/"):
             if point.startswith(instance + separator) or point.startswith("\\" + instance + separator):
                 return instance
     return "top"
+
+
+def path_units(report, instances):
+    units = []
+    for found in re.finditer(r"(\S+)/\w+ -> ", report):
+        unit = unit_of(found.group(1), instances)
+        if not units or units[-1] != unit:
+            units.append(unit)
+    return units
 
 
 def path_ends(report):
@@ -320,6 +331,7 @@ def main():
         return f"{slack} ps, from {start_unit} ({start}) to {end_unit} ({end})"
 
     lines.append(f"worst path: {ends(worst)}")
+    lines.append(f"worst path passes through: {' '.join(path_units(worst_report, variants))}")
     if crossing:
         lines.append(f"worst path between parts: {ends(crossing)}")
     else:
