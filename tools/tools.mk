@@ -8,6 +8,8 @@ SIM_RUN      ?= $(SIM) sim --timescale 1ns/1ps -Wno-fatal
 SIM_THREADS  ?= 1
 # Build cache folder: a later run of the same sources and options reuses the compiled image
 SIM_CACHE    ?= --cache
+# Random two-state start of every instance of one module: $(call SIM_RANDOM_START,SEED,MODULE)
+SIM_RANDOM_START ?= --two-state=random:$(1) --two-state-module $(2)
 
 # Synthesis, router and equivalence
 SYNTH        ?= gatesyn
