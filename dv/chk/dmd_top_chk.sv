@@ -34,6 +34,7 @@ module dmd_top_chk
   } vec_tag_t;
 
   logic                                  source_rule_on;
+  logic                                  powered_up;
   logic                                  reset_window;
   logic                                  rst_past_q;
   logic                                  rst_past2_q;
@@ -47,6 +48,7 @@ module dmd_top_chk
   logic     [      CTX_W-1:0]            vec_ctx;
   logic     [      GEN_W-1:0]            vec_gen;
   logic                                  chan_start;
+  logic                                  chan_offer;
   logic                                  chan_prev_valid_q;
   logic                                  chan_prev_last_q;
   logic     [CHAN_USER_W-1:0]            chan_prev_user_q;
@@ -54,9 +56,20 @@ module dmd_top_chk
   logic     [       NCTX-1:0][GEN_W-1:0] write_gen_q;
   logic     [       NCTX-1:0]            packet_done_q;
   logic                                  source_ok;
+  logic                                  offer_ok;
 
   initial begin
     source_rule_on = !$test$plusargs("dmd_no_source_rule");
+  end
+
+  // A register whose reset input is already low at time zero keeps its start
+  // value until the first clock edge runs its reset branch, because the
+  // simulator sees no reset edge. The quiet check therefore starts at the
+  // second edge of the run. Later resets are checked from their first edge.
+  initial begin
+    powered_up = 1'b0;
+    @(posedge clk);
+    powered_up = 1'b1;
   end
 
   assign chan_beat = chan_tvalid && chan_tready;
@@ -83,7 +96,7 @@ module dmd_top_chk
   assign reset_window = !rst_n || !rst_past_q || !rst_past2_q;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) reset_window |->
+  assert property (@(posedge clk) (powered_up && reset_window) |->
       (!chan_tready && !vec_tready && !rec_tvalid && !apb_pready && !irq));
 
   // ---------------------------------------------------------------------------
@@ -159,6 +172,17 @@ module dmd_top_chk
       (write_gen_q[chan_ctx] == chan_gen) || packet_done_q[chan_ctx] ||
       (vec_beat && vec_tlast && (vec_ctx == chan_ctx) && (vec_gen == write_gen_q[chan_ctx]));
 
+  // A first beat on offer cannot be withdrawn, so a write that waits for the
+  // rule while its first beat is offered holds back every other context's
+  // write. The rule is therefore checked on offer as well as on acceptance.
+  assign chan_offer = chan_tvalid &&
+      (!chan_prev_valid_q || chan_prev_last_q || (chan_tuser[CTX_W-1:0] !=
+      chan_prev_user_q[CTX_W-1:0]) || (chan_gen != chan_prev_user_q[CTX_W+TONE_W+:GEN_W]));
+
+  assign offer_ok = !chan_offer || !write_seen_q[chan_ctx] ||
+      (write_gen_q[chan_ctx] == chan_gen) || packet_done_q[chan_ctx] ||
+      (vec_beat && vec_tlast && (vec_ctx == chan_ctx) && (vec_gen == write_gen_q[chan_ctx]));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_prev_valid_q <= 1'b0;
@@ -186,6 +210,9 @@ module dmd_top_chk
 
   a_source_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !source_rule_on) source_ok);
+
+  a_source_rule_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !source_rule_on) offer_ok);
 
 endmodule
 

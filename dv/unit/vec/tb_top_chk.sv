@@ -54,6 +54,7 @@ module tb_top_chk;
 
   int errors;
   int violations;
+  int offer_violations;
 
   // Every accepted vector is answered by a record two cycles later
   logic [1:0] rec_pipe_valid;
@@ -75,6 +76,9 @@ module tb_top_chk;
   always @(negedge clk) begin
     if (rst_n && !u_chk.source_ok) begin
       violations++;
+    end
+    if (rst_n && !u_chk.offer_ok) begin
+      offer_violations++;
     end
   end
 
@@ -98,6 +102,16 @@ module tb_top_chk;
     end
   endtask
 
+  // First beat of a write on offer for some cycles before it is taken
+  task automatic chan_offer(int ctx, int g, int cycles);
+    chan_tvalid = 1'b1;
+    chan_tready = 1'b0;
+    chan_tlast  = 1'b0;
+    chan_tuser  = {GEN_W'(g), TONE_W'(0), CTX_W'(ctx)};
+    chan_tdata  = '0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
   task automatic vec_beat(int ctx, int tone, int g, logic last);
     vec_tvalid = 1'b1;
     vec_tready = 1'b1;
@@ -109,32 +123,44 @@ module tb_top_chk;
     vec_tready = 1'b0;
   endtask
 
-  task automatic expect_violations(int count, string what);
+  task automatic expect_violations(int count, string what, int offer_count = -1);
     @(negedge clk);
     if (violations != count) begin
       $error("tb_top_chk: %s: %0d violations flagged, expected %0d", what, violations, count);
       errors++;
     end
-    violations = 0;
+    if (offer_count < 0 && offer_violations < violations) begin
+      $error("tb_top_chk: %s: %0d offer violations flagged, expected at least %0d", what,
+             offer_violations, violations);
+      errors++;
+    end
+    if (offer_count >= 0 && offer_violations != offer_count) begin
+      $error("tb_top_chk: %s: %0d offer violations flagged, expected %0d", what, offer_violations,
+             offer_count);
+      errors++;
+    end
+    violations       = 0;
+    offer_violations = 0;
   endtask
 
   initial begin
     if (!$test$plusargs("dmd_no_source_rule")) begin
       $fatal(1, "tb_top_chk: run with +dmd_no_source_rule");
     end
-    errors      = 0;
-    violations  = 0;
-    chan_tvalid = 1'b0;
-    chan_tready = 1'b0;
-    chan_tdata  = '0;
-    chan_tlast  = 1'b0;
-    chan_tuser  = '0;
-    vec_tvalid  = 1'b0;
-    vec_tready  = 1'b0;
-    vec_tdata   = '0;
-    vec_tlast   = 1'b0;
-    vec_tuser   = '0;
-    rst_n       = 1'b0;
+    errors           = 0;
+    violations       = 0;
+    offer_violations = 0;
+    chan_tvalid      = 1'b0;
+    chan_tready      = 1'b0;
+    chan_tdata       = '0;
+    chan_tlast       = 1'b0;
+    chan_tuser       = '0;
+    vec_tvalid       = 1'b0;
+    vec_tready       = 1'b0;
+    vec_tdata        = '0;
+    vec_tlast        = 1'b0;
+    vec_tuser        = '0;
+    rst_n            = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -171,6 +197,23 @@ module tb_top_chk;
     vec_tvalid = 1'b0;
     vec_tready = 1'b0;
     expect_violations(0, "tlast vector in the cycle of the first beat");
+
+    // Context 1 has generation 0 written and its packet open. Its write of
+    // generation 1 waits off the stream while context 3 is written.
+    chan_write(1, 0, 1);
+    vec_beat(1, 0, 0, 1'b0);
+    chan_write(3, 2, 2);
+    vec_beat(1, 1, 0, 1'b1);
+    chan_write(1, 1, 1);
+    expect_violations(0, "waiting write kept off the stream", 0);
+
+    // The same wait with the first beat already on offer holds the stream.
+    // It is taken only after the tlast vector, so only the offer is flagged.
+    vec_beat(1, 0, 1, 1'b0);
+    chan_offer(1, 2, 3);
+    vec_beat(1, 1, 1, 1'b1);
+    chan_beat(1, 0, 2, 1'b0);
+    expect_violations(0, "first beat offered before the tlast vector", 3);
     repeat (4) @(negedge clk);
 
     if (errors != 0) begin
