@@ -89,7 +89,8 @@ synchronizer. The internal reset ends on the second rising edge of ``clk``
 after ``rst_n`` rises. While ``rst_n`` is low and up to that edge,
 ``chan_tready``, ``vec_tready``, ``apb_pready``, ``rec_tvalid`` and ``irq``
 are low. The first transfer that any port can accept is on the third rising
-edge after ``rst_n`` rises.
+edge after ``rst_n`` rises. An APB access phase can start in that cycle and
+completes after the wait states of section 7.1.
 
 Reset returns every context to EMPTY with no failed generation, clears every
 shadow and active mode to the values in section 7, clears ARM, the status,
@@ -133,6 +134,10 @@ the first cycle in which all of the following hold:
 * the context has no vector in flight, and no vector of the context is
   admitted with status OK in the same cycle,
 * no tone of an earlier write of the same context is still in the QR unit.
+
+The pending flag is set at the edge that accepts the first beat, so a commit
+that waits for nothing falls in the cycle right after the beat's handshake
+cycle.
 
 At the commit the context's mode is checked (section 7.4) and, if ARM is set
 with the write's generation, the shadow mode is copied to the active mode. The
@@ -186,12 +191,16 @@ the same generation is dropped whole.
 The channel source must not start the write of a context's next generation
 before the vector carrying ``tlast`` of the current generation of that context
 has been accepted. Otherwise vectors of the old packet that are still queued
-become stale error records. The bound checker flags a violation. A write that
-waits for this rule must not delay the writes of other contexts, so a source
-that queues writes in estimation order must let a later context's write pass a
-waiting one. Otherwise a held vector of the later context can block the tlast
-vector that the waiting write needs, and both streams stop. A nonzero
-``HOLD_LIMIT`` bounds such a stop.
+become stale error records. A write that waits for this rule must not delay
+the writes of other contexts. A first beat on offer cannot be withdrawn, so
+the source must not raise ``chan_tvalid`` with the first beat of such a write
+before the ``tlast`` vector has been accepted (acceptance in the same cycle is
+allowed). A source that queues writes in estimation order must let a later
+context's write pass a waiting one. Otherwise a held vector of the later
+context can block the tlast vector that the waiting write needs, and both
+streams stop. A nonzero ``HOLD_LIMIT`` bounds such a stop. The bound checker
+flags a first beat that breaks the rule when it is offered and when it is
+accepted.
 
 5.2 Vector Stream
 -----------------
@@ -307,8 +316,26 @@ Registers are 32 bits wide on word addresses. A write with some strobes low
 keeps the bytes whose strobe is low. An access to an unmapped address, a write
 to a read-only register, or a refused write (section 7.3) completes with
 ``PSLVERR`` and has no effect, and a read of an unmapped address returns 0.
-``PREADY`` is high in the access phase except during an N0 write (section 7.3).
 Fields not listed read 0 and ignore writes.
+
+The block registers every request in the first cycle of its access phase,
+decodes it in the second and drives ``PREADY``, ``PRDATA`` and ``PSLVERR``
+from registers. Counting the first cycle of the access phase as cycle 1, the
+cycle in which ``PREADY`` is high is given in the table below.
+
+=================================  ===========  ===========
+Access                             PREADY high  Wait states
+=================================  ===========  ===========
+Read, any address                  Cycle 3      2
+Write, except N0                   Cycle 3      2
+Write of N0 below 16               Cycle 3      2
+Write of N0 at 16 or above         Cycle 26     25
+=================================  ===========  ===========
+
+A write takes effect at the rising edge that ends cycle 2, and a read returns
+the values that the registers hold in cycle 2. Cycle 2 is the cycle of the
+access wherever this document relates an APB write to another event in the
+same cycle.
 
 7.2 Global Registers
 --------------------
@@ -340,8 +367,10 @@ Offset  Name           Acc  Fields
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
 STATUS AND IRQ_ENABLE, registered. An event and a W1C write of the same
-STATUS bit in one cycle leave the bit set. A counter event and CNT_CLEAR in one
-cycle leave the counter at zero.
+STATUS bit in one cycle leave the bit set. Every counter, CNT_CTX included,
+takes an event one cycle after the cycle in which it occurs, and a CNT_CLEAR
+write clears the counters one cycle after it takes effect. A counter event and
+CNT_CLEAR in one cycle therefore leave the counter at zero.
 
 7.3 Context Registers
 ---------------------
@@ -374,18 +403,44 @@ no inversion), STORE 0x0040_0000 (base 0, length 64), ARM 0. The derived fields
 of the reset N0 are valid from reset.
 
 A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
-derived, for at most 48 cycles, then writes N0 and its derived terms to the
-shadow in one cycle. A value below 16 completes at once with ``PSLVERR`` and
-leaves the shadow unchanged. A commit during the wait copies the old shadow.
+derived, then writes N0 and its derived terms to the shadow at the edge that
+ends cycle 25 of the access. A value below 16 completes in cycle 3 with
+``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 25 or earlier
+copies the old shadow.
 
 The host writes the shadow fields and writes ARM last, with ARM_GEN set to the
-generation of the channel write that is to take the mode. ARM must be written
-before that write commits. An ARM written later waits for the next write with
-the same generation value, four packets on. At the commit of a
+generation of the channel write that is to take the mode. At the commit of a
 write of that generation the shadow is copied to the active mode and ARM
-clears. A commit of any other generation leaves ARM and the active mode as they
-are. An APB write in the cycle of a commit lands after the copy, so it changes
-only the shadow, and a write of ARM in that cycle leaves ARM as written.
+clears. An APB write in the cycle of a commit lands after the copy, so it
+changes only the shadow.
+
+Each context keeps the generation G_w of its last channel write that either
+committed or failed with a write error (section 5.1, including a mode refused
+at the commit). A hold expiry leaves G_w unchanged. G_w has no value after
+reset until the context's first commit or write error. The rules below keep a
+set ARM one or two generations ahead of G_w, so an ARM can never wait for the
+write that reuses its generation value four packets later.
+
+* A write of ARM with ``PSTRB[0]`` high and ARM set is accepted when G_w has no
+  value, or when ARM_GEN is G_w + 1 or G_w + 2 (modulo 4). Any other ARM_GEN
+  is refused with ``PSLVERR`` and ARM and ARM_GEN keep their values.
+* A write of ARM with ``PSTRB[0]`` high and ARM clear is always accepted. A
+  write of ARM with ``PSTRB[0]`` low changes nothing and completes without
+  error.
+* At a commit or write error of generation G, a set ARM whose ARM_GEN is not
+  G + 1 or G + 2 clears, and ARM_GEN reads 0. The copy of the shadow happens
+  only at a commit with ARM_GEN equal to G. A failed write of the armed
+  generation therefore clears ARM without a copy. G_w then becomes G.
+* A commit or write error in the cycle of an ARM write is applied first, and
+  the write is checked against the new G_w. An ARM for the generation that
+  commits in that cycle is refused, and an ARM for the next generation is
+  accepted and stays set.
+
+An ARM written while the write of generation G_w + 1 is pending is accepted and
+taken by that commit. An ARM written after the commit of its own generation is
+refused, so the host learns that the mode missed its packet. A write that
+reuses the generation G_w cannot be armed, and its commit keeps the active
+mode.
 
 7.4 Mode Check at Commit
 ------------------------
@@ -401,7 +456,8 @@ write fails with ``STATUS.MODE``, if any of these hold:
 * the range BASE to BASE + LENGTH - 1 overlaps the active range of another
   context that is not EMPTY.
 
-A refused commit leaves ARM and the active mode unchanged.
+A refused commit leaves the active mode unchanged. It is a write error, so
+ARM follows the rules of section 7.3.
 
 7.5 Label Control
 -----------------
@@ -428,5 +484,6 @@ Vector held for HOLD_LIMIT cycles     Admitted, HOLD record, generation failed
 Malformed channel write               Rest dropped, context EMPTY, generation failed
 Invalid mode at commit                Write dropped, context EMPTY, generation failed
 N0 below 16                           PSLVERR, shadow unchanged
+ARM_GEN not ahead of the last write   PSLVERR, ARM unchanged
 Unmapped address, write to read-only  PSLVERR, no effect
 ====================================  ===============================================

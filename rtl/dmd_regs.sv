@@ -107,9 +107,40 @@ module dmd_regs
   assign unused_inputs = ^{apb_pprot, chst_regs_complete_ctx};
 
   // ---------------------------------------------------------------------------
+  // Request register
+  // ---------------------------------------------------------------------------
+  // Every access is registered in its first cycle and answered from registers
+  // two cycles later, so no port-to-port path runs through the decode.
+  typedef enum logic [1:0] {
+    APB_IDLE    = 2'd0,
+    APB_DECODE  = 2'd1,
+    APB_N0_WAIT = 2'd2,
+    APB_RESPOND = 2'd3
+  } apb_state_e;
+
+  apb_state_e        apb_state_q;
+  logic              access;
+  logic              req_write_q;
+  logic       [11:0] req_addr_q;
+  logic       [31:0] req_wdata_q;
+  logic       [ 3:0] req_strb_q;
+  logic              decode;
+
+  assign access = apb_psel && apb_penable;
+  assign decode = (apb_state_q == APB_DECODE);
+
+  always_ff @(posedge clk) begin
+    if (apb_state_q == APB_IDLE && access) begin
+      req_write_q <= apb_pwrite;
+      req_addr_q  <= apb_paddr;
+      req_wdata_q <= apb_pwdata;
+      req_strb_q  <= apb_pstrb;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic             access;
   logic             addr_word;
   logic             addr_global;
   logic             addr_ctx;
@@ -121,16 +152,15 @@ module dmd_regs
   logic             write_only;
   logic [     31:0] strobe_mask;
 
-  assign access       = apb_psel && apb_penable;
-  assign addr_word    = (apb_paddr[1:0] == 2'b00);
-  assign addr_global  = addr_word && (apb_paddr[11:8] == 4'h0);
-  assign addr_ctx     = addr_word && (apb_paddr[11:8] == 4'h1);
-  assign global_index = apb_paddr[7:2];
-  assign ctx_index    = apb_paddr[7:6];
-  assign ctx_offset   = apb_paddr[5:2];
+  assign addr_word    = (req_addr_q[1:0] == 2'b00);
+  assign addr_global  = addr_word && (req_addr_q[11:8] == 4'h0);
+  assign addr_ctx     = addr_word && (req_addr_q[11:8] == 4'h1);
+  assign global_index = req_addr_q[7:2];
+  assign ctx_index    = req_addr_q[7:6];
+  assign ctx_offset   = req_addr_q[5:2];
 
   for (genvar b = 0; b < 4; b++) begin : g_strobe
-    assign strobe_mask[8*b+:8] = {8{apb_pstrb[b]}};
+    assign strobe_mask[8*b+:8] = {8{req_strb_q[b]}};
   end
 
   always_comb begin
@@ -139,8 +169,8 @@ module dmd_regs
     write_only = 1'b0;
     if (addr_global) begin
       if (global_index <= REG_HOLD_LIMIT) begin
-        mapped    = 1'b1;
-        read_only = (global_index <= REG_LATENCY);
+        mapped     = 1'b1;
+        read_only  = (global_index <= REG_LATENCY);
         write_only = (global_index == REG_CTRL);
       end else if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + 6'(NCNT)) begin
         mapped    = 1'b1;
@@ -162,7 +192,6 @@ module dmd_regs
   logic      [   N0_W-1:0] n0_merged;
   logic                    n0_low;
   logic                    n0_start;
-  logic                    n0_busy;
   logic                    n0_done;
   logic      [  CTX_W-1:0] n0_done_ctx;
   logic      [   N0_W-1:0] n0_done_value;
@@ -170,10 +199,10 @@ module dmd_regs
   logic      [   SH_W-1:0] n0_done_ped_shift;
   logic      [  INV_W-1:0] n0_done_inv;
 
-  assign n0_access = access && apb_pwrite && addr_ctx && (ctx_offset == CTX_N0);
-  assign n0_merged = (shadow[ctx_index].n0 & ~strobe_mask) | (apb_pwdata & strobe_mask);
+  assign n0_access = decode && req_write_q && addr_ctx && (ctx_offset == CTX_N0);
+  assign n0_merged = (shadow[ctx_index].n0 & ~strobe_mask) | (req_wdata_q & strobe_mask);
   assign n0_low    = (n0_merged < N0_MIN);
-  assign n0_start  = n0_access && !n0_busy && !n0_low;
+  assign n0_start  = n0_access && !n0_low;
 
   dmd_regs_n0 u_n0 (
       .clk              (clk),
@@ -181,7 +210,6 @@ module dmd_regs
       .n0_start         (n0_start),
       .n0_start_value   (n0_merged),
       .n0_start_ctx     (ctx_index),
-      .n0_busy          (n0_busy),
       .n0_done          (n0_done),
       .n0_done_ctx      (n0_done_ctx),
       .n0_done_value    (n0_done_value),
@@ -193,21 +221,62 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Transfer response
   // ---------------------------------------------------------------------------
-  // PREADY is gated by the synchronized reset itself, so it is low up to the
-  // release edge and high in the cycle right after it.
-  logic n0_wait;
-  logic transfer;
-  logic refused;
-  logic error;
-  logic wr_ok;
+  logic [NCTX-1:0] arm_refused;
+  logic            refused;
+  logic            error;
+  logic            wr_ok;
+  logic [    31:0] rd_word;
+  logic            resp_ready_q;
+  logic            resp_error_q;
+  logic [    31:0] resp_rdata_q;
 
-  assign n0_wait     = n0_access && !n0_low && !n0_done;
-  assign apb_pready  = rst_n && access && !n0_wait;
-  assign transfer    = apb_pready;
-  assign refused     = n0_access && n0_low;
-  assign error       = !mapped || (apb_pwrite && read_only) || refused;
-  assign apb_pslverr = transfer && error;
-  assign wr_ok       = transfer && apb_pwrite && !error;
+  assign refused = (n0_access && n0_low) ||
+      (addr_ctx && req_write_q && (ctx_offset == CTX_ARM) && arm_refused[ctx_index]);
+  assign error = !mapped || (req_write_q && read_only) || refused;
+  assign wr_ok = decode && req_write_q && !error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q  <= APB_IDLE;
+      resp_ready_q <= 1'b0;
+      resp_error_q <= 1'b0;
+      resp_rdata_q <= '0;
+    end else begin
+      resp_ready_q <= 1'b0;
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          if (access) begin
+            apb_state_q <= APB_DECODE;
+          end
+        end
+        APB_DECODE: begin
+          resp_error_q <= error;
+          resp_rdata_q <= (!req_write_q && mapped && !write_only) ? rd_word : '0;
+          if (n0_start) begin
+            apb_state_q <= APB_N0_WAIT;
+          end else begin
+            apb_state_q  <= APB_RESPOND;
+            resp_ready_q <= 1'b1;
+          end
+        end
+        APB_N0_WAIT: begin
+          if (n0_done) begin
+            apb_state_q  <= APB_RESPOND;
+            resp_ready_q <= 1'b1;
+          end
+        end
+        APB_RESPOND: begin
+          apb_state_q  <= APB_IDLE;
+          resp_error_q <= 1'b0;
+          resp_rdata_q <= '0;
+        end
+      endcase
+    end
+  end
+
+  assign apb_pready  = resp_ready_q;
+  assign apb_pslverr = resp_error_q;
+  assign apb_prdata  = resp_rdata_q;
 
   // ---------------------------------------------------------------------------
   // Per-context registers
@@ -222,29 +291,35 @@ module dmd_regs
   logic [NCTX-1:0][31:0] rd_derived;
   logic [NCTX-1:0][31:0] rd_active_mode;
 
+  logic write_event;
+
+  assign write_event = chin_commit_valid || chin_regs_err_chan || chin_regs_err_mode;
+
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     logic ctx_wr_en;
     logic ctx_n0_en;
-    logic ctx_commit;
+    logic ctx_event;
 
-    assign ctx_wr_en  = wr_ok && addr_ctx && (ctx_index == CTX_W'(c)) && (ctx_offset != CTX_N0);
-    assign ctx_n0_en  = n0_done && (n0_done_ctx == CTX_W'(c));
-    assign ctx_commit = chin_commit_valid && (chin_commit_ctx == CTX_W'(c));
+    assign ctx_wr_en = wr_ok && addr_ctx && (ctx_index == CTX_W'(c)) && (ctx_offset != CTX_N0);
+    assign ctx_n0_en = n0_done && (n0_done_ctx == CTX_W'(c));
+    assign ctx_event = write_event && (chin_commit_ctx == CTX_W'(c));
 
     dmd_regs_ctx u_ctx (
         .clk               (clk),
         .rst_n             (rst_n),
         .ctx_wr_en         (ctx_wr_en),
         .ctx_wr_offset     (ctx_offset),
-        .ctx_wr_data       (apb_pwdata),
+        .ctx_wr_data       (req_wdata_q),
         .ctx_wr_mask       (strobe_mask),
+        .ctx_arm_refused   (arm_refused[c]),
         .ctx_n0_en         (ctx_n0_en),
         .ctx_n0_value      (n0_done_value),
         .ctx_n0_sigma      (n0_done_sigma),
         .ctx_n0_ped_shift  (n0_done_ped_shift),
         .ctx_n0_inv        (n0_done_inv),
-        .ctx_commit        (ctx_commit),
-        .ctx_commit_gen    (chin_commit_gen),
+        .ctx_event         (ctx_event),
+        .ctx_event_commit  (chin_commit_valid),
+        .ctx_event_gen     (chin_commit_gen),
         .ctx_mode_shadow   (shadow[c]),
         .ctx_mode_active   (regs_mode_active[c]),
         .ctx_arm           (regs_arm[c]),
@@ -324,11 +399,11 @@ module dmd_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign global_wr = wr_ok && addr_global;
-  assign cnt_clear = global_wr && (global_index == REG_CTRL) && apb_pwdata[0] && apb_pstrb[0];
+  assign cnt_clear = global_wr && (global_index == REG_CTRL) && req_wdata_q[0] && req_strb_q[0];
   assign status_clear    = (global_wr && (global_index == REG_STATUS)) ?
-      ST_BITS'(apb_pwdata & strobe_mask) : '0;
-  assign irq_enable_word = (32'(irq_enable_q) & ~strobe_mask) | (apb_pwdata & strobe_mask);
-  assign hold_limit_word = (32'(hold_limit_q) & ~strobe_mask) | (apb_pwdata & strobe_mask);
+      ST_BITS'(req_wdata_q & strobe_mask) : '0;
+  assign irq_enable_word = (32'(irq_enable_q) & ~strobe_mask) | (req_wdata_q & strobe_mask);
+  assign hold_limit_word = (32'(hold_limit_q) & ~strobe_mask) | (req_wdata_q & strobe_mask);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,17 +429,41 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
+  // Events and the clear are registered once, so every counter sees a flop
+  // on both sides of its adder. Clear and event stay aligned.
+  logic [NCNT-1:0]       cnt_event_q;
+  logic [NCNT-1:0][ 5:0] cnt_step_q;
+  logic [NCTX-1:0]       cnt_ctx_event_q;
+  logic                  cnt_clear_q;
   logic [NCNT-1:0][31:0] cnt_q;
   logic [NCTX-1:0][31:0] cnt_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_event_q     <= '0;
+      cnt_ctx_event_q <= '0;
+      cnt_clear_q     <= 1'b0;
+    end else begin
+      cnt_event_q <= cnt_event;
+      for (int c = 0; c < NCTX; c++) begin
+        cnt_ctx_event_q[c] <= vin_regs_accept && (vin_regs_accept_ctx == CTX_W'(c));
+      end
+      cnt_clear_q <= cnt_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cnt_step_q <= cnt_step;
+  end
 
   for (genvar n = 0; n < NCNT; n++) begin : g_cnt
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cnt_q[n] <= '0;
-      end else if (cnt_clear) begin
+      end else if (cnt_clear_q) begin
         cnt_q[n] <= '0;
-      end else if (cnt_event[n]) begin
-        cnt_q[n] <= cnt_q[n] + 32'(cnt_step[n]);
+      end else if (cnt_event_q[n]) begin
+        cnt_q[n] <= cnt_q[n] + 32'(cnt_step_q[n]);
       end
     end
   end
@@ -373,9 +472,9 @@ module dmd_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cnt_ctx_q[c] <= '0;
-      end else if (cnt_clear) begin
+      end else if (cnt_clear_q) begin
         cnt_ctx_q[c] <= '0;
-      end else if (vin_regs_accept && vin_regs_accept_ctx == CTX_W'(c)) begin
+      end else if (cnt_ctx_event_q[c]) begin
         cnt_ctx_q[c] <= cnt_ctx_q[c] + 1'b1;
       end
     end
@@ -434,11 +533,6 @@ module dmd_regs
     endcase
   end
 
-  always_comb begin
-    apb_prdata = '0;
-    if (transfer && !apb_pwrite && mapped && !write_only) begin
-      apb_prdata = addr_ctx ? rd_ctx : rd_global;
-    end
-  end
+  assign rd_word = addr_ctx ? rd_ctx : rd_global;
 
 endmodule

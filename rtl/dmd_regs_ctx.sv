@@ -9,10 +9,11 @@ module dmd_regs_ctx
     input logic rst_n,
 
     // APB write, already decoded to this context
-    input logic        ctx_wr_en,
-    input logic [ 3:0] ctx_wr_offset,
-    input logic [31:0] ctx_wr_data,
-    input logic [31:0] ctx_wr_mask,
+    input  logic        ctx_wr_en,
+    input  logic [ 3:0] ctx_wr_offset,
+    input  logic [31:0] ctx_wr_data,
+    input  logic [31:0] ctx_wr_mask,
+    output logic        ctx_arm_refused,
 
     // N0 and derived terms
     input logic               ctx_n0_en,
@@ -21,9 +22,10 @@ module dmd_regs_ctx
     input logic [   SH_W-1:0] ctx_n0_ped_shift,
     input logic [  INV_W-1:0] ctx_n0_inv,
 
-    // Commit of this context
-    input logic             ctx_commit,
-    input logic [GEN_W-1:0] ctx_commit_gen,
+    // Commit or write error of this context
+    input logic             ctx_event,
+    input logic             ctx_event_commit,
+    input logic [GEN_W-1:0] ctx_event_gen,
 
     // Modes
     output ctx_mode_t             ctx_mode_shadow,
@@ -137,7 +139,6 @@ module dmd_regs_ctx
   logic [31:0] wr_label0;
   logic [31:0] wr_label1;
   logic [31:0] wr_store;
-  logic [31:0] wr_arm;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_mode   = merge(ctx_rd_mode, ctx_wr_data, ctx_wr_mask);
@@ -145,7 +146,6 @@ module dmd_regs_ctx
   assign wr_label0 = merge(ctx_rd_label0, ctx_wr_data, ctx_wr_mask);
   assign wr_label1 = merge(ctx_rd_label1, ctx_wr_data, ctx_wr_mask);
   assign wr_store  = merge(ctx_rd_store, ctx_wr_data, ctx_wr_mask);
-  assign wr_arm    = merge(ctx_rd_arm, ctx_wr_data, ctx_wr_mask);
 
   // ---------------------------------------------------------------------------
   // Shadow
@@ -190,19 +190,56 @@ module dmd_regs_ctx
   // ---------------------------------------------------------------------------
   // Arm and active copy
   // ---------------------------------------------------------------------------
-  // The copy takes the shadow as it was before this cycle's APB write, and an
-  // ARM write in the commit cycle overrides the clear.
-  assign copy = ctx_commit && arm_q && (arm_gen_q == ctx_commit_gen);
+  localparam logic [GEN_W-1:0] GEN_AHEAD_MIN = GEN_W'(1);
+  localparam logic [GEN_W-1:0] GEN_AHEAD_MAX = GEN_W'(2);
+
+  logic             last_valid_q;
+  logic [GEN_W-1:0] last_gen_q;
+  logic             last_valid;
+  logic [GEN_W-1:0] last_gen;
+  logic [GEN_W-1:0] wr_gen_ahead;
+  logic [GEN_W-1:0] arm_gen_ahead;
+  logic             arm_wr;
+  logic             arm_keep;
+  logic             arm_drop;
+
+  // A commit or write error in the cycle of an ARM write is taken first, so
+  // an ARM racing the commit of its own generation is refused as late.
+  assign last_valid = last_valid_q || ctx_event;
+  assign last_gen = ctx_event ? ctx_event_gen : last_gen_q;
+
+  assign wr_gen_ahead = ctx_wr_data[5:4] - last_gen;
+  assign ctx_arm_refused = ctx_wr_mask[0] && ctx_wr_data[0] && last_valid &&
+      !(wr_gen_ahead >= GEN_AHEAD_MIN && wr_gen_ahead <= GEN_AHEAD_MAX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_gen_q   <= '0;
+    end else if (ctx_event) begin
+      last_valid_q <= 1'b1;
+      last_gen_q   <= ctx_event_gen;
+    end
+  end
+
+  // The copy takes the shadow as it was before this cycle's APB write. An
+  // armed generation that is no longer one or two ahead of the last write
+  // is dropped, so it can never match a write four generations later.
+  assign arm_gen_ahead = arm_gen_q - ctx_event_gen;
+  assign arm_keep      = (arm_gen_ahead >= GEN_AHEAD_MIN) && (arm_gen_ahead <= GEN_AHEAD_MAX);
+  assign copy          = ctx_event && ctx_event_commit && arm_q && (arm_gen_q == ctx_event_gen);
+  assign arm_drop      = ctx_event && arm_q && !arm_keep;
+  assign arm_wr        = ctx_wr_en && (ctx_wr_offset == OFS_ARM) && ctx_wr_mask[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_q     <= 1'b0;
       arm_gen_q <= '0;
     end else begin
-      if (ctx_wr_en && ctx_wr_offset == OFS_ARM) begin
-        arm_q     <= wr_arm[0];
-        arm_gen_q <= wr_arm[5:4];
-      end else if (copy) begin
+      if (arm_wr) begin
+        arm_q     <= ctx_wr_data[0];
+        arm_gen_q <= ctx_wr_data[5:4];
+      end else if (arm_drop) begin
         arm_q     <= 1'b0;
         arm_gen_q <= '0;
       end

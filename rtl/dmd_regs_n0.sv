@@ -9,10 +9,9 @@ module dmd_regs_n0
     input logic rst_n,
 
     // Request
-    input  logic             n0_start,
-    input  logic [ N0_W-1:0] n0_start_value,
-    input  logic [CTX_W-1:0] n0_start_ctx,
-    output logic             n0_busy,
+    input logic             n0_start,
+    input logic [ N0_W-1:0] n0_start_value,
+    input logic [CTX_W-1:0] n0_start_ctx,
 
     // Result, one cycle
     output logic               n0_done,
@@ -72,22 +71,28 @@ module dmd_regs_n0
   // ---------------------------------------------------------------------------
   // Square root step, two radicand bits per cycle
   // ---------------------------------------------------------------------------
+  // The borrow of the one subtraction decides the step, so no separate
+  // comparator sits in front of the remainder select.
   logic [ROOT_REM_W-1:0] root_partial;
   logic [ROOT_REM_W-1:0] root_trial;
+  logic [  ROOT_REM_W:0] root_diff;
   logic                  root_take;
 
   assign root_partial = {root_rem_q, rad_q[RAD_W-1-:2]};
   assign root_trial   = {1'b0, root_q, 2'b01};
-  assign root_take    = (root_partial >= root_trial);
+  assign root_diff    = {1'b0, root_partial} - {1'b0, root_trial};
+  assign root_take    = !root_diff[ROOT_REM_W];
 
   // ---------------------------------------------------------------------------
   // Reciprocal step, one quotient bit per cycle
   // ---------------------------------------------------------------------------
   logic [DIV_REM_W-1:0] div_partial;
+  logic [  DIV_REM_W:0] div_diff;
   logic                 div_take;
 
   assign div_partial = {div_rem_q, 1'b0};
-  assign div_take    = (div_partial >= {1'b0, divisor_q});
+  assign div_diff    = {1'b0, div_partial} - {2'b00, divisor_q};
+  assign div_take    = !div_diff[DIV_REM_W];
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -149,7 +154,7 @@ module dmd_regs_n0
     if (state_q == N0_RUN) begin
       rad_q <= rad_q << 2;
       if (root_take) begin
-        root_rem_q <= (ROOT_REM_W - 2)'(root_partial - root_trial);
+        root_rem_q <= (ROOT_REM_W - 2)'(root_diff);
         root_q     <= {root_q[SIGMA_W-2:0], 1'b1};
       end else begin
         root_rem_q <= (ROOT_REM_W - 2)'(root_partial);
@@ -159,7 +164,7 @@ module dmd_regs_n0
       if (iter_q < ITER_W'(DIV_STEPS)) begin
         quot_q <= {quot_q[INV_W-2:0], div_take};
         if (div_take) begin
-          div_rem_q <= N0_W'(div_partial - {1'b0, divisor_q});
+          div_rem_q <= N0_W'(div_diff);
         end else begin
           div_rem_q <= N0_W'(div_partial);
         end
@@ -170,7 +175,6 @@ module dmd_regs_n0
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign n0_busy           = (state_q != N0_IDLE);
   assign n0_done           = (state_q == N0_DONE);
   assign n0_done_ctx       = ctx_q;
   assign n0_done_value     = value_q;

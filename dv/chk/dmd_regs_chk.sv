@@ -21,13 +21,15 @@ module dmd_regs_chk
     input logic                             chin_commit_valid,
     input logic      [CTX_W-1:0]            chin_commit_ctx,
     input logic      [GEN_W-1:0]            chin_commit_gen,
+    input logic                             chin_regs_err_chan,
+    input logic                             chin_regs_err_mode,
     input logic      [      5:0]            status_q,
     input logic      [      5:0]            irq_enable_q,
-    input logic                             n0_busy,
     input logic                             irq
 );
 
-  localparam int N0_WAIT_MAX = 48;
+  localparam int ACCESS_WAIT = 2;
+  localparam int N0_WAIT = 25;
 
   // ---------------------------------------------------------------------------
   // APB protocol
@@ -50,11 +52,27 @@ module dmd_regs_chk
   a_pslverr_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
 
+  // A register whose reset is already low at time zero keeps its start value
+  // up to the first edge in simulation, so this check starts at the second.
+  logic powered_up;
+
+  initial begin
+    powered_up = 1'b0;
+    @(posedge clk);
+    powered_up = 1'b1;
+  end
+
   a_ready_access :
-  assert property (@(posedge clk) apb_pready |-> (apb_psel && apb_penable && rst_n));
+  assert property (@(posedge clk) (powered_up && apb_pready) |-> (apb_psel && apb_penable && rst_n));
+
+  // Every access is answered from registers, never in its first two cycles
+  a_access_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (apb_psel && apb_penable && !$past(
+      apb_psel && apb_penable
+  )) |-> !apb_pready ##1 !apb_pready);
 
   // ---------------------------------------------------------------------------
-  // N0 wait bound
+  // Wait states
   // ---------------------------------------------------------------------------
   int wait_q;
 
@@ -68,8 +86,16 @@ module dmd_regs_chk
     end
   end
 
+  logic n0_write;
+  assign n0_write = apb_pwrite && (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:0] == 6'h04);
+
   a_n0_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= N0_WAIT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && n0_write && !apb_pslverr) |-> (wait_q == N0_WAIT));
+
+  a_plain_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && !(n0_write && !apb_pslverr)) |-> (wait_q == ACCESS_WAIT));
 
   // ---------------------------------------------------------------------------
   // Modes and interrupt
@@ -100,6 +126,31 @@ module dmd_regs_chk
     active_q <= regs_mode_active;
   end
 
+  // ---------------------------------------------------------------------------
+  // A set ARM is one or two generations ahead of the last write
+  // ---------------------------------------------------------------------------
+  logic [NCTX-1:0]            last_valid_q;
+  logic [NCTX-1:0][GEN_W-1:0] last_gen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= '0;
+      last_gen_q   <= '0;
+    end else if (chin_commit_valid || chin_regs_err_chan || chin_regs_err_mode) begin
+      last_valid_q[chin_commit_ctx] <= 1'b1;
+      last_gen_q[chin_commit_ctx]   <= chin_commit_gen;
+    end
+  end
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_arm
+    logic [GEN_W-1:0] ahead;
+    assign ahead = regs_arm_gen[c] - last_gen_q[c];
+
+    a_arm_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (regs_arm[c] && last_valid_q[c]) |-> (ahead == GEN_W'(1) || ahead == GEN_W'(2)));
+  end
+
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     a_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,30 +165,28 @@ module dmd_regs_chk
       |(status_q & irq_enable_q)
   )));
 
-  a_n0_busy_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (n0_busy && apb_pready) |-> apb_pwrite);
-
 endmodule
 
 bind dmd_regs dmd_regs_chk u_dmd_regs_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .apb_psel         (apb_psel),
-    .apb_penable      (apb_penable),
-    .apb_pwrite       (apb_pwrite),
-    .apb_paddr        (apb_paddr),
-    .apb_pwdata       (apb_pwdata),
-    .apb_pready       (apb_pready),
-    .apb_pslverr      (apb_pslverr),
-    .regs_mode_shadow (regs_mode_shadow),
-    .regs_mode_active (regs_mode_active),
-    .regs_arm         (regs_arm),
-    .regs_arm_gen     (regs_arm_gen),
-    .chin_commit_valid(chin_commit_valid),
-    .chin_commit_ctx  (chin_commit_ctx),
-    .chin_commit_gen  (chin_commit_gen),
-    .status_q         (status_q),
-    .irq_enable_q     (irq_enable_q),
-    .n0_busy          (n0_busy),
-    .irq              (irq)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .apb_psel          (apb_psel),
+    .apb_penable       (apb_penable),
+    .apb_pwrite        (apb_pwrite),
+    .apb_paddr         (apb_paddr),
+    .apb_pwdata        (apb_pwdata),
+    .apb_pready        (apb_pready),
+    .apb_pslverr       (apb_pslverr),
+    .regs_mode_shadow  (regs_mode_shadow),
+    .regs_mode_active  (regs_mode_active),
+    .regs_arm          (regs_arm),
+    .regs_arm_gen      (regs_arm_gen),
+    .chin_commit_valid (chin_commit_valid),
+    .chin_commit_ctx   (chin_commit_ctx),
+    .chin_commit_gen   (chin_commit_gen),
+    .chin_regs_err_chan(chin_regs_err_chan),
+    .chin_regs_err_mode(chin_regs_err_mode),
+    .status_q          (status_q),
+    .irq_enable_q      (irq_enable_q),
+    .irq               (irq)
 );

@@ -22,7 +22,8 @@ module tb_chan;
   localparam logic [31:0] MASK_ARM = 32'h0000_0031;
   localparam logic [31:0] MASK_STATUS = 32'h0000_003F;
   localparam logic [31:0] MASK_HOLD = 32'h00FF_FFFF;
-  localparam int N0_WAIT_MAX = 48;
+  localparam int ACCESS_WAIT = 2;
+  localparam int N0_WAIT = 25;
   localparam int NCNT = 11;
   localparam int C_VECTORS = 0;
   localparam int C_RECORDS = 1;
@@ -370,6 +371,13 @@ module tb_chan;
     M_FAIL
   } mstate_e;
 
+  typedef enum int {
+    A_IDLE,
+    A_DECODE,
+    A_N0_WAIT,
+    A_RESPOND
+  } astate_e;
+
   mwords_t m_sh[NCTX];
   mwords_t m_act[NCTX];
   bit m_arm[NCTX];
@@ -380,6 +388,27 @@ module tb_chan;
   logic [31:0] m_cnt[NCNT];
   logic [31:0] m_cnt_ctx[NCTX];
   bit m_irq_exp;
+
+  // Last committed or failed write of each context, for the ARM rule
+  bit m_last_valid[NCTX];
+  logic [1:0] m_last_gen[NCTX];
+
+  // Counter events and clear, registered one cycle
+  bit [NCNT-1:0] m_cnt_event_q;
+  int m_cnt_add_q[NCNT];
+  bit m_cnt_ctx_event_q[NCTX];
+  bit m_cnt_clear_q;
+
+  // APB request in progress
+  astate_e m_apb;
+  int m_acc_cycle;
+  bit m_req_write;
+  logic [11:0] m_req_addr;
+  logic [31:0] m_req_wdata;
+  logic [3:0] m_req_strb;
+  logic [31:0] m_req_n0;
+  bit m_resp_err;
+  logic [31:0] m_resp_rdata;
 
   ctx_state_e m_cst[NCTX];
   logic [1:0] m_gen[NCTX];
@@ -402,12 +431,12 @@ module tb_chan;
   qrd_tone_t m_exp_tones[$];
   int m_qcnt[NCTX];
   qrd_tone_t m_store[int];
-  int apb_wait;
 
   // Observations for directed checks
   longint last_commit_cyc;
   longint last_error_cyc;
   longint last_xfer_cyc;
+  longint last_ready_cyc;
   longint last_fire_cyc;
   longint first_fire_cyc;
   int fire_count;
@@ -417,27 +446,36 @@ module tb_chan;
 
   function automatic void model_reset();
     for (int c = 0; c < NCTX; c++) begin
-      m_sh[c]       = reset_words();
-      m_act[c]      = reset_words();
-      m_arm[c]      = 0;
-      m_arm_gen[c]  = '0;
-      m_cst[c]      = CTX_EMPTY;
-      m_gen[c]      = '0;
-      m_fail[c]     = 0;
-      m_fail_gen[c] = '0;
-      m_qcnt[c]     = 0;
-      m_cnt_ctx[c]  = '0;
+      m_sh[c]              = reset_words();
+      m_act[c]             = reset_words();
+      m_arm[c]             = 0;
+      m_arm_gen[c]         = '0;
+      m_cst[c]             = CTX_EMPTY;
+      m_gen[c]             = '0;
+      m_fail[c]            = 0;
+      m_fail_gen[c]        = '0;
+      m_qcnt[c]            = 0;
+      m_cnt_ctx[c]         = '0;
+      m_last_valid[c]      = 0;
+      m_last_gen[c]        = '0;
+      m_cnt_ctx_event_q[c] = 0;
     end
-    for (int n = 0; n < NCNT; n++) m_cnt[n] = '0;
-    m_status  = '0;
-    m_irq_en  = '0;
-    m_hold    = '0;
-    m_irq_exp = 0;
-    m_st      = M_IDLE;
-    m_ctx     = 0;
-    m_wgen    = 0;
+    for (int n = 0; n < NCNT; n++) begin
+      m_cnt[n] = '0;
+      m_cnt_add_q[n] = 0;
+    end
+    m_cnt_event_q = '0;
+    m_cnt_clear_q = 0;
+    m_apb         = A_IDLE;
+    m_acc_cycle   = 0;
+    m_status      = '0;
+    m_irq_en      = '0;
+    m_hold        = '0;
+    m_irq_exp     = 0;
+    m_st          = M_IDLE;
+    m_ctx         = 0;
+    m_wgen        = 0;
     m_exp_tones.delete();
-    apb_wait = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -506,6 +544,10 @@ module tb_chan;
       if (ofs > 12) return 1;
       if (write && ofs >= 7) return 1;
       if (write && ofs == 1 && merge(m_sh[c].n0, wdata, strb) < 32'd16) return 1;
+      if (write && ofs == 6 && strb[0] && wdata[0] && m_last_valid[c]) begin
+        logic [1:0] ahead = wdata[5:4] - m_last_gen[c];
+        if (ahead != 2'd1 && ahead != 2'd2) return 1;
+      end
       return 0;
     end
     return 1;
@@ -577,7 +619,6 @@ module tb_chan;
       chk(!apb_pready, "apb_pready high in reset");
       chk(!irq, "irq high in reset");
     end else begin
-      bit xfer;
       bit beat;
       bit exp_commit;
       bit exp_err;
@@ -601,14 +642,13 @@ module tb_chan;
       bit write_end;
       bit err;
       bit is_n0;
+      bit cnt_clear;
       logic [31:0] exp_data;
       logic [31:0] pre_rdata;
-      bit pre_err;
       qrd_tone_t exp_tone;
 
-      // Read data and response as they stand before this edge
-      pre_err   = apb_expect_err(apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb);
-      pre_rdata = apb_expect_read(apb_paddr);
+      // Read data as it stands before this edge
+      pre_rdata = apb_expect_read(m_req_addr);
 
       // Device state against the model
       for (int c = 0; c < NCTX; c++) begin
@@ -634,8 +674,8 @@ module tb_chan;
       end
 
       // Events of this cycle
-      xfer         = apb_psel && apb_penable && apb_pready;
       beat         = chan_tvalid && chan_tready;
+      cnt_clear    = 0;
       exp_commit   = 0;
       exp_err      = 0;
       exp_err_chan = 0;
@@ -798,6 +838,18 @@ module tb_chan;
         error_count++;
       end
 
+      // An ARM that is no longer one or two generations ahead is dropped
+      if (exp_commit || exp_err) begin
+        logic [1:0] ahead;
+        ahead = m_arm_gen[err_ctx] - 2'(err_gen);
+        if (m_arm[err_ctx] && ahead != 2'd1 && ahead != 2'd2) begin
+          m_arm[err_ctx] = 0;
+          m_arm_gen[err_ctx] = '0;
+        end
+        m_last_valid[err_ctx] = 1;
+        m_last_gen[err_ctx]   = 2'(err_gen);
+      end
+
       // Tone issue
       if (chin_qrd_valid) begin
         if (m_exp_tones.size() == 0) begin
@@ -873,70 +925,102 @@ module tb_chan;
       cnt_add[C_SAT] = int'(llr_regs_sat_count);
       cnt_add[C_CLIP] = int'(llr_regs_clip_count);
 
-      // APB transfer, checked against the values before this edge
-      if (apb_psel && apb_penable && !apb_pready) apb_wait++;
-      if (xfer) begin
-        err = pre_err;
-        is_n0 = apb_pwrite && !err && apb_paddr >= 12'h100 && apb_paddr < 12'h200
-            && apb_paddr[5:2] == O_N0;
-        chk(apb_pslverr == err, $sformatf(
-            "PSLVERR %0d at 0x%03h, expected %0d", apb_pslverr, apb_paddr, err));
-        if (!apb_pwrite) begin
-          exp_data = pre_rdata;
-          chk(apb_prdata == exp_data, $sformatf(
-              "read 0x%03h gave 0x%08h, expected 0x%08h", apb_paddr, apb_prdata, exp_data));
-        end
-        if (is_n0)
-          chk(apb_wait >= 1 && apb_wait <= N0_WAIT_MAX, $sformatf(
-              "N0 write took %0d wait cycles", apb_wait));
-        else chk(apb_wait == 0, "wait cycles outside an N0 write");
-        apb_wait = 0;
-        last_xfer_cyc = cyc;
-
-        if (apb_pwrite && !err) begin
-          if (apb_paddr < 12'h100) begin
-            case (apb_paddr[7:2])
-              6'h03: begin
-                if (apb_pwdata[0] && apb_pstrb[0]) begin
-                  for (int n = 0; n < NCNT; n++) m_cnt[n] = '0;
-                  for (int c = 0; c < NCTX; c++) m_cnt_ctx[c] = '0;
-                  cnt_event = '0;
-                end
-              end
-              6'h04:   m_status = m_status & ~6'(merge('0, apb_pwdata, apb_pstrb));
-              6'h05:   m_irq_en = 6'(merge(32'(m_irq_en), apb_pwdata, apb_pstrb));
-              6'h06:   m_hold = 24'(merge(32'(m_hold), apb_pwdata, apb_pstrb));
-              default: ;
-            endcase
-          end else begin
-            wc = int'(apb_paddr[7:6]);
-            case (apb_paddr[5:2])
-              O_MODE: m_sh[wc].mode = merge(m_sh[wc].mode, apb_pwdata, apb_pstrb) & MASK_MODE;
-              O_N0: m_sh[wc] = with_n0(m_sh[wc], merge(m_sh[wc].n0, apb_pwdata, apb_pstrb));
-              O_LLR: m_sh[wc].llr = merge(m_sh[wc].llr, apb_pwdata, apb_pstrb) & MASK_LLR;
-              O_LABEL0: m_sh[wc].label0 = merge(m_sh[wc].label0, apb_pwdata, apb_pstrb);
-              O_LABEL1:
-              m_sh[wc].label1 = merge(m_sh[wc].label1, apb_pwdata, apb_pstrb) & MASK_LABEL1;
-              O_STORE: m_sh[wc].store = merge(m_sh[wc].store, apb_pwdata, apb_pstrb) & MASK_STORE;
-              O_ARM: begin
-                exp_data = merge({26'd0, m_arm_gen[wc], 3'd0, m_arm[wc]}, apb_pwdata, apb_pstrb) &
-                    MASK_ARM;
-                m_arm[wc] = exp_data[0];
-                m_arm_gen[wc] = exp_data[5:4];
-              end
-              default: ;
-            endcase
+      // APB request, decode and response, against the values before this edge
+      m_acc_cycle++;
+      case (m_apb)
+        A_IDLE: begin
+          chk(!apb_pready, "PREADY outside a response");
+          if (apb_psel && apb_penable) begin
+            m_apb       = A_DECODE;
+            m_acc_cycle = 1;
+            m_req_write = apb_pwrite;
+            m_req_addr  = apb_paddr;
+            m_req_wdata = apb_pwdata;
+            m_req_strb  = apb_pstrb;
           end
         end
-      end
+        A_DECODE: begin
+          chk(!apb_pready, "PREADY in the decode cycle");
+          err = apb_expect_err(m_req_addr, m_req_write, m_req_wdata, m_req_strb);
+          is_n0 = m_req_write && !err && m_req_addr >= 12'h100 && m_req_addr < 12'h200
+              && m_req_addr[5:2] == O_N0;
+          m_resp_err = err;
+          m_resp_rdata = m_req_write ? '0 : pre_rdata;
+          last_xfer_cyc = cyc;
+          m_apb = is_n0 ? A_N0_WAIT : A_RESPOND;
 
-      // Status and counters
+          if (is_n0) begin
+            m_req_n0 = merge(m_sh[int'(m_req_addr[7:6])].n0, m_req_wdata, m_req_strb);
+          end else if (m_req_write && !err) begin
+            if (m_req_addr < 12'h100) begin
+              case (m_req_addr[7:2])
+                6'h03:   cnt_clear = m_req_wdata[0] && m_req_strb[0];
+                6'h04:   m_status = m_status & ~6'(merge('0, m_req_wdata, m_req_strb));
+                6'h05:   m_irq_en = 6'(merge(32'(m_irq_en), m_req_wdata, m_req_strb));
+                6'h06:   m_hold = 24'(merge(32'(m_hold), m_req_wdata, m_req_strb));
+                default: ;
+              endcase
+            end else begin
+              wc = int'(m_req_addr[7:6]);
+              case (m_req_addr[5:2])
+                O_MODE: m_sh[wc].mode = merge(m_sh[wc].mode, m_req_wdata, m_req_strb) & MASK_MODE;
+                O_LLR: m_sh[wc].llr = merge(m_sh[wc].llr, m_req_wdata, m_req_strb) & MASK_LLR;
+                O_LABEL0: m_sh[wc].label0 = merge(m_sh[wc].label0, m_req_wdata, m_req_strb);
+                O_LABEL1:
+                m_sh[wc].label1 = merge(m_sh[wc].label1, m_req_wdata, m_req_strb) & MASK_LABEL1;
+                O_STORE:
+                m_sh[wc].store = merge(m_sh[wc].store, m_req_wdata, m_req_strb) & MASK_STORE;
+                O_ARM: begin
+                  exp_data = merge({26'd0, m_arm_gen[wc], 3'd0, m_arm[wc]}, m_req_wdata,
+                                   m_req_strb) & MASK_ARM;
+                  m_arm[wc] = exp_data[0];
+                  m_arm_gen[wc] = exp_data[5:4];
+                end
+                default: ;
+              endcase
+            end
+          end
+        end
+        A_N0_WAIT: begin
+          chk(!apb_pready, "PREADY during the N0 derivation");
+          if (m_acc_cycle == N0_WAIT) begin
+            wc = int'(m_req_addr[7:6]);
+            m_sh[wc] = with_n0(m_sh[wc], m_req_n0);
+            last_xfer_cyc = cyc;
+            m_apb = A_RESPOND;
+          end
+        end
+        default: begin
+          chk(apb_pready, $sformatf("PREADY low in cycle %0d of the access", m_acc_cycle));
+          chk(apb_pslverr == m_resp_err, $sformatf(
+              "PSLVERR %0d at 0x%03h, expected %0d", apb_pslverr, m_req_addr, m_resp_err));
+          if (!m_req_write) begin
+            chk(apb_prdata == m_resp_rdata, $sformatf(
+                "read 0x%03h gave 0x%08h, expected 0x%08h", m_req_addr, apb_prdata, m_resp_rdata));
+          end
+          last_ready_cyc = cyc;
+          m_apb = A_IDLE;
+        end
+      endcase
+
+      // Status, then counters from the events of the previous cycle
       m_status = m_status | st_event;
-      for (int n = 0; n < NCNT; n++) begin
-        if (cnt_event[n]) m_cnt[n] = m_cnt[n] + 32'(cnt_add[n]);
+      if (m_cnt_clear_q) begin
+        for (int n = 0; n < NCNT; n++) m_cnt[n] = '0;
+        for (int c = 0; c < NCTX; c++) m_cnt_ctx[c] = '0;
+      end else begin
+        for (int n = 0; n < NCNT; n++) begin
+          if (m_cnt_event_q[n]) m_cnt[n] = m_cnt[n] + 32'(m_cnt_add_q[n]);
+        end
+        for (int c = 0; c < NCTX; c++) begin
+          if (m_cnt_ctx_event_q[c]) m_cnt_ctx[c] = m_cnt_ctx[c] + 1;
+        end
       end
-      if (vin_regs_accept && cnt_event[C_VECTORS]) begin
-        m_cnt_ctx[vin_regs_accept_ctx] = m_cnt_ctx[vin_regs_accept_ctx] + 1;
+      m_cnt_event_q = cnt_event;
+      m_cnt_add_q   = cnt_add;
+      m_cnt_clear_q = cnt_clear;
+      for (int c = 0; c < NCTX; c++) begin
+        m_cnt_ctx_event_q[c] = vin_regs_accept && (int'(vin_regs_accept_ctx) == c);
       end
       m_irq_exp = irq_next;
     end
@@ -1305,7 +1389,7 @@ module tb_chan;
       w = with_n0(reset_words(), values[i]);
       apb_write(ctx_addr(c, O_N0), values[i]);
       chk(!apb_last_err, $sformatf("N0 %0d refused", values[i]));
-      chk(apb_last_wait >= 1 && apb_last_wait <= N0_WAIT_MAX, $sformatf(
+      chk(apb_last_wait == N0_WAIT, $sformatf(
           "N0 %0d held PREADY for %0d cycles", values[i], apb_last_wait));
       apb_read_expect(ctx_addr(c, O_N0), values[i], "N0");
       apb_read_expect(ctx_addr(c, O_SIGMA), 32'(w.sigma), $sformatf("SIGMA of %0d", values[i]));
@@ -1327,9 +1411,9 @@ module tb_chan;
     apb_read_expect(ctx_addr(0, O_DERIVED), {7'd0, 17'd32768, 3'd0, 5'd27}, "N0_DERIVED of 2^32-1");
     // Values below the floor
     apb_write(ctx_addr(1, O_N0), 32'd15);
-    chk(apb_last_err && apb_last_wait == 0, "N0 15 not refused at once");
+    chk(apb_last_err && apb_last_wait == ACCESS_WAIT, "N0 15 not refused at once");
     apb_write(ctx_addr(1, O_N0), 32'd0);
-    chk(apb_last_err && apb_last_wait == 0, "N0 0 not refused at once");
+    chk(apb_last_err && apb_last_wait == ACCESS_WAIT, "N0 0 not refused at once");
     // Strobes build the value from the shadow, here 0x0000_0100 with byte 0 set to 5
     apb_write(ctx_addr(1, O_N0), 32'd999);
     apb_write(ctx_addr(1, O_N0), 32'hFFFF_FF05, 4'b0001);
@@ -1380,6 +1464,59 @@ module tb_chan;
     check_store(ctx_base(0), WLEN, "armed");
   endtask
 
+  task automatic t_arm_rule();
+    test_name = "ARM generation rule";
+    // The generation just committed and the one before it are late
+    apb_write(ctx_addr(0, O_ARM), 32'h31);
+    chk(apb_last_err, "ARM for the committed generation accepted");
+    apb_write(ctx_addr(0, O_ARM), 32'h21);
+    chk(apb_last_err, "ARM for the generation before accepted");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h0, "ARM after refusals");
+
+    // Two ahead is taken, a clear always, and nothing without strobe 0
+    apb_write(ctx_addr(0, O_ARM), 32'h11);
+    chk(!apb_last_err, "ARM two generations ahead refused");
+    apb_write(ctx_addr(0, O_ARM), 32'h30);
+    chk(!apb_last_err, "ARM clear refused");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h30, "ARM clear as written");
+    apb_write(ctx_addr(0, O_ARM), 32'h31, 4'b1110);
+    chk(!apb_last_err, "ARM write without its strobe refused");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h30, "ARM write without its strobe");
+
+    // ARM for the pending write is taken by its commit
+    apb_write(ctx_addr(0, O_MODE), mode_word(1, 2, 2, 1));
+    @(negedge clk);
+    vin_chin_idle[0] = 1'b0;
+    push_write(0, 0, WLEN, 23);
+    wait_pending();
+    apb_write(ctx_addr(0, O_ARM), 32'h01);
+    chk(!apb_last_err, "ARM for the pending write refused");
+    vin_chin_idle[0] = 1'b1;
+    wait_quiet();
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h0, "ARM taken by the pending write");
+    apb_read_expect(ctx_addr(0, O_ACTIVE_MODE), mode_word(1, 2, 2, 1), "mode of the pending write");
+
+    // ARM racing the commit of its own generation is refused
+    apb_write(ctx_addr(0, O_MODE), mode_word(NSS_MAX, 2, K_MAX, 0));
+    @(negedge clk);
+    vin_chin_idle[0] = 1'b0;
+    push_write(0, 1, WLEN, 24);
+    wait_pending();
+    fork
+      apb_write(ctx_addr(0, O_ARM), 32'h11);
+      begin
+        repeat (3) @(negedge clk);
+        vin_chin_idle[0] = 1'b1;
+      end
+    join
+    chk(last_commit_cyc == last_xfer_cyc, "commit and ARM write not in one cycle");
+    chk(apb_last_err, "ARM racing the commit of its generation accepted");
+    apb_read_expect(ctx_addr(0, O_ARM), 32'h0, "ARM after the race");
+    apb_read_expect(ctx_addr(0, O_ACTIVE_MODE), mode_word(1, 2, 2, 1), "mode after the race");
+    wait_quiet();
+    check_store(ctx_base(0), WLEN, "ARM rule");
+  endtask
+
   task automatic t_apb_in_commit();
     test_name = "APB write in the commit cycle";
     apb_write(ctx_addr(2, O_MODE), mode_word(1, 3, 4, 1));
@@ -1392,8 +1529,7 @@ module tb_chan;
     fork
       apb_write(ctx_addr(2, O_MODE), mode_word(1, 4, 3, 2));
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         vin_chin_idle[2] = 1'b1;
       end
     join
@@ -1414,8 +1550,7 @@ module tb_chan;
     fork
       apb_write(ctx_addr(2, O_ARM), 32'h21);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         vin_chin_idle[2] = 1'b1;
       end
     join
@@ -1444,8 +1579,8 @@ module tb_chan;
       end
     join
     @(negedge clk);
-    chk(last_commit_cyc == last_xfer_cyc + 1, $sformatf(
-        "commit in %0d, not right after the N0 write in %0d", last_commit_cyc, last_xfer_cyc));
+    chk(last_commit_cyc == last_ready_cyc + 1, $sformatf(
+        "commit in %0d, not right after the N0 write in %0d", last_commit_cyc, last_ready_cyc));
     apb_read_expect(ctx_addr(3, O_ACTIVE_N0), 32'd77777, "active N0 new");
     wait_quiet();
     check_store(ctx_base(3), WLEN, "after N0");
@@ -1594,7 +1729,8 @@ module tb_chan;
     logic [31:0] cnt_before;
     int gen;
     test_name = what;
-    gen = (int'(m_gen[c]) + 1) % 4;
+    // A resend after a failed write carries the next generation
+    gen = (int'(m_last_valid[c] ? m_last_gen[c] : m_gen[c]) + 1) % 4;
     apb_read(ctx_addr(c, O_ACTIVE_MODE), act_before);
     apb_read(A_CNT0 + 12'h20, cnt_before);
     if (armed) prog_ctx(c, mode, base, len, gen);
@@ -1603,7 +1739,7 @@ module tb_chan;
     expect_state(c, CTX_EMPTY, int'(m_gen[c]), 1, gen, what);
     apb_read_expect(ctx_addr(c, O_ACTIVE_MODE), act_before, "active unchanged");
     apb_read_expect(A_CNT0 + 12'h20, cnt_before + 1, "CNT_MODE");
-    if (armed) apb_read_expect(ctx_addr(c, O_ARM), {26'd0, 2'(gen), 4'b0001}, "ARM kept");
+    if (armed) apb_read_expect(ctx_addr(c, O_ARM), 32'h0, "ARM dropped with its failed write");
     apb_write(ctx_addr(c, O_ARM), 32'h0);
   endtask
 
@@ -1757,8 +1893,7 @@ module tb_chan;
     fork
       apb_write(A_STATUS, 32'h01);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         vin_regs_accept        = 1'b1;
         vin_regs_accept_status = ST_NOCHAN;
         @(negedge clk);
@@ -1772,8 +1907,7 @@ module tb_chan;
     fork
       apb_write(A_CTRL, 32'h1);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         vin_regs_accept        = 1'b1;
         vin_regs_accept_status = ST_STALE;
         @(negedge clk);
@@ -1929,6 +2063,10 @@ module tb_chan;
     @(negedge clk);
     chk(chan_tready, "chan_tready low after reset");
     apb_penable = 1'b1;
+    repeat (ACCESS_WAIT) begin
+      @(posedge clk);
+      chk(!apb_pready, "first APB access after reset answered early");
+    end
     @(posedge clk);
     chk(apb_pready && !apb_pslverr, "first APB access after reset");
     @(negedge clk);
@@ -1995,6 +2133,7 @@ module tb_chan;
     last_commit_cyc        = -1;
     last_error_cyc         = -1;
     last_xfer_cyc          = -1;
+    last_ready_cyc         = -1;
     last_fire_cyc          = -1;
     first_fire_cyc         = -1;
     fire_count             = 0;
@@ -2012,6 +2151,7 @@ module tb_chan;
     t_n0();
     t_basic();
     t_arm_gen();
+    t_arm_rule();
     t_apb_in_commit();
     t_commit_after_n0();
     t_malformed();
