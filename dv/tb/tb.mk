@@ -139,6 +139,27 @@ endef
 $(foreach r,$(TB_RESETS),$(eval $(call tb_reset_rule,$(r))))
 
 # ------------------------------------------------------------------------------
+# Random initial state: every register and memory of the design starts at a
+# random value, and the case resets it as usual
+# ------------------------------------------------------------------------------
+TB_RANDOM_CASE  ?= reset_mid_traffic
+TB_RANDOM_SEEDS ?= 1 2 3 4 5 6
+TB_RUNS_RANDOM  := $(addprefix top-random-,$(TB_RANDOM_SEEDS))
+
+TOP_TESTS += top-test-random
+
+.PHONY: top-test-random tb-runs-random $(TB_RUNS_RANDOM)
+
+top-test-random:
+	@test -n "$(TB_RANDOM_SEEDS)" || { echo "tb: no random-start seed is listed"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-random
+
+tb-runs-random: $(TB_RUNS_RANDOM)
+
+$(TB_RUNS_RANDOM): top-random-%: $(TB_CASE_OUT)/$(TB_RANDOM_CASE)/config.txt
+	$(call tb_run,random-$*,$(call SIM_RANDOM_START,$*,dmd_top),$(TB_RANDOM_CASE),,$@)
+
+# ------------------------------------------------------------------------------
 # Verilator build, for coverage
 # ------------------------------------------------------------------------------
 TB_VERILATOR_FLAGS ?= --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
