@@ -227,8 +227,8 @@ listed below.
    * - V6
      - An ARM written after its generation's commit is taken by the write of the same generation value four packets later.
      - Medium
-     - None yet. The specification states the behaviour and that ARM must precede the commit. A refusal of such a late ARM is listed in the known issues.
-     - None
+     - ARM_GEN must be one or two generations ahead of the last committed or failed write, checked after a commit in the same cycle. Any other value is refused with PSLVERR, and a commit or write error drops an ARM that falls behind.
+     - arm_late_and_pending, arm_commit_race, channel unit test (ARM rule), ARM assertion of the register checker
    * - V7
      - A failed write resent with the same generation is dropped whole, because only a tlast or a change of context or generation ends the drop.
      - Low
@@ -244,3 +244,18 @@ listed below.
      - Low
      - The count is defined: cycles at the head under a hold rule, stopped during a write, saturating, with expiry at HOLD_LIMIT or more.
      - Vector unit test
+   * - V10
+     - Random initial state with the reset synchronizer's last flop starting low. No register sees a reset edge before the first clock edge in simulation, so the reset checks sampled start values of the record valid, the interrupt and PREADY on that edge.
+     - Low
+     - A checker fault, since the asynchronous reset clears those flops in silicon. The reset-value checks start at the second edge of the run, and later resets are still checked from their first edge.
+     - top-random-1 to top-random-6
+   * - V11
+     - A write waiting for its context's tlast vector is offered on the channel stream. An offered beat cannot be withdrawn, so every other context's write waits behind it, and the checker looked only at accepted beats.
+     - Medium
+     - The specification forbids offering the first beat of such a write, and the top checker flags it when it is offered.
+     - Checker unit test, source_rule_cross_ctx
+   * - V12
+     - The APB address decoded from the port drove the counter clear and the read multiplexer, 160 ps short of 575 MHz.
+     - Medium
+     - The request is registered in the first access cycle and answered from registers two cycles later. Counter events and the clear are registered once.
+     - make synth (register unit), channel unit test (access timing)

@@ -101,7 +101,10 @@ reduced_throughput         Reduced build, rate and latency over four contexts
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
 latency. The reset cases assert reset in mid-traffic and check an access in
-the first cycle after reset ends.
+the first cycle after reset ends. The case reset_mid_traffic also runs from
+six random initial states (``top-random-1`` to ``top-random-6``), in which
+every register and memory of the design starts at a random two-state value
+drawn from the run's seed.
 
 5 Unit Tests
 ============
@@ -114,8 +117,9 @@ Unit       Checks
 QR         Bit-exact against the model's QR, tolerance against the floating-point QR
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
 Stage      Enumeration, zero-forcing penalties and update against the model
-Channel    Registers, channel framing and errors, commits, context states
+Channel    Registers, ARM rule, access timing, framing, errors, commits, states
 Vector     Admission, credits, rotation and LLR against the model
+Checker    Source rule of the top checker on offer and on acceptance, both sides
 =========  =========================================================================
 
 6 Cover Points

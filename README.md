@@ -123,19 +123,16 @@ by review, with its reason.
 - The equivalence job runs with its control rule off, because the checker finds
   no partner for the reset synchronizer's last stage. Resets are still
   compared, but glitches on the reset tree are not checked.
-- An ARM written after the commit of its generation waits for the write with
-  the same generation value four packets later, instead of being refused.
-- The cross-context part of the channel source rule (a waiting write must not
-  delay another context's write) is not asserted by the top-level checker.
 - A failed channel write resent with the same generation is dropped whole. The
   source must resend with the next generation.
 - The selection network's two-slot path has no formal proof. Bounded runs at
   K_MAX of 9 did not finish, so the fold is covered by simulation only.
 - The zero-forcing penalty side band travels through every stage whatever M is,
   about 150,000 flops in the default build.
-- Random-initial-state runs are not in the suite. Two reset assertions fire on
-  the first edge when the internal reset starts low, which looks like an
-  artefact of the start state rather than a design fault.
+- The random-initial-state runs `top-random-1` and `top-random-5` fail. The
+  output unit checker's reset assertion samples the record valid on the first
+  edge of the run, before any register has seen a reset edge in simulation,
+  and needs the same power-up exception as the top-level checker.
 - The equivalence proof of one planted fault in the merge cell finishes only in
   the reduced build. The default-build proof did not finish.
 - The output-buffer proof runs on a build with LLR_W of 4, below the shipped
