@@ -12,11 +12,10 @@ Datca-MLD Design Review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
-findings of section 5, a review of the revised specification those of
-section 6, and the review of the revision for area and timing those of
-section 7. The tables give the failing case, its severity, the fix that the
-specification carries (or the reason for none) and the test or run that
-covers it.
+findings of section 5, and a review of the revised specification those of
+section 6. The tables give the failing case, its severity, the fix
+that the specification carries (or the reason for none) and the test or run
+that covers it.
 
 2 Ordinary Operation
 ====================
@@ -245,6 +244,24 @@ listed below.
      - Low
      - The count is defined: cycles at the head under a hold rule, stopped during a write, saturating, with expiry at HOLD_LIMIT or more.
      - Vector unit test
+   * - V10
+     - Random initial state with the reset synchronizer's last flop starting low. No register sees a reset edge before the first clock edge in simulation, so the reset checks sampled start values of the record valid, the interrupt and PREADY on that edge.
+     - Low
+     - A checker fault, since the asynchronous reset clears those flops in silicon. The reset-value checks start at the second edge of the run, and later resets are still checked from their first edge.
+     - top-random-1 to top-random-6
+   * - V11
+     - A write waiting for its context's tlast vector is offered on the channel stream. An offered beat cannot be withdrawn, so every other context's write waits behind it, and the checker looked only at accepted beats.
+     - Medium
+     - The specification forbids offering the first beat of such a write, and the top checker flags it when it is offered.
+     - Checker unit test, source_rule_cross_ctx
+   * - V12
+     - The APB address decoded from the port drove the counter clear and the read multiplexer, 160 ps short of 575 MHz.
+     - Medium
+     - The request is registered in the first access cycle and answered from registers two cycles later. Counter events and the clear are registered once.
+     - make synth (register unit), channel unit test (access timing)
+
+7 Revision for Area and Timing
+==============================
 
 The revision of the plan for area and timing was reviewed once by a reviewer
 who had only the requirements and the plan. The findings are listed below.
@@ -283,22 +300,3 @@ who had only the requirements and the plan. The findings are listed below.
      - Low
      - The lattice is shed by column, and each modulation code rides to its own stage and to the LLR unit.
      - mixed_mod_2ss_swap, hiqam_4ss_positions
-=======
-   * - V10
-     - Random initial state with the reset synchronizer's last flop starting low. No register sees a reset edge before the first clock edge in simulation, so the reset checks sampled start values of the record valid, the interrupt and PREADY on that edge.
-     - Low
-     - A checker fault, since the asynchronous reset clears those flops in silicon. The reset-value checks start at the second edge of the run, and later resets are still checked from their first edge.
-     - top-random-1 to top-random-6
-   * - V11
-     - A write waiting for its context's tlast vector is offered on the channel stream. An offered beat cannot be withdrawn, so every other context's write waits behind it, and the checker looked only at accepted beats.
-     - Medium
-     - The specification forbids offering the first beat of such a write, and the top checker flags it when it is offered.
-     - Checker unit test, source_rule_cross_ctx
-   * - V12
-     - The APB address decoded from the port drove the counter clear and the read multiplexer, 160 ps short of 575 MHz.
-     - Medium
-     - The request is registered in the first access cycle and answered from registers two cycles later. Counter events and the clear are registered once.
-     - make synth (register unit), channel unit test (access timing)
-
-7 Revision for Area and Timing
-=======================
