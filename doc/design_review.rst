@@ -12,10 +12,11 @@ Datca-MLD Design Review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
-findings of section 5, and a review of the revised specification those of
-section 6. The tables give the failing case, its severity, the fix
-that the specification carries (or the reason for none) and the test or run
-that covers it.
+findings of section 5, a review of the revised specification those of
+section 6, and the review of the revision for area and timing those of
+section 7. The tables give the failing case, its severity, the fix that the
+specification carries (or the reason for none) and the test or run that
+covers it.
 
 2 Ordinary Operation
 ====================
