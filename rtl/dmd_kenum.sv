@@ -1,53 +1,84 @@
 // =============================================================================
-// dmd_kenum.sv : exact slice and children of one parent axis
+// dmd_kenum.sv : exact slice and lane increments of one parent axis
 // =============================================================================
 
 module dmd_kenum
   import dmd_pkg::*;
 #(
-    parameter int NODD  = 32,
-    parameter int MUL_W = RO_W + 6
+    parameter int NODD   = 32,
+    parameter int MUL_W  = RO_W + 6,
+    parameter int LANES  = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1,
+    parameter int NSTEP  = 17,
+    parameter int STEP_W = RD_W + 18
 ) (
     input logic clk,
 
-    // Parent father term, cycle 1
-    input logic [C_W-1:0] enum_e1_c,
+    // Father term and slot mode
+    input logic [ C_W-1:0] enum_e0_c,
+    input logic [     2:0] enum_e0_bits,
+    input logic [SH_W-1:0] enum_e0_shift,
+    input logic            enum_e0_zf,
 
-    // Parent validity and mode, cycle 2
-    input logic                       enum_in_valid,
-    input logic [     2:0]            enum_in_bits,
-    input logic [ K_W-1:0]            enum_in_k,
-    input logic [SH_W-1:0]            enum_in_shift,
-    input logic [NODD-1:0][MUL_W-1:0] enum_in_mult,
+    // Shared multiples of the diagonal
+    input logic [      6:0][ MUL_W-1:0] enum_e0_thr,
+    input logic [ NODD-1:0][ MUL_W-1:0] enum_e1_mult,
+    input logic [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
 
-    // Parent PED and pass-through flag, cycle 6
+    // Parent
     input logic             enum_e6_valid,
+    input logic [  K_W-1:0] enum_e6_k,
     input logic [PED_W-1:0] enum_e6_ped,
     input logic             enum_e6_bypass,
 
-    // Slice, cycle 3, mirrored so that the first child is positive
-    output logic [  5:0] enum_out_count,
-    output logic [C_W:0] enum_out_mag,
-
-    // Children in Schnorr-Euchner order, cycle 7
-    output logic [K_MAX-1:0][LVL_W-1:0] enum_out_level,
-    output logic [K_MAX-1:0]            enum_out_ok,
-    output logic [K_MAX-1:0][PED_W-1:0] enum_out_inc,
-    output logic [K_MAX-1:0][KEY_W-1:0] enum_out_key
+    // Child keys in Schnorr-Euchner order, penalties and the slice
+    output logic [   LANES-1:0][KEY_W-1:0] enum_out_key,
+    output logic [BITS_MAX-1:0][PED_W-1:0] enum_out_pen,
+    output logic [         6:0]            enum_out_slice
 );
 
-  localparam int NMUL = 2 * NODD;
-  localparam int ABS_W = MUL_W;
-  localparam int DIFF_W = MUL_W + 2;
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  // A lane sum holds |e| shifted left by 13 - t, so m always sits at bits
+  // 28:13. PED shifts reach 27, so t never exceeds 13.
+  localparam int T_MAX = 13;
+  localparam int LEFT_W = $clog2(T_MAX + 1);
+  localparam int FOLD_W = C_W - 1;
+  localparam int SUM_W = STEP_W + 1;
   localparam int M_W16 = 16;
   localparam int SQ_W = 2 * M_W16;
-
-  // An invalid key is all ones, so every list stays sorted over its whole key
+  localparam int SQ_SHIFT = 12;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
   // ---------------------------------------------------------------------------
-  // Thresholds m r for m = 1..63, from the odd multiples by shifting
+  // Lane steps
   // ---------------------------------------------------------------------------
+  // Lane k of a K-best layer steps ceil(k/2) to k level pairs away from the
+  // first child. Flip lane 1 + j of a zero-forcing layer steps at most
+  // 2^(BITS_MAX-1-j) pairs, and lane 1 also takes r for the sign flip.
+  function automatic logic [NSTEP-1:0] allowed_steps(input int lane);
+    logic [NSTEP-1:0] mask;
+    mask = '0;
+    if (lane >= 1 && lane < K_MAX) begin
+      for (int p = (lane + 1) / 2; p <= lane; p++) mask[p] = 1'b1;
+    end
+    if (lane == 1) mask[0] = 1'b1;
+    if (lane >= 2 && lane <= BITS_MAX) begin
+      for (int p = 1; p <= (1 << (BITS_MAX - lane)); p++) mask[p] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Number of ones in a monotone hit vector
+  function automatic logic [2:0] thermometer_count(input logic [6:0] hit);
+    return {
+      hit[3],
+      hit[1] & ~hit[3] | hit[5],
+      hit[0] & ~hit[1] | hit[2] & ~hit[3] | hit[4] & ~hit[5] | hit[6]
+    };
+  endfunction
+
+  // Multiple m r from the odd multiples by shifting
   function automatic logic [MUL_W-1:0] multiple(input logic [NODD-1:0][MUL_W-1:0] table_in,
                                                 input int m);
     int odd;
@@ -58,254 +89,349 @@ module dmd_kenum
       odd   = odd / 2;
       shift = shift + 1;
     end
-    multiple = table_in[(odd-1)/2] << shift;
+    return table_in[(odd-1)/2] << shift;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Child table: mirrored level of rank k for each bit count and slice count
-  // ---------------------------------------------------------------------------
-  // Count n of thresholds below |c| gives the first level 2 (n >> 1) + 1, and
-  // an odd n means the second child lies further out. Ranks past the level
-  // count repeat the first level.
-  function automatic int child_level(input int bits, input int n, input int k);
-    int levels;
-    int first;
-    int outward;
-    int inward;
-    int first_side;
-    int second_side;
-    int shorter;
-    int step;
-    bit on_first;
-    bit goes_out;
-    levels      = 1 << bits;
-    first       = 2 * (n / 2) + 1;
-    outward     = levels / 2 - 1 - n / 2;
-    inward      = levels / 2 + n / 2;
-    first_side  = (n % 2 == 1) ? outward : inward;
-    second_side = (n % 2 == 1) ? inward : outward;
-    shorter     = (first_side < second_side) ? first_side : second_side;
-    if (k <= 2 * shorter) begin
-      step     = (k + 1) / 2;
-      on_first = (k % 2) == 1;
-    end else begin
-      step     = k - shorter;
-      on_first = first_side > second_side;
+  // ===========================================================================
+  // Cycle 0: fold c, first slice step
+  // ===========================================================================
+  logic [FOLD_W-1:0] folded;
+  logic [   C_W-1:0] magnitude;
+  logic [       6:0] levels_e0;
+  logic [       6:0] coarse_hit;
+  logic [       2:0] coarse;
+
+  // The fold of a negative c is -c - 1, which slices like c and mirrors it
+  assign folded    = enum_e0_c[C_W-1] ? ~enum_e0_c[FOLD_W-1:0] : enum_e0_c[FOLD_W-1:0];
+  assign magnitude = enum_e0_c[C_W-1] ? -enum_e0_c : enum_e0_c;
+  assign levels_e0 = 7'd1 << enum_e0_bits;
+
+  always_comb begin
+    for (int i = 0; i < 7; i++) begin
+      coarse_hit[i] = (MUL_W'(folded) >= enum_e0_thr[i]) && (7'(8 * (i + 1)) < levels_e0);
     end
-    goes_out = on_first ? (n % 2 == 1) : (n % 2 == 0);
-    if (k == 0 || k >= levels || n >= levels) return first;
-    return goes_out ? first + 2 * step : first - 2 * step;
-  endfunction
+  end
 
-  // One table row per rank and slice count, one entry per bit count: the
-  // multiple index as a one-hot select, and the sign above the level
-  typedef logic [BITS_MAX:0][NODD-1:0] row_select_t;
-  typedef logic [BITS_MAX:0][LVL_W:0] row_level_t;
+  // The hits are monotone, so their count is read from the edge
+  assign coarse = thermometer_count(coarse_hit);
 
-  function automatic row_select_t build_select(input int n, input int k);
-    row_select_t row;
-    row = '0;
-    for (int bits = 1; bits <= BITS_MAX; bits++) begin
-      int level;
-      level = child_level(bits, n, k);
-      row[bits][((level<0)?-level : level)/2] = 1'b1;
+  logic [FOLD_W-1:0] folded_e1_q;
+  logic [   C_W-1:0] magnitude_e1_q;
+  logic              sign_e1_q;
+  logic [       2:0] bits_e1_q;
+  logic              zf_e1_q;
+  logic              odd_e1_q;
+  logic [LEFT_W-1:0] scale_e1_q;
+
+  always_ff @(posedge clk) begin
+    folded_e1_q    <= folded;
+    magnitude_e1_q <= magnitude;
+    sign_e1_q      <= enum_e0_c[C_W-1];
+    bits_e1_q      <= enum_e0_bits;
+    zf_e1_q        <= enum_e0_zf;
+    odd_e1_q       <= enum_e0_shift[0];
+    scale_e1_q     <= LEFT_W'(T_MAX) - LEFT_W'(enum_e0_shift >> 1);
+  end
+
+  // ===========================================================================
+  // Cycle 1: second slice step
+  // ===========================================================================
+  logic [6:0] fine_hit;
+  logic [2:0] fine;
+  logic [MUL_W-1:0] fine_thr[7];
+
+  // Each threshold's 8-to-1 select takes its own copy of the coarse count,
+  // kept apart because one copy would load 210 select bits.
+  logic [2:0] coarse_copy[8];
+
+  for (genvar l = 0; l < 8; l++) begin : g_coarse
+    (* keep *) logic [2:0] coarse_e1_q;
+
+    always_ff @(posedge clk) coarse_e1_q <= coarse;
+
+    assign coarse_copy[l] = coarse_e1_q;
+  end
+
+  always_comb begin
+    for (int l = 0; l < 7; l++) begin
+      fine_thr[l] = '0;
+      for (int h = 0; h < 8; h++) begin
+        if (coarse_copy[l] == 3'(h)) fine_thr[l] = multiple(enum_e1_mult, 8 * h + l + 1);
+      end
     end
-    return row;
-  endfunction
+  end
 
-  function automatic row_level_t build_level(input int n, input int k);
-    row_level_t row;
-    row = '0;
-    for (int bits = 1; bits <= BITS_MAX; bits++) begin
-      int level;
-      level     = child_level(bits, n, k);
-      row[bits] = {level < 0, LVL_W'(level)};
+  logic [6:0] levels_e1;
+
+  assign levels_e1 = 7'd1 << bits_e1_q;
+
+  always_comb begin
+    for (int l = 0; l < 7; l++) begin
+      fine_hit[l] = (MUL_W'(folded_e1_q) >= fine_thr[l]) && (7'(l + 1) < levels_e1 || levels_e1 > 7'd8);
     end
-    return row;
-  endfunction
+  end
 
-  // ---------------------------------------------------------------------------
-  // Cycle 2: comparisons of |c| with m r, children and their multiples
-  // ---------------------------------------------------------------------------
+  assign fine = thermometer_count(fine_hit);
+
+  // The first child is 2 floor(n/2) + 1, whose multiple is one of the odd
+  // thresholds of the second step. That multiple never exceeds |c| + r, so
+  // its top bits are dropped.
+  logic [      3:0] first_select;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MUL_W-1:0] first_multiple;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign first_select = {
+    fine_hit[5], fine_hit[3] & ~fine_hit[5], fine_hit[1] & ~fine_hit[3], ~fine_hit[1]
+  };
+
+  always_comb begin
+    first_multiple = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (first_select[i]) first_multiple = first_multiple | fine_thr[2*i];
+    end
+  end
+
+  logic [      5:0] count_e2_q;
+  logic [SUM_W-1:0] first_e2_q;
+  logic [SUM_W-1:0] magnitude_e2_q;
   logic             sign_e2_q;
-  logic [  C_W-2:0] folded_e2_q;
-  logic [    C_W:0] mag_e2_q;
-  logic [   NMUL:0] therm;
-  logic [ NMUL-1:0] edge_at;
-  logic [      5:0] count;
-  logic [      6:0] levels;
-  logic [K_MAX-1:0] child_ok;
+  logic [      2:0] bits_e2_q;
+  logic             zf_e2_q;
+  logic             odd_e2_q;
 
-  // Cycle 1: fold the father term
   always_ff @(posedge clk) begin
-    sign_e2_q   <= enum_e1_c[C_W-1];
-    folded_e2_q <= enum_e1_c[C_W-1] ? ~enum_e1_c[C_W-2:0] : enum_e1_c[C_W-2:0];
-    mag_e2_q    <= enum_e1_c[C_W-1] ? (C_W + 1)'(-$signed(enum_e1_c)) : (C_W + 1)'(enum_e1_c);
+    count_e2_q     <= {coarse_copy[7], fine};
+    first_e2_q     <= SUM_W'(first_multiple[C_W-1:0]) << scale_e1_q;
+    magnitude_e2_q <= SUM_W'(magnitude_e1_q) << scale_e1_q;
+    sign_e2_q      <= sign_e1_q;
+    bits_e2_q      <= bits_e1_q;
+    zf_e2_q        <= zf_e1_q;
+    odd_e2_q       <= odd_e1_q;
   end
 
-  assign levels = 7'd1 << enum_in_bits;
+  // ===========================================================================
+  // Cycle 2: distance of the first child, lane steps
+  // ===========================================================================
+  logic signed [SUM_W-1:0] distance_e3_q;
+  logic signed [SUM_W-1:0] negated_e3_q;
+  logic signed [SUM_W-1:0] magnitude_e3_q;
 
-  always_comb begin
-    therm[0]    = 1'b1;
-    therm[NMUL] = 1'b0;
-    for (int m = 1; m < NMUL; m++) begin
-      therm[m] = (MUL_W'(folded_e2_q) >= multiple(enum_in_mult, m)) && (7'(m) < levels);
-    end
+  always_ff @(posedge clk) begin
+    distance_e3_q  <= $signed(magnitude_e2_q) - $signed(first_e2_q);
+    negated_e3_q   <= $signed(first_e2_q) - $signed(magnitude_e2_q);
+    magnitude_e3_q <= magnitude_e2_q;
   end
 
-  // The thermometer is monotone, so its one edge encodes the count
-  always_comb begin
-    count = '0;
-    for (int m = 0; m < NMUL; m++) begin
-      edge_at[m] = therm[m] && !therm[m+1];
-      if (edge_at[m]) count = count | 6'(m);
+  // Flip steps of label bits 1 and up
+  logic [BITS_MAX-1:1]            flip_up;
+  logic [BITS_MAX-1:1][      4:0] flip_step;
+  logic [  BITS_MAX:0][PED_W-1:0] lane_inc;
+  logic [         2:0]            bits_e6_q;
+
+  dmd_zfl u_zfl (
+      .clk         (clk),
+      .zfl_in_bits (bits_e2_q),
+      .zfl_in_half (count_e2_q[5:1]),
+      .zfl_out_up  (flip_up),
+      .zfl_out_step(flip_step),
+      .zfl_inc_bits(bits_e6_q),
+      .zfl_in_inc  (lane_inc),
+      .zfl_out_pen (enum_out_pen)
+  );
+
+  // Levels above the first child in the mirrored axis
+  logic [4:0] above;
+
+  assign above = ~count_e2_q[5:1] & 5'((6'd1 << (bits_e2_q - 3'd1)) - 6'd1);
+
+  // ===========================================================================
+  // Cycles 2 and 3: lane distances
+  // ===========================================================================
+  logic [LANES-1:0][M_W16-1:0] lane_m_e4_q;
+  logic [LANES-1:0]            lane_over_e4_q;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    localparam logic [NSTEP-1:0] ALLOWED = allowed_steps(k);
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits below m only carry into it, and a valid lane's sum is never negative.
+    logic signed [SUM_W-1:0] lane_sum;
+    // verilator lint_on UNUSEDSIGNAL
+
+    if (k == 0) begin : g_first
+      // Lane 0 is the first child itself, on whichever side c lies
+      assign lane_sum = distance_e3_q[SUM_W-1] ? negated_e3_q : distance_e3_q;
+    end else begin : g_other
+      logic [4:0] step;
+      logic       up;
+      logic       use_magnitude;
+      logic [4:0] flip_lane_step;
+      logic       flip_lane_up;
+
+      // Lane 1 flips the sign bit through r and |c|, lanes 2 up the others
+      if (k >= 2 && k <= BITS_MAX) begin : g_flip
+        assign flip_lane_step = flip_step[k-1];
+        assign flip_lane_up   = flip_up[k-1];
+      end else begin : g_no_flip
+        assign flip_lane_step = '0;
+        assign flip_lane_up   = 1'b0;
+      end
+
+      // Step and side of the lane's level
+      always_comb begin
+        logic [4:0] outer;
+        outer         = 5'((k + 1) / 2);
+        use_magnitude = 1'b0;
+        if (above >= outer) begin
+          step = outer;
+          up   = (k % 2 == 1) == count_e2_q[0];
+        end else begin
+          step = 5'(k) - above;
+          up   = 1'b0;
+        end
+        if (zf_e2_q) begin
+          step          = flip_lane_step;
+          up            = flip_lane_up;
+          use_magnitude = k == 1;
+        end
+      end
+
+      // A level above c is 2 p r - delta away, one below it delta + 2 p r
+      logic        [STEP_W-1:0] step_value;
+      logic        [STEP_W-1:0] step_e3_q;
+      logic                     up_e3_q;
+      logic                     magnitude_sel_e3_q;
+      logic signed [ SUM_W-1:0] operand;
+
+      always_comb begin
+        step_value = '0;
+        for (int p = 0; p < NSTEP; p++) begin
+          if (ALLOWED[p] && step == 5'(p)) step_value = step_value | enum_e2_step[p];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        step_e3_q          <= step_value;
+        up_e3_q            <= up;
+        magnitude_sel_e3_q <= use_magnitude;
+      end
+
+      always_comb begin
+        if (magnitude_sel_e3_q) operand = magnitude_e3_q;
+        else if (up_e3_q) operand = negated_e3_q;
+        else operand = distance_e3_q;
+      end
+
+      assign lane_sum = $signed({1'b0, step_e3_q}) + operand;
     end
-  end
 
-  always_comb begin
-    for (int k = 0; k < K_MAX; k++) begin
-      child_ok[k] = enum_in_valid && (7'(k) < levels) && (K_W'(k) < enum_in_k);
-    end
-  end
-
-  logic        [MUL_W-1:0] product_e3_q  [K_MAX];
-  logic        [K_MAX-1:0] negative_e3_q;
-  logic signed [LVL_W-1:0] level_e3_q    [K_MAX];
-  logic        [K_MAX-1:0] ok_e3_q;
-  logic                    sign_e3_q;
-  logic        [    C_W:0] mag_e3_q;
-  logic        [      5:0] count_e3_q;
-  logic        [ SH_W-1:0] shift_e3_q;
-
-  // The edge of the thermometer picks one table row per child; the row's
-  // entry for the bit count is chosen beside the comparisons
-  for (genvar k = 0; k < K_MAX; k++) begin : g_child
-    logic [NMUL-1:0][NODD-1:0] select_at;
-    logic [NMUL-1:0][ LVL_W:0] level_at;
-
-    for (genvar n = 0; n < NMUL; n++) begin : g_count
-      localparam row_select_t SELECT = build_select(n, k);
-      localparam row_level_t LEVEL = build_level(n, k);
-
-      assign select_at[n] = edge_at[n] ? SELECT[enum_in_bits] : '0;
-      assign level_at[n]  = edge_at[n] ? LEVEL[enum_in_bits] : '0;
-    end
-
+    // m and its overflow, clamped in front of the square
     always_ff @(posedge clk) begin
-      logic [ NODD-1:0] select;
-      logic [  LVL_W:0] level;
-      logic [MUL_W-1:0] product;
-      select = '0;
-      level  = '0;
-      for (int n = 0; n < NMUL; n++) begin
-        select = select | select_at[n];
-        level  = level | level_at[n];
-      end
-      product = '0;
-      for (int o = 0; o < NODD; o++) begin
-        if (select[o]) product = product | enum_in_mult[o];
-      end
-      product_e3_q[k]  <= product;
-      level_e3_q[k]    <= level[LVL_W-1:0];
-      negative_e3_q[k] <= level[LVL_W];
+      lane_m_e4_q[k]    <= lane_sum[T_MAX+M_W16-1:T_MAX];
+      lane_over_e4_q[k] <= |lane_sum[SUM_W-2:T_MAX+M_W16];
     end
   end
 
-  always_ff @(posedge clk) begin
-    ok_e3_q    <= child_ok;
-    sign_e3_q  <= sign_e2_q;
-    mag_e3_q   <= mag_e2_q;
-    count_e3_q <= count;
-    shift_e3_q <= enum_in_shift;
-  end
+  // ===========================================================================
+  // Cycles 4 and 5: clamp and square
+  // ===========================================================================
+  logic [LANES-1:0][SQ_W-1:0] lane_square_e6;
 
-  assign enum_out_count = count_e3_q;
-  assign enum_out_mag   = mag_e3_q;
-
-  // ---------------------------------------------------------------------------
-  // Cycle 3: exact |c - r a| of every child, scaled
-  // ---------------------------------------------------------------------------
-  logic [ABS_W-1:0] abs_e4_q       [K_MAX];
-  logic [LVL_W-1:0] level_e4_q     [K_MAX];
-  logic [K_MAX-1:0] ok_e4_q;
-  logic             odd_shift_e4_q;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < K_MAX; k++) begin
-      logic signed [DIFF_W-1:0] below;
-      // verilator lint_off UNUSEDSIGNAL
-      // The far side is at most r, so its top bits are never needed.
-      logic signed [DIFF_W-1:0] above;
-      // verilator lint_on UNUSEDSIGNAL
-      logic        [ ABS_W-1:0] distance;
-      // A child below zero is always further than c, so one sum serves it
-      below = DIFF_W'(mag_e3_q) - DIFF_W'(product_e3_q[k]);
-      above = DIFF_W'(product_e3_q[k]) - DIFF_W'(mag_e3_q);
-      if (negative_e3_q[k]) distance = ABS_W'(DIFF_W'(mag_e3_q) + DIFF_W'(product_e3_q[k]));
-      else if (below[DIFF_W-1]) distance = ABS_W'(above);
-      else distance = ABS_W'(below);
-      abs_e4_q[k]   <= distance >> (shift_e3_q >> 1);
-      level_e4_q[k] <= sign_e3_q ? -level_e3_q[k] : level_e3_q[k];
-    end
-    ok_e4_q        <= ok_e3_q;
-    odd_shift_e4_q <= shift_e3_q[0];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Cycles 4 and 5: scale and square
-  // ---------------------------------------------------------------------------
-  logic [ SQ_W-1:0] square_e6      [K_MAX];
-  logic [LVL_W-1:0] level_e5_q     [K_MAX];
-  logic [LVL_W-1:0] level_e6_q     [K_MAX];
-  logic [K_MAX-1:0] ok_e5_q;
-  logic [K_MAX-1:0] ok_e6_q;
-  logic             odd_shift_e5_q;
-  logic             odd_shift_e6_q;
-
-  for (genvar k = 0; k < K_MAX; k++) begin : g_square
+  for (genvar k = 0; k < LANES; k++) begin : g_square
     logic [M_W16-1:0] clamped;
 
-    assign clamped = (|abs_e4_q[k][ABS_W-1:M_W16]) ? {M_W16{1'b1}} : abs_e4_q[k][M_W16-1:0];
+    assign clamped = lane_over_e4_q[k] ? {M_W16{1'b1}} : lane_m_e4_q[k];
 
     dmd_sqr #(
         .IN_W(M_W16)
     ) u_sqr (
         .clk       (clk),
         .sqr_in_m  (clamped),
-        .sqr_out_sq(square_e6[k])
+        .sqr_out_sq(lane_square_e6[k])
     );
   end
 
+  // ---------------------------------------------------------------------------
+  // Mode and slice alongside
+  // ---------------------------------------------------------------------------
+  logic [6:0] slice_e3_q;
+  logic [6:0] slice_e4_q;
+  logic [6:0] slice_e5_q;
+  logic [6:0] slice_e6_q;
+  logic [2:0] bits_e3_q;
+  logic [2:0] bits_e4_q;
+  logic [2:0] bits_e5_q;
+  logic       zf_e3_q;
+  logic       zf_e4_q;
+  logic       zf_e5_q;
+  logic       zf_e6_q;
+  logic       odd_e3_q;
+  logic       odd_e4_q;
+  logic       odd_e5_q;
+
   always_ff @(posedge clk) begin
-    level_e5_q <= level_e4_q;
-    level_e6_q <= level_e5_q;
-    ok_e5_q    <= ok_e4_q;
-    ok_e6_q    <= ok_e5_q;
-    odd_shift_e5_q <= odd_shift_e4_q;
-    odd_shift_e6_q <= odd_shift_e5_q;
+    slice_e3_q <= {sign_e2_q, count_e2_q};
+    slice_e4_q <= slice_e3_q;
+    slice_e5_q <= slice_e4_q;
+    slice_e6_q <= slice_e5_q;
+    bits_e3_q  <= bits_e2_q;
+    bits_e4_q  <= bits_e3_q;
+    bits_e5_q  <= bits_e4_q;
+    bits_e6_q  <= bits_e5_q;
+    zf_e3_q    <= zf_e2_q;
+    zf_e4_q    <= zf_e3_q;
+    zf_e5_q    <= zf_e4_q;
+    zf_e6_q    <= zf_e5_q;
+    odd_e3_q   <= odd_e2_q;
+    odd_e4_q   <= odd_e3_q;
+    odd_e5_q   <= odd_e4_q;
   end
 
-  // ---------------------------------------------------------------------------
-  // Cycle 6: increment and child key
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // Cycle 6: increments, keys and penalties
+  // ===========================================================================
+  logic [6:0] levels_e6;
+
+  assign levels_e6 = 7'd1 << bits_e6_q;
+
+  // Each lane takes its own copy of the odd shift, kept apart because one
+  // copy would load every lane's square.
+  logic odd_copy[LANES];
+
+  for (genvar k = 0; k < LANES; k++) begin : g_odd
+    (* keep *) logic odd_e6_q;
+
+    always_ff @(posedge clk) odd_e6_q <= odd_e5_q;
+
+    assign odd_copy[k] = odd_e6_q;
+  end
+
+  logic [LANES-1:0][PED_W-1:0] inc;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [SQ_W-1:0] reduced;
+      reduced = lane_square_e6[k] >> (SQ_SHIFT + 32'(odd_copy[k]));
+      inc[k]  = (|reduced[SQ_W-1:PED_W]) ? PED_MAX : reduced[PED_W-1:0];
+    end
+  end
+
+  assign lane_inc = inc[BITS_MAX:0];
+
   always_ff @(posedge clk) begin
-    for (int k = 0; k < K_MAX; k++) begin
-      logic [ SQ_W-1:0] reduced;
-      logic [PED_W-1:0] inc;
-      logic [  PED_W:0] sum;
-      reduced = square_e6[k] >> (12 + 32'(odd_shift_e6_q));
-      inc = (|reduced[SQ_W-1:PED_W]) ? PED_MAX : reduced[PED_W-1:0];
-      sum = {1'b0, enum_e6_ped} + {1'b0, inc};
-      enum_out_level[k] <= level_e6_q[k];
-      enum_out_inc[k]   <= inc;
-      enum_out_ok[k]    <= ok_e6_q[k];
-      enum_out_key[k]   <= ok_e6_q[k] ? {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]} : KEY_NONE;
+    for (int k = 0; k < LANES; k++) begin
+      logic [PED_W:0] sum;
+      logic           ok;
+      sum = {1'b0, enum_e6_ped} + {1'b0, inc[k]};
+      ok  = enum_e6_valid && (7'(k) < levels_e6) && (32'(k) < 32'(enum_e6_k)) && (!zf_e6_q || k == 0);
       if (enum_e6_bypass) begin
-        enum_out_inc[k] <= '0;
-        enum_out_ok[k]  <= (k == 0);
         enum_out_key[k] <= (k == 0 && enum_e6_valid) ? {1'b0, enum_e6_ped} : KEY_NONE;
+      end else begin
+        enum_out_key[k] <= ok ? {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]} : KEY_NONE;
       end
     end
+    enum_out_slice <= slice_e6_q;
   end
 
 endmodule
