@@ -25,10 +25,10 @@ module dmd_kenum
     input logic [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
 
     // Parent
-    input logic             enum_e6_valid,
-    input logic [  K_W-1:0] enum_e6_k,
-    input logic [PED_W-1:0] enum_e6_ped,
-    input logic             enum_e6_bypass,
+    input logic             enum_e5_valid,
+    input logic [  K_W-1:0] enum_e5_k,
+    input logic [PED_W-1:0] enum_e5_ped,
+    input logic             enum_e5_bypass,
 
     // Child keys in Schnorr-Euchner order, penalties and the slice
     output logic [   LANES-1:0][KEY_W-1:0] enum_out_key,
@@ -395,6 +395,19 @@ module dmd_kenum
 
   assign levels_e6 = 7'd1 << bits_e6_q;
 
+  // The parent PED is registered here because it loads every lane's sum
+  logic             valid_e6_q;
+  logic [  K_W-1:0] k_e6_q;
+  logic [PED_W-1:0] ped_e6_q;
+  logic             bypass_e6_q;
+
+  always_ff @(posedge clk) begin
+    valid_e6_q  <= enum_e5_valid;
+    k_e6_q      <= enum_e5_k;
+    ped_e6_q    <= enum_e5_ped;
+    bypass_e6_q <= enum_e5_bypass;
+  end
+
   // Each lane takes its own copy of the odd shift, kept apart because one
   // copy would load every lane's square.
   logic odd_copy[LANES];
@@ -423,10 +436,10 @@ module dmd_kenum
     for (int k = 0; k < LANES; k++) begin
       logic [PED_W:0] sum;
       logic           ok;
-      sum = {1'b0, enum_e6_ped} + {1'b0, inc[k]};
-      ok  = enum_e6_valid && (7'(k) < levels_e6) && (32'(k) < 32'(enum_e6_k)) && (!zf_e6_q || k == 0);
-      if (enum_e6_bypass) begin
-        enum_out_key[k] <= (k == 0 && enum_e6_valid) ? {1'b0, enum_e6_ped} : KEY_NONE;
+      sum = {1'b0, ped_e6_q} + {1'b0, inc[k]};
+      ok  = valid_e6_q && (7'(k) < levels_e6) && (32'(k) < 32'(k_e6_q)) && (!zf_e6_q || k == 0);
+      if (bypass_e6_q) begin
+        enum_out_key[k] <= (k == 0 && valid_e6_q) ? {1'b0, ped_e6_q} : KEY_NONE;
       end else begin
         enum_out_key[k] <= ok ? {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]} : KEY_NONE;
       end

@@ -121,10 +121,10 @@ module tb_kenum;
       .enum_e0_thr   (thr),
       .enum_e1_mult  (mult),
       .enum_e2_step  (step),
-      .enum_e6_valid (enum_valid),
-      .enum_e6_k     (enum_k),
-      .enum_e6_ped   (enum_ped),
-      .enum_e6_bypass(enum_bypass),
+      .enum_e5_valid (enum_valid),
+      .enum_e5_k     (enum_k),
+      .enum_e5_ped   (enum_ped),
+      .enum_e5_bypass(enum_bypass),
       .enum_out_key  (out_key),
       .enum_out_pen  (out_pen),
       .enum_out_slice(out_slice)
@@ -176,7 +176,7 @@ module tb_kenum;
       enum_shift = SH_W'(cases[at].shift);
       enum_zf    = 1'(cases[at].zf);
     end
-    at = cycle - LEAD - 6;
+    at = cycle - LEAD - 5;
     if (in_range(at)) begin
       enum_valid  = 1'(cases[at].valid);
       enum_k      = K_W'(cases[at].k);
