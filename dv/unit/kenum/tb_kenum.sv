@@ -203,7 +203,7 @@ module tb_kenum;
                 "case %0d lane %0d: key %0d, expected %0d", at, i, out_key[i], cases[at].key[i]
             );
         end
-        if (!cases[at].bypass && cases[at].ok[i] != 0 && out_level[i] != LVL_W'(cases[at].level[i])) begin
+        if (cases[at].bypass == 0 && cases[at].ok[i] != 0 && out_level[i] != LVL_W'(cases[at].level[i])) begin
           errors++;
           if (errors < 20)
             $display(
@@ -217,7 +217,7 @@ module tb_kenum;
             );
         end
       end
-      if (cases[at].zf != 0 && !cases[at].bypass) begin
+      if (cases[at].zf != 0 && cases[at].bypass == 0) begin
         for (int j = 0; j < BITS_MAX; j++) begin
           if (out_pen[j] != PED_W'(cases[at].pen[j])) begin
             errors++;
