@@ -5,34 +5,18 @@
 module dmd_ked
   import dmd_pkg::*;
 #(
-    parameter int STAGE = 1,
-    parameter int NODD  = 32,
-    parameter int MUL_W = RO_W + 6
+    parameter int STAGE = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Slot at the stage input
     // verilator lint_off UNUSEDSIGNAL
-    // Tags, LLR fields and the terms of other positions only travel past.
+    // Only this position's terms and the fields of later readers are taken.
     input slot_meta_t           ked_in_meta,
     input lattice_t             ked_in_lat,
     input surv_t      [PAR-1:0] ked_in_surv,
-
-    // Lattice of the slot two cycles before its gather
-    input lattice_t ked_in_lat_coupling,
     // verilator lint_on UNUSEDSIGNAL
-
-    // Slice for the penalty units, cycle 3
-    output logic [ PAR-1:0][      1:0][      5:0] ked_zfl_count,
-    output logic [ PAR-1:0][      1:0][    C_W:0] ked_zfl_mag,
-    output logic [     2:0]                       ked_zfl_bits,
-    output logic [SH_W-1:0]                       ked_zfl_shift,
-    output logic [NODD-1:0][MUL_W-1:0]            ked_zfl_mult,
-    output logic [ PAR-1:0][      1:0][PED_W-1:0] ked_zfl_inc,
-
-    // Penalties of every parent, cycle 9
-    input logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] ked_in_pen,
 
     // Survivors and the penalties of this position
     output surv_t [PAR-1:0]                               ked_out_surv,
@@ -44,23 +28,29 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   localparam int POS = NSS_MAX - STAGE;
   localparam int NCPL = (POS > 0) ? POS : 1;
-  localparam int NGEN = 1 + 2 * POS;
+  localparam int NDONE = (STAGE > 1) ? STAGE - 1 : 1;
+  localparam int CPL_BASE = POS * (POS - 1) / 2;
+  localparam int NODD = 32;
+  localparam int MUL_W = RO_W + 6;
   localparam int CX_W = MUL_W + 2;
-  localparam int PTR_W = 1 + SRC_PAR_W;
+  localparam int NSTEP = 17;
+  localparam int STEP_W = RD_W + 18;
+  localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
+
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
+  localparam int T_FATHER = LAT_ENUM - 7;
+  localparam int T_PARENT = LAT_ENUM - 2;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
   localparam int T_UPDATE = T_IM + LAT_SEL;
+  localparam int T_FINAL = T_UPDATE + 1;
   localparam int LAT = T_UPDATE + LAT_UPDATE;
-  localparam int T_PEN = 9;
-  localparam int D_PEN = T_UPDATE - T_PEN;
 
   // Taps of the other slot of a two-slot vector, one cycle younger or older
   localparam bit TWO_SLOTS = SLOTS_MAX > 1;
   localparam int RE_NEXT = (TWO_SLOTS && LAT_RE > 0) ? LAT_RE - 1 : LAT_RE;
   localparam int IM_NEXT = (TWO_SLOTS && LAT_SEL > 1) ? LAT_SEL - 1 : LAT_SEL;
-  localparam int PEN_NEXT = (TWO_SLOTS && D_PEN > 0) ? D_PEN - 1 : D_PEN;
 
   typedef struct packed {
     logic            valid;
@@ -74,30 +64,58 @@ module dmd_ked
     logic            bypass;
   } ctl_t;
 
-  // Parent with both enumerated lists
+  // Fields of a parent that only the gather and the update read
   typedef struct packed {
-    surv_t                       rec;
-    logic [K_MAX-1:0][LVL_W-1:0] re_level;
-    logic [K_MAX-1:0][KEY_W-1:0] re_key;
-    logic [K_MAX-1:0][LVL_W-1:0] im_level;
-    logic [K_MAX-1:0]            im_ok;
-    logic [K_MAX-1:0][PED_W-1:0] im_inc;
+    cterm_t [NCPL-1:0][1:0]  c;
+    level_t [NDONE-1:0][1:0] sym;
+  } carry_t;
+
+  typedef struct packed {
+    logic valid;
+    ped_t ped;
+  } head_t;
+
+  // Parent after enumeration, as the gather reads it
+  typedef struct packed {
+    carry_t                              carry;
+    logic [6:0]                          re_slice;
+    logic [6:0]                          im_slice;
+    logic [K_MAX-1:0][KEY_W-1:0]         im_key;
+    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
   } parent_t;
 
-  // Re survivor, father terms of later positions held exact
+  // Re survivor on its way through the Im selection
   typedef struct packed {
-    surv_t                           rec;
-    logic [LVL_W-1:0]                re_level;
-    logic [PTR_W-1:0]                ptr;
-    logic [K_MAX-1:0][LVL_W-1:0]     im_level;
-    logic [K_MAX-1:0]                im_negative;
-    logic [K_MAX-1:0][4:0]           im_index;
-    logic [NCPL-1:0][1:0][CX_W-1:0]  cx;
-    logic                            re_negative;
-    logic [NCPL-1:0][1:0][MUL_W-1:0] term;
+    level_t [NDONE-1:0][1:0]             sym;
+    logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
+    level_t                              re_level;
+    logic [6:0]                          im_slice;
+    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
   } resurv_t;
 
-  typedef logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] pen_set_t;
+  // Survivor between the two update cycles
+  typedef struct packed {
+    logic                                valid;
+    ped_t                                ped;
+    level_t [NDONE-1:0][1:0]             sym;
+    level_t [1:0]                        own_sym;
+    logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
+    logic [4:0]                          im_index;
+    logic                                im_negative;
+    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
+  } upd_t;
+
+  function automatic logic [SRC_W-1:0] make_src(input logic slot, input logic [SRC_PAR_W-1:0] list,
+                                                input logic [SRC_RANK_W-1:0] rank);
+    make_src = {slot, list, rank};
+  endfunction
+
+  // Index of an odd level in the table of odd multiples
+  function automatic logic [4:0] level_index(input level_t level);
+    logic [LVL_W-1:0] magnitude;
+    magnitude   = level[LVL_W-1] ? -level : level;
+    level_index = 5'((magnitude - LVL_W'(1)) >> 1);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Layer kinds of this stage
@@ -109,6 +127,7 @@ module dmd_ked
   ctl_t ctl_gather;
   ctl_t ctl_im;
   ctl_t ctl_update;
+  ctl_t ctl_final;
   // verilator lint_on UNUSEDSIGNAL
   logic [MOD_W-1:0] mod_code;
   logic [M_W+1:0] zf_layers;
@@ -139,122 +158,167 @@ module dmd_ked
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Parent records along the enumeration
-  // ---------------------------------------------------------------------------
-  surv_t [PAR-1:0] rec_d[LAT_ENUM+1];
-
-  assign rec_d[0] = ked_in_surv;
-
-  for (genvar d = 1; d <= LAT_ENUM; d++) begin : g_rec
-    always_ff @(posedge clk) rec_d[d] <= rec_d[d-1];
-  end
+  assign ctl_gather = ctl_d[T_GATHER];
+  assign ctl_im     = ctl_d[T_IM];
+  assign ctl_update = ctl_d[T_UPDATE];
+  assign ctl_final  = ctl_d[T_FINAL];
 
   // ---------------------------------------------------------------------------
-  // Shared multiples: diagonal at the input, couplings before the gather
+  // Parent fields along the enumeration
   // ---------------------------------------------------------------------------
-  logic [NGEN-1:0][RO_W-1:0] gen_r;
-  logic [NGEN-1:0][NODD-1:0][MUL_W-1:0] gen_mult;
-  logic [NODD-1:0][MUL_W-1:0] diag_e3_q;
+  logic   [PAR-1:0][1:0][C_W-1:0] father_in;
+  logic   [PAR-1:0][1:0][C_W-1:0] father_e0;
+  head_t  [PAR-1:0]               head_in;
+  head_t  [PAR-1:0]               head_e5;
+  carry_t [PAR-1:0]               carry_in;
+  carry_t [PAR-1:0]               carry_e7;
 
   always_comb begin
-    gen_r[0] = RO_W'(ked_in_lat.rdiag[POS]);
-    for (int i = 0; i < POS; i++) begin
-      gen_r[1+2*i] = ked_in_lat_coupling.roff[POS*(POS-1)/2+i].re;
-      gen_r[2+2*i] = ked_in_lat_coupling.roff[POS*(POS-1)/2+i].im;
+    for (int j = 0; j < PAR; j++) begin
+      head_in[j].valid = ked_in_surv[j].valid;
+      head_in[j].ped   = ked_in_surv[j].ped;
+      carry_in[j]      = '0;
+      for (int i = 0; i < POS; i++) carry_in[j].c[i] = ked_in_surv[j].c[i];
+      for (int i = 0; i < STAGE - 1; i++) carry_in[j].sym[i] = ked_in_surv[j].sym[POS+1+i];
     end
   end
 
-  dmd_candgen #(
-      .NR   (NGEN),
-      .NODD (NODD),
-      .MUL_W(MUL_W)
-  ) u_candgen (
-      .clk         (clk),
-      .gen_in_r    (gen_r),
-      .gen_out_mult(gen_mult)
-  );
-
-  always_ff @(posedge clk) begin
-    diag_e3_q <= gen_mult[0];
+  always_comb begin
+    for (int j = 0; j < PAR; j++) father_in[j] = ked_in_surv[j].c[POS];
   end
 
+  dmd_delay #(
+      .WIDTH($bits(father_in)),
+      .DEPTH(T_FATHER)
+  ) u_father_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (father_in),
+      .delay_out_data(father_e0)
+  );
+
+  dmd_delay #(
+      .WIDTH($bits(head_in)),
+      .DEPTH(T_PARENT)
+  ) u_head_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (head_in),
+      .delay_out_data(head_e5)
+  );
+
+  dmd_delay #(
+      .WIDTH($bits(carry_in)),
+      .DEPTH(LAT_ENUM)
+  ) u_carry_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (carry_in),
+      .delay_out_data(carry_e7)
+  );
+
   // ---------------------------------------------------------------------------
-  // Enumeration, cycles 2 to 7
+  // Diagonal multiples, two cycles ahead of the slice
   // ---------------------------------------------------------------------------
+  logic [6:0][MUL_W-1:0] diag_thr;
+  logic [NODD-1:0][MUL_W-1:0] diag_mult;
+  logic [NSTEP-1:0][STEP_W-1:0] diag_step;
+
+  dmd_kmult u_kmult (
+      .clk           (clk),
+      .kmult_in_r    (ked_in_lat.rdiag[POS]),
+      .kmult_in_shift(ked_in_meta.dmode.ped_shift),
+      .kmult_e0_thr  (diag_thr),
+      .kmult_e1_mult (diag_mult),
+      .kmult_e2_step (diag_step)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Enumeration of every parent axis
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // Lanes past K_MAX only carry zero-forcing flips, which leave as penalties.
+  // The valid flag is for the checker's sorted-list property.
+  logic [PAR-1:0][1:0][LANES-1:0][KEY_W-1:0] enum_key;
+  logic enum_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] enum_pen;
+  logic [PAR-1:0][1:0][6:0] enum_slice;
   parent_t [PAR-1:0] parent_e7;
+  logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] re_key_e7;
+
+  assign enum_valid = ctl_d[LAT_ENUM].valid;
 
   for (genvar j = 0; j < PAR; j++) begin : g_parent
     for (genvar axis = 0; axis < 2; axis++) begin : g_axis
-      logic [K_MAX-1:0][LVL_W-1:0] level;
-      // verilator lint_off UNUSEDSIGNAL
-      // The Re axis keeps the keys, the Im axis the increments.
-      logic [K_MAX-1:0]            ok;
-      logic [K_MAX-1:0][PED_W-1:0] inc;
-      logic [K_MAX-1:0][KEY_W-1:0] key;
-      // verilator lint_on UNUSEDSIGNAL
-
-      dmd_kenum #(
-          .NODD (NODD),
-          .MUL_W(MUL_W)
-      ) u_kenum (
+      dmd_kenum u_kenum (
           .clk           (clk),
-          .enum_in_valid (rec_d[2][j].valid),
-          .enum_e1_c     (rec_d[1][j].c[POS][axis]),
-          .enum_in_bits  (ctl_d[2].bits),
-          .enum_in_k     (ctl_d[2].k),
-          .enum_in_shift (ctl_d[2].shift),
-          .enum_in_mult  (gen_mult[0]),
-          .enum_e6_valid (rec_d[6][j].valid),
-          .enum_e6_ped   ((axis == 0) ? rec_d[6][j].ped : '0),
-          .enum_e6_bypass(ctl_d[6].bypass),
-          .enum_out_count(ked_zfl_count[j][axis]),
-          .enum_out_mag  (ked_zfl_mag[j][axis]),
-          .enum_out_level(level),
-          .enum_out_ok   (ok),
-          .enum_out_inc  (inc),
-          .enum_out_key  (key)
+          .enum_e0_c     (father_e0[j][axis]),
+          .enum_e0_bits  (ctl_d[T_FATHER].bits),
+          .enum_e0_shift (ctl_d[T_FATHER].shift),
+          .enum_e0_zf    ((axis == 0) ? ctl_d[T_FATHER].re_zf : ctl_d[T_FATHER].im_zf),
+          .enum_e0_thr   (diag_thr),
+          .enum_e1_mult  (diag_mult),
+          .enum_e2_step  (diag_step),
+          .enum_e5_valid (head_e5[j].valid),
+          .enum_e5_k     (ctl_d[T_PARENT].k),
+          .enum_e5_ped   ((axis == 0) ? head_e5[j].ped : '0),
+          .enum_e5_bypass(ctl_d[T_PARENT].bypass),
+          .enum_out_key  (enum_key[j][axis]),
+          .enum_out_pen  (enum_pen[j][axis]),
+          .enum_out_slice(enum_slice[j][axis])
       );
+    end
 
-      assign ked_zfl_inc[j][axis] = inc[0];
-
-      if (axis == 0) begin : g_re
-        assign parent_e7[j].re_level = level;
-        assign parent_e7[j].re_key   = key;
-      end else begin : g_im
-        assign parent_e7[j].im_level = level;
-        assign parent_e7[j].im_ok    = ok;
-        assign parent_e7[j].im_inc   = inc;
+    always_comb begin
+      parent_e7[j].carry    = carry_e7[j];
+      parent_e7[j].re_slice = enum_slice[j][0];
+      parent_e7[j].im_slice = enum_slice[j][1];
+      parent_e7[j].pen      = enum_pen[j];
+      for (int r = 0; r < K_MAX; r++) begin
+        parent_e7[j].im_key[r] = enum_key[j][1][r];
+        re_key_e7[j][r]        = enum_key[j][0][r];
       end
     end
-    assign parent_e7[j].rec = rec_d[LAT_ENUM][j];
   end
 
-  assign ked_zfl_bits  = ctl_d[3].bits;
-  assign ked_zfl_shift = ctl_d[3].shift;
-  assign ked_zfl_mult  = diag_e3_q;
+  // ---------------------------------------------------------------------------
+  // Parents held across the Re selection
+  // ---------------------------------------------------------------------------
+  parent_t [PAR-1:0] parent_young;
+  parent_t [PAR-1:0] parent_own;
+  parent_t [PAR-1:0] parent_old;
+
+  dmd_delay #(
+      .WIDTH($bits(parent_e7)),
+      .DEPTH(RE_NEXT)
+  ) u_parent_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (parent_e7),
+      .delay_out_data(parent_young)
+  );
+
+  if (RE_NEXT < LAT_RE) begin : g_parent_own
+    always_ff @(posedge clk) parent_own <= parent_young;
+  end else begin : g_parent_same
+    assign parent_own = parent_young;
+  end
+
+  always_ff @(posedge clk) parent_old <= parent_own;
 
   // ---------------------------------------------------------------------------
   // Re selection
   // ---------------------------------------------------------------------------
-  parent_t [PAR-1:0] parent_d[LAT_RE+2];
   logic [PAR-1:0][KEY_W-1:0] re_key;
   logic [PAR-1:0][SRC_W-1:0] re_src;
 
-  assign parent_d[0] = parent_e7;
-  assign ctl_gather  = ctl_d[T_GATHER];
-
-  for (genvar d = 1; d < LAT_RE + 2; d++) begin : g_parent_delay
-    always_ff @(posedge clk) parent_d[d] <= parent_d[d-1];
-  end
-
-  function automatic logic [SRC_W-1:0] make_src(input logic slot, input logic [SRC_PAR_W-1:0] list,
-                                                input logic [SRC_RANK_W-1:0] rank);
-    make_src = {slot, list, rank};
-  endfunction
-
   if (STAGE == 1) begin : g_root
     // The root's own Re list is the survivor list; the second slot takes its tail
+    logic [K_MAX-1:0][KEY_W-1:0] root_key_q;
+
+    always_ff @(posedge clk) root_key_q <= re_key_e7[0];
+
     always_comb begin
       for (int n = 0; n < PAR; n++) begin
         int   rank;
@@ -263,16 +327,15 @@ module dmd_ked
         fits = rank < K_MAX;
         if (!fits) rank = 0;
         if (ctl_gather.re_zf || ctl_gather.bypass) begin
-          re_key[n] = parent_d[0][n].re_key[0];
+          re_key[n] = re_key_e7[n][0];
           re_src[n] = make_src(ctl_gather.second, SRC_PAR_W'(n), '0);
         end else begin
-          re_key[n] = fits ? parent_d[ctl_gather.second?1 : 0][0].re_key[rank] : KEY_NONE;
+          re_key[n] = !fits ? KEY_NONE : ctl_gather.second ? root_key_q[rank] : re_key_e7[0][rank];
           re_src[n] = make_src(1'b0, '0, SRC_RANK_W'(rank));
         end
       end
     end
   end else begin : g_re_sel
-    logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] sel_key;
     logic [PAR-1:0][KEY_W-1:0] sel_out_key;
     logic [PAR-1:0][SRC_W-1:0] sel_out_src;
     // verilator lint_off UNUSEDSIGNAL
@@ -280,10 +343,6 @@ module dmd_ked
     logic sel_out_two_slot;
     logic sel_out_second;
     // verilator lint_on UNUSEDSIGNAL
-
-    always_comb begin
-      for (int j = 0; j < PAR; j++) sel_key[j] = parent_e7[j].re_key;
-    end
 
     dmd_ksel u_ksel_re (
         .clk         (clk),
@@ -293,7 +352,7 @@ module dmd_ked
         .in_second   (ctl_d[LAT_ENUM].second),
         .in_zf       (ctl_d[LAT_ENUM].re_zf || ctl_d[LAT_ENUM].bypass),
         .in_k        (ctl_d[LAT_ENUM].k),
-        .in_key      (sel_key),
+        .in_key      (re_key_e7),
         .out_valid   (sel_out_valid),
         .out_two_slot(sel_out_two_slot),
         .out_second  (sel_out_second),
@@ -312,72 +371,124 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
-  // Coupling multiples of the slot, from its gather to its update
+  // Column of this position, for both coupling generators
   // ---------------------------------------------------------------------------
-  logic [NCPL-1:0][1:0][NODD-1:0][MUL_W-1:0] cpl_d[LAT_SEL+2];
+  localparam int CPL_ROWS = 2 * NCPL;
 
-  always_comb begin
-    cpl_d[0] = '0;
-    for (int i = 0; i < POS; i++) begin
-      cpl_d[0][i][0] = gen_mult[1+2*i];
-      cpl_d[0][i][1] = gen_mult[2+2*i];
+  logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] re_mult;
+  logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] im_mult;
+
+  if (POS > 0) begin : g_coupling
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_in;
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_re;
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_im;
+
+    always_comb begin
+      for (int i = 0; i < POS; i++) begin
+        column_in[2*i]   = ked_in_lat.roff[CPL_BASE+i].re;
+        column_in[2*i+1] = ked_in_lat.roff[CPL_BASE+i].im;
+      end
     end
-  end
 
-  for (genvar d = 1; d <= LAT_SEL + 1; d++) begin : g_cpl
-    always_ff @(posedge clk) cpl_d[d] <= cpl_d[d-1];
+    dmd_delay #(
+        .WIDTH($bits(column_in)),
+        .DEPTH(T_IM - 2)
+    ) u_column_re (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (column_in),
+        .delay_out_data(column_re)
+    );
+
+    dmd_delay #(
+        .WIDTH($bits(column_in)),
+        .DEPTH(T_FINAL - T_IM)
+    ) u_column_im (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (column_re),
+        .delay_out_data(column_im)
+    );
+
+    // Multiples for the Re term as the gather ends
+    dmd_candgen #(
+        .NR   (CPL_ROWS),
+        .NODD (NODD),
+        .MUL_W(MUL_W)
+    ) u_candgen_re (
+        .clk         (clk),
+        .gen_in_r    (column_re),
+        .gen_out_mult(re_mult)
+    );
+
+    // Regenerated for the Im term rather than held across the Im selection
+    dmd_candgen #(
+        .NR   (CPL_ROWS),
+        .NODD (NODD),
+        .MUL_W(MUL_W)
+    ) u_candgen_im (
+        .clk         (clk),
+        .gen_in_r    (column_im),
+        .gen_out_mult(im_mult)
+    );
+  end else begin : g_no_coupling
+    assign re_mult = '0;
+    assign im_mult = '0;
   end
 
   // ---------------------------------------------------------------------------
   // Im gather
   // ---------------------------------------------------------------------------
   parent_t [1:0][PAR-1:0] gather_slot;
+  parent_t [PAR-1:0] gather_parent;
+  level_t [PAR-1:0] gather_re_level;
   resurv_t [PAR-1:0] resurv_g_q;
+  logic [PAR-1:0][4:0] re_index_g_q;
+  logic [PAR-1:0] re_negative_g_q;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
-  assign gather_slot[0] = ctl_gather.second ? parent_d[LAT_RE+1] : parent_d[LAT_RE];
-  assign gather_slot[1] = ctl_gather.second ? parent_d[LAT_RE] : parent_d[RE_NEXT];
+  assign gather_slot[0] = ctl_gather.second ? parent_old : parent_own;
+  assign gather_slot[1] = ctl_gather.second ? parent_own : parent_young;
 
-  always_ff @(posedge clk) begin
-    for (int n = 0; n < PAR; n++) begin
-      logic slot;
-      int list;
-      int rank;
-      // verilator lint_off UNUSEDSIGNAL
-      parent_t parent;
-      // verilator lint_on UNUSEDSIGNAL
-      logic [PED_W:0] sum;
-      logic [LVL_W-1:0] re_level;
-      logic [4:0] re_index;
+  for (genvar n = 0; n < PAR; n++) begin : g_gather
+    logic slot;
+    int list;
+    logic [SRC_RANK_W-1:0] rank;
+
+    always_comb begin
       slot = re_src[n][SRC_W-1];
       list = int'(re_src[n][SRC_RANK_W+:SRC_PAR_W]);
-      rank = int'(re_src[n][SRC_RANK_W-1:0]);
+      rank = re_src[n][SRC_RANK_W-1:0];
       if (list >= PAR) list = 0;
-      if (rank >= K_MAX) rank = 0;
-      parent = gather_slot[slot][list];
-      resurv_g_q[n].rec      <= parent.rec;
-      resurv_g_q[n].re_level <= parent.re_level[rank];
-      resurv_g_q[n].ptr      <= {slot, SRC_PAR_W'(list)};
-      resurv_g_q[n].im_level <= parent.im_level;
-      for (int r = 0; r < K_MAX; r++) begin
-        logic [LVL_W-1:0] level;
-        level = parent.im_level[r];
-        resurv_g_q[n].im_negative[r] <= level[LVL_W-1];
-        resurv_g_q[n].im_index[r]    <= 5'(((level[LVL_W-1] ? -level : level) - LVL_W'(1)) >> 1);
-      end
-      re_level = parent.re_level[rank];
-      re_index = 5'(((re_level[LVL_W-1] ? -re_level : re_level) - LVL_W'(1)) >> 1);
-      resurv_g_q[n].re_negative <= re_level[LVL_W-1];
+      gather_parent[n] = gather_slot[slot][list];
+    end
+
+    dmd_klevel #(
+        .RANK_W(SRC_RANK_W)
+    ) u_klevel_re (
+        .klevel_in_bits  (ctl_gather.bits),
+        .klevel_in_slice (gather_parent[n].re_slice),
+        .klevel_in_rank  (rank),
+        .klevel_out_level(gather_re_level[n])
+    );
+
+    always_ff @(posedge clk) begin
+      resurv_g_q[n].sym      <= gather_parent[n].carry.sym;
+      resurv_g_q[n].re_level <= gather_re_level[n];
+      re_index_g_q[n]        <= level_index(gather_re_level[n]);
+      re_negative_g_q[n]     <= gather_re_level[n][LVL_W-1];
+      resurv_g_q[n].im_slice <= gather_parent[n].im_slice;
+      resurv_g_q[n].pen      <= gather_parent[n].pen;
       for (int i = 0; i < NCPL; i++) begin
-        resurv_g_q[n].cx[i][0]   <= CX_W'($signed(parent.rec.c[i][0]));
-        resurv_g_q[n].cx[i][1]   <= CX_W'($signed(parent.rec.c[i][1]));
-        resurv_g_q[n].term[i][0] <= cpl_d[0][i][0][re_index];
-        resurv_g_q[n].term[i][1] <= cpl_d[0][i][1][re_index];
+        for (int part = 0; part < 2; part++) begin
+          resurv_g_q[n].cx[i][part] <= CX_W'($signed(gather_parent[n].carry.c[i][part]));
+        end
       end
       for (int r = 0; r < K_MAX; r++) begin
-        sum = {1'b0, re_key[n][PED_W-1:0]} + {1'b0, parent.im_inc[r]};
-        im_key_g_q[n][r] <= (re_key[n][KEY_W-1] || !parent.im_ok[r]) ? KEY_NONE :
-            {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
+        logic [PED_W:0] sum;
+        sum = {1'b0, re_key[n][PED_W-1:0]} + {1'b0, gather_parent[n].im_key[r][PED_W-1:0]};
+        im_key_g_q[n][r] <= (re_key[n][KEY_W-1] || gather_parent[n].im_key[r][KEY_W-1]) ?
+            KEY_NONE : {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
       end
     end
   end
@@ -395,9 +506,6 @@ module dmd_ked
   logic im_sel_two_slot;
   logic im_sel_second;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign ctl_im     = ctl_d[T_IM];
-  assign ctl_update = ctl_d[T_UPDATE];
 
   dmd_ksel u_ksel_im (
       .clk         (clk),
@@ -423,21 +531,20 @@ module dmd_ked
     end
   end
 
-  resurv_t [PAR-1:0] resurv_d[LAT_SEL+2];
-
-  always_comb begin
-    resurv_d[0] = resurv_g_q;
-  end
+  resurv_t [PAR-1:0] resurv_sub_q;
+  resurv_t [PAR-1:0] resurv_young;
+  resurv_t [PAR-1:0] resurv_own;
+  resurv_t [PAR-1:0] resurv_old;
 
   always_ff @(posedge clk) begin
-    resurv_d[1] <= resurv_g_q;
+    resurv_sub_q <= resurv_g_q;
     if (!ctl_im.bypass) begin
       for (int n = 0; n < PAR; n++) begin
         for (int i = 0; i < POS; i++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [CX_W-1:0] term;
-            term = CX_W'($signed(resurv_g_q[n].term[i][part]));
-            resurv_d[1][n].cx[i][part] <= resurv_g_q[n].re_negative ?
+            term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
+            resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
                 resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
           end
         end
@@ -445,32 +552,74 @@ module dmd_ked
     end
   end
 
-  for (genvar d = 2; d < LAT_SEL + 2; d++) begin : g_resurv
-    always_ff @(posedge clk) resurv_d[d] <= resurv_d[d-1];
+  dmd_delay #(
+      .WIDTH($bits(resurv_g_q)),
+      .DEPTH(IM_NEXT - 1)
+  ) u_resurv_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (resurv_sub_q),
+      .delay_out_data(resurv_young)
+  );
+
+  if (IM_NEXT < LAT_SEL) begin : g_resurv_own
+    always_ff @(posedge clk) resurv_own <= resurv_young;
+  end else begin : g_resurv_same
+    assign resurv_own = resurv_young;
   end
 
-  // ---------------------------------------------------------------------------
-  // Penalties of every parent, held until the update
-  // ---------------------------------------------------------------------------
-  pen_set_t pen_d[D_PEN+2];
-
-  assign pen_d[0] = ked_in_pen;
-
-  for (genvar d = 1; d < D_PEN + 2; d++) begin : g_pen
-    always_ff @(posedge clk) pen_d[d] <= pen_d[d-1];
-  end
+  always_ff @(posedge clk) resurv_old <= resurv_own;
 
   // ---------------------------------------------------------------------------
-  // Update
+  // Update, first cycle: survivor record and Im level
   // ---------------------------------------------------------------------------
   resurv_t [1:0][PAR-1:0] update_slot;
-  pen_set_t [1:0] pen_slot;
+  upd_t [PAR-1:0] upd_q;
 
-  assign update_slot[0] = ctl_update.second ? resurv_d[LAT_SEL+1] : resurv_d[LAT_SEL];
-  assign update_slot[1] = ctl_update.second ? resurv_d[LAT_SEL] : resurv_d[IM_NEXT];
-  assign pen_slot[0]    = ctl_update.second ? pen_d[D_PEN+1] : pen_d[D_PEN];
-  assign pen_slot[1]    = ctl_update.second ? pen_d[D_PEN] : pen_d[PEN_NEXT];
+  assign update_slot[0] = ctl_update.second ? resurv_old : resurv_own;
+  assign update_slot[1] = ctl_update.second ? resurv_own : resurv_young;
 
+  for (genvar n = 0; n < PAR; n++) begin : g_update
+    logic slot;
+    int list;
+    logic [SRC_RANK_W-1:0] rank;
+    resurv_t resurv;
+    level_t im_level;
+
+    always_comb begin
+      slot = im_src[n][SRC_W-1];
+      list = int'(im_src[n][SRC_RANK_W+:SRC_PAR_W]);
+      rank = im_src[n][SRC_RANK_W-1:0];
+      if (list >= PAR) list = 0;
+      resurv = update_slot[slot][list];
+    end
+
+    dmd_klevel #(
+        .RANK_W(SRC_RANK_W)
+    ) u_klevel_im (
+        .klevel_in_bits  (ctl_update.bits),
+        .klevel_in_slice (resurv.im_slice),
+        .klevel_in_rank  (rank),
+        .klevel_out_level(im_level)
+    );
+
+    always_ff @(posedge clk) begin
+      upd_q[n].valid       <= !im_key[n][KEY_W-1];
+      upd_q[n].ped         <= im_key[n][PED_W-1:0];
+      upd_q[n].sym         <= resurv.sym;
+      upd_q[n].own_sym[0]  <= ctl_update.bypass ? '0 : resurv.re_level;
+      upd_q[n].own_sym[1]  <= ctl_update.bypass ? '0 : im_level;
+      upd_q[n].cx          <= resurv.cx;
+      upd_q[n].im_index    <= level_index(im_level);
+      upd_q[n].im_negative <= im_level[LVL_W-1];
+      upd_q[n].pen[0]      <= ctl_update.re_zf ? resurv.pen[0] : '0;
+      upd_q[n].pen[1]      <= ctl_update.im_zf ? resurv.pen[1] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update, second cycle: Im interference
+  // ---------------------------------------------------------------------------
   // In range when the bits above the result all match its sign
   function automatic logic signed [C_W-1:0] saturate(input logic signed [CX_W-1:0] value);
     logic [CX_W-C_W:0] top;
@@ -481,49 +630,27 @@ module dmd_ked
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < PAR; n++) begin
-      logic slot;
-      int list;
-      int rank;
-      // verilator lint_off UNUSEDSIGNAL
-      // The Re term was removed before the update.
-      resurv_t resurv;
-      // verilator lint_on UNUSEDSIGNAL
-      logic [LVL_W-1:0] im_level;
       surv_t out;
-      logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
-      slot = im_src[n][SRC_W-1];
-      list = int'(im_src[n][SRC_RANK_W+:SRC_PAR_W]);
-      rank = int'(im_src[n][SRC_RANK_W-1:0]);
-      if (list >= PAR) list = 0;
-      if (rank >= K_MAX) rank = 0;
-      resurv   = update_slot[slot][list];
-      im_level = resurv.im_level[rank];
-      out      = resurv.rec;
-      if (!ctl_update.bypass) begin
-        out.valid       = !im_key[n][KEY_W-1];
-        out.ped         = im_key[n][PED_W-1:0];
-        out.sym[POS][0] = resurv.re_level;
-        out.sym[POS][1] = im_level;
-        for (int i = 0; i < POS; i++) begin
-          logic signed [CX_W-1:0] term_re;
-          logic signed [CX_W-1:0] term_im;
-          term_re = CX_W'($signed(cpl_d[LAT_SEL+1][i][0][resurv.im_index[rank]]));
-          term_im = CX_W'($signed(cpl_d[LAT_SEL+1][i][1][resurv.im_index[rank]]));
-          if (resurv.im_negative[rank]) begin
-            out.c[i][0] = saturate(resurv.cx[i][0] - term_im);
-            out.c[i][1] = saturate(resurv.cx[i][1] + term_re);
-          end else begin
-            out.c[i][0] = saturate(resurv.cx[i][0] + term_im);
-            out.c[i][1] = saturate(resurv.cx[i][1] - term_re);
-          end
+      out          = '0;
+      out.valid    = upd_q[n].valid;
+      out.ped      = upd_q[n].ped;
+      out.sym[POS] = upd_q[n].own_sym;
+      for (int i = 0; i < STAGE - 1; i++) out.sym[POS+1+i] = upd_q[n].sym[i];
+      for (int i = 0; i < POS; i++) begin
+        logic signed [CX_W-1:0] term_re;
+        logic signed [CX_W-1:0] term_im;
+        term_re = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
+        term_im = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
+        if (upd_q[n].im_negative) begin
+          out.c[i][0] = saturate(upd_q[n].cx[i][0] - term_im);
+          out.c[i][1] = saturate(upd_q[n].cx[i][1] + term_re);
+        end else begin
+          out.c[i][0] = saturate(upd_q[n].cx[i][0] + term_im);
+          out.c[i][1] = saturate(upd_q[n].cx[i][1] - term_re);
         end
       end
       ked_out_surv[n] <= out;
-
-      pen = pen_slot[resurv.ptr[PTR_W-1]][(int'(resurv.ptr[SRC_PAR_W-1:0]) < PAR) ?
-          int'(resurv.ptr[SRC_PAR_W-1:0]) : 0];
-      ked_out_pen[n][0] <= ctl_update.re_zf ? pen[0] : '0;
-      ked_out_pen[n][1] <= ctl_update.im_zf ? pen[1] : '0;
+      ked_out_pen[n]  <= upd_q[n].pen;
     end
   end
 

@@ -83,9 +83,9 @@ package dmd_pkg;
   localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
   localparam int LAT_VIN = 3;
   localparam int LAT_ROT = 4;
-  localparam int LAT_ENUM = 7;
+  localparam int LAT_ENUM = 9;
   localparam int LAT_GATHER = 1;
-  localparam int LAT_UPDATE = 1;
+  localparam int LAT_UPDATE = 2;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_LLR = 7;
@@ -238,6 +238,9 @@ package dmd_pkg;
 
   // Zero-forcing penalties of one survivor, [position][axis][label bit, MSB first]
   typedef ped_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] zfpen_t;
+
+  // Zero-forcing penalties of one stage, [survivor][axis][label bit]
+  typedef ped_t [PAR-1:0][1:0][BITS_MAX-1:0] pen_band_t;
 
   typedef struct packed {
     logic [NSS_MAX-1:0][LABEL_BITS-1:0]            hard;

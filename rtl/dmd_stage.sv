@@ -10,15 +10,17 @@ module dmd_stage
     input logic clk,
     input logic rst_n,
 
+    // verilator lint_off UNUSEDSIGNAL
+    // Tags, LLR fields and the permutation ride beside the stage chain.
     input slot_meta_t           stage_in_meta,
     input lattice_t             stage_in_lat,
     input surv_t      [PAR-1:0] stage_in_surv,
-    input zfpen_t     [PAR-1:0] stage_in_pen,
+    // verilator lint_on UNUSEDSIGNAL
 
-    output slot_meta_t           stage_out_meta,
-    output lattice_t             stage_out_lat,
-    output surv_t      [PAR-1:0] stage_out_surv,
-    output zfpen_t     [PAR-1:0] stage_out_pen
+    output slot_meta_t                                         stage_out_meta,
+    output lattice_t                                           stage_out_lat,
+    output surv_t      [PAR-1:0]                               stage_out_surv,
+    output logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] stage_out_pen
 );
 
   // ---------------------------------------------------------------------------
@@ -26,112 +28,111 @@ module dmd_stage
   // ---------------------------------------------------------------------------
   localparam int POS = NSS_MAX - STAGE;
   localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
-  localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
-  localparam int T_COUPLING = LAT_ENUM + LAT_RE - 2;
-  localparam int NODD = 32;
-  localparam int MUL_W = RO_W + 6;
 
   // ---------------------------------------------------------------------------
-  // Side band along the stage
+  // Slot fields along the stage
   // ---------------------------------------------------------------------------
-  logic                 valid_d[LAT+1];
-  slot_meta_t           meta_d [LAT+1];
-  lattice_t             lat_d  [LAT+1];
-  zfpen_t     [PAR-1:0] pen_d  [LAT+1];
+  typedef struct packed {
+    logic   two_slot;
+    logic   second;
+    dmode_t dmode;
+  } slot_t;
+
+  logic  [LAT:0] valid_d;
+  slot_t         slot_in;
+  slot_t         slot_out;
 
   assign valid_d[0] = stage_in_meta.valid;
-  assign meta_d[0]  = stage_in_meta;
-  assign lat_d[0]   = stage_in_lat;
-  assign pen_d[0]   = stage_in_pen;
 
-  for (genvar d = 1; d <= LAT; d++) begin : g_delay
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) valid_d[d] <= 1'b0;
-      else valid_d[d] <= valid_d[d-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d[LAT:1] <= '0;
+    else valid_d[LAT:1] <= valid_d[LAT-1:0];
+  end
+
+  assign slot_in = '{
+          two_slot: stage_in_meta.two_slot,
+          second: stage_in_meta.second,
+          dmode: stage_in_meta.dmode
+      };
+
+  dmd_delay #(
+      .WIDTH($bits(slot_t)),
+      .DEPTH(LAT)
+  ) u_slot_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (slot_in),
+      .delay_out_data(slot_out)
+  );
+
+  always_comb begin
+    stage_out_meta          = '0;
+    stage_out_meta.valid    = valid_d[LAT];
+    stage_out_meta.two_slot = slot_out.two_slot;
+    stage_out_meta.second   = slot_out.second;
+    stage_out_meta.dmode    = slot_out.dmode;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lattice of the positions still to come
+  // ---------------------------------------------------------------------------
+  if (POS > 0) begin : g_lattice
+    localparam int NROFF = POS * (POS - 1) / 2;
+    localparam int NROFF_A = (NROFF > 0) ? NROFF : 1;
+
+    typedef struct packed {
+      logic [POS-1:0][MOD_W-1:0] mods;
+      logic [POS-1:0][RD_W-1:0]  rdiag;
+      roff_t [NROFF_A-1:0]       roff;
+    } rest_t;
+
+    rest_t rest_in;
+    rest_t rest_out;
+
+    always_comb begin
+      rest_in = '0;
+      for (int p = 0; p < POS; p++) begin
+        rest_in.mods[p]  = stage_in_lat.mods[p];
+        rest_in.rdiag[p] = stage_in_lat.rdiag[p];
+      end
+      for (int i = 0; i < NROFF; i++) rest_in.roff[i] = stage_in_lat.roff[i];
     end
 
-    always_ff @(posedge clk) begin
-      meta_d[d] <= meta_d[d-1];
-      lat_d[d]  <= lat_d[d-1];
-      pen_d[d]  <= pen_d[d-1];
+    dmd_delay #(
+        .WIDTH($bits(rest_t)),
+        .DEPTH(LAT)
+    ) u_lattice_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (rest_in),
+        .delay_out_data(rest_out)
+    );
+
+    always_comb begin
+      stage_out_lat = '0;
+      for (int p = 0; p < POS; p++) begin
+        stage_out_lat.mods[p]  = rest_out.mods[p];
+        stage_out_lat.rdiag[p] = rest_out.rdiag[p];
+      end
+      for (int i = 0; i < NROFF; i++) stage_out_lat.roff[i] = rest_out.roff[i];
     end
+  end else begin : g_no_lattice
+    assign stage_out_lat = '0;
   end
 
   // ---------------------------------------------------------------------------
   // Enumeration, selections and update
   // ---------------------------------------------------------------------------
-  logic [PAR-1:0][1:0][5:0] zfl_count;
-  logic [PAR-1:0][1:0][C_W:0] zfl_mag;
-  logic [2:0] zfl_bits;
-  logic [SH_W-1:0] zfl_shift;
-  logic [NODD-1:0][MUL_W-1:0] zfl_mult;
-  logic [PAR-1:0][1:0][PED_W-1:0] zfl_inc;
-  logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] zfl_pen;
-  surv_t [PAR-1:0] ked_surv;
-  logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] ked_pen;
-
   dmd_ked #(
-      .STAGE(STAGE),
-      .NODD (NODD),
-      .MUL_W(MUL_W)
+      .STAGE(STAGE)
   ) u_ked (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ked_in_meta        (stage_in_meta),
-      .ked_in_lat         (stage_in_lat),
-      .ked_in_surv        (stage_in_surv),
-      .ked_in_lat_coupling(lat_d[T_COUPLING]),
-      .ked_zfl_count      (zfl_count),
-      .ked_zfl_mag        (zfl_mag),
-      .ked_zfl_bits       (zfl_bits),
-      .ked_zfl_shift      (zfl_shift),
-      .ked_zfl_mult       (zfl_mult),
-      .ked_zfl_inc        (zfl_inc),
-      .ked_in_pen         (zfl_pen),
-      .ked_out_surv       (ked_surv),
-      .ked_out_pen        (ked_pen)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ked_in_meta (stage_in_meta),
+      .ked_in_lat  (stage_in_lat),
+      .ked_in_surv (stage_in_surv),
+      .ked_out_surv(stage_out_surv),
+      .ked_out_pen (stage_out_pen)
   );
-
-  // ---------------------------------------------------------------------------
-  // Flip penalties of every parent axis
-  // ---------------------------------------------------------------------------
-  for (genvar j = 0; j < PAR; j++) begin : g_zfl_parent
-    for (genvar axis = 0; axis < 2; axis++) begin : g_zfl_axis
-      dmd_zfl #(
-          .NODD (NODD),
-          .MUL_W(MUL_W)
-      ) u_zfl (
-          .clk         (clk),
-          .zfl_in_count(zfl_count[j][axis]),
-          .zfl_in_mag  (zfl_mag[j][axis]),
-          .zfl_in_bits (zfl_bits),
-          .zfl_in_shift(zfl_shift),
-          .zfl_e3_mult (zfl_mult),
-          .zfl_e7_inc  (zfl_inc[j][axis]),
-          .zfl_out_pen (zfl_pen[j][axis])
-      );
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Outputs; a position beyond the slot's stream count passes through
-  // ---------------------------------------------------------------------------
-  logic active;
-
-  assign active = NSS_W'(STAGE) <= meta_d[LAT].dmode.nss;
-  always_comb begin
-    stage_out_meta       = meta_d[LAT];
-    stage_out_meta.valid = valid_d[LAT];
-  end
-
-  assign stage_out_lat  = lat_d[LAT];
-  assign stage_out_surv = ked_surv;
-
-  always_comb begin
-    stage_out_pen = pen_d[LAT];
-    if (active) begin
-      for (int n = 0; n < PAR; n++) stage_out_pen[n][POS] = ked_pen[n];
-    end
-  end
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/dmd_pkg.sv
 rtl/dmd_rst_sync.sv
 rtl/dmd_ram_1r1w.sv
+rtl/dmd_delay.sv
 rtl/dmd_merge.sv
 rtl/dmd_ksel.sv
 rtl/dmd_regs_n0.sv
@@ -19,9 +20,11 @@ rtl/dmd_vin.sv
 rtl/dmd_rot.sv
 rtl/dmd_sqr.sv
 rtl/dmd_candgen.sv
+rtl/dmd_kmult.sv
+rtl/dmd_klevel.sv
+rtl/dmd_zfl.sv
 rtl/dmd_kenum.sv
 rtl/dmd_ked.sv
-rtl/dmd_zfl.sv
 rtl/dmd_stage.sv
 rtl/dmd_llr.sv
 rtl/dmd_out.sv

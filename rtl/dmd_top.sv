@@ -105,9 +105,19 @@ module dmd_top
   entry_t                                vin_rot_entry;
 
   slot_meta_t  [ NSS_MAX:0]              stage_meta;
+  // verilator lint_off UNUSEDSIGNAL
+  // The last stage has shed every column.
   lattice_t    [ NSS_MAX:0]              stage_lat;
+  // verilator lint_on UNUSEDSIGNAL
   surv_t       [ NSS_MAX:0][    PAR-1:0] stage_surv;
-  zfpen_t      [ NSS_MAX:0][    PAR-1:0] stage_pen;
+  pen_band_t   [ NSS_MAX:1]              stage_pen;
+  // verilator lint_off UNUSEDSIGNAL
+  // Penalties are produced by the stages alone; the root's are all zero.
+  zfpen_t      [   PAR-1:0]              rot_pen;
+  // verilator lint_on UNUSEDSIGNAL
+  slot_meta_t                            llr_meta;
+  lattice_t                              llr_lat;
+  zfpen_t      [   PAR-1:0]              llr_pen;
 
   logic                                  llr_out_valid;
   llr_rec_t                              llr_out_rec;
@@ -279,7 +289,7 @@ module dmd_top
       .rot_stage_meta(stage_meta[0]),
       .rot_stage_lat (stage_lat[0]),
       .rot_stage_surv(stage_surv[0]),
-      .rot_stage_pen (stage_pen[0])
+      .rot_stage_pen (rot_pen)
   );
 
   // ---------------------------------------------------------------------------
@@ -294,7 +304,6 @@ module dmd_top
         .stage_in_meta (stage_meta[s-1]),
         .stage_in_lat  (stage_lat[s-1]),
         .stage_in_surv (stage_surv[s-1]),
-        .stage_in_pen  (stage_pen[s-1]),
         .stage_out_meta(stage_meta[s]),
         .stage_out_lat (stage_lat[s]),
         .stage_out_surv(stage_surv[s]),
@@ -303,15 +312,77 @@ module dmd_top
   end
 
   // ---------------------------------------------------------------------------
+  // Penalty bands, each held until the last stage is done
+  // ---------------------------------------------------------------------------
+  // Zero-forcing layers never reorder survivors, so a band written beside its
+  // stage's survivors still lines up with the final list.
+  for (genvar s = 1; s <= NSS_MAX; s++) begin : g_pen
+    pen_band_t band;
+
+    dmd_delay #(
+        .WIDTH($bits(pen_band_t)),
+        .DEPTH((NSS_MAX - s) * LAT_STAGE)
+    ) u_pen_delay (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .delay_in_data (stage_pen[s]),
+        .delay_out_data(band)
+    );
+
+    always_comb begin
+      for (int n = 0; n < PAR; n++) llr_pen[n][NSS_MAX-s] = band[n];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fields read only after detection, beside the stage chain
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    vtag_t                         tag;
+    lmode_t                        lmode;
+    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+  } side_t;
+
+  side_t side_in;
+  side_t side_out;
+
+  assign side_in = '{
+          tag: stage_meta[0].tag,
+          lmode: stage_meta[0].lmode,
+          perm: stage_lat[0].perm,
+          mods: stage_lat[0].mods
+      };
+
+  dmd_delay #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE)
+  ) u_side_delay (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .delay_in_data (side_in),
+      .delay_out_data(side_out)
+  );
+
+  always_comb begin
+    llr_meta       = stage_meta[NSS_MAX];
+    llr_meta.tag   = side_out.tag;
+    llr_meta.lmode = side_out.lmode;
+    llr_lat        = '0;
+    llr_lat.perm   = side_out.perm;
+    llr_lat.mods   = side_out.mods;
+  end
+
+  // ---------------------------------------------------------------------------
   // LLRs and output
   // ---------------------------------------------------------------------------
   dmd_llr u_llr (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .stage_llr_meta(stage_meta[NSS_MAX]),
-      .stage_llr_lat (stage_lat[NSS_MAX]),
+      .stage_llr_meta(llr_meta),
+      .stage_llr_lat (llr_lat),
       .stage_llr_surv(stage_surv[NSS_MAX]),
-      .stage_llr_pen (stage_pen[NSS_MAX]),
+      .stage_llr_pen (llr_pen),
       .llr_out_valid (llr_out_valid),
       .llr_out_rec   (llr_out_rec)
   );

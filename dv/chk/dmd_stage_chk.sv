@@ -9,20 +9,54 @@ module dmd_stage_chk
 #(
     parameter int STAGE = 1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input slot_meta_t           stage_in_meta,
-    input lattice_t             stage_in_lat,
-    input surv_t      [PAR-1:0] stage_in_surv,
-    input zfpen_t     [PAR-1:0] stage_in_pen,
-    input slot_meta_t           stage_out_meta,
-    input lattice_t             stage_out_lat,
-    input surv_t      [PAR-1:0] stage_out_surv,
-    input zfpen_t     [PAR-1:0] stage_out_pen
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input slot_meta_t                                         stage_in_meta,
+    input lattice_t                                           stage_in_lat,
+    input surv_t      [PAR-1:0]                               stage_in_surv,
+    input slot_meta_t                                         stage_out_meta,
+    input lattice_t                                           stage_out_lat,
+    input surv_t      [PAR-1:0]                               stage_out_surv,
+    input logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] stage_out_pen
 );
 
   localparam int POS = NSS_MAX - STAGE;
   localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
+  localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
+
+  // ---------------------------------------------------------------------------
+  // Fields that the stage carries
+  // ---------------------------------------------------------------------------
+  function automatic slot_meta_t kept_meta(input slot_meta_t meta);
+    kept_meta          = '0;
+    kept_meta.valid    = meta.valid;
+    kept_meta.two_slot = meta.two_slot;
+    kept_meta.second   = meta.second;
+    kept_meta.dmode    = meta.dmode;
+  endfunction
+
+  // Columns of the positions after this one
+  function automatic lattice_t kept_lat(input lattice_t lat);
+    kept_lat = '0;
+    for (int p = 0; p < POS; p++) begin
+      kept_lat.mods[p]  = lat.mods[p];
+      kept_lat.rdiag[p] = lat.rdiag[p];
+    end
+    for (int i = 0; i < POS * (POS - 1) / 2; i++) kept_lat.roff[i] = lat.roff[i];
+  endfunction
+
+  // Father terms of positions still to come, symbols of positions detected,
+  // and nothing of an invalid survivor
+  function automatic surv_t kept_surv(input surv_t rec, input int first_done);
+    kept_surv       = '0;
+    kept_surv.valid = rec.valid;
+    if (!rec.valid) return kept_surv;
+    kept_surv.ped = rec.ped;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if (p < POS) kept_surv.c[p] = rec.c[p];
+      if (p >= first_done) kept_surv.sym[p] = rec.sym[p];
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Input history
@@ -31,7 +65,6 @@ module dmd_stage_chk
   slot_meta_t [LAT-1:0]          hist_meta_q;
   lattice_t   [LAT-1:0]          hist_lat_q;
   surv_t      [LAT-1:0][PAR-1:0] hist_surv_q;
-  zfpen_t     [LAT-1:0][PAR-1:0] hist_pen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hist_valid_q <= '0;
@@ -42,7 +75,6 @@ module dmd_stage_chk
     hist_meta_q <= {hist_meta_q[LAT-2:0], stage_in_meta};
     hist_lat_q  <= {hist_lat_q[LAT-2:0], stage_in_lat};
     hist_surv_q <= {hist_surv_q[LAT-2:0], stage_in_surv};
-    hist_pen_q  <= {hist_pen_q[LAT-2:0], stage_in_pen};
   end
 
   // ---------------------------------------------------------------------------
@@ -53,6 +85,8 @@ module dmd_stage_chk
   logic       [              6:0] own_levels;
   logic       [          PAR-1:0] sym_ok;
   logic       [          PAR-1:0] pen_ok;
+  logic       [          PAR-1:0] shed_ok;
+  logic       [          PAR-1:0] pass_ok;
   logic       [$clog2(PAR+1)-1:0] valid_count;
   logic       [        MOD_W-1:0] own_mod;
 
@@ -75,9 +109,12 @@ module dmd_stage_chk
       pen_ok[n] = 1'b1;
       for (int axis = 0; axis < 2; axis++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          if ((7'd1 << j) >= own_levels && stage_out_pen[n][POS][axis][j] != '0) pen_ok[n] = 1'b0;
+          if ((7'd1 << j) >= own_levels && stage_out_pen[n][axis][j] != '0) pen_ok[n] = 1'b0;
         end
       end
+      shed_ok[n] = !stage_out_surv[n].valid ||
+          stage_out_surv[n] == kept_surv(stage_out_surv[n], POS);
+      pass_ok[n] = kept_surv(stage_out_surv[n], POS) == kept_surv(hist_surv_q[LAT-1][n], POS + 1);
       valid_count = valid_count + ($clog2(PAR + 1))'(stage_out_surv[n].valid);
     end
   end
@@ -90,22 +127,29 @@ module dmd_stage_chk
 
   out_meta_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || stage_out_meta == own_meta);
+      !stage_out_meta.valid || stage_out_meta == kept_meta(
+      own_meta
+  ));
 
   out_lat_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || stage_out_lat == hist_lat_q[LAT-1]);
+      !stage_out_meta.valid || stage_out_lat == kept_lat(
+      hist_lat_q[LAT-1]
+  ));
 
   // ---------------------------------------------------------------------------
   // Survivors
   // ---------------------------------------------------------------------------
+  out_fields_shed :
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_out_meta.valid || (&shed_ok));
+
   out_pass_surv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || own_active || stage_out_surv == hist_surv_q[LAT-1]);
+      !stage_out_meta.valid || own_active || (&pass_ok));
 
   out_pass_pen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || own_active || stage_out_pen == hist_pen_q[LAT-1]);
+      !stage_out_meta.valid || own_active || stage_out_pen == '0);
 
   out_symbols_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,6 +162,20 @@ module dmd_stage_chk
   out_at_most_k :
   assert property (@(posedge clk) disable iff (!rst_n)
       !stage_out_meta.valid || !own_active || 32'(valid_count) <= 32'(own_meta.dmode.k));
+
+  // ---------------------------------------------------------------------------
+  // Enumeration and selections
+  // ---------------------------------------------------------------------------
+  // The merge network needs every child list sorted, invalid keys last
+  for (genvar j = 0; j < PAR; j++) begin : g_sorted_parent
+    for (genvar axis = 0; axis < 2; axis++) begin : g_sorted_axis
+      for (genvar k = 0; k + 1 < LANES; k++) begin : g_sorted_lane
+        enum_list_sorted :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !u_ked.enum_valid || u_ked.enum_key[j][axis][k] <= u_ked.enum_key[j][axis][k+1]);
+      end
+    end
+  end
 
   // The selections keep their own copy of the slot fields, which must agree
   im_sel_slot :

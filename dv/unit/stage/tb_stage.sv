@@ -87,7 +87,6 @@ module tb_stage;
           slot_meta[slot_count].dmode.k         = K_W'(get_int());
           slot_meta[slot_count].dmode.m         = M_W'(get_int());
           slot_meta[slot_count].dmode.ped_shift = SH_W'(get_int());
-          slot_meta[slot_count].tag.tone        = TONE_W'(slot_count);
           slot_count++;
         end
         "L": begin
@@ -124,14 +123,13 @@ module tb_stage;
   // ---------------------------------------------------------------------------
   // Stages under test
   // ---------------------------------------------------------------------------
-  slot_meta_t           in_meta;
-  lattice_t             in_lat;
-  surv_t      [PAR-1:0] in_surv;
-  zfpen_t     [PAR-1:0] in_pen;
-  slot_meta_t           out_meta[NSS_MAX+1];
-  lattice_t             out_lat [NSS_MAX+1];
-  surv_t      [PAR-1:0] out_surv[NSS_MAX+1];
-  zfpen_t     [PAR-1:0] out_pen [NSS_MAX+1];
+  slot_meta_t                                         in_meta;
+  lattice_t                                           in_lat;
+  surv_t      [PAR-1:0]                               in_surv;
+  slot_meta_t                                         out_meta[NSS_MAX+1];
+  lattice_t                                           out_lat [NSS_MAX+1];
+  surv_t      [PAR-1:0]                               out_surv[NSS_MAX+1];
+  logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] out_pen [NSS_MAX+1];
 
   for (genvar s = 1; s <= NSS_MAX; s++) begin : g_stage
     dmd_stage #(
@@ -142,7 +140,6 @@ module tb_stage;
         .stage_in_meta (in_meta),
         .stage_in_lat  (in_lat),
         .stage_in_surv (in_surv),
-        .stage_in_pen  (in_pen),
         .stage_out_meta(out_meta[s]),
         .stage_out_lat (out_lat[s]),
         .stage_out_surv(out_surv[s]),
@@ -158,6 +155,7 @@ module tb_stage;
 
   int cycle = 0;
   int in_cycle[SLOTS];
+  int pending[NSS_MAX+1][$];
   int errors;
   int checked;
   int checked_valid;
@@ -166,15 +164,12 @@ module tb_stage;
     return (s == 1) ? LAT_STAGE1 : LAT_STAGE;
   endfunction
 
-  task automatic compare(input int i);
-    int s;
-    s = slot_stage[i];
+  // The stage keeps the father terms of positions still to come and the
+  // symbols of positions detected, and only its own penalties.
+  task automatic compare(input int i, input int s);
+    int pos;
+    pos = NSS_MAX - s;
     checked++;
-    if (!out_meta[s].valid || out_meta[s].tag.tone != TONE_W'(i)) begin
-      $error("slot %0d case %0d: stage %0d output slot missing", i, slot_name[i], s);
-      errors++;
-      return;
-    end
     // The slot is driven after one edge and its output sampled at another, one apart
     if (cycle - in_cycle[i] != stage_latency(s) + 1) begin
       $error("slot %0d case %0d: stage %0d latency %0d, expected %0d", i, slot_name[i], s,
@@ -186,6 +181,15 @@ module tb_stage;
       surv_t want;
       got  = out_surv[s][n];
       want = exp_surv[i][n];
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (p < pos) begin
+          got.sym[p]  = '0;
+          want.sym[p] = '0;
+        end else begin
+          got.c[p]  = '0;
+          want.c[p] = '0;
+        end
+      end
       if (got.valid != want.valid) begin
         $error("slot %0d case %0d stage %0d survivor %0d: valid %0d, expected %0d", i,
                slot_name[i], s, n, got.valid, want.valid);
@@ -198,16 +202,11 @@ module tb_stage;
               i, slot_name[i], s, n, got.ped, got.sym, got.c, want.ped, want.sym, want.c);
           errors++;
         end
-        if (out_pen[s][n] != exp_pen[i][n]) begin
-          for (int p = 0; p < NSS_MAX; p++) begin
-            for (int a = 0; a < 2; a++) begin
-              if (out_pen[s][n][p][a] != exp_pen[i][n][p][a]) begin
-                $error(
-                    "slot %0d case %0d stage %0d survivor %0d pos %0d axis %0d: pen %p, expected %p",
-                    i, slot_name[i], s, n, p, a, out_pen[s][n][p][a], exp_pen[i][n][p][a]);
-                errors++;
-              end
-            end
+        for (int a = 0; a < 2; a++) begin
+          if (out_pen[s][n][a] != exp_pen[i][n][pos][a]) begin
+            $error("slot %0d case %0d stage %0d survivor %0d axis %0d: pen %p, expected %p", i,
+                   slot_name[i], s, n, a, out_pen[s][n][a], exp_pen[i][n][pos][a]);
+            errors++;
           end
         end
       end
@@ -228,7 +227,6 @@ module tb_stage;
     in_meta = '0;
     in_lat = '0;
     in_surv = '0;
-    in_pen = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -239,7 +237,7 @@ module tb_stage;
       in_meta <= slot_meta[i];
       in_lat  <= slot_lat[i];
       in_surv <= slot_surv[i];
-      in_pen  <= slot_pen[i];
+      for (int s = 1; s <= NSS_MAX; s++) pending[s].push_back(i);
       @(posedge clk);
       for (int g = 0; g < slot_gap[i]; g++) begin
         in_meta <= '0;
@@ -260,15 +258,20 @@ module tb_stage;
     $finish;
   end
 
-  // Slot i entered in the cycle its tone tag appeared at the input
+  // Slots leave every stage in the order they entered
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int s = 1; s <= NSS_MAX; s++) begin
         if (out_meta[s].valid) begin
           int i;
-          i = int'(out_meta[s].tag.tone);
-          if (i < slot_count && slot_stage[i] == s) compare(i);
+          if (pending[s].size() == 0) begin
+            $error("stage %0d: output slot with none pending", s);
+            errors++;
+          end else begin
+            i = pending[s].pop_front();
+            if (slot_stage[i] == s) compare(i, s);
+          end
         end
       end
     end
