@@ -281,19 +281,32 @@ streams.
 8 Latency
 =========
 
-The latency is fixed per build by the stage budget below, where S is the depth
-of one selection: the merge levels ceil(log2(min(K_MAX, 8))), plus two (one cycle
-waiting for the second slot and the fold) when K_MAX is above 8.
+The latency is one constant per build, the same for every mode, and is read
+from the LATENCY register. S is the depth of one selection: the merge levels
+ceil(log2(min(K_MAX, 8))), plus two (the wait for the second slot and the fold)
+when K_MAX is above 8. The budget is given in the table below.
 
-===================================================  ====================================
-Part                                                 Cycles
-===================================================  ====================================
-Vector ingress (register, store address, data)       3
-Rotation                                             4
-Stage 1 (enumerate 7, gather 1, select S, update 1)  9 + S
-Stages 2 to NSS_MAX (enumerate 7, select S, gather   1, select S, update 1)  9 + 2 S each
-LLR                                                  7
-Output                                               2
-===================================================  ====================================
+======================================================================  ==========
+Part                                                                    Cycles
+======================================================================  ==========
+Vector ingress (register, store address, data)                          3
+Rotation                                                                4
+Stage 1 (enumerate 8, gather 1, select S, update 2)                     11 + S
+Each later stage (enumerate 8, select S, gather 1, select S, update 2)  11 + 2 S
+LLR                                                                     7
+Output                                                                  2
+======================================================================  ==========
 
-The default build has S = 5 and a latency of 87 cycles.
+Enumeration is one cycle of shared diagonal multiples, two slice cycles, the
+first distance, the lane distance, two square cycles and the key. The update
+takes two cycles because the Im coupling term is selected from regenerated
+multiples and subtracted in a cycle of its own.
+
+The results per build are listed in the table below.
+
+==========================================  ===  ===============
+Build                                       S    Latency
+==========================================  ===  ===============
+Default (4 streams, K_MAX 16)               5    95
+Reduced (2 streams, K_MAX 4)                2    44
+==========================================  ===  ===============
