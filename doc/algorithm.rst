@@ -291,13 +291,13 @@ Part                                                                    Cycles
 ======================================================================  ==========
 Vector ingress (register, store address, data)                          3
 Rotation                                                                4
-Stage 1 (enumerate 8, gather 1, select S, update 2)                     11 + S
-Each later stage (enumerate 8, select S, gather 1, select S, update 2)  11 + 2 S
+Stage 1 (enumerate 9, gather 1, select S, update 2)                     12 + S
+Each later stage (enumerate 9, select S, gather 1, select S, update 2)  12 + 2 S
 LLR                                                                     7
 Output                                                                  2
 ======================================================================  ==========
 
-Enumeration is one cycle of shared diagonal multiples, two slice cycles, the
+Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
 first distance, the lane distance, two square cycles and the key. The update
 takes two cycles because the Im coupling term is selected from regenerated
 multiples and subtracted in a cycle of its own.
@@ -307,6 +307,6 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    95
-Reduced (2 streams, K_MAX 4)                2    44
+Default (4 streams, K_MAX 16)               5    99
+Reduced (2 streams, K_MAX 4)                2    46
 ==========================================  ===  ===============
