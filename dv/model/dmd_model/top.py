@@ -86,6 +86,15 @@ SHADOW_RESET = {
 ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE)
 N0_MIN = 16
 
+# latency budget in cycles
+LAT_INGRESS = 3
+LAT_ROTATION = 4
+LAT_ENUMERATE = 9
+LAT_GATHER = 1
+LAT_UPDATE = 2
+LAT_LLR = 7
+LAT_OUTPUT = 2
+
 
 class CaseError(RuntimeError):
     """The scripts contradict the model (a broken or timing-dependent case)."""
@@ -110,9 +119,9 @@ class Build:
     @property
     def latency(self):
         select = (self.par - 1).bit_length() + (2 if self.k_max > 8 else 0)
-        stage1 = 7 + 1 + select + 1
-        stage = 7 + select + 1 + select + 1
-        return 3 + 4 + stage1 + (self.nss_max - 1) * stage + 7 + 2
+        stage1 = LAT_ENUMERATE + LAT_GATHER + select + LAT_UPDATE
+        stage = LAT_ENUMERATE + select + LAT_GATHER + select + LAT_UPDATE
+        return LAT_INGRESS + LAT_ROTATION + stage1 + (self.nss_max - 1) * stage + LAT_LLR + LAT_OUTPUT
 
     @property
     def rec_data_w(self):
