@@ -92,6 +92,9 @@ empty_ctx_hold             Vectors sent before the first commit are held
 missing_tlast_next_gen     A write without tlast followed by the next generation's write
 malformed_writes           Each malformed channel write with traffic after it
 arm_gen_mismatch           An armed mode is not taken by a commit of another generation
+arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
+arm_commit_race            ARM for the committing generation in the commit cycle (refused)
+                           and one cycle earlier (taken), ARM for the next one in that cycle
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
 reset_mid_traffic          Reset between two phases of traffic, reset values read back
 hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
@@ -108,7 +111,12 @@ reduced_throughput         Reduced build, rate and latency over four contexts
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
-latency. The reset cases assert reset in mid-traffic and check an access in
+latency and except arm_commit_race. That case places an APB access and a first
+channel beat in chosen cycles. The beat's handshake cycle is the first access
+cycle of the ARM write, so the commit, in the cycle after the handshake, falls
+in the write's second access cycle. Its expected records and responses follow
+from that alignment, which the model is given as an order of the two
+operations. The reset cases assert reset in mid-traffic and check an access in
 the first cycle after reset ends. The case reset_mid_traffic also runs from
 six random initial states (``top-random-1`` to ``top-random-6``), in which
 every register and memory of the design starts at a random two-state value

@@ -21,14 +21,17 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 # Cases
 # ------------------------------------------------------------------------------
 TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
+# Cases that place two operations in chosen cycles, so no random gap may move them
+TB_CASES_ALIGNED ?= arm_commit_race
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
-                    nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels ctx_rewrite_drain \
-                    drain_commit_cross_ctx source_rule_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
-                    malformed_writes arm_gen_mismatch apb_errors reset_mid_traffic \
-                    $(TB_CASES_RATE)
-TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
+                    nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels \
+                    ctx_rewrite_drain drain_commit_cross_ctx source_rule_cross_ctx \
+                    stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
+                    arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
+                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE)
+TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED),$(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
 
 # Mid-traffic resets, as CASE@CYCLE

@@ -94,9 +94,9 @@ def write_case(case, out_dir):
         if index:
             for lines in files.values():
                 lines.append("reset")
-        files["apb"] += [apb_line(op) for op in resolve_reads(apb, reads)]
-        files["chan"] += [stream_line(op) for op in chan]
-        files["vec"] += [stream_line(op) for op in vec]
+        files["apb"] += [apb_line(op) for op in resolve_reads(apb, reads) if op[0] != "O"]
+        files["chan"] += [stream_line(op) for op in chan if op[0] != "O"]
+        files["vec"] += [stream_line(op) for op in vec if op[0] != "O"]
         files["expect"] += [record_line(r, case.build) for r in phase_records]
         records += phase_records
         vectors += sum(1 for op in vec if op[0] == "T")

@@ -20,6 +20,10 @@ Script operations are tuples:
   "CHAN" | "VEC" | "REC", count)``.
 * Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
   ``("A", name)`` and ``("B", name)``.
+* Any script: ``("O", name)`` waits like ``("A", name)`` in the model only and
+  is not written to the case files. It gives the model the order that the
+  testbench reaches by cycle alignment, for a case that places two operations
+  in chosen cycles.
 """
 
 import random
@@ -224,6 +228,7 @@ class Context:
     shadow: dict
     active: dict
     arm: int = 0
+    last_gen: int = None
     state: int = EMPTY
     gen: int = 0
     failed: bool = False
@@ -382,6 +387,8 @@ class Model:
             c.shadow[R_N0] = data
             return False
         if offset == R_ARM:
+            if data & 1 and not self._arm_allowed(c, field(data, 4, 2)):
+                return True
             c.arm = data & SHADOW_MASK[R_ARM]
             return False
         if offset in SHADOW_MASK:
@@ -392,8 +399,26 @@ class Model:
     # ------------------------------------------------------------------
     # Channel stream
     # ------------------------------------------------------------------
+    @staticmethod
+    def _arm_allowed(c, arm_gen):
+        """An ARM may name only the next two generations after the last write."""
+        return c.last_gen is None or arm_gen in ((c.last_gen + 1) & 3, (c.last_gen + 2) & 3)
+
+    @staticmethod
+    def _arm_event(c, gen, committed):
+        """ARM at a commit or failure of generation ``gen``, which becomes the last write."""
+        if c.arm & 1:
+            arm_gen = field(c.arm, 4, 2)
+            if committed and arm_gen == gen:
+                c.active = dict(c.shadow)
+                c.arm = 0
+            elif arm_gen not in ((gen + 1) & 3, (gen + 2) & 3):
+                c.arm = 0
+        c.last_gen = gen
+
     def _fail_write(self, ctx, gen, bit, counter):
         c = self.contexts[ctx]
+        self._arm_event(c, gen, committed=False)
         c.state = EMPTY
         c.failed = True
         c.failed_gen = gen
@@ -428,9 +453,7 @@ class Model:
         if not self._mode_valid(ctx, Mode.of(regs)):
             self._fail_write(ctx, gen, ST_MODE, "mode")
             return False
-        if armed:
-            c.active = dict(c.shadow)
-            c.arm = 0
+        self._arm_event(c, gen, committed=True)
         c.state = WRITE
         c.gen = gen
         c.failed = False
@@ -664,7 +687,7 @@ class Runner:
         op = script[index]
         kind = op[0]
         model = self.model
-        if kind == "A":
+        if kind in ("A", "O"):
             if op[1] not in self.posted:
                 return False
         elif kind == "B":
@@ -738,7 +761,7 @@ class Runner:
         if index >= len(script):
             return False
         op = script[index]
-        if op[0] == "A":
+        if op[0] in ("A", "O"):
             return op[1] in self.posted
         if name == "vec" and op[0] == "T":
             return self.model.vec_decision(op[1]) != "held"

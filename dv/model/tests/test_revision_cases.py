@@ -70,3 +70,18 @@ def test_latency_every_mode_covers_the_default_build():
         assert any(mode[2] <= 8 for mode in modes) and any(mode[2] > 8 for mode in modes)
         assert {mode[3] for mode in modes} >= {0, 2 * nss}
     assert {1, 8, 9, 16} <= {mode[2] for mode in seen}
+
+
+def test_arm_commit_race_files_keep_the_alignment(tmp_path):
+    case = CASES.SCENARIOS["arm_commit_race"]("arm_commit_race")
+    make_case.write_case(case, tmp_path)
+    files = {name: (tmp_path / f"{name}.txt").read_text().splitlines() for name in ("apb", "chan", "vec")}
+    assert not any(line.startswith("O ") for lines in files.values() for line in lines)
+    arm = f"{top.CTX_BASE + top.R_ARM:03x}"
+    for gen_, kind, gap in ((1, "E", "G 1"), (2, "W", "G 2"), (3, "W", "G 1")):
+        # the ARM starts in the step that posts the barrier, and the beat follows the wait and gap
+        apb = files["apb"].index(f"B go{gen_}")
+        assert files["apb"][apb + 1].startswith(f"{kind} {arm} ")
+        chan = files["chan"].index(f"A go{gen_}")
+        assert files["chan"][chan + 1] == gap
+        assert files["chan"][chan + 2].split()[0] == f"{top.make_tuser(0, 0, gen_):04x}"

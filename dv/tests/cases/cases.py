@@ -143,6 +143,12 @@ class Case:
     def apb_count(self, stream, count):
         self.apb.append(("C", stream, count))
 
+    def apb_model_order(self, name):
+        self.apb.append(("O", name))
+
+    def chan_model_order(self, name):
+        self.chan.append(("O", name))
+
     def program(self, ctx, link=None, *, nss=None, mods=None, k=2, m=0, n0=None, base=0, length=None,
                 llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None):
         """Shadow registers of a context, then ARM when ``arm_gen`` is given."""
@@ -1006,7 +1012,7 @@ def malformed_writes(name):
     case.vectors(3, 2, links["g"], 3)
     case.vec_post("bad_k_done")
     case.apb_wait("bad_k_done")
-    case.read(ctx_addr(3, top.R_ARM), 0x21)
+    case.read(ctx_addr(3, top.R_ARM), 0)
     case.read(ctx_addr(3, top.R_STATE), 1 << 6 | 2 << 8, 0x3C3)
     case.program(3, good["g"], k=4, m=1, base=10, arm_gen=3)
     case.apb_post("overlap_armed")
@@ -1016,7 +1022,7 @@ def malformed_writes(name):
     case.vectors(3, 3, links["h"], 3)
     case.vec_post("overlap_done")
     case.apb_wait("overlap_done")
-    case.read(ctx_addr(3, top.R_ARM), 0x31)
+    case.read(ctx_addr(3, top.R_ARM), 0)
     case.program(3, good["h"], k=4, m=1, base=40, arm_gen=0)
     case.apb_post("good3_armed")
     case.chan_wait("good3_armed")
@@ -1119,6 +1125,143 @@ def arm_gen_mismatch(name):
     case.vec_post("gen1_done")
     case.vectors(0, 2, third, 20)
     case.apb_count("REC", 60)
+    case.read_counters()
+    return case
+
+
+def arm_late_and_pending(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    second = Link(case, 3, [QAM64, QPSK, QAM16], 22.0, 16)
+    third = Link(case, 1, [QAM256], 26.0, 16)
+    case.program(0, first, k=4, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+
+    # ARM for generation 1 while its first beat waits for generation 0 to drain
+    case.wait_ready(0, 0)
+    case.program(0, second, k=6, m=2, base=0)
+    case.apb_wait("gen0_tlast_sent")
+    case.idle(8)
+    case.arm(0, 1)
+    case.apb_post("armed1")
+    case.wait_ready(0, 1)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(3, [QAM64, QPSK, QAM16], 6, 2))
+
+    # late ARMs name the last write's generation or the one before it
+    case.program(0, third, k=8, m=1, base=0)
+    case.write_error(ctx_addr(0, top.R_ARM), 1 | 1 << 4)
+    case.write_error(ctx_addr(0, top.R_ARM), 1 | 0 << 4)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.arm(0, 3)
+    case.read(ctx_addr(0, top.R_ARM), 0x31)
+    case.write(ctx_addr(0, top.R_ARM), 2 << 4)
+    case.read(ctx_addr(0, top.R_ARM), 0x20)
+    case.arm(0, 2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 2)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    # the drain holds this commit long after the ARM lands, which the model
+    # is told as an order
+    case.chan_wait("gen0_tlast_sent")
+    case.chan_model_order("armed1")
+    case.chan_write(0, 1, second)
+    case.chan_wait("gen1_tlast_sent")
+    case.chan_wait("armed2")
+    case.chan_write(0, 2, third)
+
+    # a burst just before the tlast vector keeps the drain long
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 40)
+    case.vec_post("gen0_tlast_sent")
+    case.vectors(0, 1, second, 30)
+    case.vec_post("gen1_tlast_sent")
+    case.vectors(0, 2, third, 30)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def arm_commit_race(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    writes = [
+        Link(case, 2, [QAM64, QAM16], 22.0, 8),
+        Link(case, 1, [QAM256], 26.0, 8),
+        Link(case, 3, [QPSK, QAM16, QAM64], 22.0, 8),
+        Link(case, 2, [QAM1024, QPSK], 32.0, 8),
+    ]
+    case.program(0, first, k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 10)
+    case.apb_count("REC", case.vector_count())
+
+    # Each write below starts on the host's barrier. A gap of one cycle puts
+    # the first beat's handshake in the ARM's first access cycle, so the
+    # commit, in the cycle after the handshake, falls in the ARM's second
+    # access cycle. A gap of two moves the ARM one cycle ahead of the commit.
+    def race(gen_, link, arm_gen, gap, before_commit):
+        beats = link.beats(0, gen_)
+        case.chan_wait(f"go{gen_}")
+        case.chan.append(("G", gap))
+        if before_commit:
+            case.chan_model_order(f"armed{gen_}")
+        case.chan_beats(0, gen_, beats[:1], tlast=False)
+        case.chan_post(f"commit{gen_}")
+        case.chan_beats(0, gen_, beats[1:])
+        case.apb_post(f"go{gen_}")
+        if not before_commit:
+            case.apb_model_order(f"commit{gen_}")
+        if arm_gen == gen_ and not before_commit:
+            case.write_error(ctx_addr(0, top.R_ARM), 1 | arm_gen << 4)
+        else:
+            case.arm(0, arm_gen)
+        case.apb_post(f"armed{gen_}")
+        case.wait_ready(0, gen_)
+
+    # ARM for the committing generation in the commit cycle: refused
+    case.program(0, writes[0], k=6, m=2, base=0)
+    race(1, writes[0], 1, 1, False)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(2, [QAM16, QAM16], 4, 1))
+    case.vec_wait("armed1")
+    case.vectors(0, 1, writes[0], 10)
+    case.apb_count("REC", case.vector_count())
+
+    # the same ARM one cycle earlier: taken by the commit
+    case.program(0, writes[1], k=8, m=1, base=0)
+    race(2, writes[1], 2, 2, True)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+    case.vec_wait("armed2")
+    case.vectors(0, 2, writes[1], 10)
+    case.apb_count("REC", case.vector_count())
+
+    # ARM for the next generation in the commit cycle: kept for that one
+    case.program(0, writes[2], k=5, m=3, base=0)
+    race(3, writes[1], 0, 1, False)
+    case.read(ctx_addr(0, top.R_ARM), 0x01)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+    case.apb_post("gen3_checked")
+    case.vec_wait("gen3_checked")
+    case.vectors(0, 3, writes[1], 10)
+    case.vec_post("gen3_tlast_sent")
+    case.chan_wait("gen3_tlast_sent")
+    case.chan_write(0, 0, writes[2])
+    case.wait_ready(0, 0)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(3, [QPSK, QAM16, QAM64], 5, 3))
+    case.apb_post("gen0_ready")
+    case.vec_wait("gen0_ready")
+    case.vectors(0, 0, writes[2], 10)
+    case.apb_count("REC", case.vector_count())
     case.read_counters()
     return case
 
@@ -1241,6 +1384,8 @@ SCENARIOS = {
     "missing_tlast_next_gen": missing_tlast_next_gen,
     "malformed_writes": malformed_writes,
     "arm_gen_mismatch": arm_gen_mismatch,
+    "arm_late_and_pending": arm_late_and_pending,
+    "arm_commit_race": arm_commit_race,
     "reset_mid_traffic": reset_mid_traffic,
     "apb_errors": apb_errors,
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
