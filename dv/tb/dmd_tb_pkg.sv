@@ -19,6 +19,14 @@ package dmd_tb_pkg;
   localparam int DEFAULT_TIMEOUT = 2_000_000;
   localparam int DRAIN_EDGES = 2 * LATENCY + 64;
 
+  // APB wait states: every access, and an N0 write at or above the floor
+  localparam int APB_WAITS = 2;
+  localparam int APB_N0_WAITS = 25;
+  localparam logic [11:0] CTX_REG_BASE = 12'h100;
+  localparam logic [11:0] CTX_REG_LIMIT = 12'h200;
+  localparam logic [5:0] CTX_N0_OFFSET = 6'h04;
+  localparam logic [31:0] N0_FLOOR = 32'd16;
+
   typedef enum int {
     STREAM_CHAN = 0,
     STREAM_VEC  = 1,
@@ -161,6 +169,7 @@ package dmd_tb_pkg;
     dmd_cmd                   current;
     int                       delay;
     bit                       first_access;
+    int                       waits;
 
     // Values driven on the next cycle
     logic                     psel;
@@ -196,8 +205,8 @@ package dmd_tb_pkg;
       return cmd;
     endfunction
 
-    // Every phase opens with a read of ID whose access phase must complete on
-    // the first edge after the internal reset ends
+    // Every phase opens with a read of ID, started on the first edge after the
+    // internal reset ends
     function void start(bit first_phase);
       running      = 1;
       at_marker    = 0;
@@ -230,6 +239,8 @@ package dmd_tb_pkg;
     endfunction
 
     function string where();
+      if (current != null && current.internal)
+        return $sformatf("phase preamble read %03h", current.addr);
       if (current != null) return $sformatf("apb.txt line %0d", current.line);
       if (position < script.size()) return $sformatf("apb.txt line %0d", script[position].line);
       return "apb.txt end";
@@ -299,17 +310,26 @@ package dmd_tb_pkg;
       if (!cmd.internal) position++;
     endfunction
 
+    // An N0 write at or above the floor waits for its derived terms
+    function int expected_waits(dmd_cmd cmd);
+      bit write = cmd.kind == CMD_WRITE || cmd.kind == CMD_WRITE_ERR;
+      bit n0 = cmd.addr >= CTX_REG_BASE && cmd.addr < CTX_REG_LIMIT &&
+          cmd.addr[5:0] == CTX_N0_OFFSET;
+      return write && n0 && cmd.value >= N0_FLOOR ? APB_N0_WAITS : APB_WAITS;
+    endfunction
+
     function void begin_transfer(dmd_cmd cmd);
       bit write = cmd.kind == CMD_WRITE || cmd.kind == CMD_WRITE_ERR;
       current   = cmd;
       bus_phase = 1;
-      psel    = 1'b1;
-      penable = 1'b0;
-      pwrite  = write;
-      paddr   = cmd.addr;
-      pwdata  = write ? cmd.value : 32'h0;
-      pstrb   = write ? 4'hF : 4'h0;
-      pprot   = 3'b000;
+      waits     = 0;
+      psel      = 1'b1;
+      penable   = 1'b0;
+      pwrite    = write;
+      paddr     = cmd.addr;
+      pwdata    = write ? cmd.value : 32'h0;
+      pstrb     = write ? 4'hF : 4'h0;
+      pprot     = 3'b000;
     endfunction
 
     // Consumes control lines and starts the next transfer, if any
@@ -365,22 +385,26 @@ package dmd_tb_pkg;
     endfunction
 
     function void step();
+      int expected;
       if (!running) return;
       if (bus_phase == 2) begin
         if (vif.pready === 1'b1) begin
+          expected = expected_waits(current);
+          if (waits != expected)
+            env.fail($sformatf(
+                     "%s: access completed after %0d wait states, expected %0d%s",
+                     where(),
+                     waits,
+                     expected,
+                     first_access ? " (first access after reset)" : ""
+                     ));
           first_access = 0;
           bus_phase    = 0;
           complete(vif.prdata, vif.pslverr);
           if (bus_phase != 0) return;
         end else begin
           if (vif.pready !== 1'b0) env.fail($sformatf("%s: PREADY is %b", where(), vif.pready));
-          if (first_access) begin
-            env.fail($sformatf(
-                     "APB access not completed on the first edge after reset ended (edge %0d)",
-                     env.release_edge
-                     ));
-            first_access = 0;
-          end
+          waits++;
           return;
         end
       end else if (bus_phase == 1) begin
