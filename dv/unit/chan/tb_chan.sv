@@ -2002,8 +2002,9 @@ module tb_chan;
 
   task automatic t_rate();
     longint start;
+    int gen = (int'(m_last_valid[0] ? m_last_gen[0] : m_gen[0]) + 1) % 4;
     test_name = "QR issue rate";
-    prog_ctx(0, mode_word(NSS_MAX, 0, 1, 0), 0, TONES, 3);
+    prog_ctx(0, mode_word(NSS_MAX, 0, 1, 0), 0, TONES, gen);
     // Other contexts are taken out of the way by failing them first
     for (int c = 1; c < NCTX; c++) begin
       push_beat(c, (int'(m_gen[c]) + 1) % 4, 1, 0, 1, 0);
@@ -2012,9 +2013,9 @@ module tb_chan;
     fire_count = 0;
     min_fire_gap = 1000;
     start = cyc;
-    push_write(0, 3, TONES, 120);
+    push_write(0, gen, TONES, 120);
     wait_quiet();
-    expect_state(0, CTX_READY, 3, 0, 0, "full-store write");
+    expect_state(0, CTX_READY, gen, 0, 0, "full-store write");
     chk(fire_count == TONES, $sformatf("%0d tones issued", fire_count));
     chk(min_fire_gap == 4, $sformatf("closest tones %0d cycles apart", min_fire_gap));
     chk(last_fire_cyc - first_fire_cyc == 4 * (TONES - 1), $sformatf(
@@ -2027,11 +2028,13 @@ module tb_chan;
 
   task automatic t_reset();
     logic [31:0] data;
+    int gen;
     test_name = "reset in traffic";
-    prog_ctx(1, mode_word(NSS_MAX, 0, 1, 0), ctx_base(1), WLEN, 0);
+    gen = (int'(m_last_valid[1] ? m_last_gen[1] : m_gen[1]) + 1) % 4;
+    prog_ctx(1, mode_word(NSS_MAX, 0, 1, 0), ctx_base(1), WLEN, gen);
     apb_write(A_HOLD_LIMIT, 32'h55);
     apb_write(A_IRQ_ENABLE, 32'h3F);
-    push_write(1, 0, WLEN, 130);
+    push_write(1, gen, WLEN, 130);
     cycles(WLEN * NSS_MAX / 2 + 3);
     // Reset with an APB access and the channel stream both waiting
     apb_psel    = 1'b1;
