@@ -115,6 +115,8 @@
 #define DMD_ARM_ARM               (1u << 0)
 #define DMD_ARM_GEN_SHIFT         4u
 #define DMD_ARM_GEN_MASK          0x3u
+#define DMD_ARM_AHEAD_MIN         1u
+#define DMD_ARM_AHEAD_MAX         2u
 
 #define DMD_STATE_STATE_SHIFT     0u
 #define DMD_STATE_STATE_MASK      0x3u
