@@ -103,8 +103,7 @@ module dmd_qrd
   assign in_valid = row_valid[in_row];
 
   always_comb begin
-    in_meta.row   = in_row;
-    in_meta.sigma = front_sigma;
+    in_meta.row = in_row;
     for (int k = 0; k < NSS_MAX; k++) begin
       in_u[k].re = RW_W'(row_data[in_row][k].re) <<< RW_F;
       in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
@@ -118,6 +117,44 @@ module dmd_qrd
   // The identity row trails its H row by one cycle, as every Z word does
   always_ff @(posedge clk) begin
     in_row_q <= in_row;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sigma of the tone, tapped where each position meets row 0
+  // ---------------------------------------------------------------------------
+  // One shift line that moves once per frame. Position p starts its state row
+  // STEP_LAT + p * PE_LAT cycles after row 0 enters the array, and reads the
+  // stage that holds the tone in that cycle.
+  logic [NSS_MAX-1:0]              sigma_tap_valid;
+  logic [NSS_MAX-1:0][SIGMA_W-1:0] sigma_tap;
+
+  for (genvar p = 0; p < NSS_MAX; p++) begin : g_sigma
+    localparam int TAP = (STEP_LAT + p * PE_LAT - 1) / FRAME;
+    localparam int TAP_PREV = (p == 0) ? -1 : (STEP_LAT + (p - 1) * PE_LAT - 1) / FRAME;
+
+    logic               line_valid;
+    logic [SIGMA_W-1:0] line_data;
+
+    if (p == 0) begin : g_first
+      assign line_valid = front_valid;
+      assign line_data  = front_sigma;
+    end else begin : g_next
+      assign line_valid = sigma_tap_valid[p-1];
+      assign line_data  = sigma_tap[p-1];
+    end
+
+    dmd_qrd_delay #(
+        .WIDTH(SIGMA_W),
+        .DELAY(FRAME * (TAP - TAP_PREV))
+    ) u_sigma_delay (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .delay_strobe   (frame_at[PHASE_T0]),
+        .delay_valid_in (line_valid),
+        .delay_data_in  (line_data),
+        .delay_valid_out(sigma_tap_valid[p]),
+        .delay_data_out (sigma_tap[p])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -143,6 +180,7 @@ module dmd_qrd
         .rst_n       (rst_n),
         .pe_valid_in (pe_valid[p]),
         .pe_meta_in  (pe_meta[p]),
+        .pe_sigma_in (sigma_tap[p]),
         .pe_u_in     (pe_u[p]),
         .pe_v_in     (pe_v[p]),
         .pe_valid_out(pe_valid[p+1]),
@@ -254,8 +292,8 @@ module dmd_qrd
   // The row leaving the last position is fully annihilated, and the held
   // valids are checked by the bound checker only
   logic unused_tail;
-  assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], pe_meta[NSS_MAX].sigma,
-                         done_valid, done_z_valid, tag_valid};
+  assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], done_valid, done_z_valid, tag_valid,
+                         sigma_tap_valid};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -8,22 +8,24 @@ module dmd_qrd_pe
 #(
     parameter int POS = 0
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      pe_valid_in,
-    input  qrd_meta_t pe_meta_in,
-    input  rrow_t     pe_u_in,
-    input  zrow_t     pe_v_in,
-    output logic      pe_valid_out,
-    output qrd_meta_t pe_meta_out,
-    output rrow_t     pe_u_out,
-    output zrow_t     pe_v_out,
-    output rrow_t     pe_r_out,
-    output zrow_t     pe_z_out
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    pe_valid_in,
+    input  qrd_meta_t               pe_meta_in,
+    input  logic      [SIGMA_W-1:0] pe_sigma_in,
+    input  rrow_t                   pe_u_in,
+    input  zrow_t                   pe_v_in,
+    output logic                    pe_valid_out,
+    output qrd_meta_t               pe_meta_out,
+    output rrow_t                   pe_u_out,
+    output zrow_t                   pe_v_out,
+    output rrow_t                   pe_r_out,
+    output zrow_t                   pe_z_out
 );
 
   // Z words (v and the state z) trail the R words of their row by one cycle,
-  // so their channels take a delayed copy of the directions
+  // so their channels register the directions of the current cycle, while the
+  // R channels register those of the next
   // ===========================================================================
   // Phase step
   // ===========================================================================
@@ -31,50 +33,34 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // Pre-rotation
   // ---------------------------------------------------------------------------
-  logic      pre_negate;
-  logic      pre_skip;
-  logic      ph_valid_q;
-  qrd_meta_t ph_meta_q;
-  logic      ph_skip_q;
-  logic      ph_negate_q;
-  rrow_t     ph_u_q;
-  zrow_t     ph_v_q;
+  logic  pre_negate;
+  logic  pre_skip;
+  logic  ph_negate_q;
+  rrow_t ph_u_in;
+  zrow_t ph_v_in;
 
   assign pre_negate = pe_u_in[POS].re[RW_W-1];
   assign pre_skip   = (pe_u_in[POS].im == '0) && !pre_negate;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ph_valid_q <= 1'b0;
-    end else begin
-      ph_valid_q <= pe_valid_in;
-    end
+  always_ff @(posedge clk) begin
+    ph_negate_q <= pre_negate;
   end
 
-  always_ff @(posedge clk) begin
-    ph_meta_q   <= pe_meta_in;
-    ph_skip_q   <= pre_skip;
-    ph_negate_q <= pre_negate;
+  always_comb begin
     for (int k = 0; k < NSS_MAX; k++) begin
-      if (k < POS) begin
-        ph_u_q[k] <= '0;
-      end else if (pre_negate) begin
-        ph_u_q[k].re <= -pe_u_in[k].re;
-        ph_u_q[k].im <= -pe_u_in[k].im;
+      if (pre_negate) begin
+        ph_u_in[k].re = -pe_u_in[k].re;
+        ph_u_in[k].im = -pe_u_in[k].im;
       end else begin
-        ph_u_q[k] <= pe_u_in[k];
+        ph_u_in[k] = pe_u_in[k];
       end
     end
-  end
-
-  // Z words arrive one cycle after the R words of their row
-  always_ff @(posedge clk) begin
     for (int c = 0; c < NRX; c++) begin
       if (ph_negate_q) begin
-        ph_v_q[c].re <= -pe_v_in[c].re;
-        ph_v_q[c].im <= -pe_v_in[c].im;
+        ph_v_in[c].re = -pe_v_in[c].re;
+        ph_v_in[c].im = -pe_v_in[c].im;
       end else begin
-        ph_v_q[c] <= pe_v_in[c];
+        ph_v_in[c] = pe_v_in[c];
       end
     end
   end
@@ -87,6 +73,8 @@ module dmd_qrd_pe
   // verilator lint_off PINCONNECTEMPTY
   logic  [ CORDIC_STEPS-1:0] ph_dir;
   logic  [CORDIC_SKIP_W-1:0] ph_skip;
+  logic  [ CORDIC_STEPS-1:0] ph_dir_next;
+  logic  [CORDIC_SKIP_W-1:0] ph_skip_next;
   rrow_t                     ph_u_out;
   zrow_t                     ph_v_out;
 
@@ -96,13 +84,15 @@ module dmd_qrd_pe
   ) u_ph_vector (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cordic_x_in          (ph_u_q[POS].re),
-      .cordic_y_in          (ph_u_q[POS].im),
-      .cordic_skip_in       (ph_skip_q),
+      .cordic_x_in          (ph_u_in[POS].re),
+      .cordic_y_in          (ph_u_in[POS].im),
+      .cordic_skip_in       (pre_skip),
       .cordic_dir_in        ('0),
       .cordic_skip_stage_in ('0),
       .cordic_dir_out       (ph_dir),
       .cordic_skip_stage_out(ph_skip),
+      .cordic_dir_next_out  (ph_dir_next),
+      .cordic_skip_next_out (ph_skip_next),
       .cordic_x_out         (ph_u_out[POS].re),
       .cordic_y_out         (ph_u_out[POS].im)
   );
@@ -118,13 +108,15 @@ module dmd_qrd_pe
     ) u_ph_rotate (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (ph_u_q[k].re),
-        .cordic_y_in          (ph_u_q[k].im),
+        .cordic_x_in          (ph_u_in[k].re),
+        .cordic_y_in          (ph_u_in[k].im),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (ph_dir),
-        .cordic_skip_stage_in (ph_skip),
+        .cordic_dir_in        (ph_dir_next),
+        .cordic_skip_stage_in (ph_skip_next),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (ph_u_out[k].re),
         .cordic_y_out         (ph_u_out[k].im)
     );
@@ -133,18 +125,19 @@ module dmd_qrd_pe
   for (genvar c = 0; c < NRX; c++) begin : g_ph_v
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0),
-        .LAG   (1'b1)
+        .VECTOR(1'b0)
     ) u_ph_rotate (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (ph_v_q[c].re),
-        .cordic_y_in          (ph_v_q[c].im),
+        .cordic_x_in          (ph_v_in[c].re),
+        .cordic_y_in          (ph_v_in[c].im),
         .cordic_skip_in       (1'b0),
         .cordic_dir_in        (ph_dir),
         .cordic_skip_stage_in (ph_skip),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (ph_v_out[c].re),
         .cordic_y_out         (ph_v_out[c].im)
     );
@@ -153,30 +146,33 @@ module dmd_qrd_pe
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Row tag through the phase step
+  // Row tag through both steps
   // ---------------------------------------------------------------------------
-  logic      ph_valid_pipe_q[CORDIC_LAT];
-  qrd_meta_t ph_meta_pipe_q [CORDIC_LAT];
+  logic      valid_pipe_q[PE_LAT];
+  qrd_meta_t meta_pipe_q [PE_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < CORDIC_LAT; s++) begin
-        ph_valid_pipe_q[s] <= 1'b0;
+      for (int s = 0; s < PE_LAT; s++) begin
+        valid_pipe_q[s] <= 1'b0;
       end
     end else begin
-      ph_valid_pipe_q[0] <= ph_valid_q;
-      for (int s = 1; s < CORDIC_LAT; s++) begin
-        ph_valid_pipe_q[s] <= ph_valid_pipe_q[s-1];
+      valid_pipe_q[0] <= pe_valid_in;
+      for (int s = 1; s < PE_LAT; s++) begin
+        valid_pipe_q[s] <= valid_pipe_q[s-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    ph_meta_pipe_q[0] <= ph_meta_q;
-    for (int s = 1; s < CORDIC_LAT; s++) begin
-      ph_meta_pipe_q[s] <= ph_meta_pipe_q[s-1];
+    meta_pipe_q[0] <= pe_meta_in;
+    for (int s = 1; s < PE_LAT; s++) begin
+      meta_pipe_q[s] <= meta_pipe_q[s-1];
     end
   end
+
+  assign pe_valid_out = valid_pipe_q[PE_LAT-1];
+  assign pe_meta_out  = meta_pipe_q[PE_LAT-1];
 
   // ===========================================================================
   // Real step
@@ -187,46 +183,26 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // Row 0 of a tone starts from the sigma row, every later row takes the state
   // that the previous row of the same tone leaves in this very cycle
-  logic      re_first;
-  logic      re_first_q;
-  logic      re_valid_q;
-  qrd_meta_t re_meta_q;
-  logic      re_skip_q;
-  rrow_t     re_r_q;
-  zrow_t     re_z_q;
-  rrow_t     re_u_q;
-  zrow_t     re_v_q;
+  logic  re_first;
+  logic  re_first_q;
+  logic  re_skip;
+  rrow_t re_r_in;
+  zrow_t re_z_in;
 
-  assign re_first = ph_meta_pipe_q[CORDIC_LAT-1].row == 2'd0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      re_valid_q <= 1'b0;
-    end else begin
-      re_valid_q <= ph_valid_pipe_q[CORDIC_LAT-1];
-    end
-  end
+  assign re_first = meta_pipe_q[STEP_LAT-1].row == 2'd0;
+  assign re_skip  = ph_u_out[POS].re == '0;
 
   always_ff @(posedge clk) begin
-    re_meta_q <= ph_meta_pipe_q[CORDIC_LAT-1];
-    re_skip_q <= ph_u_out[POS].re == '0;
-    re_u_q    <= ph_u_out;
     re_first_q <= re_first;
-    if (re_first) begin
-      re_r_q <= '0;
-      re_r_q[POS].re <= RW_W'(ph_meta_pipe_q[CORDIC_LAT-1].sigma) <<< (RW_F - SIGMA_F);
-    end else begin
-      re_r_q <= pe_r_out;
-    end
   end
 
-  always_ff @(posedge clk) begin
-    re_v_q <= ph_v_out;
-    if (re_first_q) begin
-      re_z_q <= '0;
-    end else begin
-      re_z_q <= pe_z_out;
+  always_comb begin
+    re_r_in = pe_r_out;
+    if (re_first) begin
+      re_r_in = '0;
+      re_r_in[POS].re = RW_W'(pe_sigma_in) <<< (RW_F - SIGMA_F);
     end
+    re_z_in = re_first_q ? '0 : pe_z_out;
   end
 
   // ---------------------------------------------------------------------------
@@ -234,7 +210,9 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // verilator lint_off PINCONNECTEMPTY
   logic [ CORDIC_STEPS-1:0] re_dir;
-  logic [CORDIC_SKIP_W-1:0] re_skip;
+  logic [CORDIC_SKIP_W-1:0] re_skip_stage;
+  logic [ CORDIC_STEPS-1:0] re_dir_next;
+  logic [CORDIC_SKIP_W-1:0] re_skip_next;
 
   dmd_cordic #(
       .WIDTH (RW_W),
@@ -242,13 +220,15 @@ module dmd_qrd_pe
   ) u_re_vector (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cordic_x_in          (re_r_q[POS].re),
-      .cordic_y_in          (re_u_q[POS].re),
-      .cordic_skip_in       (re_skip_q),
+      .cordic_x_in          (re_r_in[POS].re),
+      .cordic_y_in          (ph_u_out[POS].re),
+      .cordic_skip_in       (re_skip),
       .cordic_dir_in        ('0),
       .cordic_skip_stage_in ('0),
       .cordic_dir_out       (re_dir),
-      .cordic_skip_stage_out(re_skip),
+      .cordic_skip_stage_out(re_skip_stage),
+      .cordic_dir_next_out  (re_dir_next),
+      .cordic_skip_next_out (re_skip_next),
       .cordic_x_out         (pe_r_out[POS].re),
       .cordic_y_out         ()
   );
@@ -270,13 +250,15 @@ module dmd_qrd_pe
     ) u_re_rotate_re (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (re_r_q[k].re),
-        .cordic_y_in          (re_u_q[k].re),
+        .cordic_x_in          (re_r_in[k].re),
+        .cordic_y_in          (ph_u_out[k].re),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (re_dir),
-        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_in        (re_dir_next),
+        .cordic_skip_stage_in (re_skip_next),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (pe_r_out[k].re),
         .cordic_y_out         (pe_u_out[k].re)
     );
@@ -287,13 +269,15 @@ module dmd_qrd_pe
     ) u_re_rotate_im (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (re_r_q[k].im),
-        .cordic_y_in          (re_u_q[k].im),
+        .cordic_x_in          (re_r_in[k].im),
+        .cordic_y_in          (ph_u_out[k].im),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (re_dir),
-        .cordic_skip_stage_in (re_skip),
+        .cordic_dir_in        (re_dir_next),
+        .cordic_skip_stage_in (re_skip_next),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (pe_r_out[k].im),
         .cordic_y_out         (pe_u_out[k].im)
     );
@@ -302,36 +286,38 @@ module dmd_qrd_pe
   for (genvar c = 0; c < NRX; c++) begin : g_re_v
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0),
-        .LAG   (1'b1)
+        .VECTOR(1'b0)
     ) u_re_rotate_re (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (re_z_q[c].re),
-        .cordic_y_in          (re_v_q[c].re),
+        .cordic_x_in          (re_z_in[c].re),
+        .cordic_y_in          (ph_v_out[c].re),
         .cordic_skip_in       (1'b0),
         .cordic_dir_in        (re_dir),
-        .cordic_skip_stage_in (re_skip),
+        .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (pe_z_out[c].re),
         .cordic_y_out         (pe_v_out[c].re)
     );
 
     dmd_cordic #(
         .WIDTH (ZW_W),
-        .VECTOR(1'b0),
-        .LAG   (1'b1)
+        .VECTOR(1'b0)
     ) u_re_rotate_im (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .cordic_x_in          (re_z_q[c].im),
-        .cordic_y_in          (re_v_q[c].im),
+        .cordic_x_in          (re_z_in[c].im),
+        .cordic_y_in          (ph_v_out[c].im),
         .cordic_skip_in       (1'b0),
         .cordic_dir_in        (re_dir),
-        .cordic_skip_stage_in (re_skip),
+        .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
+        .cordic_dir_next_out  (),
+        .cordic_skip_next_out (),
         .cordic_x_out         (pe_z_out[c].im),
         .cordic_y_out         (pe_v_out[c].im)
     );
@@ -339,39 +325,12 @@ module dmd_qrd_pe
 
   // verilator lint_on PINCONNECTEMPTY
 
-  // ---------------------------------------------------------------------------
-  // Row tag through the real step
-  // ---------------------------------------------------------------------------
-  logic      re_valid_pipe_q[CORDIC_LAT];
-  qrd_meta_t re_meta_pipe_q [CORDIC_LAT];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < CORDIC_LAT; s++) begin
-        re_valid_pipe_q[s] <= 1'b0;
-      end
-    end else begin
-      re_valid_pipe_q[0] <= re_valid_q;
-      for (int s = 1; s < CORDIC_LAT; s++) begin
-        re_valid_pipe_q[s] <= re_valid_pipe_q[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    re_meta_pipe_q[0] <= re_meta_q;
-    for (int s = 1; s < CORDIC_LAT; s++) begin
-      re_meta_pipe_q[s] <= re_meta_pipe_q[s-1];
-    end
-  end
-
-  assign pe_valid_out = re_valid_pipe_q[CORDIC_LAT-1];
-  assign pe_meta_out  = re_meta_pipe_q[CORDIC_LAT-1];
-
   // verilator lint_off UNUSEDSIGNAL
-  // The phase step leaves Im of the pivot at zero and earlier words unused
+  // The phase step leaves Im of the pivot at zero, the state row keeps no Im
+  // word on its diagonal, and the last position has no R word to rotate
   logic unused_ph;
-  assign unused_ph = ^{ph_u_out[POS].im, re_u_q[POS].im, re_r_q[POS].im};
+  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, ph_dir_next, ph_skip_next, re_dir_next,
+                       re_skip_next};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

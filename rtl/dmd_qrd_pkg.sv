@@ -20,7 +20,7 @@ package dmd_qrd_pkg;
   // CORDIC
   // ---------------------------------------------------------------------------
   localparam int CORDIC_STEPS = 16;
-  localparam int CORDIC_SKIP_W = CORDIC_STEPS + 2;
+  localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
   localparam int CORDIC_LAT = CORDIC_STEPS + 2;
   localparam int KINV_W = 24;
   localparam int KINV_SPLIT = 8;
@@ -64,10 +64,7 @@ package dmd_qrd_pkg;
   typedef zcpx_t [NRX-1:0] zrow_t;
   typedef cpx16_t [NRX-1:0][NSS_MAX-1:0] hrows_t;
 
-  typedef struct packed {
-    logic [1:0]         row;
-    logic [SIGMA_W-1:0] sigma;
-  } qrd_meta_t;
+  typedef struct packed {logic [1:0] row;} qrd_meta_t;
 
   typedef struct packed {
     logic [CTX_W-1:0]              ctx;
