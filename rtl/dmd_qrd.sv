@@ -23,6 +23,11 @@ module dmd_qrd
   localparam int DONE_LAT = ROWS_SPAN + NSS_MAX * PE_LAT;
 
   localparam int HROW_W = $bits(cpx16_t) * NSS_MAX;
+  localparam int QSHIFT = ZW_F - Q_F;
+  localparam int QSUM_W = ZW_W + 1;
+  localparam int QSCALED_W = QSUM_W - QSHIFT;
+  localparam logic signed [QSCALED_W-1:0] Q_MAX = QSCALED_W'((1 << (Q_W - 1)) - 1);
+  localparam logic signed [QSCALED_W-1:0] Q_MIN = -QSCALED_W'(1 << (Q_W - 1));
   localparam int TAG_W = $bits(qrd_tag_t);
 
   // ---------------------------------------------------------------------------
@@ -195,34 +200,65 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Finished state rows, held until the last position finishes
   // ---------------------------------------------------------------------------
+  // The Z row of a position is rounded into Q1^H as soon as it leaves the
+  // array, so it waits in the narrower store format
   logic  [NSS_MAX-1:0] done_valid;
   logic  [NSS_MAX-1:0] done_z_valid;
   rrow_t [NSS_MAX-1:0] done_r;
-  zrow_t [NSS_MAX-1:0] done_z;
+  qrow_t [NSS_MAX-1:0] done_q;
 
   for (genvar p = 0; p < NSS_MAX; p++) begin : g_done
-    logic pe_final;
-    logic pe_final_z_q;
+    logic  pe_final;
+    logic  pe_final_z_q;
+    logic  round_valid_q;
+    qrow_t round_q;
 
     assign pe_final = pe_valid[p+1] && (pe_meta[p+1].row == 2'(ROW_LAST));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pe_final_z_q <= 1'b0;
+        pe_final_z_q  <= 1'b0;
+        round_valid_q <= 1'b0;
       end else begin
-        pe_final_z_q <= pe_final;
+        pe_final_z_q  <= pe_final;
+        round_valid_q <= pe_final_z_q;
+      end
+    end
+
+    // Q1^H rounding
+    always_ff @(posedge clk) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // Rounding drops the low bits
+      logic signed [   QSUM_W-1:0] sum;
+      // verilator lint_on UNUSEDSIGNAL
+      logic signed [QSCALED_W-1:0] level;
+      for (int c = 0; c < NRX; c++) begin
+        for (int a = 0; a < 2; a++) begin
+          sum   = QSUM_W'(a == 0 ? pe_z[p][c].re : pe_z[p][c].im) + QSUM_W'(1 << (QSHIFT - 1));
+          level = sum[QSUM_W-1:QSHIFT];
+          if (level < Q_MIN) begin
+            level = Q_MIN;
+          end else if (level > Q_MAX) begin
+            level = Q_MAX;
+          end
+          if (a == 0) begin
+            round_q[c].re <= level[Q_W-1:0];
+          end else begin
+            round_q[c].im <= level[Q_W-1:0];
+          end
+        end
       end
     end
 
     if (p == NSS_MAX - 1) begin : g_last
       assign done_valid[p]   = pe_final;
-      assign done_z_valid[p] = pe_final_z_q;
+      assign done_z_valid[p] = round_valid_q;
       assign done_r[p]       = pe_r[p];
-      assign done_z[p]       = pe_z[p];
+      assign done_q[p]       = round_q;
     end else begin : g_held
       localparam int FINISH = ROWS_SPAN + (p + 1) * PE_LAT;
       localparam int STROBE_PHASE = (PHASE_T0 + FINISH) % FRAME;
-      localparam int STROBE_Z_PHASE = (PHASE_T0 + FINISH + 1) % FRAME;
+      localparam int STROBE_Q_PHASE = (PHASE_T0 + FINISH + 2) % FRAME;
 
       dmd_qrd_delay #(
           .WIDTH($bits(rrow_t)),
@@ -238,16 +274,16 @@ module dmd_qrd
       );
 
       dmd_qrd_delay #(
-          .WIDTH($bits(zrow_t)),
+          .WIDTH($bits(qrow_t)),
           .DELAY(DONE_LAT - FINISH)
-      ) u_done_z_delay (
+      ) u_done_q_delay (
           .clk            (clk),
           .rst_n          (rst_n),
-          .delay_strobe   (frame_at[STROBE_Z_PHASE]),
-          .delay_valid_in (pe_final_z_q),
-          .delay_data_in  (pe_z[p]),
+          .delay_strobe   (frame_at[STROBE_Q_PHASE]),
+          .delay_valid_in (round_valid_q),
+          .delay_data_in  (round_q),
           .delay_valid_out(done_z_valid[p]),
-          .delay_data_out (done_z[p])
+          .delay_data_out (done_q[p])
       );
     end
   end
@@ -279,7 +315,7 @@ module dmd_qrd
       .rst_n            (rst_n),
       .out_valid_in     (done_valid[NSS_MAX-1]),
       .out_r_in         (done_r),
-      .out_z_in         (done_z),
+      .out_q_in         (done_q),
       .out_tag_in       (tag),
       .qrd_chst_wr_valid(qrd_chst_wr_valid),
       .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),

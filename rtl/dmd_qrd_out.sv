@@ -10,7 +10,7 @@ module dmd_qrd_out
     input  logic                   rst_n,
     input  logic                   out_valid_in,
     input  rrow_t    [NSS_MAX-1:0] out_r_in,
-    input  zrow_t    [NSS_MAX-1:0] out_z_in,
+    input  qrow_t    [NSS_MAX-1:0] out_q_in,
     input  qrd_tag_t               out_tag_in,
     output logic                   qrd_chst_wr_valid,
     output logic     [  CTX_W-1:0] qrd_chst_wr_ctx,
@@ -25,23 +25,16 @@ module dmd_qrd_out
   localparam int LVL_SHIFT = RW_F + D_F - C_F;
   localparam logic signed [SUM_W-1:0] LVL_HALF = SUM_W'(1) <<< (LVL_SHIFT - 1);
   localparam int SCALED_W = SUM_W - LVL_SHIFT;
-  localparam int QSHIFT = ZW_F - Q_F;
-  localparam int QSUM_W = ZW_W + 1;
-  localparam int QSCALED_W = QSUM_W - QSHIFT;
   localparam int NRE = NSS_MAX + 2 * NOFF_A;
 
   localparam logic signed [SCALED_W-1:0] RD_MAX = SCALED_W'((1 << RD_W) - 1);
   localparam logic signed [SCALED_W-1:0] RO_MAX = SCALED_W'((1 << (RO_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] RO_MIN = -SCALED_W'(1 << (RO_W - 1));
-  localparam logic signed [QSCALED_W-1:0] Q_MAX = QSCALED_W'((1 << (Q_W - 1)) - 1);
-  localparam logic signed [QSCALED_W-1:0] Q_MIN = -QSCALED_W'(1 << (Q_W - 1));
 
   typedef logic signed [RW_W-1:0] rword_t;
   typedef logic [D_W-1:0] dval_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [ZW_W-1:0] zword_t;
-  typedef logic signed [QSUM_W-1:0] qsum_t;
 
   // ---------------------------------------------------------------------------
   // Level step of every position
@@ -114,13 +107,11 @@ module dmd_qrd_out
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products with the rounding half, Q1^H rounding
+  // Stage 2: products with the rounding half
   // ---------------------------------------------------------------------------
-  // The Z words trail the R words by one cycle, so they enter here
-  logic                                 s2_valid_q;
-  qrd_tag_t                             s2_tag_q;
-  sum_t     [    NRE-1:0]               s2_sum_q;
-  qsum_t    [NSS_MAX-1:0][NRX-1:0][1:0] s2_q_q;
+  logic               s2_valid_q;
+  qrd_tag_t           s2_tag_q;
+  sum_t     [NRE-1:0] s2_sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,19 +126,12 @@ module dmd_qrd_out
     for (int e = 0; e < NRE; e++) begin
       s2_sum_q[e] <= (SUM_W'(s1_hi_q[e]) <<< D_SPLIT) + SUM_W'(s1_lo_q[e]) + LVL_HALF;
     end
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int c = 0; c < NRX; c++) begin
-        for (int a = 0; a < 2; a++) begin
-          s2_q_q[p][c][a] <= QSUM_W'(a == 0 ? out_z_in[p][c].re : out_z_in[p][c].im)
-                           + QSUM_W'(1 << (QSHIFT - 1));
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 3: shift and saturate into the entry
   // ---------------------------------------------------------------------------
+  // Q1^H arrives already rounded, two cycles behind the R words
   logic s3_valid_q;
   entry_t s3_entry_q;
   logic [CTX_W-1:0] s3_ctx_q;
@@ -163,8 +147,7 @@ module dmd_qrd_out
   end
 
   always_ff @(posedge clk) begin
-    logic signed [ SCALED_W-1:0] lvl;
-    logic signed [QSCALED_W-1:0] qlvl;
+    logic signed [SCALED_W-1:0] lvl;
     s3_ctx_q            <= s2_tag_q.ctx;
     s3_addr_q           <= s2_tag_q.addr;
     s3_last_q           <= s2_tag_q.last;
@@ -196,23 +179,7 @@ module dmd_qrd_out
         end
       end
     end
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int c = 0; c < NRX; c++) begin
-        for (int a = 0; a < 2; a++) begin
-          qlvl = s2_q_q[p][c][a][QSUM_W-1:QSHIFT];
-          if (qlvl < Q_MIN) begin
-            qlvl = Q_MIN;
-          end else if (qlvl > Q_MAX) begin
-            qlvl = Q_MAX;
-          end
-          if (a == 0) begin
-            s3_entry_q.qh[p][c].re <= qlvl[Q_W-1:0];
-          end else begin
-            s3_entry_q.qh[p][c].im <= qlvl[Q_W-1:0];
-          end
-        end
-      end
-    end
+    s3_entry_q.qh <= out_q_in;
   end
 
   // verilator lint_off UNUSEDSIGNAL

@@ -115,13 +115,14 @@ module dmd_qrd_chk
   // ---------------------------------------------------------------------------
   // Entry assembly
   // ---------------------------------------------------------------------------
-  logic done_last_q;
+  // Q1^H rows are rounded on the way out, two cycles behind their R rows
+  logic [1:0] done_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_last_q <= 1'b0;
+      done_last_q <= '0;
     end else begin
-      done_last_q <= done_valid[NSS_MAX-1];
+      done_last_q <= {done_last_q[0], done_valid[NSS_MAX-1]};
     end
   end
 
@@ -131,7 +132,7 @@ module dmd_qrd_chk
 
   z_rows_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_z_valid[NSS_MAX-1] == done_last_q && (!done_last_q || (&done_z_valid)));
+      done_z_valid[NSS_MAX-1] == done_last_q[1] && (!done_last_q[1] || (&done_z_valid)));
 
 endmodule
 
