@@ -251,13 +251,24 @@ four-cycle frame, which stays free of collisions only when every tone starts
 on a frame boundary. A tone therefore waits up to three cycles at the input
 for the next frame.
 
-The Z words of a row run one cycle behind its R words. Their channels take a
-registered copy of the directions of the vectoring channel, which halves the
-load on each direction bit. This changes neither a result nor the latency.
+Each micro-rotation forms both candidate sums of each word, and the direction
+and skip of that micro-rotation only select among them and the unchanged
+word. Every rotation channel holds its own registered copy of the directions
+and skips of its vectoring channel, so one control bit never drives more than
+one channel. The R words of a row run in step with the vectoring channel, and
+their copies are loaded one cycle ahead from the vectoring channel's next
+values. The Z words run one cycle behind the R words, and their copies are
+loaded from the vectoring channel's current values. A skipped operation passes
+its compensation stages as the top partial product with the others zero,
+which returns the word unchanged. None of this changes a result or the
+latency.
 
-Rows 1 to 3 of a tone, its tag and every finished state row but the last wait
-in shift registers that move once per frame, so their storage holds one word
-per tone in flight rather than one per cycle.
+Rows 1 to 3 of a tone, its tag, its SIGMA and every finished state row but the
+last wait in shift registers that move once per frame, so their storage holds
+one word per tone in flight rather than one per cycle. SIGMA is read from the
+stage that holds the tone when row 0 reaches the real step of each element.
+The Z rows are rounded into Q1^H (section 6.2) in the cycle after they leave
+their element, so they wait in the 18-bit store format.
 
 The pipeline stages are given in the table below. Every CORDIC stage holds one
 micro-rotation, and every multiply spans two register stages.
