@@ -51,8 +51,10 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Norms and ordering
   // ---------------------------------------------------------------------------
+  logic                   front_h_valid;
+  hrows_t                 front_h;
   logic                   front_valid;
-  hrows_t                 front_rows;
+  hrow_t                  front_row;
   logic     [SIGMA_W-1:0] front_sigma;
   qrd_tag_t               front_tag;
 
@@ -62,8 +64,10 @@ module dmd_qrd
       .front_frame_start(frame_at[0]),
       .chin_qrd_valid   (chin_qrd_valid),
       .chin_qrd_tone    (chin_qrd_tone),
+      .front_h_valid    (front_h_valid),
+      .front_h          (front_h),
       .front_valid      (front_valid),
-      .front_rows       (front_rows),
+      .front_row        (front_row),
       .front_sigma      (front_sigma),
       .front_tag        (front_tag)
   );
@@ -71,25 +75,77 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Rows 1 to 3, each one step behind the previous
   // ---------------------------------------------------------------------------
-  logic   [NRX-1:0] row_valid;
-  hrows_t           row_data;
+  // The rows wait unpermuted from the zeroing stage on, and the permutation of
+  // their tone is tapped from a frame-rate line one cycle before each row is
+  // due, so a register can apply it
+  localparam int H_PHASE = (PHASE_T0 + FRAME - (FRONT_LAT - 1) % FRAME) % FRAME;
 
-  assign row_valid[0] = front_valid;
-  assign row_data[0]  = front_rows[0];
+  logic   [NRX-1:0]                   row_valid;
+  hrows_t                             row_data;
+  logic   [NRX-1:0]                   perm_tap_valid;
+  logic   [NRX-1:0][NSS_MAX-1:0][1:0] perm_tap;
+
+  assign row_valid[0]      = front_valid;
+  assign row_data[0]       = front_row;
+  assign perm_tap_valid[0] = front_valid;
+  assign perm_tap[0]       = front_tag.perm;
 
   for (genvar r = 1; r < NRX; r++) begin : g_row_delay
+    localparam int TAP = (r * STEP_LAT - 2) / FRAME;
+    localparam int TAP_PREV = (r == 1) ? -1 : ((r - 1) * STEP_LAT - 2) / FRAME;
+
+    logic  line_valid;
+    hrow_t line_data;
+    logic  row_valid_q;
+    hrow_t row_q;
+
     dmd_qrd_delay #(
-        .WIDTH(HROW_W),
-        .DELAY(r * STEP_LAT)
-    ) u_row_delay (
+        .WIDTH($bits(perm_tap[r])),
+        .DELAY(FRAME * (TAP - TAP_PREV))
+    ) u_perm_delay (
         .clk            (clk),
         .rst_n          (rst_n),
         .delay_strobe   (frame_at[PHASE_T0]),
-        .delay_valid_in (front_valid),
-        .delay_data_in  (front_rows[r]),
-        .delay_valid_out(row_valid[r]),
-        .delay_data_out (row_data[r])
+        .delay_valid_in (perm_tap_valid[r-1]),
+        .delay_data_in  (perm_tap[r-1]),
+        .delay_valid_out(perm_tap_valid[r]),
+        .delay_data_out (perm_tap[r])
     );
+
+    dmd_qrd_delay #(
+        .WIDTH(HROW_W),
+        .DELAY(FRONT_LAT - 2 + r * STEP_LAT)
+    ) u_row_delay (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .delay_strobe   (frame_at[H_PHASE]),
+        .delay_valid_in (front_h_valid),
+        .delay_data_in  (front_h[r]),
+        .delay_valid_out(line_valid),
+        .delay_data_out (line_data)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_valid_q <= 1'b0;
+      end else begin
+        row_valid_q <= line_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        row_q[p] <= '0;
+        for (int j = 0; j < NSS_MAX; j++) begin
+          if (perm_tap[r][p] == 2'(j)) begin
+            row_q[p] <= line_data[j];
+          end
+        end
+      end
+    end
+
+    assign row_valid[r] = row_valid_q;
+    assign row_data[r]  = row_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -325,11 +381,12 @@ module dmd_qrd
   );
 
   // verilator lint_off UNUSEDSIGNAL
-  // The row leaving the last position is fully annihilated, and the held
-  // valids are checked by the bound checker only
+  // The row leaving the last position is fully annihilated, row 0 reaches
+  // the array through the front, and the held valids are checked by the
+  // bound checker only
   logic unused_tail;
   assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], done_valid, done_z_valid, tag_valid,
-                         sigma_tap_valid};
+                         sigma_tap_valid, perm_tap_valid, front_h[0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -11,8 +11,10 @@ module dmd_qrd_front
     input  logic                    front_frame_start,
     input  logic                    chin_qrd_valid,
     input  qrd_tone_t               chin_qrd_tone,
+    output logic                    front_h_valid,
+    output hrows_t                  front_h,
     output logic                    front_valid,
-    output hrows_t                  front_rows,
+    output hrow_t                   front_row,
     output logic      [SIGMA_W-1:0] front_sigma,
     output qrd_tag_t                front_tag
 );
@@ -39,7 +41,6 @@ module dmd_qrd_front
     logic [NSS_W-1:0]      nss;
     logic [3:0][MOD_W-1:0] mods;
     logic [SIGMA_W-1:0]    sigma;
-    hrows_t                rows;
   } carry_t;
 
   // ---------------------------------------------------------------------------
@@ -70,6 +71,7 @@ module dmd_qrd_front
   // ---------------------------------------------------------------------------
   logic   s1_valid_q;
   carry_t s1_carry_q;
+  hrows_t s1_h_q;
   mags_t  s1_mag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,30 +93,37 @@ module dmd_qrd_front
       for (int j = 0; j < NSS_MAX; j++) begin
         for (int r = 0; r < NRX; r++) begin
           if (NSS_W'(j) < in_tone_q.nss) begin
-            s1_carry_q.rows[r][j] <= in_tone_q.h[j][r];
-            s1_mag_q[j][2*r]      <= MAG_W'(in_tone_q.h[j][r].re[H_W-1] ? -in_tone_q.h[j][r].re
-                                                                         : in_tone_q.h[j][r].re);
-            s1_mag_q[j][2*r+1]    <= MAG_W'(in_tone_q.h[j][r].im[H_W-1] ? -in_tone_q.h[j][r].im
-                                                                         : in_tone_q.h[j][r].im);
+            s1_h_q[r][j] <= in_tone_q.h[j][r];
+            s1_mag_q[j][2*r]   <= MAG_W'(in_tone_q.h[j][r].re[H_W-1] ? -in_tone_q.h[j][r].re
+                                                                       : in_tone_q.h[j][r].re);
+            s1_mag_q[j][2*r+1] <= MAG_W'(in_tone_q.h[j][r].im[H_W-1] ? -in_tone_q.h[j][r].im
+                                                                       : in_tone_q.h[j][r].im);
           end else begin
-            s1_carry_q.rows[r][j] <= '0;
-            s1_mag_q[j][2*r]      <= '0;
-            s1_mag_q[j][2*r+1]    <= '0;
+            s1_h_q[r][j]       <= '0;
+            s1_mag_q[j][2*r]   <= '0;
+            s1_mag_q[j][2*r+1] <= '0;
           end
         end
       end
     end
   end
 
+  // Rows 1 to 3 leave here for their hold lines and are permuted at the far
+  // end, so only row 0 rides along with the norms
+  assign front_h_valid = s1_valid_q;
+  assign front_h       = s1_h_q;
+
   // ---------------------------------------------------------------------------
   // Stages 2 and 3: squares, split over two stages
   // ---------------------------------------------------------------------------
   logic     s2_valid_q;
   carry_t   s2_carry_q;
+  hrow_t    s2_row_q;
   parts_t   s2_hi_q;
   parts_t   s2_lo_q;
   logic     s3_valid_q;
   carry_t   s3_carry_q;
+  hrow_t    s3_row_q;
   squares_t s3_sq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -129,7 +138,9 @@ module dmd_qrd_front
 
   always_ff @(posedge clk) begin
     s2_carry_q <= s1_carry_q;
+    s2_row_q   <= s1_h_q[0];
     s3_carry_q <= s2_carry_q;
+    s3_row_q   <= s2_row_q;
     for (int j = 0; j < NSS_MAX; j++) begin
       for (int t = 0; t < NTERM; t++) begin
         s2_hi_q[j][t] <= PART_W'(s1_mag_q[j][t]) * PART_W'(s1_mag_q[j][t][MAG_W-1:HALF_W]);
@@ -144,9 +155,11 @@ module dmd_qrd_front
   // ---------------------------------------------------------------------------
   logic   s4_valid_q;
   carry_t s4_carry_q;
+  hrow_t  s4_row_q;
   pairs_t s4_pair_q;
   logic   s5_valid_q;
   carry_t s5_carry_q;
+  hrow_t  s5_row_q;
   norms_t s5_norm_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,7 +174,9 @@ module dmd_qrd_front
 
   always_ff @(posedge clk) begin
     s4_carry_q <= s3_carry_q;
+    s4_row_q   <= s3_row_q;
     s5_carry_q <= s4_carry_q;
+    s5_row_q   <= s4_row_q;
     for (int j = 0; j < NSS_MAX; j++) begin
       for (int half = 0; half < 2; half++) begin
         s4_pair_q[j][half] <= (PAIR_W'(s3_sq_q[j][4*half]) + PAIR_W'(s3_sq_q[j][4*half+1]))
@@ -176,6 +191,7 @@ module dmd_qrd_front
   // ---------------------------------------------------------------------------
   logic       s6_valid_q;
   carry_t     s6_carry_q;
+  hrow_t      s6_row_q;
   positions_t s6_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,6 +204,7 @@ module dmd_qrd_front
 
   always_ff @(posedge clk) begin
     s6_carry_q <= s5_carry_q;
+    s6_row_q   <= s5_row_q;
     for (int j = 0; j < NSS_MAX; j++) begin
       logic [POS_W-1:0] rank;
       rank = '0;
@@ -209,7 +226,7 @@ module dmd_qrd_front
   // Stage 7: permutation
   // ---------------------------------------------------------------------------
   logic                   s7_valid_q;
-  hrows_t                 s7_rows_q;
+  hrow_t                  s7_row_q;
   qrd_tag_t               s7_tag_q;
   logic     [SIGMA_W-1:0] s7_sigma_q;
 
@@ -230,25 +247,21 @@ module dmd_qrd_front
     for (int p = 0; p < NSS_MAX; p++) begin
       s7_tag_q.perm[p] <= '0;
       s7_tag_q.mods[p] <= '0;
-      for (int r = 0; r < NRX; r++) begin
-        s7_rows_q[r][p] <= '0;
-      end
+      s7_row_q[p]      <= '0;
       for (int j = 0; j < NSS_MAX; j++) begin
         if (s6_pos_q[j] == POS_W'(p)) begin
           s7_tag_q.perm[p] <= 2'(j);
           if (NSS_W'(j) < s6_carry_q.nss) begin
             s7_tag_q.mods[p] <= s6_carry_q.mods[j];
           end
-          for (int r = 0; r < NRX; r++) begin
-            s7_rows_q[r][p] <= s6_carry_q.rows[r][j];
-          end
+          s7_row_q[p] <= s6_row_q[j];
         end
       end
     end
   end
 
   assign front_valid = s7_valid_q;
-  assign front_rows  = s7_rows_q;
+  assign front_row   = s7_row_q;
   assign front_sigma = s7_sigma_q;
   assign front_tag   = s7_tag_q;
 

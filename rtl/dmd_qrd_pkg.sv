@@ -63,7 +63,8 @@ package dmd_qrd_pkg;
   typedef rcpx_t [NSS_MAX-1:0] rrow_t;
   typedef zcpx_t [NRX-1:0] zrow_t;
   typedef qh_t [NRX-1:0] qrow_t;
-  typedef cpx16_t [NRX-1:0][NSS_MAX-1:0] hrows_t;
+  typedef cpx16_t [NSS_MAX-1:0] hrow_t;
+  typedef hrow_t [NRX-1:0] hrows_t;
 
   typedef struct packed {logic [1:0] row;} qrd_meta_t;
 
