@@ -267,6 +267,10 @@ Rows 1 to 3 of a tone, its tag, its SIGMA and every finished state row but the
 last wait in shift registers that move once per frame, so their storage holds
 one word per tone in flight rather than one per cycle. SIGMA is read from the
 stage that holds the tone when row 0 reaches the real step of each element.
+Rows 1 to 3 enter their lines straight after column zeroing, unpermuted, and
+a register at the end of each line applies the permutation of the tone one
+cycle before the row is due at the array. Only row 0 passes through the norm
+and rank stages.
 The Z rows are rounded into Q1^H (section 6.2) in the cycle after they leave
 their element, so they wait in the 18-bit store format.
 
