@@ -286,27 +286,29 @@ from the LATENCY register. S is the depth of one selection: the merge levels
 ceil(log2(min(K_MAX, 8))), plus two (the wait for the second slot and the fold)
 when K_MAX is above 8. The budget is given in the table below.
 
-======================================================================  ==========
-Part                                                                    Cycles
-======================================================================  ==========
-Vector ingress (register, store address, data)                          3
-Rotation                                                                4
-Stage 1 (enumerate 9, gather 1, select S, update 2)                     12 + S
-Each later stage (enumerate 9, select S, gather 1, select S, update 2)  12 + 2 S
-LLR                                                                     7
-Output                                                                  2
-======================================================================  ==========
+=========================================================================================  ==========
+Part                                                                                       Cycles
+=========================================================================================  ==========
+Vector ingress (register, store address, data)                                             3
+Rotation                                                                                   4
+Stage 1 (enumerate 9, gather 1, select S, update 2)                                        12 + S
+Each later stage (enumerate 8 after 1 overlapped, select S, gather 1, select S, update 2)  11 + 2 S
+LLR                                                                                        7
+Output                                                                                     2
+=========================================================================================  ==========
 
 Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
 first distance, the lane distance, two square cycles and the key. The update
 takes two cycles because the Im coupling term is selected from regenerated
-multiples and subtracted in a cycle of its own.
+multiples and subtracted in a cycle of its own. Between stages the slot fields
+and the lattice run one cycle ahead of the survivors, so the first cycle of a
+stage's diagonal multiples overlaps the last update cycle of the stage before.
 
 The results per build are listed in the table below.
 
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    99
-Reduced (2 streams, K_MAX 4)                2    46
+Default (4 streams, K_MAX 16)               5    96
+Reduced (2 streams, K_MAX 4)                2    45
 ==========================================  ===  ===============

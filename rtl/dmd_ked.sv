@@ -10,7 +10,7 @@ module dmd_ked
     input logic clk,
     input logic rst_n,
 
-    // Slot at the stage input
+    // Slot at the stage input, survivors LEAD_IN cycles after the slot fields
     // verilator lint_off UNUSEDSIGNAL
     // Only this position's terms and the fields of later readers are taken.
     input slot_meta_t           ked_in_meta,
@@ -39,6 +39,7 @@ module dmd_ked
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
+  localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
   localparam int T_FATHER = LAT_ENUM - 7;
   localparam int T_PARENT = LAT_ENUM - 2;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
@@ -189,7 +190,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(father_in)),
-      .DEPTH(T_FATHER)
+      .DEPTH(T_FATHER - LEAD_IN)
   ) u_father_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -199,7 +200,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(head_in)),
-      .DEPTH(T_PARENT)
+      .DEPTH(T_PARENT - LEAD_IN)
   ) u_head_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -209,7 +210,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(carry_in)),
-      .DEPTH(LAT_ENUM)
+      .DEPTH(LAT_ENUM - LEAD_IN)
   ) u_carry_delay (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -26,8 +26,9 @@ module dmd_stage
   // ---------------------------------------------------------------------------
   // Timing
   // ---------------------------------------------------------------------------
+  // Slot fields and lattice leave LAT_LEAD cycles ahead of the survivors
   localparam int POS = NSS_MAX - STAGE;
-  localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
+  localparam int LAT = ((STAGE == 1) ? LAT_STAGE1 : LAT_STAGE + LAT_LEAD) - LAT_LEAD;
 
   // ---------------------------------------------------------------------------
   // Slot fields along the stage

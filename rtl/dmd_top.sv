@@ -364,8 +364,37 @@ module dmd_top
       .delay_out_data(side_out)
   );
 
+  // The last stage's slot fields are brought back in line with its survivors
+  slot_meta_t last_meta;
+  slot_meta_t last_meta_late;
+  logic       last_valid_late;
+
+  assign last_meta = stage_meta[NSS_MAX];
+
+  dmd_delay #(
+      .WIDTH($bits(slot_meta_t)),
+      .DEPTH(LAT_LEAD)
+  ) u_last_meta_delay (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .delay_in_data (last_meta),
+      .delay_out_data(last_meta_late)
+  );
+
+  logic [LAT_LEAD:0] last_valid_d;
+
+  assign last_valid_d[0] = last_meta.valid;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) last_valid_d[LAT_LEAD:1] <= '0;
+    else last_valid_d[LAT_LEAD:1] <= last_valid_d[LAT_LEAD-1:0];
+  end
+
+  assign last_valid_late = last_valid_d[LAT_LEAD];
+
   always_comb begin
-    llr_meta       = stage_meta[NSS_MAX];
+    llr_meta       = last_meta_late;
+    llr_meta.valid = last_valid_late;
     llr_meta.tag   = side_out.tag;
     llr_meta.lmode = side_out.lmode;
     llr_lat        = '0;

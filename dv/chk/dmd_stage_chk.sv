@@ -20,8 +20,12 @@ module dmd_stage_chk
     input logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] stage_out_pen
 );
 
+  // Survivors enter LEAD_IN and leave LAT_LEAD cycles after the slot fields
   localparam int POS = NSS_MAX - STAGE;
-  localparam int LAT = (STAGE == 1) ? LAT_STAGE1 : LAT_STAGE;
+  localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
+  localparam int LAT = ((STAGE == 1) ? LAT_STAGE1 : LAT_STAGE + LAT_LEAD) - LAT_LEAD;
+  localparam int DEPTH = LAT + LAT_LEAD;
+  localparam int SURV_AGE = DEPTH - LEAD_IN;
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
 
   // ---------------------------------------------------------------------------
@@ -61,25 +65,26 @@ module dmd_stage_chk
   // ---------------------------------------------------------------------------
   // Input history
   // ---------------------------------------------------------------------------
-  logic       [LAT-1:0]          hist_valid_q;
-  slot_meta_t [LAT-1:0]          hist_meta_q;
-  lattice_t   [LAT-1:0]          hist_lat_q;
-  surv_t      [LAT-1:0][PAR-1:0] hist_surv_q;
+  logic       [DEPTH-1:0]          hist_valid_q;
+  slot_meta_t [DEPTH-1:0]          hist_meta_q;
+  lattice_t   [DEPTH-1:0]          hist_lat_q;
+  surv_t      [DEPTH-1:0][PAR-1:0] hist_surv_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hist_valid_q <= '0;
-    else hist_valid_q <= {hist_valid_q[LAT-2:0], stage_in_meta.valid};
+    else hist_valid_q <= {hist_valid_q[DEPTH-2:0], stage_in_meta.valid};
   end
 
   always_ff @(posedge clk) begin
-    hist_meta_q <= {hist_meta_q[LAT-2:0], stage_in_meta};
-    hist_lat_q  <= {hist_lat_q[LAT-2:0], stage_in_lat};
-    hist_surv_q <= {hist_surv_q[LAT-2:0], stage_in_surv};
+    hist_meta_q <= {hist_meta_q[DEPTH-2:0], stage_in_meta};
+    hist_lat_q  <= {hist_lat_q[DEPTH-2:0], stage_in_lat};
+    hist_surv_q <= {hist_surv_q[DEPTH-2:0], stage_in_surv};
   end
 
   // ---------------------------------------------------------------------------
-  // Facts of the slot now leaving
+  // Facts of the slot whose survivors are now leaving
   // ---------------------------------------------------------------------------
+  logic                           own_valid;
   slot_meta_t                     own_meta;
   logic                           own_active;
   logic       [              6:0] own_levels;
@@ -90,9 +95,10 @@ module dmd_stage_chk
   logic       [$clog2(PAR+1)-1:0] valid_count;
   logic       [        MOD_W-1:0] own_mod;
 
-  assign own_meta   = hist_meta_q[LAT-1];
+  assign own_valid  = hist_valid_q[DEPTH-1];
+  assign own_meta   = hist_meta_q[DEPTH-1];
   assign own_active = NSS_W'(STAGE) <= own_meta.dmode.nss;
-  assign own_mod    = hist_lat_q[LAT-1].mods[POS];
+  assign own_mod    = hist_lat_q[DEPTH-1].mods[POS];
   assign own_levels = (own_mod > MOD_W'(5)) ? 7'd64 : 7'd2 << own_mod;
 
   always_comb begin
@@ -114,7 +120,8 @@ module dmd_stage_chk
       end
       shed_ok[n] = !stage_out_surv[n].valid ||
           stage_out_surv[n] == kept_surv(stage_out_surv[n], POS);
-      pass_ok[n] = kept_surv(stage_out_surv[n], POS) == kept_surv(hist_surv_q[LAT-1][n], POS + 1);
+      pass_ok[n] = kept_surv(stage_out_surv[n], POS) ==
+          kept_surv(hist_surv_q[SURV_AGE-1][n], POS + 1);
       valid_count = valid_count + ($clog2(PAR + 1))'(stage_out_surv[n].valid);
     end
   end
@@ -128,7 +135,7 @@ module dmd_stage_chk
   out_meta_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       !stage_out_meta.valid || stage_out_meta == kept_meta(
-      own_meta
+      hist_meta_q[LAT-1]
   ));
 
   out_lat_latency :
@@ -141,27 +148,24 @@ module dmd_stage_chk
   // Survivors
   // ---------------------------------------------------------------------------
   out_fields_shed :
-  assert property (@(posedge clk) disable iff (!rst_n) !stage_out_meta.valid || (&shed_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || (&shed_ok));
 
   out_pass_surv :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || own_active || (&pass_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || own_active || (&pass_ok));
 
   out_pass_pen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || own_active || stage_out_pen == '0);
+      !own_valid || own_active || stage_out_pen == '0);
 
   out_symbols_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || !own_active || (&sym_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || !own_active || (&sym_ok));
 
   out_pen_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || !own_active || (&pen_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || !own_active || (&pen_ok));
 
   out_at_most_k :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_out_meta.valid || !own_active || 32'(valid_count) <= 32'(own_meta.dmode.k));
+      !own_valid || !own_active || 32'(valid_count) <= 32'(own_meta.dmode.k));
 
   // ---------------------------------------------------------------------------
   // Enumeration and selections

@@ -11,7 +11,7 @@ module tb_stage;
   // Limits and file
   // ---------------------------------------------------------------------------
   localparam int SLOTS = 2048;
-  localparam int LAT_MAX = LAT_STAGE;
+  localparam int LAT_MAX = LAT_STAGE + LAT_LEAD;
 
   logic                 clk;
   logic                 rst_n;
@@ -123,13 +123,30 @@ module tb_stage;
   // ---------------------------------------------------------------------------
   // Stages under test
   // ---------------------------------------------------------------------------
-  slot_meta_t                                         in_meta;
-  lattice_t                                           in_lat;
-  surv_t      [PAR-1:0]                               in_surv;
-  slot_meta_t                                         out_meta[NSS_MAX+1];
-  lattice_t                                           out_lat [NSS_MAX+1];
-  surv_t      [PAR-1:0]                               out_surv[NSS_MAX+1];
-  logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] out_pen [NSS_MAX+1];
+  slot_meta_t                                                   in_meta;
+  lattice_t                                                     in_lat;
+  surv_t      [   PAR-1:0]                                      in_surv;
+  slot_meta_t                                                   out_meta    [NSS_MAX+1];
+  lattice_t                                                     out_lat     [NSS_MAX+1];
+  surv_t      [   PAR-1:0]                                      out_surv    [NSS_MAX+1];
+  logic       [   PAR-1:0][       1:0][BITS_MAX-1:0][PED_W-1:0] out_pen     [NSS_MAX+1];
+
+  // Later stages take the survivors LAT_LEAD cycles after the slot fields
+  surv_t      [LAT_LEAD:0][   PAR-1:0]                          in_surv_d;
+  logic       [ NSS_MAX:1][LAT_LEAD:0]                          out_valid_d;
+
+  assign in_surv_d[0] = in_surv;
+
+  always_ff @(posedge clk) in_surv_d[LAT_LEAD:1] <= in_surv_d[LAT_LEAD-1:0];
+
+  for (genvar s = 1; s <= NSS_MAX; s++) begin : g_lead
+    assign out_valid_d[s][0] = out_meta[s].valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) out_valid_d[s][LAT_LEAD:1] <= '0;
+      else out_valid_d[s][LAT_LEAD:1] <= out_valid_d[s][LAT_LEAD-1:0];
+    end
+  end
 
   for (genvar s = 1; s <= NSS_MAX; s++) begin : g_stage
     dmd_stage #(
@@ -139,7 +156,7 @@ module tb_stage;
         .rst_n         (rst_n),
         .stage_in_meta (in_meta),
         .stage_in_lat  (in_lat),
-        .stage_in_surv (in_surv),
+        .stage_in_surv (in_surv_d[(s==1)?0 : LAT_LEAD]),
         .stage_out_meta(out_meta[s]),
         .stage_out_lat (out_lat[s]),
         .stage_out_surv(out_surv[s]),
@@ -160,8 +177,9 @@ module tb_stage;
   int checked;
   int checked_valid;
 
+  // Cycles from the slot fields in to the survivors out
   function automatic int stage_latency(input int s);
-    return (s == 1) ? LAT_STAGE1 : LAT_STAGE;
+    return (s == 1) ? LAT_STAGE1 : LAT_STAGE + LAT_LEAD;
   endfunction
 
   // The stage keeps the father terms of positions still to come and the
@@ -263,7 +281,7 @@ module tb_stage;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int s = 1; s <= NSS_MAX; s++) begin
-        if (out_meta[s].valid) begin
+        if (out_valid_d[s][LAT_LEAD]) begin
           int i;
           if (pending[s].size() == 0) begin
             $error("stage %0d: output slot with none pending", s);
