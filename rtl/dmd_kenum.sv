@@ -25,10 +25,10 @@ module dmd_kenum
     input logic [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
 
     // Parent
-    input logic             enum_e5_valid,
-    input logic [  K_W-1:0] enum_e5_k,
-    input logic [PED_W-1:0] enum_e5_ped,
-    input logic             enum_e5_bypass,
+    input logic             enum_e4_valid,
+    input logic [  K_W-1:0] enum_e4_k,
+    input logic [PED_W-1:0] enum_e4_ped,
+    input logic             enum_e4_bypass,
 
     // Child keys in Schnorr-Euchner order, penalties and the slice
     output logic [   LANES-1:0][KEY_W-1:0] enum_out_key,
@@ -333,48 +333,25 @@ module dmd_kenum
     end
   end
 
-  // ===========================================================================
-  // Cycles 4 and 5: clamp and square
-  // ===========================================================================
-  logic [LANES-1:0][SQ_W-1:0] lane_square_e6;
-
-  for (genvar k = 0; k < LANES; k++) begin : g_square
-    logic [M_W16-1:0] clamped;
-
-    assign clamped = lane_over_e4_q[k] ? {M_W16{1'b1}} : lane_m_e4_q[k];
-
-    dmd_sqr #(
-        .IN_W(M_W16)
-    ) u_sqr (
-        .clk       (clk),
-        .sqr_in_m  (clamped),
-        .sqr_out_sq(lane_square_e6[k])
-    );
-  end
-
   // ---------------------------------------------------------------------------
   // Mode and slice alongside
   // ---------------------------------------------------------------------------
   logic [6:0] slice_e3_q;
   logic [6:0] slice_e4_q;
   logic [6:0] slice_e5_q;
-  logic [6:0] slice_e6_q;
   logic [2:0] bits_e3_q;
   logic [2:0] bits_e4_q;
   logic [2:0] bits_e5_q;
   logic       zf_e3_q;
   logic       zf_e4_q;
   logic       zf_e5_q;
-  logic       zf_e6_q;
   logic       odd_e3_q;
   logic       odd_e4_q;
-  logic       odd_e5_q;
 
   always_ff @(posedge clk) begin
     slice_e3_q <= {sign_e2_q, count_e2_q};
     slice_e4_q <= slice_e3_q;
     slice_e5_q <= slice_e4_q;
-    slice_e6_q <= slice_e5_q;
     bits_e3_q  <= bits_e2_q;
     bits_e4_q  <= bits_e3_q;
     bits_e5_q  <= bits_e4_q;
@@ -382,69 +359,106 @@ module dmd_kenum
     zf_e3_q    <= zf_e2_q;
     zf_e4_q    <= zf_e3_q;
     zf_e5_q    <= zf_e4_q;
-    zf_e6_q    <= zf_e5_q;
     odd_e3_q   <= odd_e2_q;
     odd_e4_q   <= odd_e3_q;
-    odd_e5_q   <= odd_e4_q;
   end
 
   // ===========================================================================
-  // Cycle 6: increments, keys and penalties
+  // Cycles 4 and 5: clamp, square and key
   // ===========================================================================
-  logic [6:0] levels_e6;
-
-  assign levels_e6 = 7'd1 << bits_e6_q;
-
-  // The parent PED is registered here because it loads every lane's sum
-  logic             valid_e6_q;
-  logic [  K_W-1:0] k_e6_q;
-  logic [PED_W-1:0] ped_e6_q;
-  logic             bypass_e6_q;
+  // The parent PED joins the square as ped << s, so one sum gives
+  // ped + (m^2 >> s). A saturated increment saturates the key too, so the
+  // key needs no saturation of its own increment.
+  logic [PED_W-1:0] ped_e5_q;
+  logic [SQ_W-1:0] addend_e5_q;
+  logic [SQ_W-1:0] flip_addend_e5_q;
+  logic valid_e5_q;
+  logic [K_W-1:0] k_e5_q;
+  logic bypass_e5_q;
 
   always_ff @(posedge clk) begin
-    valid_e6_q  <= enum_e5_valid;
-    k_e6_q      <= enum_e5_k;
-    ped_e6_q    <= enum_e5_ped;
-    bypass_e6_q <= enum_e5_bypass;
+    ped_e5_q         <= enum_e4_ped;
+    addend_e5_q      <= SQ_W'(enum_e4_ped) << (SQ_SHIFT + 32'(odd_e4_q));
+    flip_addend_e5_q <= zf_e4_q ? '0 : SQ_W'(enum_e4_ped) << (SQ_SHIFT + 32'(odd_e4_q));
+    valid_e5_q       <= enum_e4_valid;
+    k_e5_q           <= enum_e4_k;
+    bypass_e5_q      <= enum_e4_bypass;
   end
 
+  logic [6:0] levels_e5;
+
+  assign levels_e5 = 7'd1 << bits_e5_q;
+
   // Each lane takes its own copy of the odd shift, kept apart because one
-  // copy would load every lane's square.
+  // copy would load every lane's sum.
   logic odd_copy[LANES];
 
   for (genvar k = 0; k < LANES; k++) begin : g_odd
-    (* keep *) logic odd_e6_q;
+    (* keep *) logic odd_e5_q;
 
-    always_ff @(posedge clk) odd_e6_q <= odd_e5_q;
+    always_ff @(posedge clk) odd_e5_q <= odd_e4_q;
 
-    assign odd_copy[k] = odd_e6_q;
+    assign odd_copy[k] = odd_e5_q;
   end
 
-  logic [LANES-1:0][PED_W-1:0] inc;
+  // Increments of the flip lanes and of the first child, for the penalties
+  logic [BITS_MAX:0][PED_W-1:0] inc_e6_q;
 
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      logic [SQ_W-1:0] reduced;
-      reduced = lane_square_e6[k] >> (SQ_SHIFT + 32'(odd_copy[k]));
-      inc[k]  = (|reduced[SQ_W-1:PED_W]) ? PED_MAX : reduced[PED_W-1:0];
-    end
-  end
+  for (genvar k = 0; k < LANES; k++) begin : g_key
+    logic [M_W16-1:0] clamped;
+    logic [   SQ_W:0] sum;
+    logic [   SQ_W:0] reduced;
+    logic [PED_W-1:0] value;
+    logic             ok;
 
-  assign lane_inc = inc[BITS_MAX:0];
+    assign clamped = lane_over_e4_q[k] ? {M_W16{1'b1}} : lane_m_e4_q[k];
 
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      logic [PED_W:0] sum;
-      logic           ok;
-      sum = {1'b0, ped_e6_q} + {1'b0, inc[k]};
-      ok  = valid_e6_q && (7'(k) < levels_e6) && (32'(k) < 32'(k_e6_q)) && (!zf_e6_q || k == 0);
-      if (bypass_e6_q) begin
-        enum_out_key[k] <= (k == 0 && valid_e6_q) ? {1'b0, ped_e6_q} : KEY_NONE;
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the first lane reads the square without the PED.
+    logic [SQ_W-1:0] bare_square;
+    // verilator lint_on UNUSEDSIGNAL
+
+    dmd_sqr #(
+        .IN_W (M_W16),
+        .ADD_W(SQ_W)
+    ) u_sqr (
+        .clk       (clk),
+        .sqr_in_m  (clamped),
+        .sqr_e1_add((k == 0) ? addend_e5_q : flip_addend_e5_q),
+        .sqr_e1_sq (bare_square),
+        .sqr_e1_sum(sum)
+    );
+
+    assign reduced = sum >> (SQ_SHIFT + 32'(odd_copy[k]));
+    assign value = (|reduced[SQ_W:PED_W]) ? PED_MAX : reduced[PED_W-1:0];
+    assign ok = valid_e5_q && (7'(k) < levels_e5) && (32'(k) < 32'(k_e5_q)) && (!zf_e5_q || k == 0);
+
+    always_ff @(posedge clk) begin
+      if (bypass_e5_q) begin
+        enum_out_key[k] <= (k == 0 && valid_e5_q) ? {1'b0, ped_e5_q} : KEY_NONE;
       end else begin
-        enum_out_key[k] <= ok ? {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]} : KEY_NONE;
+        enum_out_key[k] <= ok ? {1'b0, value} : KEY_NONE;
       end
     end
-    enum_out_slice <= slice_e6_q;
+
+    if (k == 0) begin : g_first_inc
+      logic [SQ_W-1:0] bare;
+
+      assign bare = bare_square >> (SQ_SHIFT + 32'(odd_copy[k]));
+
+      always_ff @(posedge clk) begin
+        inc_e6_q[0] <= (|bare[SQ_W-1:PED_W]) ? PED_MAX : bare[PED_W-1:0];
+      end
+    end else if (k <= BITS_MAX) begin : g_flip_inc
+      // A zero-forcing layer adds no PED to its flip lanes
+      always_ff @(posedge clk) inc_e6_q[k] <= value;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    enum_out_slice <= slice_e5_q;
+  end
+
+  assign lane_inc = inc_e6_q;
 
 endmodule

@@ -15,7 +15,7 @@ module tb_kenum;
   localparam int STEP_W = RD_W + 18;
   localparam int CASES_MAX = 20000;
   localparam int LEAD = 2;
-  localparam int DEPTH = LEAD + 7;
+  localparam int DEPTH = LEAD + 6;
   localparam int RANK_W = $clog2(LANES);
 
   typedef struct {
@@ -121,10 +121,10 @@ module tb_kenum;
       .enum_e0_thr   (thr),
       .enum_e1_mult  (mult),
       .enum_e2_step  (step),
-      .enum_e5_valid (enum_valid),
-      .enum_e5_k     (enum_k),
-      .enum_e5_ped   (enum_ped),
-      .enum_e5_bypass(enum_bypass),
+      .enum_e4_valid (enum_valid),
+      .enum_e4_k     (enum_k),
+      .enum_e4_ped   (enum_ped),
+      .enum_e4_bypass(enum_bypass),
       .enum_out_key  (out_key),
       .enum_out_pen  (out_pen),
       .enum_out_slice(out_slice)
@@ -176,7 +176,7 @@ module tb_kenum;
       enum_shift = SH_W'(cases[at].shift);
       enum_zf    = 1'(cases[at].zf);
     end
-    at = cycle - LEAD - 5;
+    at = cycle - LEAD - 4;
     if (in_range(at)) begin
       enum_valid  = 1'(cases[at].valid);
       enum_k      = K_W'(cases[at].k);
@@ -217,15 +217,18 @@ module tb_kenum;
             );
         end
       end
-      if (cases[at].zf != 0 && cases[at].bypass == 0) begin
-        for (int j = 0; j < BITS_MAX; j++) begin
-          if (out_pen[j] != PED_W'(cases[at].pen[j])) begin
-            errors++;
-            if (errors < 20)
-              $display(
-                  "case %0d bit %0d: penalty %0d, expected %0d", at, j, out_pen[j], cases[at].pen[j]
-              );
-          end
+    end
+
+    // Penalties leave one cycle after the keys
+    at = cycle - DEPTH - 1;
+    if (in_range(at) && cases[at].zf != 0 && cases[at].bypass == 0) begin
+      for (int j = 0; j < BITS_MAX; j++) begin
+        if (out_pen[j] != PED_W'(cases[at].pen[j])) begin
+          errors++;
+          if (errors < 20)
+            $display(
+                "case %0d bit %0d: penalty %0d, expected %0d", at, j, out_pen[j], cases[at].pen[j]
+            );
         end
       end
     end
@@ -248,7 +251,7 @@ module tb_kenum;
     checked = 0;
     cycle   = -2;
     clk     = 1'b0;
-    repeat (2 * (case_count + DEPTH + 4)) #1 clk = ~clk;
+    repeat (2 * (case_count + DEPTH + 5)) #1 clk = ~clk;
     if (checked != case_count) $fatal(1, "checked %0d of %0d cases", checked, case_count);
     if (errors != 0) $fatal(1, "FAIL %0d mismatches in %0d cases", errors, case_count);
     $display("PASS %0d cases, %0d lanes", case_count, LANES);
