@@ -286,28 +286,6 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   // Parents held across the Re selection
   // ---------------------------------------------------------------------------
-  parent_t [PAR-1:0] parent_young;
-  parent_t [PAR-1:0] parent_own;
-  parent_t [PAR-1:0] parent_old;
-
-  dmd_delay #(
-      .WIDTH($bits(parent_e7)),
-      .DEPTH(RE_NEXT)
-  ) u_parent_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .delay_in_data (parent_e7),
-      .delay_out_data(parent_young)
-  );
-
-  if (RE_NEXT < LAT_RE) begin : g_parent_own
-    always_ff @(posedge clk) parent_own <= parent_young;
-  end else begin : g_parent_same
-    assign parent_own = parent_young;
-  end
-
-  always_ff @(posedge clk) parent_old <= parent_own;
-
   // ---------------------------------------------------------------------------
   // Re selection
   // ---------------------------------------------------------------------------
@@ -361,14 +339,9 @@ module dmd_ked
         .out_src     (sel_out_src)
     );
 
-    // Zero-forcing keeps the slot order, so the source is forced to match it
-    always_comb begin
-      for (int n = 0; n < PAR; n++) begin
-        re_key[n] = sel_out_key[n];
-        re_src[n] = (ctl_gather.re_zf || ctl_gather.bypass) ?
-            make_src(ctl_gather.second, SRC_PAR_W'(n), '0) : sel_out_src[n];
-      end
-    end
+    // A zero-forcing selection names each survivor's own parent
+    assign re_key = sel_out_key;
+    assign re_src = sel_out_src;
   end
 
   // ---------------------------------------------------------------------------
@@ -442,14 +415,53 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   parent_t [1:0][PAR-1:0] gather_slot;
   parent_t [PAR-1:0] gather_parent;
+
+  if (RE_NEXT > 0) begin : g_gather_early
+    // Resolve the slot of each list a cycle early, because the second-slot
+    // flag would otherwise load every parent bit of the gather.
+    parent_t [PAR-1:0] early_young;
+    parent_t [PAR-1:0] early_own;
+    parent_t [PAR-1:0] early_old;
+    logic second_next;
+
+    dmd_delay #(
+        .WIDTH($bits(parent_e7)),
+        .DEPTH(RE_NEXT - 1)
+    ) u_parent_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (parent_e7),
+        .delay_out_data(early_young)
+    );
+
+    if (RE_NEXT < LAT_RE) begin : g_own
+      always_ff @(posedge clk) early_own <= early_young;
+    end else begin : g_same
+      assign early_own = early_young;
+    end
+
+    always_ff @(posedge clk) early_old <= early_own;
+
+    assign second_next = ctl_d[T_GATHER-1].second;
+
+    always_ff @(posedge clk) begin
+      gather_slot[0] <= second_next ? early_old : early_own;
+      gather_slot[1] <= second_next ? early_own : early_young;
+    end
+  end else begin : g_gather_late
+    parent_t [PAR-1:0] parent_old;
+
+    always_ff @(posedge clk) parent_old <= parent_e7;
+
+    assign gather_slot[0] = ctl_gather.second ? parent_old : parent_e7;
+    assign gather_slot[1] = parent_e7;
+  end
   level_t [PAR-1:0] gather_re_level;
   resurv_t [PAR-1:0] resurv_g_q;
   logic [PAR-1:0][4:0] re_index_g_q;
   logic [PAR-1:0] re_negative_g_q;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
-  assign gather_slot[0] = ctl_gather.second ? parent_old : parent_own;
-  assign gather_slot[1] = ctl_gather.second ? parent_own : parent_young;
 
   for (genvar n = 0; n < PAR; n++) begin : g_gather
     logic slot;
@@ -524,19 +536,10 @@ module dmd_ked
       .out_src     (im_sel_src)
   );
 
-  always_comb begin
-    for (int n = 0; n < PAR; n++) begin
-      im_key[n] = im_sel_key[n];
-      im_src[n] = (ctl_update.im_zf || ctl_update.bypass) ?
-          make_src(ctl_update.second, SRC_PAR_W'(n), '0) : im_sel_src[n];
-    end
-  end
+  assign im_key = im_sel_key;
+  assign im_src = im_sel_src;
 
   resurv_t [PAR-1:0] resurv_sub_q;
-  resurv_t [PAR-1:0] resurv_young;
-  resurv_t [PAR-1:0] resurv_own;
-  resurv_t [PAR-1:0] resurv_old;
-
   always_ff @(posedge clk) begin
     resurv_sub_q <= resurv_g_q;
     if (!ctl_im.bypass) begin
@@ -553,32 +556,52 @@ module dmd_ked
     end
   end
 
-  dmd_delay #(
-      .WIDTH($bits(resurv_g_q)),
-      .DEPTH(IM_NEXT - 1)
-  ) u_resurv_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .delay_in_data (resurv_sub_q),
-      .delay_out_data(resurv_young)
-  );
-
-  if (IM_NEXT < LAT_SEL) begin : g_resurv_own
-    always_ff @(posedge clk) resurv_own <= resurv_young;
-  end else begin : g_resurv_same
-    assign resurv_own = resurv_young;
-  end
-
-  always_ff @(posedge clk) resurv_old <= resurv_own;
-
   // ---------------------------------------------------------------------------
   // Update, first cycle: survivor record and Im level
   // ---------------------------------------------------------------------------
   resurv_t [1:0][PAR-1:0] update_slot;
   upd_t [PAR-1:0] upd_q;
 
-  assign update_slot[0] = ctl_update.second ? resurv_old : resurv_own;
-  assign update_slot[1] = ctl_update.second ? resurv_own : resurv_young;
+  if (IM_NEXT > 1) begin : g_update_early
+    // The slot of each Re survivor list is resolved a cycle early, as at the
+    // gather.
+    resurv_t [PAR-1:0] early_young;
+    resurv_t [PAR-1:0] early_own;
+    resurv_t [PAR-1:0] early_old;
+    logic second_next;
+
+    dmd_delay #(
+        .WIDTH($bits(resurv_g_q)),
+        .DEPTH(IM_NEXT - 2)
+    ) u_resurv_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (resurv_sub_q),
+        .delay_out_data(early_young)
+    );
+
+    if (IM_NEXT < LAT_SEL) begin : g_own
+      always_ff @(posedge clk) early_own <= early_young;
+    end else begin : g_same
+      assign early_own = early_young;
+    end
+
+    always_ff @(posedge clk) early_old <= early_own;
+
+    assign second_next = ctl_d[T_UPDATE-1].second;
+
+    always_ff @(posedge clk) begin
+      update_slot[0] <= second_next ? early_old : early_own;
+      update_slot[1] <= second_next ? early_own : early_young;
+    end
+  end else begin : g_update_late
+    resurv_t [PAR-1:0] resurv_old;
+
+    always_ff @(posedge clk) resurv_old <= resurv_sub_q;
+
+    assign update_slot[0] = ctl_update.second ? resurv_old : resurv_sub_q;
+    assign update_slot[1] = resurv_sub_q;
+  end
 
   for (genvar n = 0; n < PAR; n++) begin : g_update
     logic slot;

@@ -208,20 +208,20 @@ module tb_stage;
           want.c[p] = '0;
         end
       end
-      if (got.valid != want.valid) begin
+      if (got.valid !== want.valid) begin
         $error("slot %0d case %0d stage %0d survivor %0d: valid %0d, expected %0d", i,
                slot_name[i], s, n, got.valid, want.valid);
         errors++;
       end else if (want.valid) begin
         checked_valid++;
-        if (got.ped != want.ped || got.sym != want.sym || got.c != want.c) begin
+        if (got.ped !== want.ped || got.sym !== want.sym || got.c !== want.c) begin
           $error(
               "slot %0d case %0d stage %0d survivor %0d: ped %0d sym %h c %h, expected ped %0d sym %h c %h",
               i, slot_name[i], s, n, got.ped, got.sym, got.c, want.ped, want.sym, want.c);
           errors++;
         end
         for (int a = 0; a < 2; a++) begin
-          if (out_pen[s][n][a] != exp_pen[i][n][pos][a]) begin
+          if (out_pen[s][n][a] !== exp_pen[i][n][pos][a]) begin
             $error("slot %0d case %0d stage %0d survivor %0d axis %0d: pen %p, expected %p", i,
                    slot_name[i], s, n, a, out_pen[s][n][a], exp_pen[i][n][pos][a]);
             errors++;
