@@ -128,7 +128,6 @@ module dmd_ked
   ctl_t ctl_gather;
   ctl_t ctl_im;
   ctl_t ctl_update;
-  ctl_t ctl_final;
   // verilator lint_on UNUSEDSIGNAL
   logic [MOD_W-1:0] mod_code;
   logic [M_W+1:0] zf_layers;
@@ -162,7 +161,6 @@ module dmd_ked
   assign ctl_gather = ctl_d[T_GATHER];
   assign ctl_im     = ctl_d[T_IM];
   assign ctl_update = ctl_d[T_UPDATE];
-  assign ctl_final  = ctl_d[T_FINAL];
 
   // ---------------------------------------------------------------------------
   // Parent fields along the enumeration
@@ -384,6 +382,14 @@ module dmd_ked
         .delay_out_data(column_im)
     );
 
+    // A stage that is passed through gets zero multiples, so its father
+    // terms come out unchanged with no bypass select on the update adders.
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_re_gen;
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_im_gen;
+
+    assign column_re_gen = ctl_d[T_IM-2].bypass ? '0 : column_re;
+    assign column_im_gen = ctl_d[T_FINAL-2].bypass ? '0 : column_im;
+
     // Multiples for the Re term as the gather ends
     dmd_candgen #(
         .NR   (CPL_ROWS),
@@ -391,7 +397,7 @@ module dmd_ked
         .MUL_W(MUL_W)
     ) u_candgen_re (
         .clk         (clk),
-        .gen_in_r    (column_re),
+        .gen_in_r    (column_re_gen),
         .gen_out_mult(re_mult)
     );
 
@@ -402,7 +408,7 @@ module dmd_ked
         .MUL_W(MUL_W)
     ) u_candgen_im (
         .clk         (clk),
-        .gen_in_r    (column_im),
+        .gen_in_r    (column_im_gen),
         .gen_out_mult(im_mult)
     );
   end else begin : g_no_coupling
@@ -542,15 +548,13 @@ module dmd_ked
   resurv_t [PAR-1:0] resurv_sub_q;
   always_ff @(posedge clk) begin
     resurv_sub_q <= resurv_g_q;
-    if (!ctl_im.bypass) begin
-      for (int n = 0; n < PAR; n++) begin
-        for (int i = 0; i < POS; i++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [CX_W-1:0] term;
-            term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
-            resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
-                resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
-          end
+    for (int n = 0; n < PAR; n++) begin
+      for (int i = 0; i < POS; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [CX_W-1:0] term;
+          term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
+          resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
+              resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
         end
       end
     end
@@ -663,8 +667,8 @@ module dmd_ked
       for (int i = 0; i < POS; i++) begin
         logic signed [CX_W-1:0] term_re;
         logic signed [CX_W-1:0] term_im;
-        term_re = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
-        term_im = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
+        term_re = CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
+        term_im = CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
         if (upd_q[n].im_negative) begin
           out.c[i][0] = saturate(upd_q[n].cx[i][0] - term_im);
           out.c[i][1] = saturate(upd_q[n].cx[i][1] + term_re);
