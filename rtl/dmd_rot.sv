@@ -21,150 +21,47 @@ module dmd_rot
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
-  localparam int Y_EXT_W = H_W + 1;
-  localparam int ACC_W = Q_W + H_W + 3;
-  localparam int TERM_ROWS = 2 * Y_EXT_W + 1;
-  localparam int SUM_ROWS = 2 * NRX;
+  localparam int Y_LO_W = H_W / 2;
+  localparam int Y_HI_W = H_W - Y_LO_W;
+  localparam int PROD_W = Q_W + Y_LO_W;
+  localparam int PART_W = PROD_W + 1;
+  localparam int SUM_W = PART_W + 2;
   localparam int ROUND_SH = Q_F - C_F;
-  localparam int SHIFT_W = ACC_W - ROUND_SH;
-  localparam logic [ACC_W-1:0] ROUND_HALF = ACC_W'(1) << (ROUND_SH - 1);
+  localparam int LO_KEEP_W = SUM_W - Y_LO_W;
+  localparam int TOTAL_W = SUM_W + 1;
+  localparam int SHIFT_W = TOTAL_W - (ROUND_SH - Y_LO_W);
+  localparam logic signed [TOTAL_W-1:0] ROUND_HALF = TOTAL_W'(1) <<< (ROUND_SH - Y_LO_W - 1);
   localparam logic signed [SHIFT_W-1:0] C_HI = SHIFT_W'((64'sd1 <<< (C_W - 1)) - 1);
   localparam logic signed [SHIFT_W-1:0] C_LO = -SHIFT_W'(64'sd1 <<< (C_W - 1));
 
-  typedef logic [ACC_W-1:0] row_t;
-  typedef logic signed [Y_EXT_W-1:0] y_ext_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [LO_KEEP_W-1:0] lo_keep_t;
 
-  // Carry-save form of one complex term: a sum row and a carry row
+  // y splits into an unsigned low half and a signed high half, so each
+  // product of a multiply is one half as wide
   typedef struct packed {
-    row_t sum_row;
-    row_t carry_row;
-  } csa_t;
+    logic signed [Y_HI_W-1:0] hi;
+    logic signed [Y_LO_W:0]   lo;
+  } y_half_t;
 
-  // ---------------------------------------------------------------------------
-  // Arithmetic helpers
-  // ---------------------------------------------------------------------------
-
-  // Sum with a parallel-prefix carry network
-  function automatic row_t fast_add(row_t a, row_t b);
-    row_t generate_bits;
-    row_t propagate_bits;
-    row_t half_sum;
-    half_sum       = a ^ b;
-    generate_bits  = a & b;
-    propagate_bits = half_sum;
-    for (int distance = 1; distance < ACC_W; distance = distance * 2) begin
-      for (int i = ACC_W - 1; i >= distance; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-distance];
-      end
-    end
-    return half_sum ^ {generate_bits[ACC_W-2:0], 1'b0};
-  endfunction
-
-  // Rows of q * y for a signed y: the sign bit of y weighs negative, so its
-  // row holds ~q and a correction row adds the missing one
-  function automatic void signed_rows(input logic signed [Q_W-1:0] q, input y_ext_t y,
-                                      output row_t rows[Y_EXT_W], output row_t correction);
-    row_t q_ext;
-    q_ext = ACC_W'(q);
-    for (int i = 0; i < Y_EXT_W - 1; i++) begin
-      rows[i] = y[i] ? (q_ext << i) : '0;
-    end
-    rows[Y_EXT_W-1] = y[Y_EXT_W-1] ? (~q_ext << (Y_EXT_W - 1)) : '0;
-    correction = y[Y_EXT_W-1] ? (ACC_W'(1) << (Y_EXT_W - 1)) : '0;
-  endfunction
-
-  // q_a * y_a + q_b * y_b (+ rounding half) reduced to carry-save form
-  function automatic csa_t term_rows(input logic signed [Q_W-1:0] q_a, input y_ext_t y_a,
-                                     input logic signed [Q_W-1:0] q_b, input y_ext_t y_b,
-                                     input logic round);
-    row_t rows      [TERM_ROWS];
-    row_t next      [TERM_ROWS];
-    row_t rows_a    [  Y_EXT_W];
-    row_t rows_b    [  Y_EXT_W];
-    row_t correct_a;
-    row_t correct_b;
-    int   count;
-    int   kept;
-    csa_t result;
-    signed_rows(q_a, y_a, rows_a, correct_a);
-    signed_rows(q_b, y_b, rows_b, correct_b);
-    for (int i = 0; i < Y_EXT_W; i++) begin
-      rows[i]         = rows_a[i];
-      rows[Y_EXT_W+i] = rows_b[i];
-    end
-    // Both corrections sit on one bit and the rounding half below it, so a
-    // half adder folds the three into one row
-    rows[2*Y_EXT_W] = ((correct_a & correct_b) << 1) | (correct_a ^ correct_b) |
-        (round ? ROUND_HALF : '0);
-    count = TERM_ROWS;
-    while (count > 2) begin
-      kept = 0;
-      for (int i = 0; i < TERM_ROWS; i++) begin
-        next[i] = '0;
-      end
-      for (int i = 0; i + 2 < count; i += 3) begin
-        next[kept] = rows[i] ^ rows[i+1] ^ rows[i+2];
-        next[kept+1] = ((rows[i] & rows[i+1]) | (rows[i] & rows[i+2]) |
-                        (rows[i+1] & rows[i+2])) << 1;
-        kept += 2;
-      end
-      for (int i = (count / 3) * 3; i < count; i++) begin
-        next[kept] = rows[i];
-        kept += 1;
-      end
-      rows  = next;
-      count = kept;
-    end
-    result.sum_row   = rows[0];
-    result.carry_row = rows[1];
+  function automatic y_half_t split(logic signed [H_W-1:0] value);
+    y_half_t result;
+    result.hi = value[H_W-1:Y_LO_W];
+    result.lo = {1'b0, value[Y_LO_W-1:0]};
     return result;
-  endfunction
-
-  // Sum of the carry-save terms of all antennas
-  function automatic row_t antenna_sum(input csa_t [NRX-1:0] terms);
-    row_t rows  [SUM_ROWS];
-    row_t next  [SUM_ROWS];
-    int   count;
-    int   kept;
-    for (int r = 0; r < NRX; r++) begin
-      rows[2*r]   = terms[r].sum_row;
-      rows[2*r+1] = terms[r].carry_row;
-    end
-    count = SUM_ROWS;
-    while (count > 2) begin
-      kept = 0;
-      for (int i = 0; i < SUM_ROWS; i++) begin
-        next[i] = '0;
-      end
-      for (int i = 0; i + 2 < count; i += 3) begin
-        next[kept] = rows[i] ^ rows[i+1] ^ rows[i+2];
-        next[kept+1] = ((rows[i] & rows[i+1]) | (rows[i] & rows[i+2]) |
-                        (rows[i+1] & rows[i+2])) << 1;
-        kept += 2;
-      end
-      for (int i = (count / 3) * 3; i < count; i++) begin
-        next[kept] = rows[i];
-        kept += 1;
-      end
-      rows  = next;
-      count = kept;
-    end
-    return fast_add(rows[0], rows[1]);
   endfunction
 
   // ---------------------------------------------------------------------------
   // Stage 1: input register
   // ---------------------------------------------------------------------------
-  logic                                           s1_valid_q;
-  slot_meta_t                                     s1_meta_q;
-  lattice_t                                       s1_lat_q;
-  // One copy of y per position keeps the fanout into the product rows low
-  y_ext_t     [NSS_MAX-1:0][    NRX-1:0]          s1_y_re_q;
-  y_ext_t     [NSS_MAX-1:0][    NRX-1:0]          s1_y_im_q;
-  y_ext_t     [NSS_MAX-1:0][    NRX-1:0]          s1_y_im_neg_q;
-  // Q1^H is kept once per output axis for the same reason
-  qh_t        [        1:0][NSS_MAX-1:0][NRX-1:0] s1_qh_q;
+  logic                                       s1_valid_q;
+  slot_meta_t                                 s1_meta_q;
+  lattice_t                                   s1_lat_q;
+  qh_t        [NSS_MAX-1:0][NRX-1:0]          s1_qh_q;
+  // One copy of y per position and axis keeps the fanout of the product
+  // digits low
+  cpx16_t     [NSS_MAX-1:0][    1:0][NRX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,39 +71,43 @@ module dmd_rot
     end
   end
 
-  // y comes from registers a cycle ahead of the store data, so its negation
-  // is formed here
   always_ff @(posedge clk) begin
     if (vin_rot_meta.valid) begin
       s1_meta_q <= vin_rot_meta;
       s1_lat_q  <= vin_rot_entry.lat;
-      s1_qh_q   <= {2{vin_rot_entry.qh}};
-      for (int p = 0; p < NSS_MAX; p++) begin
-        for (int r = 0; r < NRX; r++) begin
-          s1_y_re_q[p][r]     <= Y_EXT_W'(vin_rot_y[r].re);
-          s1_y_im_q[p][r]     <= Y_EXT_W'(vin_rot_y[r].im);
-          s1_y_im_neg_q[p][r] <= -Y_EXT_W'(vin_rot_y[r].im);
-        end
-      end
+      s1_qh_q   <= vin_rot_entry.qh;
+      s1_y_q    <= {(2 * NSS_MAX) {vin_rot_y}};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: product rows of each complex term, rounding in antenna 0
+  // Stage 2: half products, one sum per antenna
   // ---------------------------------------------------------------------------
+  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_lo;
+  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_hi;
   logic                                   s2_valid_q;
   slot_meta_t                             s2_meta_q;
   lattice_t                               s2_lat_q;
-  csa_t       [NSS_MAX-1:0][1:0][NRX-1:0] s2_term_q;
-  csa_t       [NSS_MAX-1:0][1:0][NRX-1:0] s2_term;
+  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_lo_q;
+  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_hi_q;
 
+  // Re: q.re y.re - q.im y.im, Im: q.re y.im + q.im y.re
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int r = 0; r < NRX; r++) begin
-        s2_term[p][0][r] = term_rows(s1_qh_q[0][p][r].re, s1_y_re_q[p][r], s1_qh_q[0][p][r].im,
-                                     s1_y_im_neg_q[p][r], r == 0);
-        s2_term[p][1][r] = term_rows(s1_qh_q[1][p][r].re, s1_y_im_q[p][r], s1_qh_q[1][p][r].im,
-                                     s1_y_re_q[p][r], r == 0);
+        qh_t     q;
+        y_half_t y_re[2];
+        y_half_t y_im[2];
+        q = s1_qh_q[p][r];
+        for (int a = 0; a < 2; a++) begin
+          y_re[a] = split(s1_y_q[p][a][r].re);
+          y_im[a] = split(s1_y_q[p][a][r].im);
+        end
+
+        s2_lo[p][0][r] = part_t'(q.re * y_re[0].lo) - part_t'(q.im * y_im[0].lo);
+        s2_lo[p][1][r] = part_t'(q.re * y_im[1].lo) + part_t'(q.im * y_re[1].lo);
+        s2_hi[p][0][r] = part_t'(q.re * y_re[0].hi) - part_t'(q.im * y_im[0].hi);
+        s2_hi[p][1][r] = part_t'(q.re * y_im[1].hi) + part_t'(q.im * y_re[1].hi);
       end
     end
   end
@@ -223,17 +124,19 @@ module dmd_rot
     if (s1_valid_q) begin
       s2_meta_q <= s1_meta_q;
       s2_lat_q  <= s1_lat_q;
-      s2_term_q <= s2_term;
+      s2_lo_q   <= s2_lo;
+      s2_hi_q   <= s2_hi;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: antenna sum
+  // Stage 3: antenna sums
   // ---------------------------------------------------------------------------
   logic                          s3_valid_q;
   slot_meta_t                    s3_meta_q;
   lattice_t                      s3_lat_q;
-  row_t       [NSS_MAX-1:0][1:0] s3_acc_q;
+  lo_keep_t   [NSS_MAX-1:0][1:0] s3_lo_q;
+  sum_t       [NSS_MAX-1:0][1:0] s3_hi_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,20 +146,29 @@ module dmd_rot
     end
   end
 
+  // The low sum's bits below the high half's weight have nothing to carry
+  // into, so only its upper bits are kept
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
       s3_meta_q <= s2_meta_q;
       s3_lat_q  <= s2_lat_q;
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a = 0; a < 2; a++) begin
-          s3_acc_q[p][a] <= antenna_sum(s2_term_q[p][a]);
+          /* verilator lint_off UNUSEDSIGNAL */
+          sum_t lo_sum;
+          /* verilator lint_on UNUSEDSIGNAL */
+          lo_sum = (sum_t'(s2_lo_q[p][a][0]) + sum_t'(s2_lo_q[p][a][1])) +
+              (sum_t'(s2_lo_q[p][a][2]) + sum_t'(s2_lo_q[p][a][3]));
+          s3_lo_q[p][a] <= lo_sum[SUM_W-1:Y_LO_W];
+          s3_hi_q[p][a] <= (sum_t'(s2_hi_q[p][a][0]) + sum_t'(s2_hi_q[p][a][1])) +
+              (sum_t'(s2_hi_q[p][a][2]) + sum_t'(s2_hi_q[p][a][3]));
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: shift and saturation, root record
+  // Stage 4: halves joined, rounding and saturation, root record
   // ---------------------------------------------------------------------------
   logic                          s4_valid_q;
   slot_meta_t                    s4_meta_q;
@@ -267,8 +179,10 @@ module dmd_rot
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a = 0; a < 2; a++) begin
+        logic signed [TOTAL_W-1:0] total;
         logic signed [SHIFT_W-1:0] shifted;
-        shifted = SHIFT_W'($signed(s3_acc_q[p][a]) >>> ROUND_SH);
+        total   = TOTAL_W'(s3_hi_q[p][a]) + TOTAL_W'(s3_lo_q[p][a]) + ROUND_HALF;
+        shifted = SHIFT_W'(total >>> (ROUND_SH - Y_LO_W));
         if (shifted > C_HI) begin
           s4_c[p][a] = C_HI[C_W-1:0];
         end else if (shifted < C_LO) begin
