@@ -65,17 +65,23 @@ module dmd_out
   // Packet statistics, in record order
   // ---------------------------------------------------------------------------
   stats_t     [ NCTX-1:0] stats_q;
+  stats_t     [ NCTX-1:0] stats_sum;
   stats_t                 stats_next;
   logic       [CTX_W-1:0] wr_ctx;
   buf_entry_t             wr_entry;
 
   assign wr_ctx = llr_out_rec.tag.ctx;
 
+  // Every context's sum is formed and the context selects after it, so the
+  // context bits drive only the final select
   always_comb begin
-    stats_next.vectors = add_saturate(stats_q[wr_ctx].vectors, SAT_IN_W'(1));
-    stats_next.errors =
-        add_saturate(stats_q[wr_ctx].errors, SAT_IN_W'(llr_out_rec.tag.status != ST_OK));
-    stats_next.saturated = add_saturate(stats_q[wr_ctx].saturated, llr_out_rec.sat_count);
+    for (int c = 0; c < NCTX; c++) begin
+      stats_sum[c].vectors = add_saturate(stats_q[c].vectors, SAT_IN_W'(1));
+      stats_sum[c].errors =
+          add_saturate(stats_q[c].errors, SAT_IN_W'(llr_out_rec.tag.status != ST_OK));
+      stats_sum[c].saturated = add_saturate(stats_q[c].saturated, llr_out_rec.sat_count);
+    end
+    stats_next = stats_sum[wr_ctx];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
