@@ -81,7 +81,7 @@ package dmd_pkg;
   // ---------------------------------------------------------------------------
   localparam int MERGE_LEVELS = $clog2(PAR);
   localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
-  localparam int LAT_VIN = 3;
+  localparam int LAT_VIN = 2;
   localparam int LAT_ROT = 4;
   localparam int LAT_ENUM = 7;
   localparam int LAT_GATHER = 1;

@@ -204,161 +204,131 @@ module dmd_vin
   assign vin_chst_fail_gen      = head_gen;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: beat register, repeated for the second slot
+  // LLR factor of every context
   // ---------------------------------------------------------------------------
-  logic                               s1_valid_q;
-  logic                               s1_second_q;
-  logic                               s1_two_slot_q;
-  logic                               s1_read_q;
-  vtag_t                              s1_tag_q;
-  dmode_t                             s1_dmode_q;
-  logic   [    ADDR_W-1:0]            s1_base_q;
-  logic   [     INV_W-1:0]            s1_n0_inv_q;
-  logic   [   SCALE_W-1:0]            s1_scale_q;
-  logic   [    CLIP_W-1:0]            s1_clip_q;
-  logic   [LABEL_BITS-1:0][MAP_W-1:0] s1_label_map_q;
-  logic   [LABEL_BITS-1:0]            s1_label_inv_q;
-  cpx16_t [       NRX-1:0]            s1_y_q;
+  logic [NCTX-1:0][SCALE_DIGITS-1:0][PP_W-1:0] ctx_factor_pp_q;
+  logic [NCTX-1:0][    FACTOR_W-1:0]           ctx_factor;
+  logic [NCTX-1:0][    FACTOR_W-1:0]           ctx_factor_q;
 
+  // The factor follows the active mode two cycles late. A mode changes only at
+  // a commit, which leaves the context in WRITE until its whole channel is
+  // stored, so no vector of the context is admitted OK before the factor has
+  // settled.
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      logic [FACTOR_W-1:0] level[SCALE_DIGITS];
+      for (int d = 0; d < SCALE_DIGITS; d++) begin
+        level[d] = FACTOR_W'(ctx_factor_pp_q[c][d]) << (d * SCALE_DIGIT);
+      end
+      for (int width = SCALE_DIGITS; width > 1; width = width / 2) begin
+        for (int i = 0; i < width / 2; i++) begin
+          level[i] = level[2*i] + level[2*i+1];
+        end
+      end
+      ctx_factor[c] = level[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCTX; c++) begin
+      for (int d = 0; d < SCALE_DIGITS; d++) begin
+        ctx_factor_pp_q[c][d] <=
+            regs_mode_active[c].n0_inv * regs_mode_active[c].llr_scale[d*SCALE_DIGIT+:SCALE_DIGIT];
+      end
+    end
+    ctx_factor_q <= ctx_factor;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: beat register and store address, repeated for the second slot
+  // ---------------------------------------------------------------------------
+  logic             s1_valid_q;
+  logic             s1_second_q;
+  logic             s1_two_slot_q;
+  logic             s1_read_q;
+  vtag_t            s1_tag_q;
+  cpx16_t [NRX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q  <= 1'b0;
-      s1_second_q <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s1_second_q    <= 1'b0;
+      vin_chst_rd_en <= 1'b0;
     end else begin
-      s1_valid_q  <= admit || slot_busy_q;
-      s1_second_q <= slot_busy_q;
+      s1_valid_q     <= admit || slot_busy_q;
+      s1_second_q    <= slot_busy_q;
+      vin_chst_rd_en <= (admit && head_ok) || (slot_busy_q && s1_read_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      s1_two_slot_q   <= head_two_slot;
-      s1_read_q       <= head_ok;
-      s1_tag_q.ctx    <= head_ctx;
-      s1_tag_q.tone   <= head_tone;
-      s1_tag_q.gen    <= head_gen;
-      s1_tag_q.last   <= vec_tlast;
-      s1_tag_q.status <= head_status;
-      s1_base_q       <= head_mode.base;
-      if (head_ok) begin
-        s1_dmode_q.nss       <= head_mode.nss;
-        s1_dmode_q.k         <= head_mode.k;
-        s1_dmode_q.m         <= head_mode.m;
-        s1_dmode_q.ped_shift <= head_mode.ped_shift;
-        s1_n0_inv_q          <= head_mode.n0_inv;
-        s1_scale_q           <= head_mode.llr_scale;
-        s1_clip_q            <= head_mode.clip;
-        s1_label_map_q       <= head_mode.label_map;
-        s1_label_inv_q       <= head_mode.label_inv;
-        s1_y_q               <= vec_tdata;
-      end else begin
-        s1_dmode_q     <= DMODE_ERROR;
-        s1_n0_inv_q    <= '0;
-        s1_scale_q     <= '0;
-        s1_clip_q      <= '0;
-        s1_label_map_q <= '0;
-        s1_label_inv_q <= '0;
-        s1_y_q         <= '0;
-      end
+      s1_two_slot_q    <= head_two_slot;
+      s1_read_q        <= head_ok;
+      s1_tag_q.ctx     <= head_ctx;
+      s1_tag_q.tone    <= head_tone;
+      s1_tag_q.gen     <= head_gen;
+      s1_tag_q.last    <= vec_tlast;
+      s1_tag_q.status  <= head_status;
+      vin_chst_rd_addr <= head_mode.base + ADDR_W'(head_tone);
+      s1_y_q           <= head_ok ? vec_tdata : '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: store address, factor partial products
+  // Stage 2: store data arrives, slot to the rotation
   // ---------------------------------------------------------------------------
-  logic                                 s2_valid_q;
-  logic                                 s2_second_q;
-  logic                                 s2_two_slot_q;
-  logic                                 s2_read_q;
-  vtag_t                                s2_tag_q;
-  dmode_t                               s2_dmode_q;
-  logic   [SCALE_DIGITS-1:0][ PP_W-1:0] s2_factor_pp_q;
-  logic   [      CLIP_W-1:0]            s2_clip_q;
-  logic   [  LABEL_BITS-1:0][MAP_W-1:0] s2_label_map_q;
-  logic   [  LABEL_BITS-1:0]            s2_label_inv_q;
-  cpx16_t [         NRX-1:0]            s2_y_q;
+  logic       s2_valid_q;
+  logic       s2_read_q;
+  slot_meta_t s2_meta_q;
+  // Only the detection and LLR fields of the mode are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_mode_t  s2_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The mode is read a cycle after admission, from the registered context.
+  // An admitted vector is in flight, and a context's mode changes only while
+  // it has none, so this is the mode that admission saw.
+  assign s2_mode = regs_mode_active[s1_tag_q.ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q     <= 1'b0;
-      vin_chst_rd_en <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q     <= s1_valid_q;
-      vin_chst_rd_en <= s1_valid_q && s1_read_q;
+      s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      vin_chst_rd_addr <= s1_base_q + ADDR_W'(s1_tag_q.tone);
-      s2_second_q      <= s1_second_q;
-      s2_two_slot_q    <= s1_two_slot_q;
-      s2_read_q        <= s1_read_q;
-      s2_tag_q         <= s1_tag_q;
-      s2_dmode_q       <= s1_dmode_q;
-      for (int d = 0; d < SCALE_DIGITS; d++) begin
-        s2_factor_pp_q[d] <= s1_n0_inv_q * s1_scale_q[d*SCALE_DIGIT+:SCALE_DIGIT];
+      s2_read_q          <= s1_read_q;
+      s2_meta_q.valid    <= 1'b1;
+      s2_meta_q.two_slot <= s1_two_slot_q;
+      s2_meta_q.second   <= s1_second_q;
+      s2_meta_q.tag      <= s1_tag_q;
+      if (s1_read_q) begin
+        s2_meta_q.dmode.nss        <= s2_mode.nss;
+        s2_meta_q.dmode.k          <= s2_mode.k;
+        s2_meta_q.dmode.m          <= s2_mode.m;
+        s2_meta_q.dmode.ped_shift  <= s2_mode.ped_shift;
+        s2_meta_q.lmode.llr_factor <= ctx_factor_q[s1_tag_q.ctx];
+        s2_meta_q.lmode.clip       <= s2_mode.clip;
+        s2_meta_q.lmode.label_map  <= s2_mode.label_map;
+        s2_meta_q.lmode.label_inv  <= s2_mode.label_inv;
+      end else begin
+        s2_meta_q.dmode <= DMODE_ERROR;
+        s2_meta_q.lmode <= '0;
       end
-      s2_clip_q      <= s1_clip_q;
-      s2_label_map_q <= s1_label_map_q;
-      s2_label_inv_q <= s1_label_inv_q;
-      s2_y_q         <= s1_y_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: store data arrives, slot to the rotation
-  // ---------------------------------------------------------------------------
-  logic                      s3_valid_q;
-  logic                      s3_read_q;
-  slot_meta_t                s3_meta_q;
-  logic       [FACTOR_W-1:0] s3_factor;
-
-  // LLR factor, two levels of adds
-  always_comb begin
-    logic [FACTOR_W-1:0] level[SCALE_DIGITS];
-    for (int d = 0; d < SCALE_DIGITS; d++) begin
-      level[d] = FACTOR_W'(s2_factor_pp_q[d]) << (d * SCALE_DIGIT);
-    end
-    for (int width = SCALE_DIGITS; width > 1; width = width / 2) begin
-      for (int i = 0; i < width / 2; i++) begin
-        level[i] = level[2*i] + level[2*i+1];
-      end
-    end
-    s3_factor = level[0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_read_q <= s2_read_q;
-      s3_meta_q.valid <= 1'b1;
-      s3_meta_q.two_slot <= s2_two_slot_q;
-      s3_meta_q.second <= s2_second_q;
-      s3_meta_q.tag <= s2_tag_q;
-      s3_meta_q.dmode <= s2_dmode_q;
-      s3_meta_q.lmode.llr_factor <= s3_factor;
-      s3_meta_q.lmode.clip <= s2_clip_q;
-      s3_meta_q.lmode.label_map <= s2_label_map_q;
-      s3_meta_q.lmode.label_inv <= s2_label_inv_q;
-      vin_rot_y <= s2_y_q;
+      vin_rot_y <= s1_y_q;
     end
   end
 
   always_comb begin
-    vin_rot_meta       = s3_meta_q;
-    vin_rot_meta.valid = s3_valid_q;
+    vin_rot_meta       = s2_meta_q;
+    vin_rot_meta.valid = s2_valid_q;
   end
 
   // Error vectors never read the store
-  assign vin_rot_entry = s3_read_q ? chst_vin_rd_entry : '0;
+  assign vin_rot_entry = s2_read_q ? chst_vin_rd_entry : '0;
 
 endmodule
