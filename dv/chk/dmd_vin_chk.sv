@@ -24,7 +24,8 @@ module dmd_vin_chk
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta,
     input logic        [   D_OUT_W-1:0]              credit_q,
-    input logic                                      slot_busy_q
+    input logic                                      slot_busy_q,
+    input ctx_mode_t   [      NCTX-1:0]              regs_mode_active
 );
 
   localparam int HIST = LAT_VIN + 1;
@@ -38,14 +39,21 @@ module dmd_vin_chk
     rec_status_e       status;
   } adm_t;
 
-  adm_t                          adm_now;
-  adm_t [ HIST-1:0]              adm_hist_q;
-  logic [D_OUT_W:0]              outstanding_q;
-  logic [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
-  logic [ NCTX-1:0]              idle_model;
-  logic                          handshake;
+  adm_t                               adm_now;
+  adm_t      [ HIST-1:0]              adm_hist_q;
+  logic      [D_OUT_W:0]              outstanding_q;
+  logic      [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
+  logic      [ NCTX-1:0]              idle_model;
+  logic                               handshake;
 
-  logic                          accept_ok;
+  logic                               accept_ok;
+
+  // Mode of the admitted context in the admission cycle and the cycle before
+  ctx_mode_t [ NCTX-1:0]              mode_prev_q;
+  logic                               adm_ok_q;
+  logic      [CTX_W-1:0]              adm_ctx_q;
+  ctx_mode_t                          adm_mode_q;
+  ctx_mode_t                          adm_mode_prev_q;
 
   assign handshake = vec_tvalid && vec_tready;
 
@@ -88,6 +96,14 @@ module dmd_vin_chk
       idle_model[c] = (vin_regs_inflight[c] == '0) &&
           !(accept_ok && (vin_regs_accept_ctx == CTX_W'(c)));
     end
+  end
+
+  always_ff @(posedge clk) begin
+    mode_prev_q     <= regs_mode_active;
+    adm_ok_q        <= rst_n && accept_ok;
+    adm_ctx_q       <= vin_regs_accept_ctx;
+    adm_mode_q      <= regs_mode_active[vin_regs_accept_ctx];
+    adm_mode_prev_q <= mode_prev_q[vin_regs_accept_ctx];
   end
 
   // ---------------------------------------------------------------------------
@@ -156,6 +172,14 @@ module dmd_vin_chk
        (vin_rot_meta.tag.gen == adm_hist_q[LAT_VIN-1].gen) &&
        (vin_rot_meta.tag.status == adm_hist_q[LAT_VIN-1].status)));
 
+  // The unit reads the mode a cycle after admission and the LLR factor from
+  // the mode a cycle before it, so both must hold across an admission
+  a_mode_held_after_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_ok_q |-> ((regs_mode_active[adm_ctx_q] == adm_mode_q) &&
+                    (adm_mode_prev_q.n0_inv == adm_mode_q.n0_inv) &&
+                    (adm_mode_prev_q.llr_scale == adm_mode_q.llr_scale)));
+
   // Error vectors never read the store
   a_store_read_ok_only :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -182,5 +206,6 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_regs_inflight     (vin_regs_inflight),
     .vin_rot_meta          (vin_rot_meta),
     .credit_q              (credit_q),
-    .slot_busy_q           (slot_busy_q)
+    .slot_busy_q           (slot_busy_q),
+    .regs_mode_active      (regs_mode_active)
 );
