@@ -84,11 +84,16 @@ module dmd_out
     stats_next = stats_sum[wr_ctx];
   end
 
+  // Each context loads its own sum, so the context bits only enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stats_q <= '0;
-    end else if (llr_out_valid) begin
-      stats_q[wr_ctx] <= llr_out_rec.tag.last ? '0 : stats_next;
+    end else begin
+      for (int c = 0; c < NCTX; c++) begin
+        if (llr_out_valid && (wr_ctx == CTX_W'(c))) begin
+          stats_q[c] <= llr_out_rec.tag.last ? '0 : stats_sum[c];
+        end
+      end
     end
   end
 
