@@ -261,8 +261,11 @@ module dmd_vin
     end
   end
 
+  // The beat is loaded whenever it is offered outside a second slot, so the
+  // admission decision drives only the valid and count registers. A beat
+  // that is not admitted leaves no valid slot behind it.
   always_ff @(posedge clk) begin
-    if (admit) begin
+    if (vec_tvalid && !slot_busy_q) begin
       s1_two_slot_q    <= head_two_slot;
       s1_read_q        <= head_ok;
       s1_tag_q.ctx     <= head_ctx;
