@@ -38,6 +38,8 @@ module dmd_llr
   localparam int DIFF_HI_W = PED_W - DIFF_LO_W;
   localparam int LO_PROD_W = DIFF_LO_W + FACTOR_W;
   localparam int HI_PROD_W = DIFF_HI_W + FACTOR_W;
+  localparam int DIGITS = (DIFF_HI_W + 1) / 2;
+  localparam int MULT_W = FACTOR_W + 2;
   localparam int QUOT_SH = ROUND_SH - DIFF_LO_W;
   localparam int KEEP_W = QUOT_SH + MAG_W;
 
@@ -167,6 +169,17 @@ module dmd_llr
     return count;
   endfunction
 
+  // Multiple of the factor that a radix-4 digit of the difference selects
+  function automatic logic [MULT_W-1:0] multiple(logic [1:0] digit, logic [FACTOR_W-1:0] factor,
+                                                 logic [MULT_W-1:0] factor3);
+    case (digit)
+      2'd0:    return '0;
+      2'd1:    return MULT_W'(factor);
+      2'd2:    return MULT_W'(factor) << 1;
+      default: return factor3;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 1: labels and keys of every candidate
   // ---------------------------------------------------------------------------
@@ -176,11 +189,14 @@ module dmd_llr
   slot_meta_t                    s1_meta_q;
   lat_part_t                     s1_lat_q;
   cand_t                         s1_cand_q   [CAND_POW];
-  // Every position reads its own copy of a candidate's PED, which would
-  // otherwise load all 96 hypothesis selects. The copies are kept so that
-  // synthesis does not join them again.
+  // Every position reads its own copy of a candidate's PED, and the two
+  // hypotheses read separate copies of the labels, because each would
+  // otherwise load dozens of selects. The copies are kept so that synthesis
+  // does not join them again.
   (* keep *)
   key_t                          s1_own_q    [CAND_POW] [NSS_MAX];
+  (* keep *)
+  nat_bits_t                     s1_label_q  [CAND_POW];
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -236,6 +252,7 @@ module dmd_llr
       s1_lat_q.mods <= stage_llr_lat.mods;
       s1_cand_q     <= s1_cand;
       for (int c = 0; c < CAND_POW; c++) begin
+        s1_label_q[c] <= s1_cand[c].label;
         for (int p = 0; p < NSS_MAX; p++) begin
           s1_own_q[c][p] <= s1_cand[c].own;
         end
@@ -270,13 +287,8 @@ module dmd_llr
             flip_key = {
               !flip.offer, flip.total[PED_W-1:0] | {PED_W{flip.total[PED_W] || !flip.offer}}
             };
-            if (s1_cand_q[c].label[p][a_x][j]) begin
-              s2_hyp[c].l0[p][a_x][j] = flip_key;
-              s2_hyp[c].l1[p][a_x][j] = s1_own_q[c][p];
-            end else begin
-              s2_hyp[c].l0[p][a_x][j] = s1_own_q[c][p];
-              s2_hyp[c].l1[p][a_x][j] = flip_key;
-            end
+            s2_hyp[c].l0[p][a_x][j] = s1_cand_q[c].label[p][a_x][j] ? flip_key : s1_own_q[c][p];
+            s2_hyp[c].l1[p][a_x][j] = s1_label_q[c][p][a_x][j] ? s1_own_q[c][p] : flip_key;
           end
         end
       end
@@ -412,6 +424,7 @@ module dmd_llr
   ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_diff_q;
   // One factor per layer limits its fanout into the products
   logic       [ NSS_MAX-1:0][           1:0][FACTOR_W-1:0] s5_factor_q;
+  logic       [ NSS_MAX-1:0][           1:0][  MULT_W-1:0] s5_factor3_q;
 
   // Both differences are formed and the positive one kept
   always_comb begin
@@ -475,23 +488,27 @@ module dmd_llr
 
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
-      s5_q.meta       <= s4_meta_q;
-      s5_q.cls        <= s5_class;
-      s5_q.neg        <= s5_neg;
-      s5_q.hard       <= s4_best_bits_q & s5_used;
+      s5_q.meta <= s4_meta_q;
+      s5_q.cls <= s5_class;
+      s5_q.neg <= s5_neg;
+      s5_q.hard <= s4_best_bits_q & s5_used;
       s5_q.clip_count <= popcount(s5_clip_flags);
-      s5_q.sel        <= s5_sel;
-      s5_q.match      <= s5_match;
-      s5_diff_q       <= s5_diff;
-      s5_factor_q     <= {(2 * NSS_MAX) {s4_meta_q.lmode.llr_factor}};
+      s5_q.sel <= s5_sel;
+      s5_q.match <= s5_match;
+      s5_diff_q <= s5_diff;
+      s5_factor_q <= {(2 * NSS_MAX) {s4_meta_q.lmode.llr_factor}};
+      s5_factor3_q    <= {(2 * NSS_MAX) {MULT_W'(s4_meta_q.lmode.llr_factor) +
+                                         (MULT_W'(s4_meta_q.lmode.llr_factor) << 1)}};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 6: half products of the scale
   // ---------------------------------------------------------------------------
-  // Product bits at or above the saturation weight only raise a flag, and
-  // the low product's bits below the high half's weight never carry
+  // Each radix-4 digit of a half picks a multiple of the layer's factor, and
+  // three times the factor is formed once per layer in stage 5. Product bits
+  // at or above the saturation weight only raise a flag, and the low
+  // product's bits below the high half's weight never carry.
   logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_lo;
   logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_hi;
   nat_bits_t                                              s6_over;
@@ -509,8 +526,18 @@ module dmd_llr
           logic [LO_PROD_W-1:0] lo;
           /* verilator lint_on UNUSEDSIGNAL */
           logic [HI_PROD_W-1:0] hi;
-          lo = s5_diff_q[p][a_x][j][DIFF_LO_W-1:0] * s5_factor_q[p][a_x];
-          hi = s5_diff_q[p][a_x][j][PED_W-1:DIFF_LO_W] * s5_factor_q[p][a_x];
+          logic [ 2*DIGITS-1:0] half_lo;
+          logic [ 2*DIGITS-1:0] half_hi;
+          half_lo = (2 * DIGITS)'(s5_diff_q[p][a_x][j][DIFF_LO_W-1:0]);
+          half_hi = (2 * DIGITS)'(s5_diff_q[p][a_x][j][PED_W-1:DIFF_LO_W]);
+          lo = '0;
+          hi = '0;
+          for (int g = 0; g < DIGITS; g++) begin
+            lo = lo + (LO_PROD_W'(multiple(half_lo[2*g+:2], s5_factor_q[p][a_x],
+                                           s5_factor3_q[p][a_x])) << (2 * g));
+            hi = hi + (HI_PROD_W'(multiple(half_hi[2*g+:2], s5_factor_q[p][a_x],
+                                           s5_factor3_q[p][a_x])) << (2 * g));
+          end
           s6_lo[p][a_x][j] = lo[DIFF_LO_W+:KEEP_W];
           s6_hi[p][a_x][j] = hi[KEEP_W-1:0];
           s6_over[p][a_x][j] = (lo[LO_PROD_W-1:DIFF_LO_W+KEEP_W] != '0) ||
