@@ -59,8 +59,19 @@ module dmd_out_chk
   // ---------------------------------------------------------------------------
   // Stream rules
   // ---------------------------------------------------------------------------
+  // A run from random start values sees no reset edge before its first clock
+  // edge, so registers still hold those values there. The first edge is left
+  // out; every later reset is checked from its first edge.
+  logic powered_up;
+
+  initial begin
+    powered_up = 1'b0;
+    @(posedge clk);
+    powered_up = 1'b1;
+  end
+
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rec_tvalid);
+  assert property (@(posedge clk) (powered_up && !rst_n) |-> !rec_tvalid);
 
   a_stable_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
