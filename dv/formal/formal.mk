@@ -4,7 +4,7 @@
 
 FORMAL_OUT   := $(BUILD)/formal
 FORMAL_UNITS := out vin chst
-FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS))
+FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS)) formal-fold
 FORMAL_JOBS  ?= $(shell nproc)
 # Seconds for one proof file; a proof cut off by the limit fails
 FORMAL_LIMIT ?= 900
@@ -18,8 +18,12 @@ formal:
 
 formal-runs: formal-ksel formal-chan $(FORMAL_RUNS)
 
+# The two-slot fold sits beside the other selection network proofs
+FORMAL_SBY      = dv/formal/$*/$*.sby
+formal-fold: FORMAL_SBY = dv/formal/ksel/fold.sby
+
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_OUT)
-	@timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(FORMAL_OUT)/$* dv/formal/$*/$*.sby \
+	@timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(FORMAL_OUT)/$* $(FORMAL_SBY) \
 	    > $(FORMAL_OUT)/$*.log 2>&1 || { tail -n 30 $(FORMAL_OUT)/$*.log; exit 1; }
 	@grep -E 'summary: Elapsed clock time|DONE' $(FORMAL_OUT)/$*.log | sed 's/^SBY [0-9:]* //'

@@ -5,13 +5,15 @@
 [tasks]
 k4
 k3
-merge8
+merge8 merge
+merge10 merge
+merge16 merge
 
 [options]
-~merge8: mode prove
-~merge8: depth 4
-merge8: mode bmc
-merge8: depth 1
+~merge: mode prove
+~merge: depth 4
+merge: mode bmc
+merge: depth 1
 
 [engines]
 smtbmc bitwuzla
@@ -20,8 +22,12 @@ smtbmc bitwuzla
 k4: read_slang -DDMD_K_MAX=4 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
 k3: read_slang -DDMD_K_MAX=3 -DDMD_NSS_MAX=2 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_merge.sv dmd_ksel.sv dmd_ksel_chk.sv ksel_formal.sv --top ksel_formal
 merge8: read_slang dmd_merge.sv merge_formal.sv --top merge_formal
-~merge8: prep -top ksel_formal
-merge8: prep -top merge_formal
+# The cell reads keys only through compares, so five bits give two lists of
+# up to 16 entries every order they can have
+merge10: read_slang -G LEN=10 -G KEY_W=5 dmd_merge.sv merge_formal.sv --top merge_formal
+merge16: read_slang -G LEN=16 -G KEY_W=5 dmd_merge.sv merge_formal.sv --top merge_formal
+~merge: prep -top ksel_formal
+merge: prep -top merge_formal
 
 [files]
 rtl/dmd_pkg.sv

@@ -12,7 +12,6 @@ module merge_formal #(
 
   localparam int INDEX_W = $clog2(LEN);
   localparam int SRC_W = INDEX_W + 1;
-  localparam int COUNT_W = $clog2(2 * LEN + 1);
 
   logic [LEN-1:0][SRC_W-1:0] a_src;
   logic [LEN-1:0][SRC_W-1:0] b_src;
@@ -58,27 +57,24 @@ module merge_formal #(
   end
 
   // ---------------------------------------------------------------------------
-  // Output n names an input with its key and rank n
+  // Reference: a two-pointer merge, list a first on a tie
   // ---------------------------------------------------------------------------
   always_comb begin
-    logic [    COUNT_W-1:0] ahead;
-    logic [KEY_W+SRC_W-1:0] order;
-    logic [      KEY_W-1:0] found_key;
+    logic [INDEX_W:0] a_at;
+    logic [INDEX_W:0] b_at;
+    logic             take_a;
 
+    a_at = '0;
+    b_at = '0;
     for (int n = 0; n < LEN; n++) begin
-      ahead = '0;
-      order = {out_key[n], out_src[n]};
-      found_key = out_src[n][INDEX_W] ? b_key[out_src[n][INDEX_W-1:0]]
-          : a_key[out_src[n][INDEX_W-1:0]];
-      for (int i = 0; i < LEN; i++) begin
-        if ({a_key[i], a_src[i]} < order) begin
-          ahead = ahead + 1'b1;
-        end
-        if ({b_key[i], b_src[i]} < order) begin
-          ahead = ahead + 1'b1;
-        end
+      take_a = (int'(b_at) >= LEN) || (int'(a_at) < LEN && a_key[a_at] <= b_key[b_at]);
+      if (take_a) begin
+        rank_ok[n] = (out_key[n] == a_key[a_at]) && (out_src[n] == a_src[a_at]);
+        a_at = a_at + 1'b1;
+      end else begin
+        rank_ok[n] = (out_key[n] == b_key[b_at]) && (out_src[n] == b_src[b_at]);
+        b_at = b_at + 1'b1;
       end
-      rank_ok[n] = (ahead == COUNT_W'(n)) && (found_key == out_key[n]);
     end
   end
 
