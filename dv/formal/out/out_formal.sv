@@ -234,7 +234,12 @@ module out_formal
   beat_t             watch_stored;
 
   assign watch_ahead = watch_seq - rd_count_q;
+  // The flop build reads the wrapper's own array, the shipped width the stand-in
+`ifdef OUT_FORMAL_RAM
+  assign watch_word  = u_dut.u_buffer.mem_q[watch_addr_q];
+`else
   assign watch_word  = u_dut.u_buffer.g_flops.mem_q[watch_addr_q];
+`endif
 
   always_comb begin
     watch_stored.last  = watch_word[BUF_W-1];
