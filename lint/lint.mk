@@ -10,7 +10,16 @@ RAM_SHAPES      := 16x32 2048x200 64x100 32x200
 ram_depth        = $(word 1,$(subst x, ,$1))
 ram_width        = $(word 2,$(subst x, ,$1))
 
-LINT_VERILATOR  := $(addprefix lint-verilator-,$(BUILDS))
+# Verilator -Wall runs on the shipped builds and on the corners that
+# elaborate a different set of generate blocks. One stream leaves out the QR
+# unit's later columns, the Re survivor select of later stages and the macro
+# row decode, and LLR_W 5 takes the clip limit branch. NSS_MAX 3, K_MAX 2 and
+# 8 and LLR_W 6 elaborate the same blocks as one of these, and TONES 64 only
+# picks another macro tile, which the RAM shapes below cover. Slang still
+# elaborates every corner. A change to a generate condition must revisit this
+# list.
+LINT_VL_BUILDS  ?= default reduced nss1 llr5
+LINT_VERILATOR  := $(addprefix lint-verilator-,$(LINT_VL_BUILDS))
 LINT_SLANG      := $(addprefix lint-slang-,$(BUILDS))
 LINT_RAM        := $(addprefix lint-ram-,$(RAM_SHAPES))
 
