@@ -39,10 +39,18 @@ all: check
 # ------------------------------------------------------------------------------
 # Every CI check in turn, each with its own parallel jobs, then one tally
 # ------------------------------------------------------------------------------
+# Every parallel job set takes the machine's core count, so one rule serves
+# two cores and eight
 CHECKS     ?= lint elab test coverage formal mutants
-CHECK_JOBS ?= $(shell nproc)
-LINT_JOBS  ?= 4
-TEST_JOBS  ?= 4
+JOBS       ?= $(shell nproc)
+CHECK_JOBS ?= $(JOBS)
+LINT_JOBS  ?= $(JOBS)
+TEST_JOBS  ?= $(JOBS)
+
+# The Verilator runs of the selection network testbench check the network in
+# a second simulator. Their C++ takes longer to compile than to run, so it is
+# compiled without optimization.
+KSEL_VLT_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 check:
 	@failed=""; \

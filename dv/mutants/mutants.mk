@@ -3,7 +3,7 @@
 # ==============================================================================
 
 MUTANTS_OUT  := $(abspath $(BUILD))/mutants
-MUTANTS_JOBS ?= 8
+MUTANTS_JOBS ?= $(JOBS)
 MUTANTS_IDS  ?=
 
 .PHONY: mutants
@@ -16,8 +16,10 @@ mutants:
 # Tests added for mutants
 # ------------------------------------------------------------------------------
 # The channel testbench waits without a bound in places, so a fault can hang it.
-# This run binds a cycle watchdog into it and is otherwise unit-chan.
-UNIT_TESTS += unit-chan-watchdog
+# This run binds a cycle watchdog into it and is otherwise unit-chan, so it
+# takes the place of unit-chan in the test list and each build of the
+# testbench is compiled once.
+UNIT_TESTS := $(filter-out unit-chan,$(UNIT_TESTS)) unit-chan-watchdog
 
 CHAN_WATCHDOG_BUILDS := $(addprefix unit-chan-watchdog-,default small one)
 
