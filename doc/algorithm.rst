@@ -214,12 +214,29 @@ Every valid parent, the root included, keeps exactly its first child a0, and
 the order does not change. For each label bit j of the axis (j = 0 is the most
 significant bit of the Gray label), the penalty is
 
-  pen_j = inc(a_f) - inc(a0),
+  pen_j = inc(a_j) - inc(a0),
 
-where a_f is the level whose label bit j differs from that of a0 with the
-smallest increment, and inc is the increment of section 6.2. Penalties of label
-bits at or above B are zero. The increments of later layers are held fixed in
-this approximation.
+where inc is the increment of section 6.2 and a_j is the flipped level of bit
+j. Penalties of label bits at or above B are zero. The increments of later
+layers are held fixed in this approximation.
+
+The flipped level a_j is the level nearest to a0 by level index whose label
+bit j differs from that of a0. The levels with bit j equal to that of a0 form
+a run of consecutive indices around a0, so a_j is one of the two levels just
+outside that run. If only one of them exists it is taken. If both exist, the
+one at the smaller index distance from a0 is taken, and at equal distances the
+one on the side of c (above a0 if c >= r a0, below otherwise). Equal
+distances do not arise with these labels, because every run inside the axis
+has the even length 2^(B - j), but the side rule keeps the choice defined.
+
+For the sign bit (j = 0) the flipped level is always the innermost level
+across zero (-1 for a positive a0, +1 for a negative one), so its error is
+abs(c) + r.
+
+The rule gives the same penalty as a search for the flipped level of smallest
+increment. Because c lies in the decision region of a0, or beyond the outer
+level when a0 is clamped, a level at a larger index distance from a0 is never
+nearer to c than one at a smaller distance, and inc is monotone in abs(e).
 
 6.5 Update
 ----------
@@ -281,19 +298,32 @@ streams.
 8 Latency
 =========
 
-The latency is fixed per build by the stage budget below, where S is the depth
-of one selection: the merge levels ceil(log2(min(K_MAX, 8))), plus two (one cycle
-waiting for the second slot and the fold) when K_MAX is above 8.
+The latency is one constant per build, the same for every mode, and is read
+from the LATENCY register. S is the depth of one selection: the merge levels
+ceil(log2(min(K_MAX, 8))), plus two (the wait for the second slot and the fold)
+when K_MAX is above 8. The budget is given in the table below.
 
-===================================================  ====================================
-Part                                                 Cycles
-===================================================  ====================================
-Vector ingress (register, store address, data)       3
-Rotation                                             4
-Stage 1 (enumerate 7, gather 1, select S, update 1)  9 + S
-Stages 2 to NSS_MAX (enumerate 7, select S, gather   1, select S, update 1)  9 + 2 S each
-LLR                                                  7
-Output                                               2
-===================================================  ====================================
+======================================================================  ==========
+Part                                                                    Cycles
+======================================================================  ==========
+Vector ingress (register, store address, data)                          3
+Rotation                                                                4
+Stage 1 (enumerate 9, gather 1, select S, update 2)                     12 + S
+Each later stage (enumerate 9, select S, gather 1, select S, update 2)  12 + 2 S
+LLR                                                                     7
+Output                                                                  2
+======================================================================  ==========
 
-The default build has S = 5 and a latency of 87 cycles.
+Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
+first distance, the lane distance, two square cycles and the key. The update
+takes two cycles because the Im coupling term is selected from regenerated
+multiples and subtracted in a cycle of its own.
+
+The results per build are listed in the table below.
+
+==========================================  ===  ===============
+Build                                       S    Latency
+==========================================  ===  ===============
+Default (4 streams, K_MAX 16)               5    99
+Reduced (2 streams, K_MAX 4)                2    46
+==========================================  ===  ===============

@@ -57,7 +57,10 @@ Each K-best layer keeps exactly the K smallest PEDs          Model tests
 PEDs never decrease along a path                             Model tests
 Full-coverage cases equal the fixed-point exhaustive search  Model tests, full_coverage_1ss, qpsk_2ss_k16
 One record per accepted vector, in order, with its tag       Testbench scoreboard, bound checker
-Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput
+Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput,
+                                                             latency_every_mode
+Every parent's child list is sorted by key                   Model, in every K-best layer
+Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep and every case)
 ===========================================================  ============================================
 
 4 Test List
@@ -89,10 +92,18 @@ empty_ctx_hold             Vectors sent before the first commit are held
 missing_tlast_next_gen     A write without tlast followed by the next generation's write
 malformed_writes           Each malformed channel write with traffic after it
 arm_gen_mismatch           An armed mode is not taken by a commit of another generation
+arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
+arm_commit_race            ARM for the committing generation in the commit cycle (refused)
+                           and one cycle earlier (taken), ARM for the next one in that cycle
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
 reset_mid_traffic          Reset between two phases of traffic, reset values read back
 hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
+zf_4096qam_outer_levels    4096-QAM zero-forcing layers with c at, inside and past the outer
+                           levels and at zero
+latency_every_mode         Latency of every record against LATENCY over every modulation,
+                           NSS 1 to 4, one- and two-slot K, M of 0 and full depth
 drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
+source_rule_cross_ctx      Writes of two contexts pass a write that waits for its tlast vector
 reduced_qpsk_2ss           Reduced build, two-stream QPSK
 reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
 reduced_throughput         Reduced build, rate and latency over four contexts
@@ -100,8 +111,16 @@ reduced_throughput         Reduced build, rate and latency over four contexts
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
-latency. The reset cases assert reset in mid-traffic and check an access in
-the first cycle after reset ends.
+latency and except arm_commit_race. That case places an APB access and a first
+channel beat in chosen cycles. The beat's handshake cycle is the first access
+cycle of the ARM write, so the commit, in the cycle after the handshake, falls
+in the write's second access cycle. Its expected records and responses follow
+from that alignment, which the model is given as an order of the two
+operations. The reset cases assert reset in mid-traffic and check an access in
+the first cycle after reset ends. The case reset_mid_traffic also runs from
+six random initial states (``top-random-1`` to ``top-random-6``), in which
+every register and memory of the design starts at a random two-state value
+drawn from the run's seed.
 
 5 Unit Tests
 ============
@@ -114,8 +133,9 @@ Unit       Checks
 QR         Bit-exact against the model's QR, tolerance against the floating-point QR
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
 Stage      Enumeration, zero-forcing penalties and update against the model
-Channel    Registers, channel framing and errors, commits, context states
+Channel    Registers, ARM rule, access timing, framing, errors, commits, states
 Vector     Admission, credits, rotation and LLR against the model
+Checker    Source rule of the top checker on offer and on acceptance, both sides
 =========  =========================================================================
 
 6 Cover Points

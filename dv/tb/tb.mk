@@ -20,15 +20,18 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 # ------------------------------------------------------------------------------
 # Cases
 # ------------------------------------------------------------------------------
-TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput
+TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
+# Cases that place two operations in chosen cycles, so no random gap may move them
+TB_CASES_ALIGNED ?= arm_commit_race
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
-                    nss_below_max_unused_cols hiqam_4ss_positions ctx_rewrite_drain \
-                    drain_commit_cross_ctx stale_and_hold empty_ctx_hold missing_tlast_next_gen \
-                    malformed_writes arm_gen_mismatch apb_errors reset_mid_traffic \
-                    $(TB_CASES_RATE)
-TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE),$(TB_CASES_DEFAULT))
+                    nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels \
+                    ctx_rewrite_drain drain_commit_cross_ctx source_rule_cross_ctx \
+                    stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
+                    arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
+                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE)
+TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED),$(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
 
 # Mid-traffic resets, as CASE@CYCLE
@@ -137,6 +140,27 @@ top-reset-$(1): $(TB_OUT)/default/built $(TB_CASE_OUT)/$(word 1,$(subst @, ,$(1)
 	$$(call tb_run,default,,$(word 1,$(subst @, ,$(1))),+reset_at=$(word 2,$(subst @, ,$(1))),top-reset-$(1))
 endef
 $(foreach r,$(TB_RESETS),$(eval $(call tb_reset_rule,$(r))))
+
+# ------------------------------------------------------------------------------
+# Random initial state: every register and memory of the design starts at a
+# random value, and the case resets it as usual
+# ------------------------------------------------------------------------------
+TB_RANDOM_CASE  ?= reset_mid_traffic
+TB_RANDOM_SEEDS ?= 1 2 3 4 5 6
+TB_RUNS_RANDOM  := $(addprefix top-random-,$(TB_RANDOM_SEEDS))
+
+TOP_TESTS += top-test-random
+
+.PHONY: top-test-random tb-runs-random $(TB_RUNS_RANDOM)
+
+top-test-random:
+	@test -n "$(TB_RANDOM_SEEDS)" || { echo "tb: no random-start seed is listed"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-random
+
+tb-runs-random: $(TB_RUNS_RANDOM)
+
+$(TB_RUNS_RANDOM): top-random-%: $(TB_CASE_OUT)/$(TB_RANDOM_CASE)/config.txt
+	$(call tb_run,random-$*,$(call SIM_RANDOM_START,$*,dmd_top),$(TB_RANDOM_CASE),,$@)
 
 # ------------------------------------------------------------------------------
 # Verilator build, for coverage

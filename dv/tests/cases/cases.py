@@ -13,6 +13,7 @@ that the last vector of the current generation was accepted.
 
 import numpy as np
 
+from dmd_model import constellation as cst
 from dmd_model import gen
 from dmd_model import top
 
@@ -81,6 +82,22 @@ class Link:
         y = y + gen.complex_normal(rng, (count, 4), self.n0)
         return np.asarray(tones), gen.quantize(y)
 
+    def place(self, tones, targets):
+        """Noise-free y whose father terms sit near ``targets`` in level units.
+
+        ``targets`` is ``(count, nss, 2)`` per stream and axis. The columns
+        must be orthogonal, so that each father term is the stream's own
+        level scaled by the MMSE shrink ``|h|^2 / (|h|^2 + N0)``.
+        """
+        tones = np.asarray(tones)
+        h = self.h[tones][:, :, : self.nss]
+        power = np.sum(np.abs(h) ** 2, axis=1)
+        shrink = power / (power + self.n0_int / float(1 << gen.N0_FRAC_BITS))
+        targets = np.asarray(targets, dtype=np.float64)
+        step = np.array([cst.step(m + 1) for m in self.mods[: self.nss]])
+        x = step * (targets[..., 0] + 1j * targets[..., 1]) / shrink
+        return gen.quantize(np.einsum("nrs,ns->nr", h, x))
+
 
 # ----------------------------------------------------------------------------
 # Case builder
@@ -125,6 +142,12 @@ class Case:
 
     def apb_count(self, stream, count):
         self.apb.append(("C", stream, count))
+
+    def apb_model_order(self, name):
+        self.apb.append(("O", name))
+
+    def chan_model_order(self, name):
+        self.chan.append(("O", name))
 
     def program(self, ctx, link=None, *, nss=None, mods=None, k=2, m=0, n0=None, base=0, length=None,
                 llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None):
@@ -498,6 +521,59 @@ def hiqam_4ss_positions(name):
     return case
 
 
+def orthogonal_channel(rng, length, gains):
+    """Channels with orthogonal columns of the given gains."""
+    q, _ = np.linalg.qr(gen.complex_normal(rng, (length, 4, 4)))
+    return q * np.asarray(gains, dtype=np.float64)[None, None, :]
+
+
+# father-term targets in level units: the outer levels, inside and past them, and near zero
+OUTER_TARGETS = [63.0, 62.4, 63.8, 66.0, 90.0]
+ZERO_TARGETS = [0.0, 0.4, -0.6, 1.5]
+
+
+def zf_4096qam_outer_levels(name):
+    case = Case(name)
+    length = 8
+    gains = [0.9, 1.0, 1.1, 0.8]
+    links = [
+        Link(case, 1, [QAM4096], 25.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 2, [QAM4096, QAM4096], 30.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 2, [QAM4096, QAM4096], 28.0, length, h=orthogonal_channel(case.rng, length, gains)),
+        Link(case, 4, [QAM4096] * 4, 50.0, length, h=orthogonal_channel(case.rng, length, [0.5, 0.6, 0.7, 0.8])),
+    ]
+    settings = [(1, 2), (16, 2), (4, 3), (8, 8)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+
+    corners = [(a, b) for a in (63.0, -63.0) for b in (63.0, -63.0)]
+    mixed = [(63.8, -62.4), (-66.0, 63.0), (90.0, -90.0), (63.0, 0.4), (-0.6, -63.0), (1.5, 63.8)]
+    values = OUTER_TARGETS + [-v for v in OUTER_TARGETS] + ZERO_TARGETS
+    count = 0
+    for ctx, link in enumerate(links):
+        for tone in range(length):
+            # every corner and mix on every stream, then random picks
+            pairs = corners + mixed
+            targets = np.array([[pair] * link.nss for pair in pairs], dtype=np.float64)
+            picks = case.rng.choice(values, (4, link.nss, 2))
+            targets = np.concatenate([targets, picks])
+            y = link.place(np.full(len(targets), tone), targets)
+            case.vec_raw(ctx, tone, 0, np.zeros((4, 2), dtype=np.int64))
+            for row in y:
+                case.vec_raw(ctx, tone, 0, row)
+            count += len(targets) + 1
+        case.vec_raw(ctx, 0, 0, np.zeros((4, 2), dtype=np.int64), True)
+        count += 1
+    case.apb_count("REC", count)
+    case.read_counters()
+    return case
+
+
 # ----------------------------------------------------------------------------
 # Rate scenarios
 # ----------------------------------------------------------------------------
@@ -525,6 +601,72 @@ def two_slot_throughput(name):
     case.check_latency = True
     case.min_rate = (1, 2)
     case.orders = 1
+    return case
+
+
+def every_mode(build):
+    """Modes ``(nss, mods, k, m)`` over every NSS, K slot count and M extreme.
+
+    Modulations are dealt round the streams so that every one appears at every
+    NSS. One-slot K runs 1 to 8 and two-slot K 9 to 16.
+    """
+    modes = []
+    deal = 0
+    one_slot = [1, 8, 5, 3, 2, 7]
+    two_slot = [16, 9, 12, 14]
+    for nss in range(1, build.nss_max + 1):
+        count = max(4, -(-6 // nss))
+        for i in range(count):
+            mods = [(deal + s) % 6 for s in range(nss)]
+            deal += nss
+            k = one_slot[(nss + i) % len(one_slot)] if i % 2 == 0 else two_slot[(nss + i) % len(two_slot)]
+            m = 0 if (i // 2) % 2 == 0 else 2 * nss
+            modes.append((nss, mods, min(k, build.k_max), m))
+    return modes
+
+
+def latency_every_mode(name):
+    case = Case(name)
+    length = 16
+    per_mode = 24
+    modes = every_mode(case.build)
+    rounds = [modes[i : i + top.NCTX] for i in range(0, len(modes), top.NCTX)]
+    snr = {QPSK: 10.0, QAM16: 16.0, QAM64: 22.0, QAM256: 28.0, QAM1024: 34.0, QAM4096: 40.0}
+    for index, settings in enumerate(rounds):
+        gen_ = index % 4
+        links = []
+        if index:
+            case.apb_wait(f"ready{index - 1}")
+        for ctx, (nss, mods, k, m) in enumerate(settings):
+            link = Link(case, nss, mods, max(snr[code] for code in mods), length)
+            links.append(link)
+            case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=gen_)
+        case.apb_post(f"armed{index}")
+        for ctx in range(len(settings)):
+            case.wait_ready(ctx, gen_)
+        case.apb_post(f"ready{index}")
+
+        case.chan_wait(f"armed{index}")
+        if index:
+            case.chan_wait(f"sent{index - 1}")
+        for ctx, link in enumerate(links):
+            case.chan_write(ctx, gen_, link)
+
+        # vectors of the round's contexts interleaved, tlast on each one's last
+        case.vec_wait(f"ready{index}")
+        draws = [link.draw(per_mode) for link in links]
+        order = case.rng.permutation(np.repeat(np.arange(len(links)), per_mode))
+        used = [0] * len(links)
+        for ctx in order:
+            ctx = int(ctx)
+            i = used[ctx]
+            used[ctx] += 1
+            case.vec_raw(ctx, int(draws[ctx][0][i]), gen_, draws[ctx][1][i], used[ctx] == per_mode)
+        case.vec_post(f"sent{index}")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.LATENCY, case.build.latency)
+    case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -691,6 +833,49 @@ def stale_and_hold(name):
     return case
 
 
+def source_rule_cross_ctx(name):
+    case = Case(name)
+    old = Link(case, 2, [QAM16, QAM64], 20.0, 16)
+    new = Link(case, 2, [QAM64, QAM16], 22.0, 16)
+    other = Link(case, 1, [QAM256], 26.0, 16)
+    later = Link(case, 3, [QPSK, QAM16, QPSK], 14.0, 16)
+    case.program(0, old, k=4, m=1, base=0, arm_gen=0)
+    case.program(1, other, k=8, m=0, base=16, arm_gen=0)
+    case.program(2, later, k=6, m=2, base=32, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.program(0, new, k=12, m=2, base=0, arm_gen=1)
+    case.apb_post("rearmed")
+
+    # Context 0's next write waits for its tlast vector, which is queued
+    # behind held vectors of contexts 1 and 2, so their writes pass it
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_post("ctx0_written")
+    case.chan_wait("ctx1_at_head")
+    case.chan_write(1, 0, other)
+    case.chan_write(2, 0, later)
+    case.chan_wait("ctx0_tlast_sent")
+    case.chan_wait("rearmed")
+    case.chan_write(0, 1, new)
+
+    case.vec_wait("ctx0_written")
+    case.vectors(0, 0, old, 30, last="none")
+    case.vec_post("ctx1_at_head")
+    case.vectors(1, 0, other, 12, last="none")
+    case.vectors(2, 0, later, 12, last="none")
+    _, y = old.draw(1)
+    case.vec_raw(0, 5, 0, y[0], True)
+    case.vec_post("ctx0_tlast_sent")
+    case.vectors(0, 1, new, 30)
+    case.vectors(1, 0, other, 8)
+    case.vectors(2, 0, later, 8)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE))
+    case.read_counters()
+    return case
+
+
 def empty_ctx_hold(name):
     case = Case(name)
     link0 = Link(case, 2, [QAM64, QPSK], 22.0, 16)
@@ -827,7 +1012,7 @@ def malformed_writes(name):
     case.vectors(3, 2, links["g"], 3)
     case.vec_post("bad_k_done")
     case.apb_wait("bad_k_done")
-    case.read(ctx_addr(3, top.R_ARM), 0x21)
+    case.read(ctx_addr(3, top.R_ARM), 0)
     case.read(ctx_addr(3, top.R_STATE), 1 << 6 | 2 << 8, 0x3C3)
     case.program(3, good["g"], k=4, m=1, base=10, arm_gen=3)
     case.apb_post("overlap_armed")
@@ -837,7 +1022,7 @@ def malformed_writes(name):
     case.vectors(3, 3, links["h"], 3)
     case.vec_post("overlap_done")
     case.apb_wait("overlap_done")
-    case.read(ctx_addr(3, top.R_ARM), 0x31)
+    case.read(ctx_addr(3, top.R_ARM), 0)
     case.program(3, good["h"], k=4, m=1, base=40, arm_gen=0)
     case.apb_post("good3_armed")
     case.chan_wait("good3_armed")
@@ -940,6 +1125,143 @@ def arm_gen_mismatch(name):
     case.vec_post("gen1_done")
     case.vectors(0, 2, third, 20)
     case.apb_count("REC", 60)
+    case.read_counters()
+    return case
+
+
+def arm_late_and_pending(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    second = Link(case, 3, [QAM64, QPSK, QAM16], 22.0, 16)
+    third = Link(case, 1, [QAM256], 26.0, 16)
+    case.program(0, first, k=4, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+
+    # ARM for generation 1 while its first beat waits for generation 0 to drain
+    case.wait_ready(0, 0)
+    case.program(0, second, k=6, m=2, base=0)
+    case.apb_wait("gen0_tlast_sent")
+    case.idle(8)
+    case.arm(0, 1)
+    case.apb_post("armed1")
+    case.wait_ready(0, 1)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(3, [QAM64, QPSK, QAM16], 6, 2))
+
+    # late ARMs name the last write's generation or the one before it
+    case.program(0, third, k=8, m=1, base=0)
+    case.write_error(ctx_addr(0, top.R_ARM), 1 | 1 << 4)
+    case.write_error(ctx_addr(0, top.R_ARM), 1 | 0 << 4)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.arm(0, 3)
+    case.read(ctx_addr(0, top.R_ARM), 0x31)
+    case.write(ctx_addr(0, top.R_ARM), 2 << 4)
+    case.read(ctx_addr(0, top.R_ARM), 0x20)
+    case.arm(0, 2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 2)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    # the drain holds this commit long after the ARM lands, which the model
+    # is told as an order
+    case.chan_wait("gen0_tlast_sent")
+    case.chan_model_order("armed1")
+    case.chan_write(0, 1, second)
+    case.chan_wait("gen1_tlast_sent")
+    case.chan_wait("armed2")
+    case.chan_write(0, 2, third)
+
+    # a burst just before the tlast vector keeps the drain long
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 40)
+    case.vec_post("gen0_tlast_sent")
+    case.vectors(0, 1, second, 30)
+    case.vec_post("gen1_tlast_sent")
+    case.vectors(0, 2, third, 30)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def arm_commit_race(name):
+    case = Case(name)
+    first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    writes = [
+        Link(case, 2, [QAM64, QAM16], 22.0, 8),
+        Link(case, 1, [QAM256], 26.0, 8),
+        Link(case, 3, [QPSK, QAM16, QAM64], 22.0, 8),
+        Link(case, 2, [QAM1024, QPSK], 32.0, 8),
+    ]
+    case.program(0, first, k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.vec_wait("configured")
+    case.vectors(0, 0, first, 10)
+    case.apb_count("REC", case.vector_count())
+
+    # Each write below starts on the host's barrier. A gap of one cycle puts
+    # the first beat's handshake in the ARM's first access cycle, so the
+    # commit, in the cycle after the handshake, falls in the ARM's second
+    # access cycle. A gap of two moves the ARM one cycle ahead of the commit.
+    def race(gen_, link, arm_gen, gap, before_commit):
+        beats = link.beats(0, gen_)
+        case.chan_wait(f"go{gen_}")
+        case.chan.append(("G", gap))
+        if before_commit:
+            case.chan_model_order(f"armed{gen_}")
+        case.chan_beats(0, gen_, beats[:1], tlast=False)
+        case.chan_post(f"commit{gen_}")
+        case.chan_beats(0, gen_, beats[1:])
+        case.apb_post(f"go{gen_}")
+        if not before_commit:
+            case.apb_model_order(f"commit{gen_}")
+        if arm_gen == gen_ and not before_commit:
+            case.write_error(ctx_addr(0, top.R_ARM), 1 | arm_gen << 4)
+        else:
+            case.arm(0, arm_gen)
+        case.apb_post(f"armed{gen_}")
+        case.wait_ready(0, gen_)
+
+    # ARM for the committing generation in the commit cycle: refused
+    case.program(0, writes[0], k=6, m=2, base=0)
+    race(1, writes[0], 1, 1, False)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(2, [QAM16, QAM16], 4, 1))
+    case.vec_wait("armed1")
+    case.vectors(0, 1, writes[0], 10)
+    case.apb_count("REC", case.vector_count())
+
+    # the same ARM one cycle earlier: taken by the commit
+    case.program(0, writes[1], k=8, m=1, base=0)
+    race(2, writes[1], 2, 2, True)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+    case.vec_wait("armed2")
+    case.vectors(0, 2, writes[1], 10)
+    case.apb_count("REC", case.vector_count())
+
+    # ARM for the next generation in the commit cycle: kept for that one
+    case.program(0, writes[2], k=5, m=3, base=0)
+    race(3, writes[1], 0, 1, False)
+    case.read(ctx_addr(0, top.R_ARM), 0x01)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM256], 8, 1))
+    case.apb_post("gen3_checked")
+    case.vec_wait("gen3_checked")
+    case.vectors(0, 3, writes[1], 10)
+    case.vec_post("gen3_tlast_sent")
+    case.chan_wait("gen3_tlast_sent")
+    case.chan_write(0, 0, writes[2])
+    case.wait_ready(0, 0)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(3, [QPSK, QAM16, QAM64], 5, 3))
+    case.apb_post("gen0_ready")
+    case.vec_wait("gen0_ready")
+    case.vectors(0, 0, writes[2], 10)
+    case.apb_count("REC", case.vector_count())
     case.read_counters()
     return case
 
@@ -1050,15 +1372,20 @@ SCENARIOS = {
     "rank_deficient": rank_deficient,
     "nss_below_max_unused_cols": nss_below_max_unused_cols,
     "hiqam_4ss_positions": hiqam_4ss_positions,
+    "zf_4096qam_outer_levels": zf_4096qam_outer_levels,
     "four_ctx_throughput": four_ctx_throughput,
     "two_slot_throughput": two_slot_throughput,
+    "latency_every_mode": latency_every_mode,
     "ctx_rewrite_drain": ctx_rewrite_drain,
     "drain_commit_cross_ctx": drain_commit_cross_ctx,
     "stale_and_hold": stale_and_hold,
+    "source_rule_cross_ctx": source_rule_cross_ctx,
     "empty_ctx_hold": empty_ctx_hold,
     "missing_tlast_next_gen": missing_tlast_next_gen,
     "malformed_writes": malformed_writes,
     "arm_gen_mismatch": arm_gen_mismatch,
+    "arm_late_and_pending": arm_late_and_pending,
+    "arm_commit_race": arm_commit_race,
     "reset_mid_traffic": reset_mid_traffic,
     "apb_errors": apb_errors,
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
