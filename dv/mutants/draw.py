@@ -20,7 +20,7 @@ import tempfile
 # Units and the tests that own them
 # ------------------------------------------------------------------------------
 UNIT_TESTS = {
-    "chan": "unit-chan",
+    "chan": "unit-chan-watchdog",
     "ksel": "unit-ksel-sim-16 unit-ksel-sim-8 unit-ksel-sim-4 unit-ksel-sim-2",
     "qrd": "unit-qrd",
     "stage": "unit-stage",
@@ -32,14 +32,14 @@ UNIT_FILES = {
     "ksel": ["dmd_merge.sv", "dmd_ksel.sv"],
     "qrd": ["dmd_cordic.sv", "dmd_qrd_front.sv", "dmd_qrd_delay.sv", "dmd_qrd_pe.sv",
             "dmd_qrd_out.sv", "dmd_qrd.sv"],
-    "stage": ["dmd_sqr.sv", "dmd_candgen.sv", "dmd_kenum.sv", "dmd_zfl.sv", "dmd_ked.sv",
-              "dmd_stage.sv"],
+    "stage": ["dmd_sqr.sv", "dmd_candgen.sv", "dmd_kmult.sv", "dmd_klevel.sv", "dmd_kenum.sv",
+              "dmd_zfl.sv", "dmd_ked.sv", "dmd_stage.sv"],
     "vec": ["dmd_rot.sv", "dmd_llr.sv", "dmd_vin.sv", "dmd_out.sv"],
 }
 
 # Packages, the top level and the shared wrappers are not drawn from
 SKIP_FILES = {"dmd_pkg.sv", "dmd_qrd_pkg.sv", "dmd_top.sv", "dmd_ram_1r1w.sv",
-              "dmd_rst_sync.sv"}
+              "dmd_rst_sync.sv", "dmd_delay.sv"}
 
 # ------------------------------------------------------------------------------
 # Line classes
