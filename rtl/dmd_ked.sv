@@ -36,11 +36,12 @@ module dmd_ked
   localparam int NSTEP = 17;
   localparam int STEP_W = RD_W + 18;
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
+  localparam int PTR_W = 1 + SRC_PAR_W;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
   localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
-  localparam int T_FATHER = LAT_ENUM - 7;
+  localparam int T_FATHER = LAT_ENUM - 6;
   localparam int T_PARENT = LAT_ENUM - 2;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
@@ -78,20 +79,19 @@ module dmd_ked
 
   // Parent after enumeration, as the gather reads it
   typedef struct packed {
-    carry_t                              carry;
-    logic [6:0]                          re_slice;
-    logic [6:0]                          im_slice;
-    logic [K_MAX-1:0][KEY_W-1:0]         im_key;
-    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
+    carry_t                      carry;
+    logic [6:0]                  re_slice;
+    logic [6:0]                  im_slice;
+    logic [K_MAX-1:0][KEY_W-1:0] im_key;
   } parent_t;
 
   // Re survivor on its way through the Im selection
   typedef struct packed {
-    level_t [NDONE-1:0][1:0]             sym;
-    logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
-    level_t                              re_level;
-    logic [6:0]                          im_slice;
-    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
+    level_t [NDONE-1:0][1:0]        sym;
+    logic [NCPL-1:0][1:0][CX_W-1:0] cx;
+    level_t                         re_level;
+    logic [6:0]                     im_slice;
+    logic [PTR_W-1:0]               ptr;
   } resurv_t;
 
   // Survivor between the two update cycles
@@ -168,7 +168,7 @@ module dmd_ked
   logic   [PAR-1:0][1:0][C_W-1:0] father_in;
   logic   [PAR-1:0][1:0][C_W-1:0] father_e0;
   head_t  [PAR-1:0]               head_in;
-  head_t  [PAR-1:0]               head_e5;
+  head_t  [PAR-1:0]               head_e4;
   carry_t [PAR-1:0]               carry_in;
   carry_t [PAR-1:0]               carry_e7;
 
@@ -203,7 +203,7 @@ module dmd_ked
       .clk           (clk),
       .rst_n         (rst_n),
       .delay_in_data (head_in),
-      .delay_out_data(head_e5)
+      .delay_out_data(head_e4)
   );
 
   dmd_delay #(
@@ -259,10 +259,10 @@ module dmd_ked
           .enum_e0_thr   (diag_thr),
           .enum_e1_mult  (diag_mult),
           .enum_e2_step  (diag_step),
-          .enum_e5_valid (head_e5[j].valid),
-          .enum_e5_k     (ctl_d[T_PARENT].k),
-          .enum_e5_ped   ((axis == 0) ? head_e5[j].ped : '0),
-          .enum_e5_bypass(ctl_d[T_PARENT].bypass),
+          .enum_e4_valid (head_e4[j].valid),
+          .enum_e4_k     (ctl_d[T_PARENT].k),
+          .enum_e4_ped   ((axis == 0) ? head_e4[j].ped : '0),
+          .enum_e4_bypass(ctl_d[T_PARENT].bypass),
           .enum_out_key  (enum_key[j][axis]),
           .enum_out_pen  (enum_pen[j][axis]),
           .enum_out_slice(enum_slice[j][axis])
@@ -273,7 +273,6 @@ module dmd_ked
       parent_e7[j].carry    = carry_e7[j];
       parent_e7[j].re_slice = enum_slice[j][0];
       parent_e7[j].im_slice = enum_slice[j][1];
-      parent_e7[j].pen      = enum_pen[j];
       for (int r = 0; r < K_MAX; r++) begin
         parent_e7[j].im_key[r] = enum_key[j][1][r];
         re_key_e7[j][r]        = enum_key[j][0][r];
@@ -497,7 +496,7 @@ module dmd_ked
       re_index_g_q[n]        <= level_index(gather_re_level[n]);
       re_negative_g_q[n]     <= gather_re_level[n][LVL_W-1];
       resurv_g_q[n].im_slice <= gather_parent[n].im_slice;
-      resurv_g_q[n].pen      <= gather_parent[n].pen;
+      resurv_g_q[n].ptr      <= re_src[n][SRC_W-1:SRC_RANK_W];
       for (int i = 0; i < NCPL; i++) begin
         for (int part = 0; part < 2; part++) begin
           resurv_g_q[n].cx[i][part] <= CX_W'($signed(gather_parent[n].carry.c[i][part]));
@@ -607,11 +606,65 @@ module dmd_ked
     assign update_slot[1] = resurv_sub_q;
   end
 
+  // ---------------------------------------------------------------------------
+  // Penalties of every parent, in slot order
+  // ---------------------------------------------------------------------------
+  // Penalties count only in zero-forcing layers, where the Im selection keeps
+  // the slot order. The Re penalties then belong to the survivor's own
+  // parent, and the Im penalties to the parent its Re survivor came from.
+  localparam int D_PEN = T_UPDATE - LAT_ENUM - 1;
+  localparam int PEN_NEXT = TWO_SLOTS ? D_PEN - 1 : D_PEN;
+
+  typedef logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] pen_set_t;
+
+  pen_set_t [1:0] pen_slot;
+  pen_set_t pen_early_young;
+  pen_set_t pen_early_own;
+  pen_set_t pen_early_old;
+
+  dmd_delay #(
+      .WIDTH($bits(pen_set_t)),
+      .DEPTH(PEN_NEXT - 1)
+  ) u_pen_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (enum_pen),
+      .delay_out_data(pen_early_young)
+  );
+
+  if (PEN_NEXT < D_PEN) begin : g_pen_own
+    always_ff @(posedge clk) pen_early_own <= pen_early_young;
+  end else begin : g_pen_same
+    assign pen_early_own = pen_early_young;
+  end
+
+  always_ff @(posedge clk) begin
+    pen_early_old <= pen_early_own;
+    pen_slot[0]   <= ctl_d[T_UPDATE-1].second ? pen_early_old : pen_early_own;
+    pen_slot[1]   <= ctl_d[T_UPDATE-1].second ? pen_early_own : pen_early_young;
+  end
+
+  logic [PAR-1:0][BITS_MAX-1:0][PED_W-1:0] pen_gather;
+
+  always_comb begin
+    for (int n = 0; n < PAR; n++) begin
+      logic [PTR_W-1:0] ptr;
+      int list;
+      ptr  = update_slot[ctl_update.second][n].ptr;
+      list = int'(ptr[SRC_PAR_W-1:0]);
+      if (list >= PAR) list = 0;
+      pen_gather[n] = pen_slot[ptr[PTR_W-1]][list][1];
+    end
+  end
+
   for (genvar n = 0; n < PAR; n++) begin : g_update
     logic slot;
     int list;
     logic [SRC_RANK_W-1:0] rank;
+    // verilator lint_off UNUSEDSIGNAL
+    // The parent pointer is read by the penalty gather.
     resurv_t resurv;
+    // verilator lint_on UNUSEDSIGNAL
     level_t im_level;
 
     always_comb begin
@@ -640,8 +693,8 @@ module dmd_ked
       upd_q[n].cx          <= resurv.cx;
       upd_q[n].im_index    <= level_index(im_level);
       upd_q[n].im_negative <= im_level[LVL_W-1];
-      upd_q[n].pen[0]      <= ctl_update.re_zf ? resurv.pen[0] : '0;
-      upd_q[n].pen[1]      <= ctl_update.im_zf ? resurv.pen[1] : '0;
+      upd_q[n].pen[0]      <= ctl_update.re_zf ? pen_slot[ctl_update.second][n][0] : '0;
+      upd_q[n].pen[1]      <= ctl_update.im_zf ? pen_gather[n] : '0;
     end
   end
 

@@ -83,7 +83,7 @@ package dmd_pkg;
   localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
   localparam int LAT_VIN = 3;
   localparam int LAT_ROT = 4;
-  localparam int LAT_ENUM = 9;
+  localparam int LAT_ENUM = 8;
   localparam int LAT_GATHER = 1;
   localparam int LAT_UPDATE = 2;
   // Between stages the slot fields and lattice run this far ahead of the
