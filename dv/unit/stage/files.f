@@ -14,6 +14,7 @@ rtl/dmd_zfl.sv
 rtl/dmd_kenum.sv
 rtl/dmd_ked.sv
 rtl/dmd_stage.sv
+dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_stage_chk.sv
 dv/unit/stage/tb_stage.sv
