@@ -80,6 +80,7 @@ module dmd_vin
   rec_status_e              head_status;
   logic                     head_two_slot;
   logic                     head_ok;
+  logic                     head_drained;
 
   assign head_ctx = vec_tuser[CTX_W-1:0];
   assign head_tone = vec_tuser[CTX_W+:TONE_W];
@@ -101,6 +102,8 @@ module dmd_vin
     end else if (head_live && head_gen_now) begin
       if (LEN_W'(head_tone) >= head_mode.length) begin
         head_rule_status = ST_RANGE;
+      end else if (head_drained) begin
+        head_rule_held = 1'b1;
       end
     end else if (head_live && head_gen_next) begin
       head_rule_held = 1'b1;
@@ -138,6 +141,7 @@ module dmd_vin
   logic [   NCTX-1:0]              admit_ctx;
   logic [   NCTX-1:0]              done_ctx;
   logic [   NCTX-1:0][D_OUT_W-1:0] inflight_q;
+  logic [   NCTX-1:0]              idle_q;
 
   assign credit_avail = (credit_q != '0);
 
@@ -170,25 +174,44 @@ module dmd_vin
   // In-flight counts
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
+    logic [D_OUT_W-1:0] inflight_next;
+    logic               idle_next;
+
     // Error records read neither the store nor the mode, so only vectors
     // admitted OK are in flight
     assign admit_ctx[c] = admit && head_ok && (head_ctx == CTX_W'(c));
     assign done_ctx[c]  = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        inflight_q[c] <= '0;
-      end else if (admit_ctx[c] != done_ctx[c]) begin
-        if (admit_ctx[c]) begin
-          inflight_q[c] <= inflight_q[c] + D_OUT_W'(1);
-        end else begin
-          inflight_q[c] <= inflight_q[c] - D_OUT_W'(1);
-        end
+    // The next idle flag comes from the present count, not the next one, to
+    // keep the admission off a compare
+    always_comb begin
+      inflight_next = inflight_q[c];
+      idle_next     = (inflight_q[c] == '0);
+      if (admit_ctx[c] && !done_ctx[c]) begin
+        inflight_next = inflight_q[c] + D_OUT_W'(1);
+        idle_next     = 1'b0;
+      end else if (done_ctx[c] && !admit_ctx[c]) begin
+        inflight_next = inflight_q[c] - D_OUT_W'(1);
+        idle_next     = (inflight_q[c] == D_OUT_W'(1));
       end
     end
 
-    assign vin_chin_idle[c] = (inflight_q[c] == '0) && !admit_ctx[c];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight_q[c] <= '0;
+        idle_q[c]     <= 1'b1;
+      end else begin
+        inflight_q[c] <= inflight_next;
+        idle_q[c]     <= idle_next;
+      end
+    end
   end
+
+  // A pending write commits as soon as its context has nothing in flight, so
+  // from then on a vector of that context is held rather than admitted. The
+  // idle flags are registered and carry no admission of the current cycle.
+  assign head_drained           = chin_pending[head_ctx] && idle_q[head_ctx];
+  assign vin_chin_idle          = idle_q;
 
   assign vin_regs_inflight      = inflight_q;
 

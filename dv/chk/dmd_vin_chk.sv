@@ -25,7 +25,8 @@ module dmd_vin_chk
     input slot_meta_t                                vin_rot_meta,
     input logic        [   D_OUT_W-1:0]              credit_q,
     input logic                                      slot_busy_q,
-    input ctx_mode_t   [      NCTX-1:0]              regs_mode_active
+    input ctx_mode_t   [      NCTX-1:0]              regs_mode_active,
+    input logic        [      NCTX-1:0]              chin_pending
 );
 
   localparam int HIST = LAT_VIN + 1;
@@ -93,8 +94,7 @@ module dmd_vin_chk
 
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
-      idle_model[c] = (vin_regs_inflight[c] == '0) &&
-          !(accept_ok && (vin_regs_accept_ctx == CTX_W'(c)));
+      idle_model[c] = (vin_regs_inflight[c] == '0);
     end
   end
 
@@ -152,6 +152,12 @@ module dmd_vin_chk
   a_idle_flags :
   assert property (@(posedge clk) disable iff (!rst_n) vin_chin_idle == idle_model);
 
+  // A pending write may commit in any cycle in which its context is idle, so
+  // no vector of that context is admitted OK then
+  a_no_admission_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_ok |-> !(chin_pending[vin_regs_accept_ctx] && vin_chin_idle[vin_regs_accept_ctx]));
+
   // ---------------------------------------------------------------------------
   // Slots leave LAT_VIN cycles after admission
   // ---------------------------------------------------------------------------
@@ -207,5 +213,6 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_rot_meta          (vin_rot_meta),
     .credit_q              (credit_q),
     .slot_busy_q           (slot_busy_q),
-    .regs_mode_active      (regs_mode_active)
+    .regs_mode_active      (regs_mode_active),
+    .chin_pending          (chin_pending)
 );
