@@ -329,7 +329,7 @@ Access                             PREADY high  Wait states
 Read, any address                  Cycle 3      2
 Write, except N0                   Cycle 3      2
 Write of N0 below 16               Cycle 3      2
-Write of N0 at 16 or above         Cycle 26     25
+Write of N0 at 16 or above         Cycle 40     39
 =================================  ===========  ===========
 
 A write takes effect at the rising edge that ends cycle 2, and a read returns
@@ -404,8 +404,8 @@ of the reset N0 are valid from reset.
 
 A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
 derived, then writes N0 and its derived terms to the shadow at the edge that
-ends cycle 25 of the access. A value below 16 completes in cycle 3 with
-``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 25 or earlier
+ends cycle 39 of the access. A value below 16 completes in cycle 3 with
+``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 39 or earlier
 copies the old shadow.
 
 The host writes the shadow fields and writes ARM last, with ARM_GEN set to the

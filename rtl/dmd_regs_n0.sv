@@ -29,9 +29,11 @@ module dmd_regs_n0
   localparam int RAD_W = N0_W + 8;
   localparam int ROOT_REM_W = SIGMA_W + 3;
   localparam int DIV_REM_W = N0_W + 1;
-  localparam int ITER_W = 5;
+  localparam int ITER_W = 6;
   localparam int SQRT_STEPS = SIGMA_W;
   localparam int DIV_STEPS = INV_W;
+  localparam int DIV_CYCLES = 2 * DIV_STEPS;
+  localparam int RUN_CYCLES = (DIV_CYCLES > SQRT_STEPS) ? DIV_CYCLES : SQRT_STEPS;
   localparam logic [EXP_W-1:0] EXP_BIAS = 5'd4;
 
   typedef enum logic [2:0] {
@@ -49,6 +51,7 @@ module dmd_regs_n0
   logic      [     EXP_W-1:0] exp_q;
   logic      [      N0_W-1:0] divisor_q;
   logic      [      N0_W-1:0] div_rem_q;
+  logic      [   DIV_REM_W:0] div_diff_q;
   logic      [     INV_W-1:0] quot_q;
   logic      [     RAD_W-1:0] rad_q;
   logic      [ROOT_REM_W-3:0] root_rem_q;
@@ -84,15 +87,15 @@ module dmd_regs_n0
   assign root_take    = !root_diff[ROOT_REM_W];
 
   // ---------------------------------------------------------------------------
-  // Reciprocal step, one quotient bit per cycle
+  // Reciprocal step, one quotient bit every two cycles
   // ---------------------------------------------------------------------------
+  // The 33-bit subtraction and the select behind its borrow do not fit one
+  // cycle at the slow corner, so the difference is registered in between.
   logic [DIV_REM_W-1:0] div_partial;
-  logic [  DIV_REM_W:0] div_diff;
   logic                 div_take;
 
   assign div_partial = {div_rem_q, 1'b0};
-  assign div_diff    = {1'b0, div_partial} - {2'b00, divisor_q};
-  assign div_take    = !div_diff[DIV_REM_W];
+  assign div_take    = !div_diff_q[DIV_REM_W];
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -119,7 +122,7 @@ module dmd_regs_n0
         end
         N0_RUN: begin
           iter_q <= iter_q + 1'b1;
-          if (iter_q == ITER_W'(SQRT_STEPS - 1)) begin
+          if (iter_q == ITER_W'(RUN_CYCLES - 1)) begin
             state_q <= N0_DONE;
           end
         end
@@ -151,7 +154,7 @@ module dmd_regs_n0
       root_q     <= '0;
     end
 
-    if (state_q == N0_RUN) begin
+    if (state_q == N0_RUN && iter_q < ITER_W'(SQRT_STEPS)) begin
       rad_q <= rad_q << 2;
       if (root_take) begin
         root_rem_q <= (ROOT_REM_W - 2)'(root_diff);
@@ -160,11 +163,15 @@ module dmd_regs_n0
         root_rem_q <= (ROOT_REM_W - 2)'(root_partial);
         root_q     <= {root_q[SIGMA_W-2:0], 1'b0};
       end
+    end
 
-      if (iter_q < ITER_W'(DIV_STEPS)) begin
+    if (state_q == N0_RUN && iter_q < ITER_W'(DIV_CYCLES)) begin
+      if (!iter_q[0]) begin
+        div_diff_q <= {1'b0, div_partial} - {2'b00, divisor_q};
+      end else begin
         quot_q <= {quot_q[INV_W-2:0], div_take};
         if (div_take) begin
-          div_rem_q <= N0_W'(div_diff);
+          div_rem_q <= N0_W'(div_diff_q);
         end else begin
           div_rem_q <= N0_W'(div_partial);
         end

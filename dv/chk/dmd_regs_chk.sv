@@ -29,7 +29,7 @@ module dmd_regs_chk
 );
 
   localparam int ACCESS_WAIT = 2;
-  localparam int N0_WAIT = 25;
+  localparam int N0_WAIT = 39;
 
   // ---------------------------------------------------------------------------
   // APB protocol

@@ -23,7 +23,7 @@ module tb_chan;
   localparam logic [31:0] MASK_STATUS = 32'h0000_003F;
   localparam logic [31:0] MASK_HOLD = 32'h00FF_FFFF;
   localparam int ACCESS_WAIT = 2;
-  localparam int N0_WAIT = 25;
+  localparam int N0_WAIT = 39;
   localparam int NCNT = 11;
   localparam int C_VECTORS = 0;
   localparam int C_RECORDS = 1;
