@@ -1,6 +1,7 @@
 # ----------------------------------------------------------------------------
 # test_top.py: checks of the transaction-level model and the case writer
 # ----------------------------------------------------------------------------
+import re
 import sys
 from pathlib import Path
 
@@ -216,7 +217,18 @@ def test_record_word_layout():
     assert tdata & 0xFF == 0xFF
     assert (tdata >> (47 * 8)) & 0xFF == 5
     assert tdata >> (48 * 8) == 1 << 14
-    assert build.rec_data_w == 432 and build.latency == 87
+    assert build.rec_data_w == 432
+
+
+def test_latency_follows_the_specification():
+    text = (Path(__file__).resolve().parents[3] / "doc" / "algorithm.rst").read_text()
+    table = text[text.index("\n8 Latency") :]
+    rows = {}
+    for line in table.splitlines():
+        match = re.match(r"^(Default|Reduced) \(.*\)\s+(\d+)\s+(\d+)\s*$", line)
+        if match:
+            rows[match[1]] = int(match[3])
+    assert rows == {"Default": top.DEFAULT.latency, "Reduced": top.Build(2, 4, 128, 8).latency}
 
 
 def test_beat_round_trip():
