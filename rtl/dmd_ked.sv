@@ -10,7 +10,7 @@ module dmd_ked
     input logic clk,
     input logic rst_n,
 
-    // Slot at the stage input
+    // Slot at the stage input, survivors LEAD_IN cycles after the slot fields
     // verilator lint_off UNUSEDSIGNAL
     // Only this position's terms and the fields of later readers are taken.
     input slot_meta_t           ked_in_meta,
@@ -39,6 +39,7 @@ module dmd_ked
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
+  localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
   localparam int T_FATHER = LAT_ENUM - 7;
   localparam int T_PARENT = LAT_ENUM - 2;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
@@ -127,7 +128,6 @@ module dmd_ked
   ctl_t ctl_gather;
   ctl_t ctl_im;
   ctl_t ctl_update;
-  ctl_t ctl_final;
   // verilator lint_on UNUSEDSIGNAL
   logic [MOD_W-1:0] mod_code;
   logic [M_W+1:0] zf_layers;
@@ -161,7 +161,6 @@ module dmd_ked
   assign ctl_gather = ctl_d[T_GATHER];
   assign ctl_im     = ctl_d[T_IM];
   assign ctl_update = ctl_d[T_UPDATE];
-  assign ctl_final  = ctl_d[T_FINAL];
 
   // ---------------------------------------------------------------------------
   // Parent fields along the enumeration
@@ -189,7 +188,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(father_in)),
-      .DEPTH(T_FATHER)
+      .DEPTH(T_FATHER - LEAD_IN)
   ) u_father_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -199,7 +198,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(head_in)),
-      .DEPTH(T_PARENT)
+      .DEPTH(T_PARENT - LEAD_IN)
   ) u_head_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -209,7 +208,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(carry_in)),
-      .DEPTH(LAT_ENUM)
+      .DEPTH(LAT_ENUM - LEAD_IN)
   ) u_carry_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -285,28 +284,6 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   // Parents held across the Re selection
   // ---------------------------------------------------------------------------
-  parent_t [PAR-1:0] parent_young;
-  parent_t [PAR-1:0] parent_own;
-  parent_t [PAR-1:0] parent_old;
-
-  dmd_delay #(
-      .WIDTH($bits(parent_e7)),
-      .DEPTH(RE_NEXT)
-  ) u_parent_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .delay_in_data (parent_e7),
-      .delay_out_data(parent_young)
-  );
-
-  if (RE_NEXT < LAT_RE) begin : g_parent_own
-    always_ff @(posedge clk) parent_own <= parent_young;
-  end else begin : g_parent_same
-    assign parent_own = parent_young;
-  end
-
-  always_ff @(posedge clk) parent_old <= parent_own;
-
   // ---------------------------------------------------------------------------
   // Re selection
   // ---------------------------------------------------------------------------
@@ -360,14 +337,9 @@ module dmd_ked
         .out_src     (sel_out_src)
     );
 
-    // Zero-forcing keeps the slot order, so the source is forced to match it
-    always_comb begin
-      for (int n = 0; n < PAR; n++) begin
-        re_key[n] = sel_out_key[n];
-        re_src[n] = (ctl_gather.re_zf || ctl_gather.bypass) ?
-            make_src(ctl_gather.second, SRC_PAR_W'(n), '0) : sel_out_src[n];
-      end
-    end
+    // A zero-forcing selection names each survivor's own parent
+    assign re_key = sel_out_key;
+    assign re_src = sel_out_src;
   end
 
   // ---------------------------------------------------------------------------
@@ -410,6 +382,14 @@ module dmd_ked
         .delay_out_data(column_im)
     );
 
+    // A stage that is passed through gets zero multiples, so its father
+    // terms come out unchanged with no bypass select on the update adders.
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_re_gen;
+    logic [CPL_ROWS-1:0][RO_W-1:0] column_im_gen;
+
+    assign column_re_gen = ctl_d[T_IM-2].bypass ? '0 : column_re;
+    assign column_im_gen = ctl_d[T_FINAL-2].bypass ? '0 : column_im;
+
     // Multiples for the Re term as the gather ends
     dmd_candgen #(
         .NR   (CPL_ROWS),
@@ -417,7 +397,7 @@ module dmd_ked
         .MUL_W(MUL_W)
     ) u_candgen_re (
         .clk         (clk),
-        .gen_in_r    (column_re),
+        .gen_in_r    (column_re_gen),
         .gen_out_mult(re_mult)
     );
 
@@ -428,7 +408,7 @@ module dmd_ked
         .MUL_W(MUL_W)
     ) u_candgen_im (
         .clk         (clk),
-        .gen_in_r    (column_im),
+        .gen_in_r    (column_im_gen),
         .gen_out_mult(im_mult)
     );
   end else begin : g_no_coupling
@@ -441,14 +421,53 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   parent_t [1:0][PAR-1:0] gather_slot;
   parent_t [PAR-1:0] gather_parent;
+
+  if (RE_NEXT > 0) begin : g_gather_early
+    // Resolve the slot of each list a cycle early, because the second-slot
+    // flag would otherwise load every parent bit of the gather.
+    parent_t [PAR-1:0] early_young;
+    parent_t [PAR-1:0] early_own;
+    parent_t [PAR-1:0] early_old;
+    logic second_next;
+
+    dmd_delay #(
+        .WIDTH($bits(parent_e7)),
+        .DEPTH(RE_NEXT - 1)
+    ) u_parent_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (parent_e7),
+        .delay_out_data(early_young)
+    );
+
+    if (RE_NEXT < LAT_RE) begin : g_own
+      always_ff @(posedge clk) early_own <= early_young;
+    end else begin : g_same
+      assign early_own = early_young;
+    end
+
+    always_ff @(posedge clk) early_old <= early_own;
+
+    assign second_next = ctl_d[T_GATHER-1].second;
+
+    always_ff @(posedge clk) begin
+      gather_slot[0] <= second_next ? early_old : early_own;
+      gather_slot[1] <= second_next ? early_own : early_young;
+    end
+  end else begin : g_gather_late
+    parent_t [PAR-1:0] parent_old;
+
+    always_ff @(posedge clk) parent_old <= parent_e7;
+
+    assign gather_slot[0] = ctl_gather.second ? parent_old : parent_e7;
+    assign gather_slot[1] = parent_e7;
+  end
   level_t [PAR-1:0] gather_re_level;
   resurv_t [PAR-1:0] resurv_g_q;
   logic [PAR-1:0][4:0] re_index_g_q;
   logic [PAR-1:0] re_negative_g_q;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
-  assign gather_slot[0] = ctl_gather.second ? parent_old : parent_own;
-  assign gather_slot[1] = ctl_gather.second ? parent_own : parent_young;
 
   for (genvar n = 0; n < PAR; n++) begin : g_gather
     logic slot;
@@ -523,52 +542,23 @@ module dmd_ked
       .out_src     (im_sel_src)
   );
 
-  always_comb begin
-    for (int n = 0; n < PAR; n++) begin
-      im_key[n] = im_sel_key[n];
-      im_src[n] = (ctl_update.im_zf || ctl_update.bypass) ?
-          make_src(ctl_update.second, SRC_PAR_W'(n), '0) : im_sel_src[n];
-    end
-  end
+  assign im_key = im_sel_key;
+  assign im_src = im_sel_src;
 
   resurv_t [PAR-1:0] resurv_sub_q;
-  resurv_t [PAR-1:0] resurv_young;
-  resurv_t [PAR-1:0] resurv_own;
-  resurv_t [PAR-1:0] resurv_old;
-
   always_ff @(posedge clk) begin
     resurv_sub_q <= resurv_g_q;
-    if (!ctl_im.bypass) begin
-      for (int n = 0; n < PAR; n++) begin
-        for (int i = 0; i < POS; i++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [CX_W-1:0] term;
-            term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
-            resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
-                resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
-          end
+    for (int n = 0; n < PAR; n++) begin
+      for (int i = 0; i < POS; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [CX_W-1:0] term;
+          term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
+          resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
+              resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
         end
       end
     end
   end
-
-  dmd_delay #(
-      .WIDTH($bits(resurv_g_q)),
-      .DEPTH(IM_NEXT - 1)
-  ) u_resurv_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .delay_in_data (resurv_sub_q),
-      .delay_out_data(resurv_young)
-  );
-
-  if (IM_NEXT < LAT_SEL) begin : g_resurv_own
-    always_ff @(posedge clk) resurv_own <= resurv_young;
-  end else begin : g_resurv_same
-    assign resurv_own = resurv_young;
-  end
-
-  always_ff @(posedge clk) resurv_old <= resurv_own;
 
   // ---------------------------------------------------------------------------
   // Update, first cycle: survivor record and Im level
@@ -576,8 +566,46 @@ module dmd_ked
   resurv_t [1:0][PAR-1:0] update_slot;
   upd_t [PAR-1:0] upd_q;
 
-  assign update_slot[0] = ctl_update.second ? resurv_old : resurv_own;
-  assign update_slot[1] = ctl_update.second ? resurv_own : resurv_young;
+  if (IM_NEXT > 1) begin : g_update_early
+    // The slot of each Re survivor list is resolved a cycle early, as at the
+    // gather.
+    resurv_t [PAR-1:0] early_young;
+    resurv_t [PAR-1:0] early_own;
+    resurv_t [PAR-1:0] early_old;
+    logic second_next;
+
+    dmd_delay #(
+        .WIDTH($bits(resurv_g_q)),
+        .DEPTH(IM_NEXT - 2)
+    ) u_resurv_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (resurv_sub_q),
+        .delay_out_data(early_young)
+    );
+
+    if (IM_NEXT < LAT_SEL) begin : g_own
+      always_ff @(posedge clk) early_own <= early_young;
+    end else begin : g_same
+      assign early_own = early_young;
+    end
+
+    always_ff @(posedge clk) early_old <= early_own;
+
+    assign second_next = ctl_d[T_UPDATE-1].second;
+
+    always_ff @(posedge clk) begin
+      update_slot[0] <= second_next ? early_old : early_own;
+      update_slot[1] <= second_next ? early_own : early_young;
+    end
+  end else begin : g_update_late
+    resurv_t [PAR-1:0] resurv_old;
+
+    always_ff @(posedge clk) resurv_old <= resurv_sub_q;
+
+    assign update_slot[0] = ctl_update.second ? resurv_old : resurv_sub_q;
+    assign update_slot[1] = resurv_sub_q;
+  end
 
   for (genvar n = 0; n < PAR; n++) begin : g_update
     logic slot;
@@ -639,8 +667,8 @@ module dmd_ked
       for (int i = 0; i < POS; i++) begin
         logic signed [CX_W-1:0] term_re;
         logic signed [CX_W-1:0] term_im;
-        term_re = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
-        term_im = ctl_final.bypass ? '0 : CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
+        term_re = CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
+        term_im = CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
         if (upd_q[n].im_negative) begin
           out.c[i][0] = saturate(upd_q[n].cx[i][0] - term_im);
           out.c[i][1] = saturate(upd_q[n].cx[i][1] + term_re);
