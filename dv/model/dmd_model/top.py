@@ -96,6 +96,8 @@ LAT_ROTATION = 4
 LAT_ENUMERATE = 9
 LAT_GATHER = 1
 LAT_UPDATE = 2
+# a later stage starts its diagonal multiples in the last update cycle of the one before
+LAT_OVERLAP = 1
 LAT_LLR = 7
 LAT_OUTPUT = 2
 
@@ -124,7 +126,7 @@ class Build:
     def latency(self):
         select = (self.par - 1).bit_length() + (2 if self.k_max > 8 else 0)
         stage1 = LAT_ENUMERATE + LAT_GATHER + select + LAT_UPDATE
-        stage = LAT_ENUMERATE + select + LAT_GATHER + select + LAT_UPDATE
+        stage = LAT_ENUMERATE - LAT_OVERLAP + select + LAT_GATHER + select + LAT_UPDATE
         return LAT_INGRESS + LAT_ROTATION + stage1 + (self.nss_max - 1) * stage + LAT_LLR + LAT_OUTPUT
 
     @property
