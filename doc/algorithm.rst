@@ -306,11 +306,11 @@ when K_MAX is above 8. The budget is given in the table below.
 =========================================================================================  ==========
 Part                                                                                       Cycles
 =========================================================================================  ==========
-Vector ingress (register, store address, data)                                             3
+Vector ingress (store address at admission, store data)                                    2
 Rotation                                                                                   4
 Stage 1 (enumerate 8, gather 1, select S, update 2)                                        11 + S
 Each later stage (enumerate 7 after 1 overlapped, select S, gather 1, select S, update 2)  10 + 2 S
-LLR                                                                                        7
+LLR                                                                                        8
 Output                                                                                     2
 =========================================================================================  ==========
 
