@@ -21,7 +21,7 @@ package dmd_tb_pkg;
 
   // APB wait states: every access, and an N0 write at or above the floor
   localparam int APB_WAITS = 2;
-  localparam int APB_N0_WAITS = 25;
+  localparam int APB_N0_WAITS = 39;
   localparam logic [11:0] CTX_REG_BASE = 12'h100;
   localparam logic [11:0] CTX_REG_LIMIT = 12'h200;
   localparam logic [5:0] CTX_N0_OFFSET = 6'h04;
