@@ -257,5 +257,5 @@ listed below.
    * - V12
      - The APB address decoded from the port drove the counter clear and the read multiplexer, 160 ps short of 575 MHz.
      - Medium
-     - The request is registered in the first access cycle and answered from registers two cycles later. Counter events and the clear are registered once.
+     - The request is registered in the first access cycle and answered from registers two cycles later. Counter events and the clear are registered once. The N0 reciprocal takes two cycles per quotient bit.
      - make synth (register unit), channel unit test (access timing)
