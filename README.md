@@ -108,10 +108,11 @@ by review, with its reason.
   default top with the stages as black boxes, -376 ps to -826 ps in the child
   multiple select and the update of a stage (one stage, depending on the
   hierarchy kept), -330 ps in the zero-forcing flip distances, -257 ps in the
-  rotation products and -52 ps in the LLR merge (`make synth` on parts, `make pnr-synth` on the reduced
-  build). Retiming in each unit, and a third and fourth compensation stage in
-  the QR unit, did not close them. The fix needs a cut of the high-fan-out
-  direction and select nets, which synthesis merges when they are duplicated.
+  rotation products and -52 ps in the LLR merge (`make synth` on parts,
+  `make pnr-synth` on the reduced build). Retiming in each unit, and a third
+  and fourth compensation stage in the QR unit, did not close them. The fix
+  needs a cut of the high-fan-out direction and select nets, which synthesis
+  merges when they are duplicated.
 - Full-size synthesis (`make synth`) does not complete on a 24 GB machine. The
   default build is about 6.5 to 7 million cells, measured in two parts (the top
   with stages as black boxes, 870,665 cells, and one stage, 1,535,144 cells).
