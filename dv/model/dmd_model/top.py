@@ -20,6 +20,10 @@ Script operations are tuples:
   "CHAN" | "VEC" | "REC", count)``.
 * Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
   ``("A", name)`` and ``("B", name)``.
+* Any script: ``("O", name)`` waits like ``("A", name)`` in the model only and
+  is not written to the case files. It gives the model the order that the
+  testbench reaches by cycle alignment, for a case that places two operations
+  in chosen cycles.
 """
 
 import random
@@ -86,6 +90,17 @@ SHADOW_RESET = {
 ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE)
 N0_MIN = 16
 
+# latency budget in cycles
+LAT_INGRESS = 3
+LAT_ROTATION = 4
+LAT_ENUMERATE = 9
+LAT_GATHER = 1
+LAT_UPDATE = 2
+# a later stage starts its diagonal multiples in the last update cycle of the one before
+LAT_OVERLAP = 1
+LAT_LLR = 7
+LAT_OUTPUT = 2
+
 
 class CaseError(RuntimeError):
     """The scripts contradict the model (a broken or timing-dependent case)."""
@@ -110,9 +125,9 @@ class Build:
     @property
     def latency(self):
         select = (self.par - 1).bit_length() + (2 if self.k_max > 8 else 0)
-        stage1 = 7 + 1 + select + 1
-        stage = 7 + select + 1 + select + 1
-        return 3 + 4 + stage1 + (self.nss_max - 1) * stage + 7 + 2
+        stage1 = LAT_ENUMERATE + LAT_GATHER + select + LAT_UPDATE
+        stage = LAT_ENUMERATE - LAT_OVERLAP + select + LAT_GATHER + select + LAT_UPDATE
+        return LAT_INGRESS + LAT_ROTATION + stage1 + (self.nss_max - 1) * stage + LAT_LLR + LAT_OUTPUT
 
     @property
     def rec_data_w(self):
@@ -215,6 +230,7 @@ class Context:
     shadow: dict
     active: dict
     arm: int = 0
+    last_gen: int = None
     state: int = EMPTY
     gen: int = 0
     failed: bool = False
@@ -373,6 +389,8 @@ class Model:
             c.shadow[R_N0] = data
             return False
         if offset == R_ARM:
+            if data & 1 and not self._arm_allowed(c, field(data, 4, 2)):
+                return True
             c.arm = data & SHADOW_MASK[R_ARM]
             return False
         if offset in SHADOW_MASK:
@@ -383,8 +401,26 @@ class Model:
     # ------------------------------------------------------------------
     # Channel stream
     # ------------------------------------------------------------------
+    @staticmethod
+    def _arm_allowed(c, arm_gen):
+        """An ARM may name only the next two generations after the last write."""
+        return c.last_gen is None or arm_gen in ((c.last_gen + 1) & 3, (c.last_gen + 2) & 3)
+
+    @staticmethod
+    def _arm_event(c, gen, committed):
+        """ARM at a commit or failure of generation ``gen``, which becomes the last write."""
+        if c.arm & 1:
+            arm_gen = field(c.arm, 4, 2)
+            if committed and arm_gen == gen:
+                c.active = dict(c.shadow)
+                c.arm = 0
+            elif arm_gen not in ((gen + 1) & 3, (gen + 2) & 3):
+                c.arm = 0
+        c.last_gen = gen
+
     def _fail_write(self, ctx, gen, bit, counter):
         c = self.contexts[ctx]
+        self._arm_event(c, gen, committed=False)
         c.state = EMPTY
         c.failed = True
         c.failed_gen = gen
@@ -419,9 +455,7 @@ class Model:
         if not self._mode_valid(ctx, Mode.of(regs)):
             self._fail_write(ctx, gen, ST_MODE, "mode")
             return False
-        if armed:
-            c.active = dict(c.shadow)
-            c.arm = 0
+        self._arm_event(c, gen, committed=True)
         c.state = WRITE
         c.gen = gen
         c.failed = False
@@ -655,7 +689,7 @@ class Runner:
         op = script[index]
         kind = op[0]
         model = self.model
-        if kind == "A":
+        if kind in ("A", "O"):
             if op[1] not in self.posted:
                 return False
         elif kind == "B":
@@ -729,7 +763,7 @@ class Runner:
         if index >= len(script):
             return False
         op = script[index]
-        if op[0] == "A":
+        if op[0] in ("A", "O"):
             return op[1] in self.posted
         if name == "vec" and op[0] == "T":
             return self.model.vec_decision(op[1]) != "held"
