@@ -549,6 +549,20 @@ module tb_vinout;
     hold_limit = '0;
     drain();
 
+    // A context whose write is pending and which has nothing in flight may
+    // commit in any cycle, so its vectors wait until the write leaves the
+    // pending state; a vector beyond the length still goes at once
+    pending_write[0] = 1'b1;
+    send_expect(0, 70, 1, 1'b0, ST_RANGE, 0);
+    fork
+      send_expect(0, 5, 1, 1'b0, ST_OK, 6);
+      begin
+        repeat (6) @(negedge clk);
+        pending_write[0] = 1'b0;
+      end
+    join
+    drain();
+
     // Two-slot vectors leave a gap, error vectors of the same context do not
     send_expect(3, 1, 0, 1'b0, ST_OK, 0);
     send_expect(3, 2, 0, 1'b0, ST_OK, (K_MAX > 8) ? 1 : 0);
