@@ -60,8 +60,7 @@ module dmd_rot
   lattice_t                                   s1_lat_q;
   qh_t        [NSS_MAX-1:0][NRX-1:0]          s1_qh_q;
   // One copy of y per position and axis keeps the fanout of the product
-  // digits low. The copies are kept so that synthesis does not join them.
-  (* keep *)
+  // digits low
   cpx16_t     [NSS_MAX-1:0][    1:0][NRX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
