@@ -131,13 +131,14 @@ The channel stream then stalls until the write commits. The commit happens in
 the first cycle in which all of the following hold:
 
 * the pending flag was set in an earlier cycle,
-* the context has no vector in flight, and no vector of the context is
-  admitted with status OK in the same cycle,
+* the context has no vector in flight at the start of the cycle,
 * no tone of an earlier write of the same context is still in the QR unit.
 
 The pending flag is set at the edge that accepts the first beat, so a commit
 that waits for nothing falls in the cycle right after the beat's handshake
-cycle.
+cycle. From the cycle in which the pending flag is set and the context has no
+vector in flight, vector ingress holds the context's vectors (section 5.2,
+rule 3), so no vector of the context is admitted in the commit cycle.
 
 At the commit the context's mode is checked (section 7.4) and, if ARM is set
 with the write's generation, the shadow mode is copied to the active mode. The
@@ -223,8 +224,10 @@ the list below that applies, where arithmetic on generations is modulo 4.
 1. The context has a failed generation equal to G_v: error record
    ``NOCHAN``.
 2. The context is EMPTY: held.
-3. The context is READY or DRAIN and G_v = G_c: admitted. A tone at or beyond
-   the context's LENGTH gives an error record ``RANGE``.
+3. The context is READY or DRAIN and G_v = G_c: admitted, except in a cycle
+   in which the context's pending flag is set and the context has no vector in
+   flight, when the vector is held. A tone at or beyond the context's LENGTH
+   gives an error record ``RANGE``.
 4. The context is READY or DRAIN and G_v = G_c + 1: held.
 5. The context is WRITE and G_v = G_c or G_c + 1: held.
 6. Otherwise: error record ``STALE``.
