@@ -95,6 +95,8 @@ arm_gen_mismatch           An armed mode is not taken by a commit of another gen
 arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
 arm_commit_race            ARM for the committing generation in the commit cycle (refused)
                            and one cycle earlier (taken), ARM for the next one in that cycle
+vec_in_commit_cycle        Old-generation vector in the first beat's handshake cycle (taken)
+                           and in the commit cycle of a drained context (held, then stale)
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
 reset_mid_traffic          Reset between two phases of traffic, reset values read back
 hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
@@ -111,11 +113,13 @@ reduced_throughput         Reduced build, rate and latency over four contexts
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
-latency and except arm_commit_race. That case places an APB access and a first
-channel beat in chosen cycles. The beat's handshake cycle is the first access
-cycle of the ARM write, so the commit, in the cycle after the handshake, falls
-in the write's second access cycle. Its expected records and responses follow
-from that alignment, which the model is given as an order of the two
+latency and except arm_commit_race and vec_in_commit_cycle. These place an APB
+access or a vector and a first channel beat in chosen cycles. In
+arm_commit_race the beat's handshake cycle is the first access cycle of the
+ARM write, so the commit, in the cycle after the handshake, falls in the
+write's second access cycle. In vec_in_commit_cycle the vector is offered in
+the handshake cycle or in the commit cycle. The expected records and responses
+follow from that alignment, which the model is given as an order of the two
 operations. The reset cases assert reset in mid-traffic and check an access in
 the first cycle after reset ends. The case reset_mid_traffic also runs from
 six random initial states (``top-random-1`` to ``top-random-6``), in which

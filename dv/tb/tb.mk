@@ -22,7 +22,7 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 # ------------------------------------------------------------------------------
 TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
 # Cases that place two operations in chosen cycles, so no random gap may move them
-TB_CASES_ALIGNED ?= arm_commit_race
+TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

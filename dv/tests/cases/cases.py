@@ -1266,6 +1266,46 @@ def arm_commit_race(name):
     return case
 
 
+def vec_in_commit_cycle(name):
+    case = Case(name)
+    links = [Link(case, 2, [QAM16, QAM64], 20.0, 8) for _ in range(3)]
+    case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.vec_wait("configured")
+    case.vectors(0, 0, links[0], 10)
+    case.apb_count("REC", case.vector_count())
+
+    # An old-generation vector offered in the first beat's handshake cycle is
+    # admitted before the pending flag is set. Offered one cycle later, in
+    # the commit cycle, it is held and then meets the new generation (stale).
+    for gen_, gap in ((1, 0), (2, 1)):
+        beats = links[gen_].beats(0, gen_)
+        _, y = links[gen_ - 1].draw(1)
+        case.apb_post(f"go{gen_}")
+        case.chan_wait(f"go{gen_}")
+        if not gap:
+            case.chan_model_order(f"offered{gen_}")
+        case.chan_beats(0, gen_, beats[:1], tlast=False)
+        case.chan_post(f"commit{gen_}")
+        case.chan_beats(0, gen_, beats[1:])
+        case.vec_wait(f"go{gen_}")
+        if gap:
+            case.vec_gap(gap)
+            case.vec.append(("O", f"commit{gen_}"))
+        case.vec_raw(0, 3, gen_ - 1, y[0], True)
+        case.vec_post(f"offered{gen_}")
+        case.wait_ready(0, gen_)
+        case.apb_post(f"ready{gen_}")
+        case.vec_wait(f"ready{gen_}")
+        case.vectors(0, gen_, links[gen_], 10)
+        case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_STALE)
+    case.read_counters()
+    return case
+
+
 def apb_errors(name):
     case = Case(name)
     build = case.build
@@ -1386,6 +1426,7 @@ SCENARIOS = {
     "arm_gen_mismatch": arm_gen_mismatch,
     "arm_late_and_pending": arm_late_and_pending,
     "arm_commit_race": arm_commit_race,
+    "vec_in_commit_cycle": vec_in_commit_cycle,
     "reset_mid_traffic": reset_mid_traffic,
     "apb_errors": apb_errors,
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
