@@ -28,6 +28,7 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   localparam int POS = NSS_MAX - STAGE;
   localparam int NCPL = (POS > 0) ? POS : 1;
+  localparam int CPL_ROWS = 2 * NCPL;
   localparam int NDONE = (STAGE > 1) ? STAGE - 1 : 1;
   localparam int CPL_BASE = POS * (POS - 1) / 2;
   localparam int NODD = 32;
@@ -53,6 +54,10 @@ module dmd_ked
   localparam bit TWO_SLOTS = SLOTS_MAX > 1;
   localparam int RE_NEXT = (TWO_SLOTS && LAT_RE > 0) ? LAT_RE - 1 : LAT_RE;
   localparam int IM_NEXT = (TWO_SLOTS && LAT_SEL > 1) ? LAT_SEL - 1 : LAT_SEL;
+
+  // The Re term is selected and subtracted in two cycles when the Im
+  // selection leaves room for it
+  localparam int SUB_DEPTH = (LAT_SEL > 1) ? 2 : 1;
 
   typedef struct packed {
     logic            valid;
@@ -101,7 +106,6 @@ module dmd_ked
     level_t [NDONE-1:0][1:0]             sym;
     level_t [1:0]                        own_sym;
     logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
-    logic [4:0]                          im_index;
     logic                                im_negative;
     logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
   } upd_t;
@@ -344,8 +348,6 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   // Column of this position, for both coupling generators
   // ---------------------------------------------------------------------------
-  localparam int CPL_ROWS = 2 * NCPL;
-
   logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] re_mult;
   logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] im_mult;
 
@@ -463,7 +465,9 @@ module dmd_ked
   end
   level_t [PAR-1:0] gather_re_level;
   resurv_t [PAR-1:0] resurv_g_q;
-  logic [PAR-1:0][4:0] re_index_g_q;
+  // Each coupling row takes its own copy of the level index, kept apart
+  // because one copy would load every bit of the row selects.
+  (* keep *) logic [PAR-1:0][CPL_ROWS-1:0][4:0] re_index_g_q;
   logic [PAR-1:0] re_negative_g_q;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
@@ -493,7 +497,9 @@ module dmd_ked
     always_ff @(posedge clk) begin
       resurv_g_q[n].sym      <= gather_parent[n].carry.sym;
       resurv_g_q[n].re_level <= gather_re_level[n];
-      re_index_g_q[n]        <= level_index(gather_re_level[n]);
+      for (int row = 0; row < CPL_ROWS; row++) begin
+        re_index_g_q[n][row] <= level_index(gather_re_level[n]);
+      end
       re_negative_g_q[n]     <= gather_re_level[n][LVL_W-1];
       resurv_g_q[n].im_slice <= gather_parent[n].im_slice;
       resurv_g_q[n].ptr      <= re_src[n][SRC_W-1:SRC_RANK_W];
@@ -545,27 +551,58 @@ module dmd_ked
   assign im_src = im_sel_src;
 
   resurv_t [PAR-1:0] resurv_sub_q;
-  always_ff @(posedge clk) begin
-    resurv_sub_q <= resurv_g_q;
-    for (int n = 0; n < PAR; n++) begin
-      for (int i = 0; i < POS; i++) begin
-        for (int part = 0; part < 2; part++) begin
-          logic signed [CX_W-1:0] term;
-          term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n]]));
-          resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
-              resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
+
+  if (SUB_DEPTH == 2) begin : g_sub_two
+    resurv_t [PAR-1:0] resurv_mid_q;
+    logic [PAR-1:0] negative_mid_q;
+    logic [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] term_q;
+
+    always_ff @(posedge clk) begin
+      resurv_mid_q   <= resurv_g_q;
+      negative_mid_q <= re_negative_g_q;
+      for (int n = 0; n < PAR; n++) begin
+        for (int row = 0; row < CPL_ROWS; row++) begin
+          term_q[n][row] <= CX_W'($signed(re_mult[row][re_index_g_q[n][row]]));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      resurv_sub_q <= resurv_mid_q;
+      for (int n = 0; n < PAR; n++) begin
+        for (int i = 0; i < POS; i++) begin
+          for (int part = 0; part < 2; part++) begin
+            resurv_sub_q[n].cx[i][part] <= negative_mid_q[n] ?
+                resurv_mid_q[n].cx[i][part] + term_q[n][2*i+part] :
+                resurv_mid_q[n].cx[i][part] - term_q[n][2*i+part];
+          end
+        end
+      end
+    end
+  end else begin : g_sub_one
+    always_ff @(posedge clk) begin
+      resurv_sub_q <= resurv_g_q;
+      for (int n = 0; n < PAR; n++) begin
+        for (int i = 0; i < POS; i++) begin
+          for (int part = 0; part < 2; part++) begin
+            logic signed [CX_W-1:0] term;
+            term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n][2*i+part]]));
+            resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
+                resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
+          end
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Update, first cycle: survivor record and Im level
+  // Re survivors of both slots at the update
   // ---------------------------------------------------------------------------
   resurv_t [1:0][PAR-1:0] update_slot;
   upd_t [PAR-1:0] upd_q;
+  (* keep *) logic [PAR-1:0][CPL_ROWS-1:0][4:0] im_index_q;
 
-  if (IM_NEXT > 1) begin : g_update_early
+  if (TWO_SLOTS) begin : g_update_early
     // The slot of each Re survivor list is resolved a cycle early, as at the
     // gather.
     resurv_t [PAR-1:0] early_young;
@@ -575,7 +612,7 @@ module dmd_ked
 
     dmd_delay #(
         .WIDTH($bits(resurv_g_q)),
-        .DEPTH(IM_NEXT - 2)
+        .DEPTH(IM_NEXT - 1 - SUB_DEPTH)
     ) u_resurv_delay (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -597,13 +634,19 @@ module dmd_ked
       update_slot[0] <= second_next ? early_old : early_own;
       update_slot[1] <= second_next ? early_own : early_young;
     end
-  end else begin : g_update_late
-    resurv_t [PAR-1:0] resurv_old;
+  end else begin : g_update_one
+    // A one-slot build never gathers from a second slot
+    dmd_delay #(
+        .WIDTH($bits(resurv_g_q)),
+        .DEPTH(LAT_SEL - SUB_DEPTH)
+    ) u_resurv_delay (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .delay_in_data (resurv_sub_q),
+        .delay_out_data(update_slot[0])
+    );
 
-    always_ff @(posedge clk) resurv_old <= resurv_sub_q;
-
-    assign update_slot[0] = ctl_update.second ? resurv_old : resurv_sub_q;
-    assign update_slot[1] = resurv_sub_q;
+    assign update_slot[1] = update_slot[0];
   end
 
   // ---------------------------------------------------------------------------
@@ -657,6 +700,9 @@ module dmd_ked
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Update, first cycle: survivor record and Im level
+  // ---------------------------------------------------------------------------
   for (genvar n = 0; n < PAR; n++) begin : g_update
     logic slot;
     int list;
@@ -685,13 +731,13 @@ module dmd_ked
     );
 
     always_ff @(posedge clk) begin
-      upd_q[n].valid       <= !im_key[n][KEY_W-1];
-      upd_q[n].ped         <= im_key[n][PED_W-1:0];
-      upd_q[n].sym         <= resurv.sym;
-      upd_q[n].own_sym[0]  <= ctl_update.bypass ? '0 : resurv.re_level;
-      upd_q[n].own_sym[1]  <= ctl_update.bypass ? '0 : im_level;
-      upd_q[n].cx          <= resurv.cx;
-      upd_q[n].im_index    <= level_index(im_level);
+      upd_q[n].valid      <= !im_key[n][KEY_W-1];
+      upd_q[n].ped        <= im_key[n][PED_W-1:0];
+      upd_q[n].sym        <= resurv.sym;
+      upd_q[n].own_sym[0] <= ctl_update.bypass ? '0 : resurv.re_level;
+      upd_q[n].own_sym[1] <= ctl_update.bypass ? '0 : im_level;
+      upd_q[n].cx         <= resurv.cx;
+      for (int row = 0; row < CPL_ROWS; row++) im_index_q[n][row] <= level_index(im_level);
       upd_q[n].im_negative <= im_level[LVL_W-1];
       upd_q[n].pen[0]      <= ctl_update.re_zf ? pen_slot[ctl_update.second][n][0] : '0;
       upd_q[n].pen[1]      <= ctl_update.im_zf ? pen_gather[n] : '0;
@@ -720,8 +766,8 @@ module dmd_ked
       for (int i = 0; i < POS; i++) begin
         logic signed [CX_W-1:0] term_re;
         logic signed [CX_W-1:0] term_im;
-        term_re = CX_W'($signed(im_mult[2*i][upd_q[n].im_index]));
-        term_im = CX_W'($signed(im_mult[2*i+1][upd_q[n].im_index]));
+        term_re = CX_W'($signed(im_mult[2*i][im_index_q[n][2*i]]));
+        term_im = CX_W'($signed(im_mult[2*i+1][im_index_q[n][2*i+1]]));
         if (upd_q[n].im_negative) begin
           out.c[i][0] = saturate(upd_q[n].cx[i][0] - term_im);
           out.c[i][1] = saturate(upd_q[n].cx[i][1] + term_re);
