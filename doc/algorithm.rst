@@ -291,17 +291,18 @@ Part                                                                            
 =========================================================================================  ==========
 Vector ingress (register, store address, data)                                             3
 Rotation                                                                                   4
-Stage 1 (enumerate 8, gather 1, select S, update 2)                                        11 + S
-Each later stage (enumerate 7 after 1 overlapped, select S, gather 1, select S, update 2)  10 + 2 S
+Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
+Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
 LLR                                                                                        7
 Output                                                                                     2
 =========================================================================================  ==========
 
 Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
 first distance, the lane distance and two square cycles, the second of which
-also adds the parent PED and forms the key. The update
-takes two cycles because the Im coupling term is selected from regenerated
-multiples and subtracted in a cycle of its own. Between stages the slot fields
+also adds the parent PED and forms the key. The gather takes two cycles, one to
+select each Re survivor's parent and one to add its PED to the parent's Im
+list. The update takes two cycles because the Im coupling term is selected
+from regenerated multiples and subtracted in a cycle of its own. Between stages the slot fields
 and the lattice run one cycle ahead of the survivors, so the first cycle of a
 stage's diagonal multiples overlaps the last update cycle of the stage before.
 
@@ -310,6 +311,6 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    92
-Reduced (2 streams, K_MAX 4)                2    43
+Default (4 streams, K_MAX 16)               5    96
+Reduced (2 streams, K_MAX 4)                2    45
 ==========================================  ===  ===============

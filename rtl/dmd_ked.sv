@@ -494,24 +494,38 @@ module dmd_ked
         .klevel_out_level(gather_re_level[n])
     );
 
+    // First cycle: the gathered parent and the Re survivor's level
+    resurv_t gather_q;
+    logic [4:0] index_q;
+    logic negative_q;
+    logic [KEY_W-1:0] re_key_q;
+    logic [K_MAX-1:0][KEY_W-1:0] im_list_q;
+
     always_ff @(posedge clk) begin
-      resurv_g_q[n].sym      <= gather_parent[n].carry.sym;
-      resurv_g_q[n].re_level <= gather_re_level[n];
-      for (int row = 0; row < CPL_ROWS; row++) begin
-        re_index_g_q[n][row] <= level_index(gather_re_level[n]);
-      end
-      re_negative_g_q[n]     <= gather_re_level[n][LVL_W-1];
-      resurv_g_q[n].im_slice <= gather_parent[n].im_slice;
-      resurv_g_q[n].ptr      <= re_src[n][SRC_W-1:SRC_RANK_W];
+      gather_q.sym      <= gather_parent[n].carry.sym;
+      gather_q.re_level <= gather_re_level[n];
+      gather_q.im_slice <= gather_parent[n].im_slice;
+      gather_q.ptr      <= re_src[n][SRC_W-1:SRC_RANK_W];
       for (int i = 0; i < NCPL; i++) begin
         for (int part = 0; part < 2; part++) begin
-          resurv_g_q[n].cx[i][part] <= CX_W'($signed(gather_parent[n].carry.c[i][part]));
+          gather_q.cx[i][part] <= CX_W'($signed(gather_parent[n].carry.c[i][part]));
         end
       end
+      index_q    <= level_index(gather_re_level[n]);
+      negative_q <= gather_re_level[n][LVL_W-1];
+      re_key_q   <= re_key[n];
+      im_list_q  <= gather_parent[n].im_key;
+    end
+
+    // Second cycle: keys of the Im list
+    always_ff @(posedge clk) begin
+      resurv_g_q[n]      <= gather_q;
+      re_negative_g_q[n] <= negative_q;
+      for (int row = 0; row < CPL_ROWS; row++) re_index_g_q[n][row] <= index_q;
       for (int r = 0; r < K_MAX; r++) begin
         logic [PED_W:0] sum;
-        sum = {1'b0, re_key[n][PED_W-1:0]} + {1'b0, gather_parent[n].im_key[r][PED_W-1:0]};
-        im_key_g_q[n][r] <= (re_key[n][KEY_W-1] || gather_parent[n].im_key[r][KEY_W-1]) ?
+        sum = {1'b0, re_key_q[PED_W-1:0]} + {1'b0, im_list_q[r][PED_W-1:0]};
+        im_key_g_q[n][r] <= (re_key_q[KEY_W-1] || im_list_q[r][KEY_W-1]) ?
             KEY_NONE : {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
       end
     end

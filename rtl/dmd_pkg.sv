@@ -84,7 +84,7 @@ package dmd_pkg;
   localparam int LAT_VIN = 3;
   localparam int LAT_ROT = 4;
   localparam int LAT_ENUM = 8;
-  localparam int LAT_GATHER = 1;
+  localparam int LAT_GATHER = 2;
   localparam int LAT_UPDATE = 2;
   // Between stages the slot fields and lattice run this far ahead of the
   // survivors, so the next diagonal multiples start during the update
