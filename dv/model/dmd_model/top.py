@@ -94,7 +94,7 @@ N0_MIN = 16
 LAT_INGRESS = 2
 LAT_ROTATION = 4
 LAT_ENUMERATE = 8
-LAT_GATHER = 1
+LAT_GATHER = 2
 LAT_UPDATE = 2
 # a later stage starts its diagonal multiples in the last update cycle of the one before
 LAT_OVERLAP = 1
