@@ -59,9 +59,8 @@ module dmd_rot
   slot_meta_t                                 s1_meta_q;
   lattice_t                                   s1_lat_q;
   qh_t        [NSS_MAX-1:0][NRX-1:0]          s1_qh_q;
-  // One copy of y per position and axis keeps the fanout of the product
-  // digits low. The copies are kept so that synthesis does not join them.
-  (* keep *)
+  // y is registered once per position and axis for the product digits.
+  // Synthesis joins most copies again; forcing them apart measured slower.
   cpx16_t     [NSS_MAX-1:0][    1:0][NRX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
