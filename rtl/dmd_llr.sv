@@ -52,8 +52,6 @@ module dmd_llr
   // One entry per natural bit: [position][axis][label bit, MSB first]
   typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_bits_t;
   typedef key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_keys_t;
-  // Digit picks of one difference, [half][digit][F, 2F, 3F]
-  typedef logic [1:0][DIGITS-1:0][2:0] picks_t;
 
   typedef struct packed {
     nat_keys_t l0;
@@ -171,15 +169,15 @@ module dmd_llr
     return count;
   endfunction
 
-  // One-hot pick of F, 2F or 3F for a radix-4 digit, none for a zero digit
-  function automatic logic [2:0] pick(logic [1:0] digit);
-    return {digit == 2'd3, digit == 2'd2, digit == 2'd1};
-  endfunction
-
-  function automatic logic [MULT_W-1:0] multiple(logic [2:0] picked, logic [FACTOR_W-1:0] factor,
+  // Multiple of the factor that a radix-4 digit of the difference selects
+  function automatic logic [MULT_W-1:0] multiple(logic [1:0] digit, logic [FACTOR_W-1:0] factor,
                                                  logic [MULT_W-1:0] factor3);
-    return ({MULT_W{picked[0]}} & MULT_W'(factor)) |
-        ({MULT_W{picked[1]}} & (MULT_W'(factor) << 1)) | ({MULT_W{picked[2]}} & factor3);
+    case (digit)
+      2'd0:    return '0;
+      2'd1:    return MULT_W'(factor);
+      2'd2:    return MULT_W'(factor) << 1;
+      default: return factor3;
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -423,8 +421,7 @@ module dmd_llr
   logic       [ NSS_MAX-1:0][   NSS_MAX-1:0]               s5_match;
   logic                                                    s5_valid_q;
   side_t                                                   s5_q;
-  picks_t     [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_picks;
-  picks_t     [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_picks_q;
+  ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_diff_q;
   // One factor per layer limits its fanout into the products
   logic       [ NSS_MAX-1:0][           1:0][FACTOR_W-1:0] s5_factor_q;
   logic       [ NSS_MAX-1:0][           1:0][  MULT_W-1:0] s5_factor3_q;
@@ -443,14 +440,6 @@ module dmd_llr
           up = {1'b0, l1[PED_W-1:0]} - {1'b0, l0[PED_W-1:0]};
           down = l0[PED_W-1:0] - l1[PED_W-1:0];
           s5_diff[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
-          for (int g = 0; g < DIGITS; g++) begin
-            logic [2*DIGITS-1:0] half_lo;
-            logic [2*DIGITS-1:0] half_hi;
-            half_lo = (2 * DIGITS)'(s5_diff[p][a_x][j][DIFF_LO_W-1:0]);
-            half_hi = (2 * DIGITS)'(s5_diff[p][a_x][j][PED_W-1:DIFF_LO_W]);
-            s5_picks[p][a_x][j][0][g] = pick(half_lo[2*g+:2]);
-            s5_picks[p][a_x][j][1][g] = pick(half_hi[2*g+:2]);
-          end
           s5_used[p][a_x][j] = (p >= NSS_MAX - int'(s4_meta_q.dmode.nss)) &&
               (j < int'(axis_bits(s4_lat_q.mods[p])));
           if (!s5_used[p][a_x][j]) begin
@@ -506,7 +495,7 @@ module dmd_llr
       s5_q.clip_count <= popcount(s5_clip_flags);
       s5_q.sel <= s5_sel;
       s5_q.match <= s5_match;
-      s5_picks_q <= s5_picks;
+      s5_diff_q <= s5_diff;
       s5_factor_q <= {(2 * NSS_MAX) {s4_meta_q.lmode.llr_factor}};
       s5_factor3_q    <= {(2 * NSS_MAX) {MULT_W'(s4_meta_q.lmode.llr_factor) +
                                          (MULT_W'(s4_meta_q.lmode.llr_factor) << 1)}};
@@ -537,12 +526,16 @@ module dmd_llr
           logic [LO_PROD_W-1:0] lo;
           /* verilator lint_on UNUSEDSIGNAL */
           logic [HI_PROD_W-1:0] hi;
+          logic [ 2*DIGITS-1:0] half_lo;
+          logic [ 2*DIGITS-1:0] half_hi;
+          half_lo = (2 * DIGITS)'(s5_diff_q[p][a_x][j][DIFF_LO_W-1:0]);
+          half_hi = (2 * DIGITS)'(s5_diff_q[p][a_x][j][PED_W-1:DIFF_LO_W]);
           lo = '0;
           hi = '0;
           for (int g = 0; g < DIGITS; g++) begin
-            lo = lo + (LO_PROD_W'(multiple(s5_picks_q[p][a_x][j][0][g], s5_factor_q[p][a_x],
+            lo = lo + (LO_PROD_W'(multiple(half_lo[2*g+:2], s5_factor_q[p][a_x],
                                            s5_factor3_q[p][a_x])) << (2 * g));
-            hi = hi + (HI_PROD_W'(multiple(s5_picks_q[p][a_x][j][1][g], s5_factor_q[p][a_x],
+            hi = hi + (HI_PROD_W'(multiple(half_hi[2*g+:2], s5_factor_q[p][a_x],
                                            s5_factor3_q[p][a_x])) << (2 * g));
           end
           s6_lo[p][a_x][j] = lo[DIFF_LO_W+:KEEP_W];
