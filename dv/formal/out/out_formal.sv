@@ -234,12 +234,25 @@ module out_formal
   beat_t             watch_stored;
 
   assign watch_ahead = watch_seq - rd_count_q;
-  // The flop build reads the wrapper's own array, the shipped width the stand-in
-`ifdef OUT_FORMAL_RAM
-  assign watch_word  = u_dut.u_buffer.mem_q[watch_addr_q];
-`else
-  assign watch_word  = u_dut.u_buffer.g_flops.mem_q[watch_addr_q];
-`endif
+
+  // The wrapper places 32x46 tiles at this depth, a row of them per 32
+  // entries and a column per 46 bits
+  localparam int TILE_AW = 5;
+  localparam int TILE_W = 46;
+  localparam int TILE_ROWS = (D_OUT + 31) / 32;
+  localparam int TILE_COLS = (BUF_W + TILE_W - 1) / TILE_W;
+
+  logic [TILE_ROWS-1:0][TILE_COLS*TILE_W-1:0] tile_word;
+
+  for (genvar row = 0; row < TILE_ROWS; row++) begin : g_tile_row
+    for (genvar col = 0; col < TILE_COLS; col++) begin : g_tile_col
+      assign tile_word[row][col*TILE_W+:TILE_W] =
+          u_dut.u_buffer.g_macros.g_row[row].g_col[col].g_32x46.u_macro.mem_q[
+          watch_addr_q[TILE_AW-1:0]];
+    end
+  end
+
+  assign watch_word = BUF_W'(tile_word[watch_addr_q[BUF_AW-1:TILE_AW]]);
 
   always_comb begin
     watch_stored.last  = watch_word[BUF_W-1];
