@@ -10,14 +10,15 @@ RAM_SHAPES      := 16x32 2048x200 64x100 32x200
 ram_depth        = $(word 1,$(subst x, ,$1))
 ram_width        = $(word 2,$(subst x, ,$1))
 
-# Verilator -Wall runs on the shipped builds and on the corners that
-# elaborate a different set of generate blocks. One stream leaves out the QR
-# unit's later columns, the Re survivor select of later stages and the macro
-# row decode, and LLR_W 5 takes the clip limit branch. NSS_MAX 3, K_MAX 2 and
-# 8 and LLR_W 6 elaborate the same blocks as one of these, and TONES 64 only
-# picks another macro tile, which the RAM shapes below cover. Slang still
-# elaborates every corner. A change to a generate condition must revisit this
-# list.
+# Verilator -Wall runs on the shipped builds and on the corners that take a
+# generate branch that no shipped build takes, or leave out blocks that both
+# shipped builds elaborate. One stream leaves out the QR unit's later
+# columns, the candidate generator and the survivor select of later stages,
+# and LLR_W 5 takes the clip limit branch. The other corners only combine
+# branches of the shipped builds (NSS_MAX 3 and K_MAX 8 put a delay line in
+# RAM as the default build does, and TONES 64 picks the 64x64 tile that the
+# RAM shapes below cover), so slang alone elaborates them. A change to a
+# generate condition must revisit this list.
 LINT_VL_BUILDS  ?= default reduced nss1 llr5
 LINT_VERILATOR  := $(addprefix lint-verilator-,$(LINT_VL_BUILDS))
 LINT_SLANG      := $(addprefix lint-slang-,$(BUILDS))
