@@ -24,7 +24,9 @@ module dmd_vin_chk
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta,
     input logic        [   D_OUT_W-1:0]              credit_q,
-    input logic                                      slot_busy_q
+    input logic                                      slot_busy_q,
+    input ctx_mode_t   [      NCTX-1:0]              regs_mode_active,
+    input logic        [      NCTX-1:0]              chin_pending
 );
 
   localparam int HIST = LAT_VIN + 1;
@@ -38,14 +40,21 @@ module dmd_vin_chk
     rec_status_e       status;
   } adm_t;
 
-  adm_t                          adm_now;
-  adm_t [ HIST-1:0]              adm_hist_q;
-  logic [D_OUT_W:0]              outstanding_q;
-  logic [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
-  logic [ NCTX-1:0]              idle_model;
-  logic                          handshake;
+  adm_t                               adm_now;
+  adm_t      [ HIST-1:0]              adm_hist_q;
+  logic      [D_OUT_W:0]              outstanding_q;
+  logic      [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
+  logic      [ NCTX-1:0]              idle_model;
+  logic                               handshake;
 
-  logic                          accept_ok;
+  logic                               accept_ok;
+
+  // Mode of the admitted context in the admission cycle and the cycle before
+  ctx_mode_t [ NCTX-1:0]              mode_prev_q;
+  logic                               adm_ok_q;
+  logic      [CTX_W-1:0]              adm_ctx_q;
+  ctx_mode_t                          adm_mode_q;
+  ctx_mode_t                          adm_mode_prev_q;
 
   assign handshake = vec_tvalid && vec_tready;
 
@@ -85,9 +94,16 @@ module dmd_vin_chk
 
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
-      idle_model[c] = (vin_regs_inflight[c] == '0) &&
-          !(accept_ok && (vin_regs_accept_ctx == CTX_W'(c)));
+      idle_model[c] = (vin_regs_inflight[c] == '0);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    mode_prev_q     <= regs_mode_active;
+    adm_ok_q        <= rst_n && accept_ok;
+    adm_ctx_q       <= vin_regs_accept_ctx;
+    adm_mode_q      <= regs_mode_active[vin_regs_accept_ctx];
+    adm_mode_prev_q <= mode_prev_q[vin_regs_accept_ctx];
   end
 
   // ---------------------------------------------------------------------------
@@ -136,6 +152,12 @@ module dmd_vin_chk
   a_idle_flags :
   assert property (@(posedge clk) disable iff (!rst_n) vin_chin_idle == idle_model);
 
+  // A pending write may commit in any cycle in which its context is idle, so
+  // no vector of that context is admitted OK then
+  a_no_admission_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_ok |-> !(chin_pending[vin_regs_accept_ctx] && vin_chin_idle[vin_regs_accept_ctx]));
+
   // ---------------------------------------------------------------------------
   // Slots leave LAT_VIN cycles after admission
   // ---------------------------------------------------------------------------
@@ -155,6 +177,14 @@ module dmd_vin_chk
        (vin_rot_meta.tag.tone == adm_hist_q[LAT_VIN-1].tone) &&
        (vin_rot_meta.tag.gen == adm_hist_q[LAT_VIN-1].gen) &&
        (vin_rot_meta.tag.status == adm_hist_q[LAT_VIN-1].status)));
+
+  // The unit reads the mode a cycle after admission and the LLR factor from
+  // the mode a cycle before it, so both must hold across an admission
+  a_mode_held_after_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_ok_q |-> ((regs_mode_active[adm_ctx_q] == adm_mode_q) &&
+                    (adm_mode_prev_q.n0_inv == adm_mode_q.n0_inv) &&
+                    (adm_mode_prev_q.llr_scale == adm_mode_q.llr_scale)));
 
   // Error vectors never read the store
   a_store_read_ok_only :
@@ -182,5 +212,7 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_regs_inflight     (vin_regs_inflight),
     .vin_rot_meta          (vin_rot_meta),
     .credit_q              (credit_q),
-    .slot_busy_q           (slot_busy_q)
+    .slot_busy_q           (slot_busy_q),
+    .regs_mode_active      (regs_mode_active),
+    .chin_pending          (chin_pending)
 );
