@@ -129,10 +129,6 @@ by review, with its reason.
   K_MAX of 9 did not finish, so the fold is covered by simulation only.
 - The zero-forcing penalty side band travels through every stage whatever M is,
   about 150,000 flops in the default build.
-- The random-initial-state runs `top-random-1` and `top-random-5` fail. The
-  output unit checker's reset assertion samples the record valid on the first
-  edge of the run, before any register has seen a reset edge in simulation,
-  and needs the same power-up exception as the top-level checker.
 - The equivalence proof of one planted fault in the merge cell finishes only in
   the reduced build. The default-build proof did not finish.
 - The output-buffer proof runs on a build with LLR_W of 4, below the shipped
