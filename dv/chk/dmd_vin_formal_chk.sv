@@ -50,6 +50,7 @@ module dmd_vin_formal_chk
   logic              expired;
   logic              accept;
   logic              in_range;
+  logic              drained;
   logic              two_slot;
 
   assign ctx = vec_tuser[CTX_W-1:0];
@@ -66,11 +67,13 @@ module dmd_vin_formal_chk
   assign rule5 = !rule1 && !rule2 && !rule3 && !rule4 && (chst_state[ctx] == CTX_WRITE) &&
       (gen_now || gen_next);
   assign rule6 = !rule1 && !rule2 && !rule3 && !rule4 && !rule5;
-  assign rule_held = rule2 || rule4 || rule5;
-
   assign accept = vec_tvalid && vec_tready;
   assign in_range = {1'b0, tone} < regs_mode_active[ctx].length;
-  assign two_slot = rule3 && in_range && (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
+
+  // A drained context with a write pending holds its vectors in range
+  assign drained = chin_pending[ctx] && (vin_regs_inflight[ctx] == '0);
+  assign rule_held = rule2 || (rule3 && in_range && drained) || rule4 || rule5;
+  assign two_slot = rule3 && in_range && !rule_held && (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and slot, kept apart from the design
@@ -123,7 +126,7 @@ module dmd_vin_formal_chk
 
   a_rule_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule3) |-> (vin_regs_accept_status == (in_range ? ST_OK : ST_RANGE)));
+      (accept && rule3 && !rule_held) |-> (vin_regs_accept_status == (in_range ? ST_OK : ST_RANGE)));
 
   a_rule_stale :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,8 +16,8 @@ cover: depth 45
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=2 -DDMD_TONES=64 -DDMD_LLR_W=8 -DFORMAL dmd_pkg.sv dmd_ram_1r1w.sv fakeregfile_32x46.sv dmd_out.sv out_formal.sv --top out_formal
-cover: read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=2 -DDMD_TONES=64 -DDMD_LLR_W=8 -DFORMAL dmd_pkg.sv dmd_ram_1r1w.sv fakeregfile_32x46.sv dmd_out.sv out_formal.sv --top out_formal
+prove: read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=4 -DDMD_TONES=64 -DDMD_LLR_W=8 -DFORMAL dmd_pkg.sv dmd_ram_1r1w.sv fakeregfile_32x46.sv dmd_out.sv out_formal.sv --top out_formal
+cover: read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=4 -DDMD_TONES=64 -DDMD_LLR_W=8 -DFORMAL dmd_pkg.sv dmd_ram_1r1w.sv fakeregfile_32x46.sv dmd_out.sv out_formal.sv --top out_formal
 prep -top out_formal
 
 [files]

@@ -252,7 +252,11 @@ module out_formal
     end
   end
 
-  assign watch_word = BUF_W'(tile_word[watch_addr_q[BUF_AW-1:TILE_AW]]);
+  if (TILE_ROWS > 1) begin : g_tile_rows
+    assign watch_word = BUF_W'(tile_word[watch_addr_q[BUF_AW-1:TILE_AW]]);
+  end else begin : g_tile_single
+    assign watch_word = BUF_W'(tile_word[0]);
+  end
 
   always_comb begin
     watch_stored.last  = watch_word[BUF_W-1];

@@ -109,6 +109,8 @@ module vin_formal
   logic                     expired;
   logic                     two_slot;
   logic                     accept;
+  logic                     drained;
+  logic                     in_range;
   rec_status_e              expect_status;
 
   assign ctx = vec_tuser[CTX_W-1:0];
@@ -125,7 +127,8 @@ module vin_formal
   assign rule5 = !rule1 && !rule2 && !rule3 && !rule4 && (chst_state[ctx] == CTX_WRITE) &&
       (gen_now || gen_next);
   assign rule6 = !rule1 && !rule2 && !rule3 && !rule4 && !rule5;
-  assign rule_held = rule2 || rule4 || rule5;
+  assign in_range = {1'b0, tone} < regs_mode_active[ctx].length;
+  assign rule_held = rule2 || (rule3 && in_range && drained) || rule4 || rule5;
 
   always_comb begin
     if (rule1) begin
@@ -133,7 +136,7 @@ module vin_formal
     end else if (rule_held) begin
       expect_status = ST_HOLD;
     end else if (rule3) begin
-      expect_status = ({1'b0, tone} >= regs_mode_active[ctx].length) ? ST_RANGE : ST_OK;
+      expect_status = in_range ? ST_OK : ST_RANGE;
     end else begin
       expect_status = ST_STALE;
     end
@@ -150,6 +153,9 @@ module vin_formal
   logic [  NCTX-1:0][CNT_W-1:0] inflight_q;
   logic [ SUM_W-1:0]            inflight_sum;
   logic                         second_due_q;
+
+  // A drained context with a write pending holds its vectors in range
+  assign drained = chin_pending[ctx] && (inflight_q[ctx] == '0);
 
   assign expired = (regs_hold_limit != '0) && (hold_q >= regs_hold_limit);
 
@@ -245,7 +251,7 @@ module vin_formal
       if (accept && rule1) begin
         assert (vin_regs_accept_status == ST_NOCHAN);
       end
-      if (accept && rule3) begin
+      if (accept && rule3 && !rule_held) begin
         assert (vin_regs_accept_status == ST_OK || vin_regs_accept_status == ST_RANGE);
       end
       if (accept && rule6) begin
@@ -281,8 +287,7 @@ module vin_formal
       // In-flight counts follow admissions and records, and never wrap
       for (int c = 0; c < NCTX; c++) begin
         assert (CNT_W'(vin_regs_inflight[c]) == inflight_q[c]);
-        assert (vin_chin_idle[c] ==
-                ((inflight_q[c] == '0) && !(accept && (expect_status == ST_OK) && (ctx == CTX_W'(c)))));
+        assert (vin_chin_idle[c] == (inflight_q[c] == '0));
       end
       assert (inflight_sum <= SUM_W'(D_OUT) - SUM_W'(credit_q));
       for (int c = 0; c < NCTX; c++) begin
@@ -327,6 +332,7 @@ module vin_formal
   always_comb begin
     if (rst_n) begin
       cover (accept && rule_held);
+      cover (vec_tvalid && rule3 && in_range && drained);
       cover (accept && rule1);
       cover (accept && rule6);
       cover (accept && rule3 && expect_status == ST_RANGE);
