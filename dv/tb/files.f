@@ -3,6 +3,7 @@ dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
+dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_out_chk.sv
 dv/chk/dmd_qrd_chk.sv
