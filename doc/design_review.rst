@@ -276,6 +276,11 @@ who had only the requirements and the plan. The findings are listed below.
      - Severity
      - Fix
      - Covered by
+   * - A1
+     - Bottom-up synthesis with each stage as a black box loses the path from one stage's survivor register into the next stage's slice, and the credit return from the output unit into admission. A unit run gives those ports no input delay, or the top's port budget, and the top run sees black boxes without arcs.
+     - High
+     - Every unit run times its ports against a register in the neighbouring unit (clock-to-output plus a wire allowance in, setup plus the same allowance out), and one timing run links every unit netlist under the top and times the whole design.
+     - make synth (whole-design worst slack with the unit at each end of the path)
    * - A2
      - In a 4096-QAM zero-forcing layer the sign-bit flip lane needs a step of up to 32 levels (s of -32 at a0 of 63), so lanes built from adds alone would need a 32-way select of two wide operands, or a product.
      - Medium
@@ -286,6 +291,11 @@ who had only the requirements and the plan. The findings are listed below.
      - Medium
      - A band goes into register-file RAM when its width times its wait exceeds about 16,000 bits.
      - Flop count per stage from synthesis (make synth)
+   * - A4
+     - The budget for everything but the stages (500,000 cells, against 870,000 measured) named no cut, and the revision adds cells outside the stages.
+     - Medium
+     - The level-unit estimate u is dead once the slice is exact, so its multiply in the rotation unit and any reciprocal kept for it in the QR unit and the store entry are removed (none is left in either). The LLR, rotation and QR units were rebuilt and measured unit by unit.
+     - make synth per unit (see the known issues for the parts still above budget)
    * - A5
      - The latency table still counted 4 cycles of enumeration. The slice, the delta products and the lane sums need about 9, which gives 94 cycles, and merge levels of two cycles would give about 116.
      - Medium
