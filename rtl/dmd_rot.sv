@@ -14,8 +14,7 @@ module dmd_rot
 
     output slot_meta_t           rot_stage_meta,
     output lattice_t             rot_stage_lat,
-    output surv_t      [PAR-1:0] rot_stage_surv,
-    output zfpen_t     [PAR-1:0] rot_stage_pen
+    output surv_t      [PAR-1:0] rot_stage_surv
 );
 
   // ---------------------------------------------------------------------------
@@ -215,7 +214,6 @@ module dmd_rot
     rot_stage_meta.valid    = s4_valid_q;
     rot_stage_lat           = s4_lat_q;
     rot_stage_surv          = '0;
-    rot_stage_pen           = '0;
     rot_stage_surv[0].valid = s4_valid_q && !s4_meta_q.second;
     rot_stage_surv[0].c     = s4_c_q;
   end

@@ -111,10 +111,6 @@ module dmd_top
   // verilator lint_on UNUSEDSIGNAL
   surv_t       [ NSS_MAX:0][    PAR-1:0] stage_surv;
   pen_band_t   [ NSS_MAX:1]              stage_pen;
-  // verilator lint_off UNUSEDSIGNAL
-  // Penalties are produced by the stages alone; the root's are all zero.
-  zfpen_t      [   PAR-1:0]              rot_pen;
-  // verilator lint_on UNUSEDSIGNAL
   slot_meta_t                            llr_meta;
   lattice_t                              llr_lat;
   zfpen_t      [   PAR-1:0]              llr_pen;
@@ -288,8 +284,7 @@ module dmd_top
       .vin_rot_entry (vin_rot_entry),
       .rot_stage_meta(stage_meta[0]),
       .rot_stage_lat (stage_lat[0]),
-      .rot_stage_surv(stage_surv[0]),
-      .rot_stage_pen (rot_pen)
+      .rot_stage_surv(stage_surv[0])
   );
 
   // ---------------------------------------------------------------------------

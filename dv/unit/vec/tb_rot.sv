@@ -23,7 +23,6 @@ module tb_rot;
   slot_meta_t           out_meta;
   lattice_t             out_lat;
   surv_t      [PAR-1:0] out_surv;
-  zfpen_t     [PAR-1:0] out_pen;
 
   dmd_rot u_dut (
       .clk           (clk),
@@ -33,8 +32,7 @@ module tb_rot;
       .vin_rot_entry (in_entry),
       .rot_stage_meta(out_meta),
       .rot_stage_lat (out_lat),
-      .rot_stage_surv(out_surv),
-      .rot_stage_pen (out_pen)
+      .rot_stage_surv(out_surv)
   );
 
   initial begin
@@ -76,7 +74,7 @@ module tb_rot;
         logic    bad;
         expected = expect_q.pop_front();
         bad = (cycle != expected.cycle) || (out_meta != expected.meta) ||
-            (out_lat != expected.lat) || (out_pen != '0);
+            (out_lat != expected.lat);
         for (int s = 0; s < PAR; s++) begin
           if ((s == 0) && !expected.meta.second) begin
             bad |= !out_surv[s].valid || (out_surv[s].ped != '0) ||
