@@ -37,3 +37,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    = 0.6
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+
+# A unit laid out alone has its whole bus interface on the die edge, about
+# 2,000 pins on a core of 3,000 cells, so its core is drawn at half the
+# utilization to give the pins enough perimeter.
+ifneq ($(DESIGN_NAME),dmd_top)
+export CORE_UTILIZATION = 20
+endif
