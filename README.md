@@ -15,9 +15,14 @@ SystemVerilog for one 575 MHz clock in ASAP7.
                 |                                                              |
                 v                                                              |
              dmd_rot --> stage 1 --> stage 2 --> stage 3 --> stage 4 --> dmd_llr --> dmd_out --> record
-                           (dmd_stage: dmd_ked, 2 x dmd_ksel, dmd_zfl)              |
-                ^                                                                  |
-                +-------------------- credits, in-flight counts -------------------+
+                |          |           |           |                    ^  ^         |
+                |          +-----------+-----------+-- penalty bands ---+  |         |
+                +----------------- tags, LLR modes (side line) ------------+         |
+                ^                                                                    |
+                +-------------------- credits, in-flight counts ---------------------+
+
+ dmd_stage: dmd_ked (dmd_kmult, one dmd_kenum with its dmd_zfl per parent axis,
+            dmd_candgen for the couplings), two dmd_ksel
 ```
 
 ## Features
@@ -26,12 +31,15 @@ SystemVerilog for one 575 MHz clock in ASAP7.
   zero-forcing layers set per context at run time.
 - MMSE-sorted QR decomposition by CORDIC Givens rotations, one tone every four
   cycles, into a 2,048-tone channel store shared by four contexts.
-- Exact Schnorr-Euchner enumeration, a shared shift-and-add candidate generator
-  per stage and a single-stage-per-level merge network with a fixed tie rule.
+- Exact Schnorr-Euchner enumeration from a two-step radix-8 slice, with one
+  lane set per parent axis shared by the K-best children and the zero-forcing
+  bit flips, and level multiples made once per stage.
+- A single-stage-per-level merge network with a fixed tie rule.
 - Max-log LLRs with zero-forcing counter-hypotheses, clipping, noise scaling,
   Gray labels with programmable bit order and polarity.
 - Generation-tagged channel and vector streams, shadowed modes committed at
-  packet boundaries, error records instead of stalls, counters and interrupt.
+  packet boundaries with a checked ARM generation, error records instead of
+  stalls, counters and interrupt.
 
 The specification is in `doc/`: `interface.rst` (ports, formats, registers),
 `algorithm.rst` (every number of the datapath), `qrd.rst` (QR arithmetic),
@@ -44,7 +52,7 @@ The build is set by the macros `DMD_NSS_MAX` (1 to 4), `DMD_K_MAX` (2 to 16),
 `DMD_TONES` (64 to 2,048) and `DMD_LLR_W` (5 to 8). The default build is
 4, 16, 2,048 and 8. `make pnr` runs at reduced size from the same
 configuration and SDC: two streams, K_MAX of 4 and a 128-tone store.
-`make synth` times the full size.
+`make synth` times the full size bottom-up, unit by unit.
 
 ## Running
 
@@ -55,27 +63,32 @@ make check
 ```
 
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
-each with parallel jobs, and ends with a tally of the targets that passed. A
-full run from a fresh clone took 53 minutes on 8 cores while other jobs
-shared the machine (lint 20, test 8, coverage 19, mutants 3 and formal 1.5
-minutes).
+each with as many parallel jobs as the machine has cores, and ends with a tally
+of the targets that passed. Two
+full runs of `.ci/run` from a fresh clone took 13 and 18 minutes on 8 cores
+while layout jobs shared the machine (in the slower run lint 1.3, elab under
+0.1, test 3.8, coverage 7.1, formal 2.2 and mutants 3.6 minutes) and used 47
+and 59 minutes of CPU time, so a 2-core machine needs about 30 to 40 minutes.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on each shipped build and the parameter corners |
+| `make lint` | Verilator -Wall on the shipped builds and on the corners whose generate blocks differ from theirs, slang on every build and corner |
 | `make elab` | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
-| `make test` | Model tests, unit testbenches and top-level cases |
+| `make test` | Model tests, unit testbenches, top-level cases and random-initial-state runs |
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator |
 | `make formal` | SymbiYosys proofs at small builds |
 | `make mutants` | Thirty planted faults, each run against the test that should catch it |
 | `make snr` | Floating-point BER sweep that fixed the accuracy SNRs |
-| `make synth` | Full-size synthesis and timing |
-| `make pnr` | Reduced-size layout and equivalence check |
+| `make synth` | Bottom-up synthesis of the default build and one timing run of the whole design |
+| `make synth-unit UNIT=dmd_stage STAGE=2` | One unit alone, with the same port budgets as in `make synth` |
+| `make pnr` | Reduced-build synthesis, layout, sign-off summary and equivalence check (`PNR_TOP=<unit>` lays out one unit) |
+| `make pnr-gates` | The reduced netlist in the simulator: one top-level case and a reset from unknown state |
 
 `.ci/run` installs what the flow needs and runs the test command. The
 testbench is described in `dv/tb/README.rst`, the proofs in
-`dv/formal/README.rst` and the planted faults in `dv/mutants/mutants.tsv`. The tools
-that run each step are listed in `tools/README.rst`.
+`dv/formal/README.rst` and the planted faults in `dv/mutants/mutants.tsv`. The
+tools that run each step, and how synthesis and layout are run, are described
+in `tools/README.rst`.
 
 ## Measured Results
 
@@ -86,53 +99,103 @@ that produced it.
 |---|---|---|---|
 | Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts, every cycle counted) | `make top-test` (four_ctx_throughput) |
 | Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5001 (3,000 vectors) | `make top-test` (two_slot_throughput) |
-| Latency | at most 100, constant | 87 on every record | `make top-test` |
+| Latency | at most 100, constant | 96 on every record (18 modes in latency_every_mode, 10,000 records in four_ctx_throughput) | `make top-test` |
 | Records against the fixed-point model | bit-exact | every record of every case | `make top-test` |
 | 64-QAM, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
-| QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles, QR latency 221 to 224 cycles | `make unit-chan`, `make unit-qrd` |
-| RTL line and branch coverage | 90% each | 98.3% lines, 96.7% branches | `make coverage` |
+| QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles | `make unit-chan`, `make unit-qrd` |
+| RTL line and branch coverage | 90% each | 96.6% lines, 95.2% branches, 49 of 49 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs | every task decided | 13 tasks pass: k-induction proofs and their cover tasks | `make formal` |
-| Clock | 575 MHz | not met, see Known Issues | `make synth` |
-| Cells, reduced build | above 40,000 | 650,888 | `make pnr-synth` |
+| Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
+| Cells, one detection stage, default build | at most 700,000 (plan) | 508,483 (STAGE 1), 666,214 (STAGE 2), 551,891 (STAGE 4); the old stage was 1,535,144 | unit synthesis |
+| Flops, one detection stage | at most a fifth of its cells (plan) | 21.2% (STAGE 1), 20.4% (STAGE 2), 19.5% (STAGE 4) | as above |
+| Cells, main parts outside the stages, default build | at most 500,000 together (plan) | QR unit 515,946, LLR unit 196,435, rotation 59,690, store 7,388, registers 10,840, ingress 4,682, channel ingest 2,903, output 1,801 | `make synth` (store, LLR, channel ingest, output), unit synthesis for the rest |
+| Clock, 575 MHz, units before layout | slack not negative | not met in a stage (-283 to -338 ps), the QR unit (-258 ps), the LLR unit (-109 ps), the rotation (-78 ps) and ingress (-4 ps), see Known Issues | unit synthesis |
+| Cells, reduced build | above 40,000 (so laid out unit by unit) | 553,852 flat | `make pnr-synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | seven units met it: channel ingest, ingress, registers, rotation, output, QR unit, LLR unit (setup +96 to +372 ps at the slow corner, hold +14 to +70 ps); the store has 898 router DRC violations; the stages and delay lines were not laid out, see Known Issues | `make pnr PNR_TOP=<unit>` |
+| Equivalence of each routed unit | proved | proved for six units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one | `make pnr PNR_TOP=<unit>` |
+| Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
+| Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
+
+The unit figures marked unit synthesis come from the synthesis script behind
+`make synth-unit`, run on one unit at a time at the default build with a
+350 ps port budget. `make synth` at full size was started and completed its
+channel ingest, store, LLR, output and delay-line parts before it was stopped
+for time, so no whole-design figure exists yet. The unit layouts were run
+before the last timing changes to the stage, LLR, rotation and register units,
+and the reduced netlist runs on the final RTL.
 
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- Clock: 575 MHz is not met. Synthesis at the slow corner (ideal clock, wire
-  delay by fan-out) reports these worst setup slacks: -327 ps in the QR unit's
-  CORDIC direction fan-out (unit alone) and -391 ps in the same cells in the
-  default top with the stages as black boxes, -376 ps to -826 ps in the child
-  multiple select and the update of a stage (one stage, depending on the
-  hierarchy kept), -330 ps in the zero-forcing flip distances, -257 ps in the
-  rotation products and -52 ps in the LLR merge (`make synth` on parts,
-  `make pnr-synth` on the reduced build). Retiming in each unit, and a third
-  and fourth compensation stage in the QR unit, did not close them. The fix
-  needs a cut of the high-fan-out direction and select nets, which synthesis
-  merges when they are duplicated.
-- Full-size synthesis (`make synth`) does not complete on a 24 GB machine. The
-  default build is about 6.5 to 7 million cells, measured in two parts (the top
-  with stages as black boxes, 870,665 cells, and one stage, 1,535,144 cells).
-- Layout (`make pnr`) of the reduced build was stopped for lack of memory at
-  clock-tree synthesis after placement, so no routed result, sign-off report or
-  equivalence result exists for it. The flow ran end to end on a small
-  stand-in design.
-- The equivalence job runs with its control rule off, because the checker finds
-  no partner for the reset synchronizer's last stage. Resets are still
-  compared, but glitches on the reset tree are not checked.
+- Clock: 575 MHz is not met at the slow corner. Synthesis of each unit alone
+  (the synthesis script behind `make synth-unit`, default build, ideal clock,
+  wire delay by fan-out, a 350 ps port budget in place of the unit budgets of
+  `make synth`) gives these worst setup slacks: a detection stage -283 ps
+  (STAGE 4) to -338 ps (STAGE 1), the QR unit -258 ps, the LLR unit -109 ps,
+  the rotation unit -78 ps and vector ingress -4 ps. The channel ingest,
+  output, register and store units and the selection network meet it. In a
+  stage the worst path is the lane distance of the enumeration
+  (`up_e3_q` to `lane_over_e4_q` in `dmd_kenum`), which meets the clock with
+  +39 ps when `dmd_kenum` is synthesized alone, so the shared step and
+  threshold buses that fan out to 16 enumerators are the likely cause. The
+  coupling generator adds (-94 to -168 ps), the last update cycle (-23 to
+  -82 ps) and the Re subtraction of stage 1 (-75 ps) also miss. In the QR
+  unit synthesis folds the pair of precomputed CORDIC sums and their select
+  back into one 29-bit adder behind the direction and skip copies. Two
+  attempts were made on each unit.
+- Flops of a stage: STAGE 1 has 21.2% and STAGE 2 20.4% of its cells in flops,
+  above the plan's one fifth (508,483 and 666,214 cells, both below the
+  700,000-cell budget). The parent and Re-survivor delay lines, shorter than
+  the 16 cycles from which the delay module moves a line into RAM, hold most
+  of them.
+- Area outside the stages: about 820,000 cells against the plan's 500,000.
+  The QR unit alone is 515,946 cells. The LLR unit (196,435) and the rotation
+  unit (59,690) come next.
+- Cross-unit paths: the channel ingest's commit, error and register events,
+  the vector ingress's hold-failure and accept events and the output unit's
+  completion event leave their units without a register. Registering the
+  commit would move it one cycle later, which the specification and
+  `arm_commit_race` fix.
 - A failed channel write resent with the same generation is dropped whole. The
   source must resend with the next generation.
-- The selection network's two-slot path has no formal proof. Bounded runs at
-  K_MAX of 9 did not finish, so the fold is covered by simulation only.
-- The zero-forcing penalty side band travels through every stage whatever M is,
-  about 150,000 flops in the default build.
+- The selection network at two slots is proved in two parts, the fold with
+  the merge tree's root cut (K_MAX 10 and 16) and the merge cell alone (8, 10
+  and 16 entries), with keys narrowed to five bits. The whole network is
+  proved end to end only at K_MAX 3 and 4.
+- The output-buffer proof runs through the RAM wrapper with the behavioural
+  model of the 32x46 macro tile. The wrapper's 128x64 and 64x64 tiles are
+  covered by simulation and lint alone.
 - The equivalence proof of one planted fault in the merge cell finishes only in
   the reduced build. The default-build proof did not finish.
-- The output-buffer proof runs on a build with LLR_W of 4, below the shipped
-  range, so that the buffer stays in flops. The RAM macro path of larger
-  builds is covered by simulation only.
-- The channel unit testbench has no cycle watchdog of its own. A second run
-  with a bound watchdog (`make unit-chan-watchdog`) covers it.
+- The channel unit testbench has no cycle watchdog of its own, so the test list
+  runs it with a bound watchdog (`make unit-chan-watchdog`) in place of
+  `make unit-chan`.
+- The ARM generation, sample alignment and admission-rule cases run on the
+  default build only, with no reduced-build run.
+- Full-size synthesis (`make synth`) has no whole-design result. The run
+  finished its channel ingest, store, LLR, output and delay-line parts and was
+  stopped for time before the QR unit, the stages, the top and the
+  whole-design timing run. The stages and the QR unit were synthesized alone
+  at full size instead. By the sum of its parts the default build is about
+  3.2 million cells (stages 1, 2 and 4 at 508,483, 666,214 and 551,891 cells,
+  stage 3, which was not run, taken as the mean of stages 2 and 4, and about
+  820,000 outside the stages), just within the plan's 3.3 million.
+- The reduced build is 553,852 cells flat against the plan's 250,000, so it
+  is laid out unit by unit (`make pnr PNR_TOP=<unit>`). `make pnr` builds a
+  unit with its default parameters, so only stage 1 can be laid out alone,
+  and neither stage nor the delay lines have a routed result yet. Paths
+  between units are covered by the port budgets, not by one routed netlist.
+- The channel store (`make pnr PNR_TOP=dmd_chst`) does not route cleanly:
+  898 router DRC violations with a 2 um macro halo, mostly M4 spacing beside
+  the register files' pin edges, and 1,923 with a 10 um halo, most against
+  the supply nets. Extraction then refuses the layout, so it has no slack or
+  equivalence result.
+- The equivalence job of the routed LLR unit against the independent
+  reference ends with no answer (no relation found between the registers),
+  and a run with the reset named was stopped after 15 minutes. The job
+  against the word-level reference proves it.
+- No release is named, because the sign-off of `make pnr` (575 MHz with no
+  negative slack on a whole routed block) is not met.
