@@ -112,8 +112,8 @@ that produced it.
 | Cells, main parts outside the stages, default build | at most 500,000 together (plan) | QR unit 515,946, LLR unit 196,435, rotation 59,690, store 7,388, registers 10,840, ingress 4,682, channel ingest 2,903, output 1,801 | `make synth` (store, LLR, channel ingest, output), unit synthesis for the rest |
 | Clock, 575 MHz, units before layout | slack not negative | not met in a stage (-283 to -338 ps), the QR unit (-258 ps), the LLR unit (-109 ps), the rotation (-78 ps) and ingress (-4 ps), see Known Issues | unit synthesis |
 | Cells, reduced build | above 40,000 (so laid out unit by unit) | 553,852 flat | `make pnr-synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | seven units met it: channel ingest, ingress, registers, rotation, output, QR unit, LLR unit (setup +96 to +372 ps at the slow corner, hold +14 to +70 ps); the store has 898 router DRC violations; the stages and delay lines were not laid out, see Known Issues | `make pnr PNR_TOP=<unit>` |
-| Equivalence of each routed unit | proved | proved for six units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one | `make pnr PNR_TOP=<unit>` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | eight units met it: stage 1 (137,898 cells, setup +134.9 ps, hold +46.4 / +18.7 ps at the slow / fast corner), channel ingest, ingress, registers, rotation, output, QR unit, LLR unit (setup +96 to +372 ps at the slow corner, hold +14 to +70 ps); the store has 898 router DRC violations; stage 2 and the delay lines were not laid out, see Known Issues | `make pnr PNR_TOP=<unit>` |
+| Equivalence of each routed unit | proved | proved for seven units (stage 1 included) under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one | `make pnr PNR_TOP=<unit>` |
 | Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
 | Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
 
@@ -121,9 +121,9 @@ The unit figures marked unit synthesis come from the synthesis script behind
 `make synth-unit`, run on one unit at a time at the default build with a
 350 ps port budget. `make synth` at full size was started and completed its
 channel ingest, store, LLR, output and delay-line parts before it was stopped
-for time, so no whole-design figure exists yet. The unit layouts were run
-before the last timing changes to the stage, LLR, rotation and register units,
-and the reduced netlist runs on the final RTL.
+for time, so no whole-design figure exists yet. The unit layouts other than
+stage 1 were run before the last timing changes to the stage, LLR, rotation
+and register units. Stage 1 and the reduced netlist runs are of the final RTL.
 
 ## Known Issues
 
@@ -145,7 +145,10 @@ by review, with its reason.
   -82 ps) and the Re subtraction of stage 1 (-75 ps) also miss. In the QR
   unit synthesis folds the pair of precomputed CORDIC sums and their select
   back into one 29-bit adder behind the direction and skip copies. Two
-  attempts were made on each unit.
+  attempts were made on each unit. These are figures before layout. In the
+  reduced build every unit laid out so far meets setup after placement and
+  repair (stage 1 +134.9 ps, QR unit +96.2 ps), so the default build's
+  figures are a timing estimate, not a routed result.
 - Flops of a stage: STAGE 1 has 21.2% and STAGE 2 20.4% of its cells in flops,
   above the plan's one fifth (508,483 and 666,214 cells, both below the
   700,000-cell budget). The parent and Re-survivor delay lines, shorter than
@@ -186,8 +189,8 @@ by review, with its reason.
 - The reduced build is 553,852 cells flat against the plan's 250,000, so it
   is laid out unit by unit (`make pnr PNR_TOP=<unit>`). `make pnr` builds a
   unit with its default parameters, so only stage 1 can be laid out alone,
-  and neither stage nor the delay lines have a routed result yet. Paths
-  between units are covered by the port budgets, not by one routed netlist.
+  and stage 2 and the delay lines have no routed result. Paths between units
+  are covered by the port budgets, not by one routed netlist.
 - The channel store (`make pnr PNR_TOP=dmd_chst`) does not route cleanly:
   898 router DRC violations with a 2 um macro halo, mostly M4 spacing beside
   the register files' pin edges, and 1,923 with a 10 um halo, most against
