@@ -137,6 +137,7 @@ Unit       Checks
 QR         Bit-exact against the model's QR, tolerance against the floating-point QR
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
 Stage      Enumeration, zero-forcing penalties and update against the model
+Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
 Channel    Registers, ARM rule, access timing, framing, errors, commits, states
 Vector     Admission, credits, rotation and LLR against the model
 Checker    Source rule of the top checker on offer and on acceptance, both sides
