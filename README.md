@@ -107,56 +107,54 @@ that produced it.
 | RTL line and branch coverage | 90% each | 96.6% lines, 95.2% branches, 49 of 49 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Cells, one detection stage, default build | at most 700,000 (plan) | 508,483 (STAGE 1), 666,214 (STAGE 2), 551,891 (STAGE 4); the old stage was 1,535,144 | unit synthesis |
-| Flops, one detection stage | at most a fifth of its cells (plan) | 21.2% (STAGE 1), 20.4% (STAGE 2), 19.5% (STAGE 4) | as above |
-| Cells, main parts outside the stages, default build | at most 500,000 together (plan) | QR unit 515,946, LLR unit 196,435, rotation 59,690, store 7,388, registers 10,840, ingress 4,682, channel ingest 2,903, output 1,801 | `make synth` (store, LLR, channel ingest, output), unit synthesis for the rest |
-| Clock, 575 MHz, units before layout | slack not negative | not met in a stage (-283 to -338 ps), the QR unit (-258 ps), the LLR unit (-109 ps), the rotation (-78 ps) and ingress (-4 ps), see Known Issues | unit synthesis |
+| Cells, one detection stage, default build | at most 700,000 (plan) | 508,483, 666,214, 604,448 and 551,891 (STAGE 1 to 4); the old stage was 1,535,144 | `make synth` |
+| Flops, one detection stage | at most a fifth of its cells (plan) | 21.2%, 20.4%, 20.0% and 19.5% (STAGE 1 to 4) | `make synth` |
+| Cells outside the stages, default build | at most 500,000 (plan) | 812,695: QR unit 515,777, LLR unit 194,258, rotation 52,139, LLR side line 20,960, registers 10,645, store 7,388, ingress 4,669, channel ingest 2,903, output 1,802, other delay lines 2,154 | `make synth` |
+| Cells, default build | at most 3.3 million (plan) | 3,143,739, of them 624,393 flops | `make synth` |
+| Clock, 575 MHz, default build before layout | slack not negative | not met: whole design -9,842 ps (ingress store read address into the store macros), parts from -342 ps (stages) to -7 ps, see Known Issues | `make synth` |
 | Cells, reduced build | above 40,000 (so laid out unit by unit) | 553,852 flat | `make pnr-synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | eight units met it: stage 1 (137,898 cells, setup +134.9 ps, hold +46.4 / +18.7 ps at the slow / fast corner), channel ingest, ingress, registers, rotation, output, QR unit, LLR unit (setup +96 to +372 ps at the slow corner, hold +14 to +70 ps); the store has 898 router DRC violations; stage 2 and the delay lines were not laid out, see Known Issues | `make pnr PNR_TOP=<unit>` |
 | Equivalence of each routed unit | proved | proved for seven units (stage 1 included) under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one | `make pnr PNR_TOP=<unit>` |
 | Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
 | Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
 
-The unit figures marked unit synthesis come from the synthesis script behind
-`make synth-unit`, run on one unit at a time at the default build with a
-350 ps port budget. `make synth` at full size was started and completed its
-channel ingest, store, LLR, output and delay-line parts before it was stopped
-for time, so no whole-design figure exists yet. The unit layouts other than
-stage 1 were run before the last timing changes to the stage, LLR, rotation
-and register units. Stage 1 and the reduced netlist runs are of the final RTL.
+Figures of `make synth` are before layout, with ideal clocks and wire delay by
+fan-out, so a net that fans out to many macros is not yet buffered. The unit
+layouts other than stage 1 were run before the last timing changes to the
+stage, LLR, rotation and register units. Stage 1 and the reduced netlist runs
+are of the final RTL.
 
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- Clock: 575 MHz is not met at the slow corner. Synthesis of each unit alone
-  (the synthesis script behind `make synth-unit`, default build, ideal clock,
-  wire delay by fan-out, a 350 ps port budget in place of the unit budgets of
-  `make synth`) gives these worst setup slacks: a detection stage -283 ps
-  (STAGE 4) to -338 ps (STAGE 1), the QR unit -258 ps, the LLR unit -109 ps,
-  the rotation unit -78 ps and vector ingress -4 ps. The channel ingest,
-  output, register and store units and the selection network meet it. In a
-  stage the worst path is the lane distance of the enumeration
-  (`up_e3_q` to `lane_over_e4_q` in `dmd_kenum`), which meets the clock with
-  +39 ps when `dmd_kenum` is synthesized alone, so the shared step and
-  threshold buses that fan out to 16 enumerators are the likely cause. The
-  coupling generator adds (-94 to -168 ps), the last update cycle (-23 to
-  -82 ps) and the Re subtraction of stage 1 (-75 ps) also miss. In the QR
-  unit synthesis folds the pair of precomputed CORDIC sums and their select
-  back into one 29-bit adder behind the direction and skip copies. Two
-  attempts were made on each unit. These are figures before layout. In the
-  reduced build every unit laid out so far meets setup after placement and
-  repair (stage 1 +134.9 ps, QR unit +96.2 ps), so the default build's
-  figures are a timing estimate, not a routed result.
+- Clock: 575 MHz is not met before layout. `make synth` of the default build
+  (ideal clocks, wire delay by fan-out) gives a whole-design worst setup slack
+  of -9,842 ps, on the ingress's store read address register, whose net fans
+  out unbuffered to every macro of the 2,048-tone store (-7,292 ps at the
+  macro pins). The free-running pointers of the penalty delay lines in RAM
+  show the same effect (-2,069 to -3,811 ps). Such nets need a register
+  copy per group of macros, which the RTL does not have yet. Within the
+  parts the worst slacks are -283 to -342 ps in the stages, -353 ps in the QR
+  unit, -141 ps in the LLR unit, -131 ps in the rotation, -11 ps in the
+  channel ingest and -7 ps in the ingress. In a stage the worst path is the lane distance of the
+  enumeration (`up_e3_q` to `lane_over_e4_q` in `dmd_kenum`), which meets the
+  clock with +39 ps when `dmd_kenum` is synthesized alone, so the shared step
+  and threshold buses that fan out to 16 enumerators are the likely cause.
+  The coupling generator adds, the last update cycle and the Re subtraction of
+  stage 1 also miss by up to 168 ps. In the QR unit synthesis folds the pair
+  of precomputed CORDIC sums and their select back into one 29-bit adder
+  behind the direction and skip copies. Two attempts were made on each unit.
+  In the reduced build every unit laid out so far meets setup after placement
+  and repair (stage 1 +134.9 ps, QR unit +96.2 ps), so most of the part
+  figures are estimates that layout improves, but the macro fan-out is not.
 - Flops of a stage: STAGE 1 has 21.2% and STAGE 2 20.4% of its cells in flops,
-  above the plan's one fifth (508,483 and 666,214 cells, both below the
-  700,000-cell budget). The parent and Re-survivor delay lines, shorter than
-  the 16 cycles from which the delay module moves a line into RAM, hold most
-  of them.
-- Area outside the stages: about 820,000 cells against the plan's 500,000.
-  The QR unit alone is 515,946 cells. The LLR unit (196,435) and the rotation
-  unit (59,690) come next.
+  above the plan's one fifth (`make synth`). The parent and Re-survivor delay
+  lines, shorter than the 16 cycles from which the delay module moves a line
+  into RAM, hold most of them.
+- Area outside the stages: 812,695 cells against the plan's 500,000
+  (`make synth`). The QR unit alone is 515,777 cells, the LLR unit 194,258.
 - Cross-unit paths: the channel ingest's commit, error and register events,
   the vector ingress's hold-failure and accept events and the output unit's
   completion event leave their units without a register. Registering the
@@ -178,14 +176,6 @@ by review, with its reason.
   `make unit-chan`.
 - The ARM generation, sample alignment and admission-rule cases run on the
   default build only, with no reduced-build run.
-- Full-size synthesis (`make synth`) has no whole-design result. The run
-  finished its channel ingest, store, LLR, output and delay-line parts and was
-  stopped for time before the QR unit, the stages, the top and the
-  whole-design timing run. The stages and the QR unit were synthesized alone
-  at full size instead. By the sum of its parts the default build is about
-  3.2 million cells (stages 1, 2 and 4 at 508,483, 666,214 and 551,891 cells,
-  stage 3, which was not run, taken as the mean of stages 2 and 4, and about
-  820,000 outside the stages), just within the plan's 3.3 million.
 - The reduced build is 553,852 cells flat against the plan's 250,000, so it
   is laid out unit by unit (`make pnr PNR_TOP=<unit>`). `make pnr` builds a
   unit with its default parameters, so only stage 1 can be laid out alone,
