@@ -64,11 +64,12 @@ make check
 
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
-of the targets that passed. Two
-full runs of `.ci/run` from a fresh clone took 13 and 18 minutes on 8 cores
-while layout jobs shared the machine (in the slower run lint 1.3, elab under
-0.1, test 3.8, coverage 7.1, formal 2.2 and mutants 3.6 minutes) and used 47
-and 59 minutes of CPU time, so a 2-core machine needs about 30 to 40 minutes.
+of the targets that passed. A full
+run of `.ci/run` from a fresh clone took 11 minutes on an otherwise idle
+8-core machine (lint 1.1, elab under 0.1, test 2.3, coverage 4.0, formal 1.1
+and mutants 2.0 minutes), and 13 and 18 minutes while layout jobs shared it.
+The runs used 47 to 59 minutes of CPU time, so a 2-core machine needs about
+30 to 40 minutes.
 
 | Target | What it runs |
 |---|---|
