@@ -282,6 +282,26 @@ module tb_chan;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cycle watchdog
+  // ---------------------------------------------------------------------------
+  // Several waits below have no bound of their own, so a fault that stops the
+  // channel path would hang the run. The bound is about four times the cycles
+  // of a passing run and grows with the random iterations.
+  localparam longint WATCHDOG_BASE = 100_000;
+  localparam longint WATCHDOG_PER_ITER = 200;
+
+  longint watchdog_limit;
+  longint watchdog_count;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == watchdog_limit) begin
+      $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+      $fatal(1, "[%0d] %s: watchdog expired after %0d cycles", cyc, test_name, watchdog_limit);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Noise terms, computed independently of the device
   // ---------------------------------------------------------------------------
   function automatic longint unsigned ref_isqrt(longint unsigned x);
@@ -2100,6 +2120,10 @@ module tb_chan;
   initial begin
     if (!$value$plusargs("chan_iters=%d", random_iters)) random_iters = 300;
     if (!$value$plusargs("chan_seed=%d", random_seed)) random_seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
+      watchdog_limit = WATCHDOG_BASE + WATCHDOG_PER_ITER * random_iters;
+    end
+    watchdog_count = 0;
     void'($urandom(random_seed));
     rnd_active = 0;
     for (int c = 0; c < NCTX; c++) idle_hold[c] = 0;
@@ -2168,8 +2192,8 @@ module tb_chan;
     t_reset();
 
     cycles(10);
-    $display("unit-chan: %0d commits, %0d write errors, %0d tones", commit_count, error_count,
-             fire_count);
+    $display("unit-chan: %0d commits, %0d write errors, %0d tones in %0d cycles", commit_count,
+             error_count, fire_count, cyc);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $error("unit-chan failed");
     $finish;
