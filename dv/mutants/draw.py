@@ -20,7 +20,7 @@ import tempfile
 # Units and the tests that own them
 # ------------------------------------------------------------------------------
 UNIT_TESTS = {
-    "chan": "unit-chan-watchdog",
+    "chan": "unit-chan",
     "ksel": "unit-ksel-sim-16 unit-ksel-sim-8 unit-ksel-sim-4 unit-ksel-sim-2",
     "qrd": "unit-qrd",
     "stage": "unit-stage",

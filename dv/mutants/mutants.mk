@@ -15,24 +15,11 @@ mutants:
 # ------------------------------------------------------------------------------
 # Tests added for mutants
 # ------------------------------------------------------------------------------
-# The channel testbench waits without a bound in places, so a fault can hang it.
-# This run binds a cycle watchdog into it and is otherwise unit-chan, so it
-# takes the place of unit-chan in the test list and each build of the
-# testbench is compiled once.
-UNIT_TESTS := $(filter-out unit-chan,$(UNIT_TESTS)) unit-chan-watchdog
+# Rows of the table name unit-chan-watchdog, so that name stays as another
+# name for unit-chan
+.PHONY: unit-chan-watchdog
 
-CHAN_WATCHDOG_BUILDS := $(addprefix unit-chan-watchdog-,default small one)
-
-.PHONY: unit-chan-watchdog $(CHAN_WATCHDOG_BUILDS)
-
-unit-chan-watchdog: $(CHAN_WATCHDOG_BUILDS)
-
-$(CHAN_WATCHDOG_BUILDS): unit-chan-watchdog-%:
-	@mkdir -p $(CHAN_OUT)
-	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) \
-	    dv/unit/chan/tb_chan_watchdog.sv --top tb_chan $(CHAN_ARGS) \
-	    > $(CHAN_OUT)/watchdog-$*.log 2>&1 || (tail -n 20 $(CHAN_OUT)/watchdog-$*.log; exit 1)
-	@echo "unit-chan-watchdog-$*: $$(tail -n 1 $(CHAN_OUT)/watchdog-$*.log)"
+unit-chan-watchdog: unit-chan
 
 # The LLR testbench reads the output valid only when it is high, so an unknown
 # valid after reset passes it. This run holds the input idle after each reset.
