@@ -126,6 +126,25 @@ six random initial states (``top-random-1`` to ``top-random-6``), in which
 every register and memory of the design starts at a random two-state value
 drawn from the run's seed.
 
+The commit, ARM and admission rules do not depend on the build, so the cases
+in the table below also run on the reduced build, under the same name with the
+prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for example).
+Their modes are fitted to that build, with NSS at most 2, K at most 4 and M at
+most 2 NSS, and their store ranges fit in 128 tones. The three cases named
+reduced in the test list run on the reduced build only, and every other case
+on the default build only.
+
+======================  =============  =============
+Case                    Default build  Reduced build
+======================  =============  =============
+arm_gen_mismatch        yes            yes
+arm_late_and_pending    yes            yes
+arm_commit_race         yes            yes
+vec_in_commit_cycle     yes            yes
+source_rule_cross_ctx   yes            yes
+drain_commit_cross_ctx  yes            yes
+======================  =============  =============
+
 5 Unit Tests
 ============
 

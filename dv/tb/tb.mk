@@ -32,7 +32,10 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED),$(TB_CASES_DEFAULT))
-TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput
+TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
+                    reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
+                    reduced_vec_in_commit_cycle reduced_source_rule_cross_ctx \
+                    reduced_drain_commit_cross_ctx
 
 # Mid-traffic resets, as CASE@CYCLE
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620

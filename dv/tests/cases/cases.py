@@ -34,6 +34,28 @@ def mode_value(nss, mods, k, m):
     return value
 
 
+def fit_mode(build, nss, mods, k, m):
+    """A mode cut down to a smaller build: streams first, then K and M.
+
+    A mode that fits is returned as it is, so a case written for the default
+    build can also run on the reduced one.
+    """
+    if nss > build.nss_max:
+        nss = build.nss_max
+        mods = list(mods)[:nss]
+        m = min(m, 2 * nss)
+    return nss, list(mods), min(k, build.k_max), m
+
+
+def fit_mode_value(build, value):
+    """MODE register value through ``fit_mode``; an invalid mode is kept."""
+    nss, k, m = value & 7, value >> 20 & 0x1F, value >> 25 & 0xF
+    if not (1 <= nss <= 4 and 1 <= k <= 16 and m <= 2 * nss) or value & ~0x1FF77777:
+        return value
+    mods = [value >> (4 + 4 * i) & 7 for i in range(4)]
+    return mode_value(*fit_mode(build, nss, mods, k, m))
+
+
 # ----------------------------------------------------------------------------
 # Links: one channel write and the vectors sent over it
 # ----------------------------------------------------------------------------
@@ -42,6 +64,7 @@ class Link:
 
     def __init__(self, case, nss, mods, snr_db, length, channel="iid", h=None, rank=1):
         self.case = case
+        nss, mods, _, _ = fit_mode(case.build, nss, mods, 1, 0)
         self.nss = nss
         self.mods = list(mods) + [0] * (4 - len(mods))
         self.length = length
@@ -126,6 +149,11 @@ class Case:
         self.apb.append(("E", addr, data & MASK32))
 
     def read(self, addr, data=None, mask=MASK32):
+        """Read, with an expected MODE value fitted to the build."""
+        in_ctx = top.CTX_BASE <= addr < top.CTX_BASE + top.NCTX * top.CTX_STRIDE
+        offset = (addr - top.CTX_BASE) % top.CTX_STRIDE
+        if data is not None and in_ctx and offset in (top.R_MODE, top.R_ACTIVE_MODE):
+            data = fit_mode_value(self.build, data)
         self.apb.append(("R", addr, data, mask))
 
     def poll(self, addr, data, mask):
@@ -154,6 +182,7 @@ class Case:
         """Shadow registers of a context, then ARM when ``arm_gen`` is given."""
         nss = link.nss if nss is None else nss
         mods = (link.mods if mods is None else list(mods) + [0] * 4)[:4]
+        nss, mods, k, m = fit_mode(self.build, nss, mods, k, m)
         n0 = link.n0_int if n0 is None else n0
         length = link.length if length is None else length
         label_map = list(range(12)) if label_map is None else label_map
@@ -753,8 +782,8 @@ def ctx_rewrite_drain(name):
     return case
 
 
-def drain_commit_cross_ctx(name):
-    case = Case(name)
+def drain_commit_cross_ctx(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     second = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     third = Link(case, 2, [QAM16, QAM16], 18.0, 8)
@@ -833,8 +862,8 @@ def stale_and_hold(name):
     return case
 
 
-def source_rule_cross_ctx(name):
-    case = Case(name)
+def source_rule_cross_ctx(name, build=top.DEFAULT):
+    case = Case(name, build)
     old = Link(case, 2, [QAM16, QAM64], 20.0, 16)
     new = Link(case, 2, [QAM64, QAM16], 22.0, 16)
     other = Link(case, 1, [QAM256], 26.0, 16)
@@ -1090,8 +1119,8 @@ def reset_mid_traffic(name):
     return case
 
 
-def arm_gen_mismatch(name):
-    case = Case(name)
+def arm_gen_mismatch(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     second = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     third = Link(case, 3, [QPSK, QAM64, QAM16], 22.0, 24)
@@ -1129,8 +1158,8 @@ def arm_gen_mismatch(name):
     return case
 
 
-def arm_late_and_pending(name):
-    case = Case(name)
+def arm_late_and_pending(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     second = Link(case, 3, [QAM64, QPSK, QAM16], 22.0, 16)
     third = Link(case, 1, [QAM256], 26.0, 16)
@@ -1186,8 +1215,8 @@ def arm_late_and_pending(name):
     return case
 
 
-def arm_commit_race(name):
-    case = Case(name)
+def arm_commit_race(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     writes = [
         Link(case, 2, [QAM64, QAM16], 22.0, 8),
@@ -1266,8 +1295,8 @@ def arm_commit_race(name):
     return case
 
 
-def vec_in_commit_cycle(name):
-    case = Case(name)
+def vec_in_commit_cycle(name, build=top.DEFAULT):
+    case = Case(name, build)
     links = [Link(case, 2, [QAM16, QAM64], 20.0, 8) for _ in range(3)]
     case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -1433,3 +1462,24 @@ SCENARIOS = {
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
     "reduced_throughput": reduced_throughput,
 }
+
+
+def on_reduced(scenario):
+    """A scenario on the reduced build, with its modes fitted to it."""
+    return lambda name: scenario(name, REDUCED)
+
+
+# The commit, ARM and admission rules do not depend on the build
+SCENARIOS.update(
+    {
+        "reduced_" + name: on_reduced(SCENARIOS[name])
+        for name in [
+            "arm_gen_mismatch",
+            "arm_late_and_pending",
+            "arm_commit_race",
+            "vec_in_commit_cycle",
+            "source_rule_cross_ctx",
+            "drain_commit_cross_ctx",
+        ]
+    }
+)
