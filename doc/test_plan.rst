@@ -106,6 +106,9 @@ latency_every_mode         Latency of every record against LATENCY over every mo
                            NSS 1 to 4, one- and two-slot K, M of 0 and full depth
 drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
 source_rule_cross_ctx      Writes of two contexts pass a write that waits for its tlast vector
+commit_offset_sweep        A rewrite's first beat swept across a burst of old vectors and
+                           another context's vectors, then a reset and a write from the first
+                           cycle after it
 reduced_qpsk_2ss           Reduced build, two-stream QPSK
 reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
 reduced_throughput         Reduced build, rate and latency over four contexts
@@ -126,6 +129,22 @@ six random initial states (``top-random-1`` to ``top-random-6``), in which
 every register and memory of the design starts at a random two-state value
 drawn from the run's seed.
 
+The case commit_offset_sweep also places a first channel beat in chosen
+cycles, so it has no stress run either. Context 0 is READY with no vector in
+flight, and the host has armed a new mode for its next generation. A burst
+then offers an old vector of context 0 and a vector of context 1 in turn, one
+per cycle, and the first beat of context 0's next write is accepted at an
+offset from the burst's first vector. The offset takes every cycle from -4 to
+8 and from LATENCY - 4 to LATENCY + 4, and every eighth cycle between. From
+offset 0 on, the first beat falls in the burst, so each old vector finds the
+one before it still in flight and is admitted, and the commit waits for the
+drain. At a negative offset the first old vector is offered in the commit
+cycle or later, so it is held and every old vector of the burst becomes a
+STALE record. The new generation's vectors follow the burst and are held
+through the drain and the write under a hold limit of 16, which must not
+expire. The case ends with a reset and a second phase that writes context 0
+and offers its vectors from the first cycle after the reset.
+
 The commit, ARM and admission rules do not depend on the build, so the cases
 in the table below also run on the reduced build, under the same name with the
 prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for example).
@@ -143,7 +162,33 @@ arm_commit_race         yes            yes
 vec_in_commit_cycle     yes            yes
 source_rule_cross_ctx   yes            yes
 drain_commit_cross_ctx  yes            yes
+commit_offset_sweep     yes            yes
 ======================  =============  =============
+
+The detector has one clock domain and one reset, so every reset run tests
+that reset alone. The runs that assert it are listed below.
+
+===================================  ======================================================
+Run                                  Reset and what follows it
+===================================  ======================================================
+top-reset-reset_mid_traffic@620      In phase 1, with vectors and an open write in flight,
+                                     then phase 2 from the first cycle after the reset
+top-reset-four_ctx_throughput@3000   At full rate over four contexts
+top-reset-stale_and_hold@700         With held and stale vectors
+top-reset-commit_offset_sweep@2000   In a drain, with a commit pending and old vectors in
+                                     flight, then phase 2 from the first cycle after it
+top-case-reset_mid_traffic           Between phases, with a write left open, then phase 2
+top-case-commit_offset_sweep         Between phases, after the sweep, then phase 2
+top-random-1 to top-random-6         reset_mid_traffic from a random initial state
+===================================  ======================================================
+
+In every phase of every case the testbench starts a read of ID in the first
+access cycle after the reset and checks its wait states. A phase whose channel
+stream begins with a beat (phase 2 of reset_mid_traffic and of
+commit_offset_sweep) checks that the beat is accepted on the third edge after
+the release. Vectors offered from the first cycle after a reset are held,
+because every context is EMPTY, and their records are checked once the write
+is stored.
 
 5 Unit Tests
 ============

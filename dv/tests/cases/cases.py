@@ -1335,6 +1335,111 @@ def vec_in_commit_cycle(name, build=top.DEFAULT):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Commit and admission sweep
+# ----------------------------------------------------------------------------
+IDLE_STATE_MASK = 0xFF007F
+
+
+def sweep_offsets(latency):
+    """Offsets of the first beat from the start of a burst, in cycles.
+
+    Every cycle is taken around the start of the burst and around one latency
+    into it, where the first vectors of the burst stop being in flight.
+    """
+    dense = set(range(-4, 9)) | set(range(latency - 4, latency + 5))
+    return sorted(dense | set(range(8, latency - 4, 8)))
+
+
+def commit_offset_sweep(name, build=top.DEFAULT):
+    case = Case(name, build)
+    length = 8
+    modes = [(2, [QAM16, QAM16], 4, 1, 18.0), (1, [QAM64], 3, 0, 22.0)]
+    nss, mods, k, m, snr = modes[0]
+    old = Link(case, nss, mods, snr, length)
+    other = Link(case, 2, [QAM16, QPSK], 18.0, length)
+    case.program(0, old, k=k, m=m, base=0, arm_gen=0)
+    case.program(1, other, k=4, m=0, base=16, arm_gen=0)
+    case.write(top.HOLD_LIMIT, 16)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_write(1, 0, other)
+
+    # context 0 closes its first packet, so its next write may start
+    case.vec_wait("ready")
+    case.vectors(0, 0, old, 4)
+    case.vectors(1, 0, other, 4, last="none")
+    case.vec_post("sent")
+
+    for index, offset in enumerate(sweep_offsets(case.build.latency)):
+        old_gen, new_gen = index % 4, (index + 1) % 4
+        nss, mods, k, m, snr = modes[(index + 1) % 2]
+        new = Link(case, nss, mods, snr, length)
+
+        # next mode armed, context 0 idle with nothing in flight
+        case.apb_wait("sent" if index == 0 else f"sent{index - 1}")
+        case.program(0, new, k=k, m=m, base=0, arm_gen=new_gen)
+        case.poll(ctx_addr(0, top.R_STATE), top.READY | old_gen << 4, IDLE_STATE_MASK)
+        case.apb_post(f"go{index}")
+
+        # From offset 0 on, the first beat's handshake falls in the burst, so
+        # every old vector of context 0 is admitted and the commit waits for
+        # them. Before that, the first old vector is offered in the commit
+        # cycle or later and is held, then stale.
+        beats = new.beats(0, new_gen)
+        case.chan_wait(f"go{index}")
+        if offset >= 0:
+            case.chan_model_order(f"burst{index}")
+            if offset:
+                case.chan.append(("G", offset))
+        case.chan_beats(0, new_gen, beats[:1], tlast=False)
+        case.chan_post(f"commit{index}")
+        case.chan_beats(0, new_gen, beats[1:])
+
+        # burst of old vectors of context 0 and vectors of context 1, one
+        # every cycle, running past the first beat
+        burst = max(offset, 0) + 12
+        old_tones, old_y = old.draw(burst // 2)
+        other_tones, other_y = other.draw(burst // 2 + 4)
+        case.vec_wait(f"go{index}")
+        if offset < 0:
+            case.vec.append(("O", f"commit{index}"))
+            case.vec_gap(-offset)
+        for i in range(burst // 2):
+            case.vec_raw(0, int(old_tones[i]), old_gen, old_y[i])
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i])
+        case.vec_post(f"burst{index}")
+
+        # the new packet is held through the drain and the write
+        for i in range(burst // 2, burst // 2 + 2):
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i])
+        case.vectors(0, new_gen, new, 4)
+        for i in range(burst // 2 + 2, burst // 2 + 4):
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i], i == burst // 2 + 3)
+        case.vec_post(f"sent{index}")
+        old = new
+
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_STALE)
+    case.read_counters()
+    case.next_phase()
+
+    # after reset, a write and its vectors from the first cycle, with the
+    # reset mode
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    case.chan_write(0, 0, plain)
+    case.vectors(0, 0, plain, 20)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0xFF03FF)
+    case.read_counters()
+    return case
+
+
 def apb_errors(name):
     case = Case(name)
     build = case.build
@@ -1461,6 +1566,7 @@ SCENARIOS = {
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
     "reduced_throughput": reduced_throughput,
+    "commit_offset_sweep": commit_offset_sweep,
 }
 
 
@@ -1480,6 +1586,7 @@ SCENARIOS.update(
             "vec_in_commit_cycle",
             "source_rule_cross_ctx",
             "drain_commit_cross_ctx",
+            "commit_offset_sweep",
         ]
     }
 )
