@@ -145,11 +145,11 @@ through the drain and the write under a hold limit of 16, which must not
 expire. The case ends with a reset and a second phase that writes context 0
 and offers its vectors from the first cycle after the reset.
 
-The commit, ARM and admission rules do not depend on the build, so the cases
-in the table below also run on the reduced build, under the same name with the
-prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for example).
-Their modes are fitted to that build, with NSS at most 2, K at most 4 and M at
-most 2 NSS, and their store ranges fit in 128 tones. The three cases named
+The commit, ARM, admission and hold rules do not depend on the build, so the
+cases in the table below also run on the reduced build, under the same name
+with the prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for
+example). Their modes are fitted to that build, with NSS at most 2, K at most
+4 and M at most 2 NSS, and their store ranges fit in 128 tones. The three cases named
 reduced in the test list run on the reduced build only, and every other case
 on the default build only.
 
@@ -162,6 +162,8 @@ arm_commit_race         yes            yes
 vec_in_commit_cycle     yes            yes
 source_rule_cross_ctx   yes            yes
 drain_commit_cross_ctx  yes            yes
+stale_and_hold          yes            yes
+empty_ctx_hold          yes            yes
 commit_offset_sweep     yes            yes
 ======================  =============  =============
 

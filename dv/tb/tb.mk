@@ -35,7 +35,8 @@ TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED),$(TB_CASES
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
                     reduced_vec_in_commit_cycle reduced_source_rule_cross_ctx \
-                    reduced_drain_commit_cross_ctx reduced_commit_offset_sweep
+                    reduced_drain_commit_cross_ctx reduced_stale_and_hold reduced_empty_ctx_hold \
+                    reduced_commit_offset_sweep
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight)

@@ -819,8 +819,8 @@ def drain_commit_cross_ctx(name, build=top.DEFAULT):
     return case
 
 
-def stale_and_hold(name):
-    case = Case(name)
+def stale_and_hold(name, build=top.DEFAULT):
+    case = Case(name, build)
     link0 = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     link1 = Link(case, 1, [QAM64], 20.0, 16)
     case.program(0, link0, k=4, m=1, base=0, arm_gen=1)
@@ -905,8 +905,8 @@ def source_rule_cross_ctx(name, build=top.DEFAULT):
     return case
 
 
-def empty_ctx_hold(name):
-    case = Case(name)
+def empty_ctx_hold(name, build=top.DEFAULT):
+    case = Case(name, build)
     link0 = Link(case, 2, [QAM64, QPSK], 22.0, 16)
     link2 = Link(case, 1, [QAM16], 14.0, 16)
     # vectors arrive before any programming and wait for the first commit
@@ -1575,7 +1575,7 @@ def on_reduced(scenario):
     return lambda name: scenario(name, REDUCED)
 
 
-# The commit, ARM and admission rules do not depend on the build
+# The commit, ARM, admission and hold rules do not depend on the build
 SCENARIOS.update(
     {
         "reduced_" + name: on_reduced(SCENARIOS[name])
@@ -1586,6 +1586,8 @@ SCENARIOS.update(
             "vec_in_commit_cycle",
             "source_rule_cross_ctx",
             "drain_commit_cross_ctx",
+            "stale_and_hold",
+            "empty_ctx_hold",
             "commit_offset_sweep",
         ]
     }
