@@ -34,6 +34,28 @@ def mode_value(nss, mods, k, m):
     return value
 
 
+def fit_mode(build, nss, mods, k, m):
+    """A mode cut down to a smaller build: streams first, then K and M.
+
+    A mode that fits is returned as it is, so a case written for the default
+    build can also run on the reduced one.
+    """
+    if nss > build.nss_max:
+        nss = build.nss_max
+        mods = list(mods)[:nss]
+        m = min(m, 2 * nss)
+    return nss, list(mods), min(k, build.k_max), m
+
+
+def fit_mode_value(build, value):
+    """MODE register value through ``fit_mode``; an invalid mode is kept."""
+    nss, k, m = value & 7, value >> 20 & 0x1F, value >> 25 & 0xF
+    if not (1 <= nss <= 4 and 1 <= k <= 16 and m <= 2 * nss) or value & ~0x1FF77777:
+        return value
+    mods = [value >> (4 + 4 * i) & 7 for i in range(4)]
+    return mode_value(*fit_mode(build, nss, mods, k, m))
+
+
 # ----------------------------------------------------------------------------
 # Links: one channel write and the vectors sent over it
 # ----------------------------------------------------------------------------
@@ -42,6 +64,7 @@ class Link:
 
     def __init__(self, case, nss, mods, snr_db, length, channel="iid", h=None, rank=1):
         self.case = case
+        nss, mods, _, _ = fit_mode(case.build, nss, mods, 1, 0)
         self.nss = nss
         self.mods = list(mods) + [0] * (4 - len(mods))
         self.length = length
@@ -126,6 +149,11 @@ class Case:
         self.apb.append(("E", addr, data & MASK32))
 
     def read(self, addr, data=None, mask=MASK32):
+        """Read, with an expected MODE value fitted to the build."""
+        in_ctx = top.CTX_BASE <= addr < top.CTX_BASE + top.NCTX * top.CTX_STRIDE
+        offset = (addr - top.CTX_BASE) % top.CTX_STRIDE
+        if data is not None and in_ctx and offset in (top.R_MODE, top.R_ACTIVE_MODE):
+            data = fit_mode_value(self.build, data)
         self.apb.append(("R", addr, data, mask))
 
     def poll(self, addr, data, mask):
@@ -154,6 +182,7 @@ class Case:
         """Shadow registers of a context, then ARM when ``arm_gen`` is given."""
         nss = link.nss if nss is None else nss
         mods = (link.mods if mods is None else list(mods) + [0] * 4)[:4]
+        nss, mods, k, m = fit_mode(self.build, nss, mods, k, m)
         n0 = link.n0_int if n0 is None else n0
         length = link.length if length is None else length
         label_map = list(range(12)) if label_map is None else label_map
@@ -753,8 +782,8 @@ def ctx_rewrite_drain(name):
     return case
 
 
-def drain_commit_cross_ctx(name):
-    case = Case(name)
+def drain_commit_cross_ctx(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     second = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     third = Link(case, 2, [QAM16, QAM16], 18.0, 8)
@@ -790,8 +819,8 @@ def drain_commit_cross_ctx(name):
     return case
 
 
-def stale_and_hold(name):
-    case = Case(name)
+def stale_and_hold(name, build=top.DEFAULT):
+    case = Case(name, build)
     link0 = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     link1 = Link(case, 1, [QAM64], 20.0, 16)
     case.program(0, link0, k=4, m=1, base=0, arm_gen=1)
@@ -833,8 +862,8 @@ def stale_and_hold(name):
     return case
 
 
-def source_rule_cross_ctx(name):
-    case = Case(name)
+def source_rule_cross_ctx(name, build=top.DEFAULT):
+    case = Case(name, build)
     old = Link(case, 2, [QAM16, QAM64], 20.0, 16)
     new = Link(case, 2, [QAM64, QAM16], 22.0, 16)
     other = Link(case, 1, [QAM256], 26.0, 16)
@@ -876,8 +905,8 @@ def source_rule_cross_ctx(name):
     return case
 
 
-def empty_ctx_hold(name):
-    case = Case(name)
+def empty_ctx_hold(name, build=top.DEFAULT):
+    case = Case(name, build)
     link0 = Link(case, 2, [QAM64, QPSK], 22.0, 16)
     link2 = Link(case, 1, [QAM16], 14.0, 16)
     # vectors arrive before any programming and wait for the first commit
@@ -1090,8 +1119,8 @@ def reset_mid_traffic(name):
     return case
 
 
-def arm_gen_mismatch(name):
-    case = Case(name)
+def arm_gen_mismatch(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     second = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     third = Link(case, 3, [QPSK, QAM64, QAM16], 22.0, 24)
@@ -1129,8 +1158,8 @@ def arm_gen_mismatch(name):
     return case
 
 
-def arm_late_and_pending(name):
-    case = Case(name)
+def arm_late_and_pending(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     second = Link(case, 3, [QAM64, QPSK, QAM16], 22.0, 16)
     third = Link(case, 1, [QAM256], 26.0, 16)
@@ -1186,8 +1215,8 @@ def arm_late_and_pending(name):
     return case
 
 
-def arm_commit_race(name):
-    case = Case(name)
+def arm_commit_race(name, build=top.DEFAULT):
+    case = Case(name, build)
     first = Link(case, 2, [QAM16, QAM16], 18.0, 8)
     writes = [
         Link(case, 2, [QAM64, QAM16], 22.0, 8),
@@ -1266,8 +1295,8 @@ def arm_commit_race(name):
     return case
 
 
-def vec_in_commit_cycle(name):
-    case = Case(name)
+def vec_in_commit_cycle(name, build=top.DEFAULT):
+    case = Case(name, build)
     links = [Link(case, 2, [QAM16, QAM64], 20.0, 8) for _ in range(3)]
     case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -1302,6 +1331,111 @@ def vec_in_commit_cycle(name):
         case.vectors(0, gen_, links[gen_], 10)
         case.apb_count("REC", case.vector_count())
     case.read(top.STATUS, top.ST_STALE)
+    case.read_counters()
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Commit and admission sweep
+# ----------------------------------------------------------------------------
+IDLE_STATE_MASK = 0xFF007F
+
+
+def sweep_offsets(latency):
+    """Offsets of the first beat from the start of a burst, in cycles.
+
+    Every cycle is taken around the start of the burst and around one latency
+    into it, where the first vectors of the burst stop being in flight.
+    """
+    dense = set(range(-4, 9)) | set(range(latency - 4, latency + 5))
+    return sorted(dense | set(range(8, latency - 4, 8)))
+
+
+def commit_offset_sweep(name, build=top.DEFAULT):
+    case = Case(name, build)
+    length = 8
+    modes = [(2, [QAM16, QAM16], 4, 1, 18.0), (1, [QAM64], 3, 0, 22.0)]
+    nss, mods, k, m, snr = modes[0]
+    old = Link(case, nss, mods, snr, length)
+    other = Link(case, 2, [QAM16, QPSK], 18.0, length)
+    case.program(0, old, k=k, m=m, base=0, arm_gen=0)
+    case.program(1, other, k=4, m=0, base=16, arm_gen=0)
+    case.write(top.HOLD_LIMIT, 16)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_write(1, 0, other)
+
+    # context 0 closes its first packet, so its next write may start
+    case.vec_wait("ready")
+    case.vectors(0, 0, old, 4)
+    case.vectors(1, 0, other, 4, last="none")
+    case.vec_post("sent")
+
+    for index, offset in enumerate(sweep_offsets(case.build.latency)):
+        old_gen, new_gen = index % 4, (index + 1) % 4
+        nss, mods, k, m, snr = modes[(index + 1) % 2]
+        new = Link(case, nss, mods, snr, length)
+
+        # next mode armed, context 0 idle with nothing in flight
+        case.apb_wait("sent" if index == 0 else f"sent{index - 1}")
+        case.program(0, new, k=k, m=m, base=0, arm_gen=new_gen)
+        case.poll(ctx_addr(0, top.R_STATE), top.READY | old_gen << 4, IDLE_STATE_MASK)
+        case.apb_post(f"go{index}")
+
+        # From offset 0 on, the first beat's handshake falls in the burst, so
+        # every old vector of context 0 is admitted and the commit waits for
+        # them. Before that, the first old vector is offered in the commit
+        # cycle or later and is held, then stale.
+        beats = new.beats(0, new_gen)
+        case.chan_wait(f"go{index}")
+        if offset >= 0:
+            case.chan_model_order(f"burst{index}")
+            if offset:
+                case.chan.append(("G", offset))
+        case.chan_beats(0, new_gen, beats[:1], tlast=False)
+        case.chan_post(f"commit{index}")
+        case.chan_beats(0, new_gen, beats[1:])
+
+        # burst of old vectors of context 0 and vectors of context 1, one
+        # every cycle, running past the first beat
+        burst = max(offset, 0) + 12
+        old_tones, old_y = old.draw(burst // 2)
+        other_tones, other_y = other.draw(burst // 2 + 4)
+        case.vec_wait(f"go{index}")
+        if offset < 0:
+            case.vec.append(("O", f"commit{index}"))
+            case.vec_gap(-offset)
+        for i in range(burst // 2):
+            case.vec_raw(0, int(old_tones[i]), old_gen, old_y[i])
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i])
+        case.vec_post(f"burst{index}")
+
+        # the new packet is held through the drain and the write
+        for i in range(burst // 2, burst // 2 + 2):
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i])
+        case.vectors(0, new_gen, new, 4)
+        for i in range(burst // 2 + 2, burst // 2 + 4):
+            case.vec_raw(1, int(other_tones[i]), 0, other_y[i], i == burst // 2 + 3)
+        case.vec_post(f"sent{index}")
+        old = new
+
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_STALE)
+    case.read_counters()
+    case.next_phase()
+
+    # after reset, a write and its vectors from the first cycle, with the
+    # reset mode
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    case.chan_write(0, 0, plain)
+    case.vectors(0, 0, plain, 20)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0xFF03FF)
     case.read_counters()
     return case
 
@@ -1432,4 +1566,29 @@ SCENARIOS = {
     "reduced_qpsk_2ss": reduced_qpsk_2ss,
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
     "reduced_throughput": reduced_throughput,
+    "commit_offset_sweep": commit_offset_sweep,
 }
+
+
+def on_reduced(scenario):
+    """A scenario on the reduced build, with its modes fitted to it."""
+    return lambda name: scenario(name, REDUCED)
+
+
+# The commit, ARM, admission and hold rules do not depend on the build
+SCENARIOS.update(
+    {
+        "reduced_" + name: on_reduced(SCENARIOS[name])
+        for name in [
+            "arm_gen_mismatch",
+            "arm_late_and_pending",
+            "arm_commit_race",
+            "vec_in_commit_cycle",
+            "source_rule_cross_ctx",
+            "drain_commit_cross_ctx",
+            "stale_and_hold",
+            "empty_ctx_hold",
+            "commit_offset_sweep",
+        ]
+    }
+)
