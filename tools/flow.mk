@@ -62,7 +62,7 @@ synth:
 UNIT           ?= dmd_top
 UNIT_PARAMS    ?= $(if $(STAGE),STAGE=$(STAGE))
 UNIT_BUDGET    := $(if $(filter dmd_top,$(UNIT)),top,unit)
-UNIT_OUT       := $(BUILD)/synth-unit/$(UNIT)$(subst =,_,$(addprefix __,$(UNIT_PARAMS)))
+UNIT_OUT       := $(BUILD)/synth-unit/$(UNIT)$(subst $() ,,$(subst =,_,$(addprefix __,$(UNIT_PARAMS))))
 
 synth-unit:
 	@mkdir -p $(UNIT_OUT)
