@@ -306,12 +306,12 @@ when K_MAX is above 8. The budget is given in the table below.
 =========================================================================================  ==========
 Part                                                                                       Cycles
 =========================================================================================  ==========
-Vector ingress (store address at admission, store data)                                    2
+Vector ingress (store address at admission, store read 3)                                  4
 Rotation                                                                                   4
 Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
 Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
 LLR                                                                                        8
-Output                                                                                     2
+Output                                                                                     1
 =========================================================================================  ==========
 
 Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
@@ -323,11 +323,17 @@ from regenerated multiples and subtracted in a cycle of its own. Between stages 
 and the lattice run one cycle ahead of the survivors, so the first cycle of a
 stage's diagonal multiples overlaps the last update cycle of the stage before.
 
+The ingress registers the store address at admission, and the store returns the
+entry three cycles later: one cycle in the port copies of the RAM wrapper, one
+in the macros and one in the registered row select. While the RAM of the output
+buffer holds no record, a record goes straight into its prefetch queue and is
+valid on the record stream in the next cycle.
+
 The results per build are listed in the table below.
 
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    96
-Reduced (2 streams, K_MAX 4)                2    45
+Default (4 streams, K_MAX 16)               5    97
+Reduced (2 streams, K_MAX 4)                2    46
 ==========================================  ===  ===============

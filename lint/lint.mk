@@ -44,7 +44,7 @@ $(LINT_SLANG): lint-slang-%:
 $(LINT_RAM): lint-ram-%:
 	$(VERILATOR) --lint-only --quiet-stats -Wall --top-module dmd_ram_1r1w \
 	  -GDEPTH=$(call ram_depth,$*) -GWIDTH=$(call ram_width,$*) \
-	  lint/waivers.vlt rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)
+	  lint/waivers.vlt rtl/dmd_pkg.sv rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)
 	$(SLANG) -q --top dmd_ram_1r1w -f lint/slang.f \
 	  -G DEPTH=$(call ram_depth,$*) -G WIDTH=$(call ram_width,$*) \
-	  rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)
+	  rtl/dmd_pkg.sv rtl/dmd_ram_1r1w.sv $(MACRO_MODELS)

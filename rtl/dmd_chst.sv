@@ -58,6 +58,7 @@ module dmd_chst
       .WIDTH(ENTRY_W)
   ) u_store (
       .clk        (clk),
+      .rst_n      (rst_n),
       .ram_wr_en  (qrd_chst_wr_valid),
       .ram_wr_addr(qrd_chst_wr_addr[STORE_AW-1:0]),
       .ram_wr_data(qrd_chst_wr_entry),

@@ -108,49 +108,104 @@ module dmd_out
   end
 
   // ---------------------------------------------------------------------------
-  // Buffer pointers
+  // Output buffer and prefetch queue
   // ---------------------------------------------------------------------------
-  logic       [ BUF_AW-1:0] wr_ptr_q;
-  logic       [ BUF_AW-1:0] rd_ptr_q;
-  logic       [D_OUT_W-1:0] unread_q;
-  logic                     head_valid_q;
-  logic                     rd_en;
-  logic                     sent;
-  buf_entry_t               rd_entry;
+  // A record goes straight into the queue while the RAM holds none and the
+  // queue has a free slot, and into the RAM otherwise. A RAM read takes a
+  // queue slot when it is issued and fills it RAM_RD_LAT cycles later. It is
+  // issued only with PREFETCH - 1 slots taken ahead of it, so the slot is
+  // filled before it reaches the head and the stream never waits on the RAM.
+  localparam int PREFETCH = RAM_RD_LAT + 2;
 
-  assign sent  = head_valid_q && rec_tready;
-  assign rd_en = (unread_q != '0) && (!head_valid_q || rec_tready);
+  logic       [    BUF_AW-1:0] wr_ptr_q;
+  logic       [    BUF_AW-1:0] rd_ptr_q;
+  logic       [   D_OUT_W-1:0] stored_q;
+  logic       [RAM_RD_LAT-1:0] land_q;
+  logic       [  PREFETCH-1:0] slot_used_q;
+  logic       [  PREFETCH-1:0] slot_full_q;
+  buf_entry_t [  PREFETCH-1:0] slot_entry_q;
+  logic                        direct;
+  logic                        ram_wr_en;
+  logic                        rd_en;
+  logic                        land;
+  logic                        sent;
+  logic       [  PREFETCH-1:0] slot_take;
+  logic       [  PREFETCH-1:0] slot_land;
+  logic       [  PREFETCH-1:0] slot_used;
+  logic       [  PREFETCH-1:0] slot_full;
+  buf_entry_t [  PREFETCH-1:0] slot_entry;
+  buf_entry_t                  rd_entry;
+
+  assign direct    = llr_out_valid && (stored_q == '0) && !slot_used_q[PREFETCH-1];
+  assign ram_wr_en = llr_out_valid && !direct;
+  assign rd_en     = (stored_q != '0) && !slot_used_q[PREFETCH-1];
+  assign land      = land_q[RAM_RD_LAT-1];
+  assign sent      = slot_full_q[0] && rec_tready;
+
+  // Slots are taken in order, so the first free slot is the next one and
+  // the first taken slot not yet filled is where a read lands
+  always_comb begin
+    for (int i = 0; i < PREFETCH; i++) begin
+      slot_take[i] = (direct || rd_en) && !slot_used_q[i] && ((i == 0) || slot_used_q[i-1]);
+      slot_land[i] = land && slot_used_q[i] && !slot_full_q[i];
+      for (int j = 0; j < i; j++) begin
+        if (slot_used_q[j] && !slot_full_q[j]) slot_land[i] = 1'b0;
+      end
+      slot_used[i]  = slot_used_q[i] || slot_take[i];
+      slot_full[i]  = slot_full_q[i] || slot_land[i] || (slot_take[i] && direct);
+      slot_entry[i] = slot_land[i] ? rd_entry : wr_entry;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      unread_q     <= '0;
-      head_valid_q <= 1'b0;
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      stored_q    <= '0;
+      land_q      <= '0;
+      slot_used_q <= '0;
+      slot_full_q <= '0;
     end else begin
-      if (llr_out_valid) begin
+      if (ram_wr_en) begin
         wr_ptr_q <= (wr_ptr_q == PTR_LAST) ? '0 : wr_ptr_q + BUF_AW'(1);
       end
       if (rd_en) begin
         rd_ptr_q <= (rd_ptr_q == PTR_LAST) ? '0 : rd_ptr_q + BUF_AW'(1);
       end
-      unread_q <= unread_q + D_OUT_W'(llr_out_valid) - D_OUT_W'(rd_en);
-      if (rd_en) begin
-        head_valid_q <= 1'b1;
-      end else if (rec_tready) begin
-        head_valid_q <= 1'b0;
+      stored_q <= stored_q + D_OUT_W'(ram_wr_en) - D_OUT_W'(rd_en);
+      land_q   <= {land_q[RAM_RD_LAT-2:0], rd_en};
+      if (sent) begin
+        slot_used_q <= {1'b0, slot_used[PREFETCH-1:1]};
+        slot_full_q <= {1'b0, slot_full[PREFETCH-1:1]};
+      end else begin
+        slot_used_q <= slot_used;
+        slot_full_q <= slot_full;
       end
     end
   end
 
-  // The read data stays on the port until the next read, which only happens
-  // once the current record has been taken.
+  // The head moves up one slot per record sent
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PREFETCH; i++) begin
+      if (sent && (i < PREFETCH - 1)) begin
+        if (slot_land[i+1] || (slot_take[i+1] && direct)) begin
+          slot_entry_q[i] <= slot_entry[i+1];
+        end else begin
+          slot_entry_q[i] <= slot_entry_q[i+1];
+        end
+      end else if (!sent && (slot_land[i] || (slot_take[i] && direct))) begin
+        slot_entry_q[i] <= slot_entry[i];
+      end
+    end
+  end
+
   dmd_ram_1r1w #(
       .DEPTH(D_OUT),
       .WIDTH(BUF_W)
   ) u_buffer (
       .clk        (clk),
-      .ram_wr_en  (llr_out_valid),
+      .rst_n      (rst_n),
+      .ram_wr_en  (ram_wr_en),
       .ram_wr_addr(wr_ptr_q),
       .ram_wr_data(wr_entry),
       .ram_rd_en  (rd_en),
@@ -161,10 +216,10 @@ module dmd_out
   // ---------------------------------------------------------------------------
   // Record stream
   // ---------------------------------------------------------------------------
-  assign rec_tvalid       = head_valid_q;
-  assign rec_tdata        = REC_DATA_W'(rd_entry.data);
-  assign rec_tuser        = rd_entry.user;
-  assign rec_tlast        = rd_entry.last;
+  assign rec_tvalid       = slot_full_q[0];
+  assign rec_tdata        = REC_DATA_W'(slot_entry_q[0].data);
+  assign rec_tuser        = slot_entry_q[0].user;
+  assign rec_tlast        = slot_entry_q[0].last;
 
   // ---------------------------------------------------------------------------
   // Returns

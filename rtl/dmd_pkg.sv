@@ -81,7 +81,9 @@ package dmd_pkg;
   // ---------------------------------------------------------------------------
   localparam int MERGE_LEVELS = $clog2(PAR);
   localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
-  localparam int LAT_VIN = 2;
+  // Store read: address register, then the RAM wrapper's read
+  localparam int RAM_RD_LAT = 3;
+  localparam int LAT_VIN = 1 + RAM_RD_LAT;
   localparam int LAT_ROT = 4;
   localparam int LAT_ENUM = 8;
   localparam int LAT_GATHER = 2;
@@ -92,11 +94,14 @@ package dmd_pkg;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE - LAT_LEAD;
   localparam int LAT_LLR = 8;
-  localparam int LAT_OUT = 2;
+  localparam int LAT_OUT = 1;
   localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
                               + LAT_LLR + LAT_OUT;
 
-  // Output buffer: every in-flight vector owns one entry
+  // Output buffer: a credit taken at admission is counted again LATENCY +
+  // CREDIT_RET cycles later, so D_OUT credits keep admission at one a cycle
+  // with two to spare. Every buffered record holds a credit, so D_OUT entries
+  // never overfill.
   localparam int CREDIT_RET = 2;
   localparam int D_OUT = LATENCY + CREDIT_RET + 2;
   localparam int D_OUT_W = $clog2(D_OUT + 1);

@@ -302,14 +302,15 @@ module dmd_vin
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: store data arrives, slot to the rotation
+  // Stage 2: mode fields of the slot
   // ---------------------------------------------------------------------------
-  logic       s2_valid_q;
-  logic       s2_read_q;
-  slot_meta_t s2_meta_q;
+  logic                 s2_valid_q;
+  logic                 s2_read_q;
+  slot_meta_t           s2_meta_q;
+  cpx16_t     [NRX-1:0] s2_y_q;
   // Only the detection and LLR fields of the mode are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_mode_t  s2_mode;
+  ctx_mode_t            s2_mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The mode is read a cycle after admission, from the registered context.
@@ -345,16 +346,54 @@ module dmd_vin
         s2_meta_q.dmode <= DMODE_ERROR;
         s2_meta_q.lmode <= '0;
       end
-      vin_rot_y <= s1_y_q;
+      s2_y_q <= s1_y_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Alignment with the store data
+  // ---------------------------------------------------------------------------
+  // The entry leaves the store RAM_RD_LAT cycles after the address register,
+  // so the slot waits RAM_RD_LAT - 1 cycles more after stage 2.
+  localparam int ALIGN = RAM_RD_LAT - 1;
+
+  logic                 align_valid_q[ALIGN];
+  logic                 align_read_q [ALIGN];
+  slot_meta_t           align_meta_q [ALIGN];
+  cpx16_t     [NRX-1:0] align_y_q    [ALIGN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int a = 0; a < ALIGN; a++) align_valid_q[a] <= 1'b0;
+    end else begin
+      align_valid_q[0] <= s2_valid_q;
+      for (int a = 1; a < ALIGN; a++) align_valid_q[a] <= align_valid_q[a-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      align_read_q[0] <= s2_read_q;
+      align_meta_q[0] <= s2_meta_q;
+      align_y_q[0]    <= s2_y_q;
+    end
+    for (int a = 1; a < ALIGN; a++) begin
+      if (align_valid_q[a-1]) begin
+        align_read_q[a] <= align_read_q[a-1];
+        align_meta_q[a] <= align_meta_q[a-1];
+        align_y_q[a]    <= align_y_q[a-1];
+      end
     end
   end
 
   always_comb begin
-    vin_rot_meta       = s2_meta_q;
-    vin_rot_meta.valid = s2_valid_q;
+    vin_rot_meta       = align_meta_q[ALIGN-1];
+    vin_rot_meta.valid = align_valid_q[ALIGN-1];
   end
 
+  assign vin_rot_y = align_y_q[ALIGN-1];
+
   // Error vectors never read the store
-  assign vin_rot_entry = s2_read_q ? chst_vin_rd_entry : '0;
+  assign vin_rot_entry = align_read_q[ALIGN-1] ? chst_vin_rd_entry : '0;
 
 endmodule

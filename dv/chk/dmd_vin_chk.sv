@@ -186,11 +186,12 @@ module dmd_vin_chk
                     (adm_mode_prev_q.n0_inv == adm_mode_q.n0_inv) &&
                     (adm_mode_prev_q.llr_scale == adm_mode_q.llr_scale)));
 
-  // Error vectors never read the store
+  // Error vectors never read the store. The read follows the admission by
+  // one cycle, and the second slot's read by two.
   a_store_read_ok_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vin_chst_rd_en |-> (adm_hist_q[LAT_VIN-2].status == ST_OK) ||
-      (adm_hist_q[LAT_VIN-1].two_slot && (adm_hist_q[LAT_VIN-1].status == ST_OK)));
+      vin_chst_rd_en |-> (adm_hist_q[0].status == ST_OK) ||
+      (adm_hist_q[1].two_slot && (adm_hist_q[1].status == ST_OK)));
 
 endmodule
 

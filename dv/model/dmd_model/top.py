@@ -91,7 +91,9 @@ ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE)
 N0_MIN = 16
 
 # latency budget in cycles
-LAT_INGRESS = 2
+# ingress: store address register, then the RAM read
+LAT_STORE_READ = 3
+LAT_INGRESS = 1 + LAT_STORE_READ
 LAT_ROTATION = 4
 LAT_ENUMERATE = 8
 LAT_GATHER = 2
@@ -99,7 +101,7 @@ LAT_UPDATE = 2
 # a later stage starts its diagonal multiples in the last update cycle of the one before
 LAT_OVERLAP = 1
 LAT_LLR = 8
-LAT_OUTPUT = 2
+LAT_OUTPUT = 1
 
 
 class CaseError(RuntimeError):

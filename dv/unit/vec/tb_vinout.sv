@@ -131,12 +131,23 @@ module tb_vinout;
     return 6'(int'(v.tone) % 49);
   endfunction
 
-  // Channel store: data the cycle after the read
+  // Channel store: data RAM_RD_LAT cycles after the read
+  logic   [RAM_RD_LAT-1:0] store_valid_q;
+  entry_t [RAM_RD_LAT-1:0] store_entry_q;
+
   always_ff @(posedge clk) begin
+    store_valid_q <= {store_valid_q[RAM_RD_LAT-2:0], rd_en};
     if (rd_en) begin
-      store_entry <= store_pattern(rd_addr);
+      store_entry_q[0] <= store_pattern(rd_addr);
+    end
+    for (int d = 1; d < RAM_RD_LAT; d++) begin
+      if (store_valid_q[d-1]) begin
+        store_entry_q[d] <= store_entry_q[d-1];
+      end
     end
   end
+
+  assign store_entry = store_entry_q[RAM_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
   // Detection stand-in: first slots become records PIPE cycles later
