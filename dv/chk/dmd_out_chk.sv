@@ -17,7 +17,13 @@ module dmd_out_chk
     input logic                      out_vin_credit,
     input logic                      out_vin_done,
     input logic     [     CTX_W-1:0] out_vin_done_ctx,
-    input logic                      out_regs_sent
+    input logic                      out_regs_sent,
+
+    // Prefetch queue
+    input logic [   D_OUT_W-1:0] stored_q,
+    input logic [RAM_RD_LAT-1:0] land_q,
+    input logic [RAM_RD_LAT+1:0] slot_used_q,
+    input logic [RAM_RD_LAT+1:0] slot_full_q
 );
 
   localparam int TAG_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W;
@@ -114,6 +120,28 @@ module dmd_out_chk
       (!llr_out_valid || (out_vin_done_ctx == llr_out_rec.tag.ctx)));
 
   // ---------------------------------------------------------------------------
+  // Prefetch queue
+  // ---------------------------------------------------------------------------
+  localparam int PREFETCH = RAM_RD_LAT + 2;
+
+  a_slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ((slot_used_q >> 1) & ~slot_used_q) == '0);
+
+  a_full_slots_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_full_q & ~slot_used_q) == '0);
+
+  a_head_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_used_q[0] |-> slot_full_q[0]);
+
+  a_read_lands_on_waiting_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_q[RAM_RD_LAT-1] |-> ((slot_used_q & ~slot_full_q) != '0));
+
+  a_queue_ahead_of_ram :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stored_q != '0) |-> slot_used_q[PREFETCH-2]);
+
+  // ---------------------------------------------------------------------------
   // Records leave in write order, once each
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,5 +180,9 @@ bind dmd_out dmd_out_chk u_dmd_out_chk (
     .out_vin_credit  (out_vin_credit),
     .out_vin_done    (out_vin_done),
     .out_vin_done_ctx(out_vin_done_ctx),
-    .out_regs_sent   (out_regs_sent)
+    .out_regs_sent   (out_regs_sent),
+    .stored_q        (stored_q),
+    .land_q          (land_q),
+    .slot_used_q     (slot_used_q),
+    .slot_full_q     (slot_full_q)
 );
