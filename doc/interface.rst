@@ -302,9 +302,10 @@ which its record is valid is the constant ``LATENCY`` of the build, readable in
 the ``LATENCY`` register, when the record stream is idle and ready. It is 96
 cycles in the default build and is the same for every mode.
 
-A vector admitted with status OK is in flight from its admission until its
-record is written into the output buffer. The output buffer has D_OUT = LATENCY + 4 entries and one credit
-per entry. A credit is taken at admission and returned two cycles after its
+A vector admitted with status OK is in flight from its admission until the
+cycle after its record is written into the output buffer, at the end of which
+its context's in-flight count drops. The output buffer has D_OUT = LATENCY + 4
+entries and one credit per entry. A credit is taken at admission and returned two cycles after its
 record leaves on the record stream. The pipeline never stalls. With
 ``rec_tready`` held high the detector accepts one vector per cycle for K up to
 8 and one vector every two cycles for K from 9 to 16.

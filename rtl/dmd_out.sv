@@ -161,25 +161,28 @@ module dmd_out
   // ---------------------------------------------------------------------------
   // Record stream
   // ---------------------------------------------------------------------------
-  assign rec_tvalid       = head_valid_q;
-  assign rec_tdata        = REC_DATA_W'(rd_entry.data);
-  assign rec_tuser        = rd_entry.user;
-  assign rec_tlast        = rd_entry.last;
+  assign rec_tvalid = head_valid_q;
+  assign rec_tdata  = REC_DATA_W'(rd_entry.data);
+  assign rec_tuser  = rd_entry.user;
+  assign rec_tlast  = rd_entry.last;
 
   // ---------------------------------------------------------------------------
   // Returns
   // ---------------------------------------------------------------------------
   // Only records of vectors admitted OK were in flight
-  assign out_vin_done     = llr_out_valid && (llr_out_rec.tag.status == ST_OK);
-  assign out_vin_done_ctx = llr_out_rec.tag.ctx;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_vin_credit <= 1'b0;
-      out_regs_sent  <= 1'b0;
+      out_vin_credit   <= 1'b0;
+      out_regs_sent    <= 1'b0;
+      out_vin_done     <= 1'b0;
+      out_vin_done_ctx <= '0;
     end else begin
       out_vin_credit <= sent;
       out_regs_sent  <= sent;
+      out_vin_done   <= llr_out_valid && (llr_out_rec.tag.status == ST_OK);
+      if (llr_out_valid) begin
+        out_vin_done_ctx <= llr_out_rec.tag.ctx;
+      end
     end
   end
 

@@ -108,10 +108,15 @@ module dmd_out_chk
   a_sent_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_regs_sent == $past(sent));
 
+  // The completion reaches admission a cycle after the buffer write
   a_done_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (out_vin_done == (llr_out_valid && (llr_out_rec.tag.status == ST_OK))) &&
-      (!llr_out_valid || (out_vin_done_ctx == llr_out_rec.tag.ctx)));
+  assert property (@(posedge clk) disable iff (!rst_n) (out_vin_done == $past(
+      llr_out_valid && (llr_out_rec.tag.status == ST_OK)
+  )) && (!$past(
+      llr_out_valid
+  ) || (out_vin_done_ctx == $past(
+      llr_out_rec.tag.ctx
+  ))));
 
   // ---------------------------------------------------------------------------
   // Records leave in write order, once each

@@ -74,6 +74,8 @@ module out_formal
   logic [D_OUT_W:0] taken_q;
   logic             sent_q;
   logic             pending_q;
+  logic             done_q;
+  logic [CTX_W-1:0] done_ctx_q;
 
   assign sent = rec_tvalid && rec_tready;
   assign held = wr_count_q - sent_count_q;
@@ -86,7 +88,13 @@ module out_formal
       taken_q      <= '0;
       sent_q       <= 1'b0;
       pending_q    <= 1'b0;
+      done_q       <= 1'b0;
+      done_ctx_q   <= '0;
     end else begin
+      done_q <= llr_out_valid && (llr_out_rec.tag.status == ST_OK);
+      if (llr_out_valid) begin
+        done_ctx_q <= llr_out_rec.tag.ctx;
+      end
       wr_count_q   <= wr_count_q + SEQ_W'(llr_out_valid);
       rd_count_q   <= rd_count_q + SEQ_W'(u_dut.rd_en);
       sent_count_q <= sent_count_q + SEQ_W'(sent);
@@ -205,9 +213,10 @@ module out_formal
       // Returns
       assert (out_vin_credit == sent_q);
       assert (out_regs_sent == sent_q);
-      assert (out_vin_done == (llr_out_valid && (llr_out_rec.tag.status == ST_OK)));
+      // Completion leaves a cycle after the buffer write
+      assert (out_vin_done == done_q);
       if (out_vin_done) begin
-        assert (out_vin_done_ctx == llr_out_rec.tag.ctx);
+        assert (out_vin_done_ctx == done_ctx_q);
       end
       assert (taken_q == (D_OUT_W + 1)'(held) + (D_OUT_W + 1)'(sent_q));
 
