@@ -311,3 +311,8 @@ who had only the requirements and the plan. The findings are listed below.
      - Low
      - The lattice is shed by column, and each modulation code rides to its own stage and to the LLR unit.
      - mixed_mod_2ss_swap, hiqam_4ss_positions
+   * - A8
+     - A hold expiry leaves admission registered, a cycle after the vector is admitted. An expiry admitted in the commit cycle reaches the store after the commit and fails the generation that has just committed, so the new packet's vectors become NOCHAN records.
+     - Medium
+     - The store's state process ignores an expiry that arrives in the cycle after a commit or write error of its context, so the event overrides an expiry admitted in its own cycle, as before.
+     - unit-chan (hold expiry in the commit cycle), formal-chst, store checker

@@ -238,11 +238,13 @@ and the context has no write pending or in WRITE. It stays while such a write
 is in progress, saturates, and returns to zero when the head vector is
 admitted. When ``HOLD_LIMIT`` is nonzero and the count is at least
 ``HOLD_LIMIT``, the vector is admitted as an error record ``HOLD`` and G_v
-becomes the context's failed generation, so later vectors of that generation
-are answered at once by rule 1. A commit of the context clears its failed
-generation. A commit and a hold expiry of one context in the same cycle leave
-no failed generation. A write error and a hold expiry of one context in the
-same cycle leave the write's generation as the failed one.
+becomes the context's failed generation at the end of the cycle after the
+admission, so later vectors of that generation are answered by rule 1 from the
+second cycle after it. A commit of the context clears its failed generation. A
+commit or write error of the context that takes effect in the cycle in which
+the expired vector is admitted, or later, overrides the expiry. A commit then
+leaves no failed generation, and a write error leaves the write's generation
+as the failed one.
 
 A vector is accepted only in a cycle in which it is admitted. ``vec_tready``
 depends on ``vec_tvalid`` and ``vec_tuser`` of the head vector, on the credits
@@ -370,8 +372,9 @@ Offset  Name           Acc  Fields
 ======  =============  ===  ==============================================================
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
-STATUS AND IRQ_ENABLE, registered. An event and a W1C write of the same
-STATUS bit in one cycle leave the bit set. Every counter, CNT_CTX included,
+STATUS AND IRQ_ENABLE, registered. An admission reaches the registers in the
+cycle after the vector is accepted, and is an event of that cycle below. An
+event and a W1C write of the same STATUS bit in one cycle leave the bit set. Every counter, CNT_CTX included,
 takes an event one cycle after the cycle in which it occurs, and a CNT_CLEAR
 write clears the counters one cycle after it takes effect. A counter event and
 CNT_CLEAR in one cycle therefore leave the counter at zero.

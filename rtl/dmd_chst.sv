@@ -76,13 +76,17 @@ module dmd_chst
     logic       [GEN_W-1:0] gen_q;
     logic                   fail_q;
     logic       [GEN_W-1:0] fail_gen_q;
+    logic                   event_q;
     logic                   commit;
     logic                   error;
     logic                   hold_fail;
 
+    // A hold expiry arrives a cycle after its admission. One that follows a
+    // commit or error of its context was admitted in that event's cycle, and
+    // the event takes it over.
     assign commit = chin_commit_valid && (chin_commit_ctx == CTX_W'(c));
     assign error = chin_error_valid && (chin_error_ctx == CTX_W'(c));
-    assign hold_fail = vin_chst_fail_valid && (vin_chst_fail_ctx == CTX_W'(c));
+    assign hold_fail = vin_chst_fail_valid && (vin_chst_fail_ctx == CTX_W'(c)) && !event_q;
     assign complete[c] = qrd_chst_wr_valid && qrd_chst_wr_last
         && (qrd_chst_wr_ctx == CTX_W'(c)) && (state_q == CTX_WRITE) && !commit && !error;
 
@@ -92,7 +96,9 @@ module dmd_chst
         gen_q      <= '0;
         fail_q     <= 1'b0;
         fail_gen_q <= '0;
+        event_q    <= 1'b0;
       end else begin
+        event_q <= commit || error;
         if (commit) begin
           state_q <= CTX_WRITE;
           gen_q   <= chin_commit_gen;

@@ -210,21 +210,32 @@ module dmd_vin
   // A pending write commits as soon as its context has nothing in flight, so
   // from then on a vector of that context is held rather than admitted. The
   // idle flags are registered and carry no admission of the current cycle.
-  assign head_drained           = chin_pending[head_ctx] && idle_q[head_ctx];
-  assign vin_chin_idle          = idle_q;
+  assign head_drained      = chin_pending[head_ctx] && idle_q[head_ctx];
+  assign vin_chin_idle     = idle_q;
 
-  assign vin_regs_inflight      = inflight_q;
+  assign vin_regs_inflight = inflight_q;
 
   // ---------------------------------------------------------------------------
-  // Admission events
+  // Admission events, registered
   // ---------------------------------------------------------------------------
-  assign vin_regs_accept        = admit;
-  assign vin_regs_accept_ctx    = head_ctx;
-  assign vin_regs_accept_status = head_status;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vin_regs_accept     <= 1'b0;
+      vin_chst_fail_valid <= 1'b0;
+    end else begin
+      vin_regs_accept     <= admit;
+      vin_chst_fail_valid <= admit && (head_status == ST_HOLD);
+    end
+  end
 
-  assign vin_chst_fail_valid    = admit && (head_status == ST_HOLD);
-  assign vin_chst_fail_ctx      = head_ctx;
-  assign vin_chst_fail_gen      = head_gen;
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      vin_regs_accept_ctx    <= head_ctx;
+      vin_regs_accept_status <= head_status;
+      vin_chst_fail_ctx      <= head_ctx;
+      vin_chst_fail_gen      <= head_gen;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LLR factor of every context

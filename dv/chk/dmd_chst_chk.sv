@@ -18,6 +18,8 @@ module dmd_chst_chk
     input logic                               chin_error_valid,
     input logic       [ CTX_W-1:0]            chin_error_ctx,
     input logic       [ GEN_W-1:0]            chin_error_gen,
+    input logic                               vin_chst_fail_valid,
+    input logic       [ CTX_W-1:0]            vin_chst_fail_ctx,
     input logic                               vin_chst_rd_en,
     input logic       [ADDR_W-1:0]            vin_chst_rd_addr,
     input ctx_state_e [  NCTX-1:0]            chst_state,
@@ -96,6 +98,18 @@ module dmd_chst_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (chst_state[c] == CTX_DRAIN) |-> chin_pending[c]);
 
+    // A hold expiry admitted in the cycle of a commit or error of its
+    // context arrives a cycle later and leaves the failed generation alone
+    a_expiry_after_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (vin_chst_fail_valid && vin_chst_fail_ctx == CTX_W'(c) && $past(
+        commit[c] || error[c]
+    ) && !commit[c] && !error[c]) |=> (chst_fail_valid[c] == $past(
+        chst_fail_valid[c]
+    ) && chst_fail_gen[c] == $past(
+        chst_fail_gen[c]
+    )));
+
     a_no_commit_at_done :
     assert property (@(posedge clk) disable iff (!rst_n) !(commit[c] && done[c]));
   end
@@ -108,24 +122,26 @@ module dmd_chst_chk
 endmodule
 
 bind dmd_chst dmd_chst_chk u_dmd_chst_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .qrd_chst_wr_valid (qrd_chst_wr_valid),
-    .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
-    .qrd_chst_wr_addr  (qrd_chst_wr_addr),
-    .qrd_chst_wr_last  (qrd_chst_wr_last),
-    .chin_pending      (chin_pending),
-    .chin_commit_valid (chin_commit_valid),
-    .chin_commit_ctx   (chin_commit_ctx),
-    .chin_commit_gen   (chin_commit_gen),
-    .chin_error_valid  (chin_error_valid),
-    .chin_error_ctx    (chin_error_ctx),
-    .chin_error_gen    (chin_error_gen),
-    .vin_chst_rd_en    (vin_chst_rd_en),
-    .vin_chst_rd_addr  (vin_chst_rd_addr),
-    .chst_state        (chst_state),
-    .chst_gen          (chst_gen),
-    .chst_fail_valid   (chst_fail_valid),
-    .chst_fail_gen     (chst_fail_gen),
-    .chst_regs_complete(chst_regs_complete)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .qrd_chst_wr_valid  (qrd_chst_wr_valid),
+    .qrd_chst_wr_ctx    (qrd_chst_wr_ctx),
+    .qrd_chst_wr_addr   (qrd_chst_wr_addr),
+    .qrd_chst_wr_last   (qrd_chst_wr_last),
+    .chin_pending       (chin_pending),
+    .chin_commit_valid  (chin_commit_valid),
+    .chin_commit_ctx    (chin_commit_ctx),
+    .chin_commit_gen    (chin_commit_gen),
+    .chin_error_valid   (chin_error_valid),
+    .chin_error_ctx     (chin_error_ctx),
+    .chin_error_gen     (chin_error_gen),
+    .vin_chst_fail_valid(vin_chst_fail_valid),
+    .vin_chst_fail_ctx  (vin_chst_fail_ctx),
+    .vin_chst_rd_en     (vin_chst_rd_en),
+    .vin_chst_rd_addr   (vin_chst_rd_addr),
+    .chst_state         (chst_state),
+    .chst_gen           (chst_gen),
+    .chst_fail_valid    (chst_fail_valid),
+    .chst_fail_gen      (chst_fail_gen),
+    .chst_regs_complete (chst_regs_complete)
 );

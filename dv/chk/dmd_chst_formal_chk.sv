@@ -87,8 +87,9 @@ module dmd_chst_formal_chk
 
     a_hold_fail :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (hold_fail[c] && !commit[c] && !error[c]) |=>
-        (chst_fail_valid[c] && (chst_fail_gen[c] == $past(
+        (hold_fail[c] && !commit[c] && !error[c] && !$past(
+        commit[c] || error[c]
+    )) |=> (chst_fail_valid[c] && (chst_fail_gen[c] == $past(
         vin_chst_fail_gen
     ))));
 

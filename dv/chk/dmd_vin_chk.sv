@@ -18,6 +18,9 @@ module dmd_vin_chk
     input logic        [      NCTX-1:0]              vin_chin_idle,
     input logic                                      vin_chst_rd_en,
     input logic                                      vin_chst_fail_valid,
+    input logic        [     CTX_W-1:0]              vin_chst_fail_ctx,
+    input logic                                      admit,
+    input rec_status_e                               head_status,
     input logic                                      vin_regs_accept,
     input logic        [     CTX_W-1:0]              vin_regs_accept_ctx,
     input rec_status_e                               vin_regs_accept_status,
@@ -40,34 +43,42 @@ module dmd_vin_chk
     rec_status_e       status;
   } adm_t;
 
-  adm_t                               adm_now;
-  adm_t      [ HIST-1:0]              adm_hist_q;
-  logic      [D_OUT_W:0]              outstanding_q;
-  logic      [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
-  logic      [ NCTX-1:0]              idle_model;
-  logic                               handshake;
+  adm_t                                 adm_now;
+  adm_t        [ HIST-1:0]              adm_hist_q;
+  logic        [D_OUT_W:0]              outstanding_q;
+  logic        [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
+  logic        [ NCTX-1:0]              idle_model;
+  logic                                 handshake;
 
-  logic                               accept_ok;
+  logic                                 accept_ok;
+  logic                                 adm_valid;
+  logic        [CTX_W-1:0]              adm_ctx;
+  rec_status_e                          adm_status;
 
   // Mode of the admitted context in the admission cycle and the cycle before
-  ctx_mode_t [ NCTX-1:0]              mode_prev_q;
-  logic                               adm_ok_q;
-  logic      [CTX_W-1:0]              adm_ctx_q;
-  ctx_mode_t                          adm_mode_q;
-  ctx_mode_t                          adm_mode_prev_q;
+  ctx_mode_t   [ NCTX-1:0]              mode_prev_q;
+  logic                                 adm_ok_q;
+  logic        [CTX_W-1:0]              adm_ctx_q;
+  ctx_mode_t                            adm_mode_q;
+  ctx_mode_t                            adm_mode_prev_q;
 
   assign handshake = vec_tvalid && vec_tready;
 
+  // Admission in its own cycle, inside the unit
+  assign adm_valid  = admit;
+  assign adm_ctx    = vec_tuser[CTX_W-1:0];
+  assign adm_status = head_status;
+
   // Only vectors admitted OK count as in flight
-  assign accept_ok = vin_regs_accept && (vin_regs_accept_status == ST_OK);
+  assign accept_ok  = adm_valid && (adm_status == ST_OK);
 
   always_comb begin
-    adm_now.valid    = vin_regs_accept;
+    adm_now.valid    = adm_valid;
     adm_now.two_slot = slot_busy_q;
-    adm_now.ctx      = vin_regs_accept_ctx;
+    adm_now.ctx      = adm_ctx;
     adm_now.tone     = vec_tuser[CTX_W+:TONE_W];
     adm_now.gen      = vec_tuser[CTX_W+TONE_W+:GEN_W];
-    adm_now.status   = vin_regs_accept_status;
+    adm_now.status   = adm_status;
   end
 
   // ---------------------------------------------------------------------------
@@ -82,11 +93,10 @@ module dmd_vin_chk
       adm_hist_q <= {adm_hist_q[HIST-2:0], adm_now};
       // the two-slot flag of an admission is seen one cycle later
       adm_hist_q[1].two_slot <= slot_busy_q;
-      outstanding_q <= outstanding_q + (D_OUT_W + 1)'(vin_regs_accept) -
-          (D_OUT_W + 1)'(out_vin_credit);
+      outstanding_q <= outstanding_q + (D_OUT_W + 1)'(adm_valid) - (D_OUT_W + 1)'(out_vin_credit);
       for (int c = 0; c < NCTX; c++) begin
         inflight_model_q[c] <= inflight_model_q[c] +
-            D_OUT_W'(accept_ok && (vin_regs_accept_ctx == CTX_W'(c))) -
+            D_OUT_W'(accept_ok && (adm_ctx == CTX_W'(c))) -
             D_OUT_W'(out_vin_done && (out_vin_done_ctx == CTX_W'(c)));
       end
     end
@@ -101,9 +111,9 @@ module dmd_vin_chk
   always_ff @(posedge clk) begin
     mode_prev_q     <= regs_mode_active;
     adm_ok_q        <= rst_n && accept_ok;
-    adm_ctx_q       <= vin_regs_accept_ctx;
-    adm_mode_q      <= regs_mode_active[vin_regs_accept_ctx];
-    adm_mode_prev_q <= mode_prev_q[vin_regs_accept_ctx];
+    adm_ctx_q       <= adm_ctx;
+    adm_mode_q      <= regs_mode_active[adm_ctx];
+    adm_mode_prev_q <= mode_prev_q[adm_ctx];
   end
 
   // ---------------------------------------------------------------------------
@@ -113,18 +123,32 @@ module dmd_vin_chk
   assert property (@(posedge clk) !rst_n |-> !vec_tready);
 
   a_accept_is_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_accept == handshake);
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid == handshake);
 
   a_second_slot_gap :
   assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q |-> !vec_tready);
 
-  a_hold_fail_only_on_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      vin_chst_fail_valid |-> (vin_regs_accept && (vin_regs_accept_status == ST_HOLD)));
+  // The admission events leave the unit registered, one cycle later
+  a_accept_event :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_accept == $past(adm_valid));
 
-  a_hold_reported :
+  a_accept_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      adm_valid
+  ) |-> ((vin_regs_accept_ctx == $past(
+      adm_ctx
+  )) && (vin_regs_accept_status == $past(
+      adm_status
+  ))));
+
+  a_hold_fail_event :
+  assert property (@(posedge clk) disable iff (!rst_n) vin_chst_fail_valid == $past(
+      adm_valid && (adm_status == ST_HOLD)
+  ));
+
+  a_hold_fail_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (vin_regs_accept && (vin_regs_accept_status == ST_HOLD)) |-> vin_chst_fail_valid);
+      vin_chst_fail_valid |-> (vin_chst_fail_ctx == vin_regs_accept_ctx));
 
   // ---------------------------------------------------------------------------
   // Credits
@@ -137,7 +161,7 @@ module dmd_vin_chk
       ((D_OUT_W + 1)'(credit_q) + outstanding_q) == (D_OUT_W + 1)'(D_OUT));
 
   a_admit_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) vin_regs_accept |-> (credit_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> (credit_q != '0));
 
   // ---------------------------------------------------------------------------
   // In-flight counts
@@ -156,7 +180,7 @@ module dmd_vin_chk
   // no vector of that context is admitted OK then
   a_no_admission_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept_ok |-> !(chin_pending[vin_regs_accept_ctx] && vin_chin_idle[vin_regs_accept_ctx]));
+      accept_ok |-> !(chin_pending[adm_ctx] && vin_chin_idle[adm_ctx]));
 
   // ---------------------------------------------------------------------------
   // Slots leave LAT_VIN cycles after admission
@@ -206,6 +230,9 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_chin_idle         (vin_chin_idle),
     .vin_chst_rd_en        (vin_chst_rd_en),
     .vin_chst_fail_valid   (vin_chst_fail_valid),
+    .vin_chst_fail_ctx     (vin_chst_fail_ctx),
+    .admit                 (admit),
+    .head_status           (head_status),
     .vin_regs_accept       (vin_regs_accept),
     .vin_regs_accept_ctx   (vin_regs_accept_ctx),
     .vin_regs_accept_status(vin_regs_accept_status),

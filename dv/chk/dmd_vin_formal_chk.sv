@@ -22,7 +22,7 @@ module dmd_vin_formal_chk
     input logic                                      vin_chst_fail_valid,
     input logic        [     CTX_W-1:0]              vin_chst_fail_ctx,
     input logic        [     GEN_W-1:0]              vin_chst_fail_gen,
-    input rec_status_e                               vin_regs_accept_status,
+    input rec_status_e                               head_status,
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta
 );
@@ -114,7 +114,7 @@ module dmd_vin_formal_chk
   // ---------------------------------------------------------------------------
   a_rule_nochan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule1) |-> (vin_regs_accept_status == ST_NOCHAN));
+      (accept && rule1) |-> (head_status == ST_NOCHAN));
 
   a_rule_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,24 +122,29 @@ module dmd_vin_formal_chk
 
   a_rule_hold_expiry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule_held) |-> (expired && (vin_regs_accept_status == ST_HOLD)));
+      (accept && rule_held) |-> (expired && (head_status == ST_HOLD)));
 
   a_rule_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule3 && !rule_held) |-> (vin_regs_accept_status == (in_range ? ST_OK : ST_RANGE)));
+      (accept && rule3 && !rule_held) |-> (head_status == (in_range ? ST_OK : ST_RANGE)));
 
   a_rule_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule6) |-> (vin_regs_accept_status == ST_STALE));
+      (accept && rule6) |-> (head_status == ST_STALE));
 
   a_ready_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       (vec_tvalid && (credit_q != '0) && !second_due_q && !(rule_held && !expired)) |->
       vec_tready);
 
+  // The expiry leaves registered, naming the head admitted a cycle earlier
   a_fail_names_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vin_chst_fail_valid |-> ((vin_chst_fail_ctx == ctx) && (vin_chst_fail_gen == gen)));
+      vin_chst_fail_valid |-> ((vin_chst_fail_ctx == $past(
+      ctx
+  )) && (vin_chst_fail_gen == $past(
+      gen
+  ))));
 
   // ---------------------------------------------------------------------------
   // Credits and in-flight counts
@@ -184,24 +189,24 @@ module dmd_vin_formal_chk
 endmodule
 
 bind dmd_vin dmd_vin_formal_chk u_dmd_vin_formal_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .vec_tvalid            (vec_tvalid),
-    .vec_tready            (vec_tready),
-    .vec_tlast             (vec_tlast),
-    .vec_tuser             (vec_tuser),
-    .regs_mode_active      (regs_mode_active),
-    .regs_hold_limit       (regs_hold_limit),
-    .chst_state            (chst_state),
-    .chst_gen              (chst_gen),
-    .chst_fail_valid       (chst_fail_valid),
-    .chst_fail_gen         (chst_fail_gen),
-    .chin_pending          (chin_pending),
-    .out_vin_credit        (out_vin_credit),
-    .vin_chst_fail_valid   (vin_chst_fail_valid),
-    .vin_chst_fail_ctx     (vin_chst_fail_ctx),
-    .vin_chst_fail_gen     (vin_chst_fail_gen),
-    .vin_regs_accept_status(vin_regs_accept_status),
-    .vin_regs_inflight     (vin_regs_inflight),
-    .vin_rot_meta          (vin_rot_meta)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .vec_tvalid         (vec_tvalid),
+    .vec_tready         (vec_tready),
+    .vec_tlast          (vec_tlast),
+    .vec_tuser          (vec_tuser),
+    .regs_mode_active   (regs_mode_active),
+    .regs_hold_limit    (regs_hold_limit),
+    .chst_state         (chst_state),
+    .chst_gen           (chst_gen),
+    .chst_fail_valid    (chst_fail_valid),
+    .chst_fail_gen      (chst_fail_gen),
+    .chin_pending       (chin_pending),
+    .out_vin_credit     (out_vin_credit),
+    .vin_chst_fail_valid(vin_chst_fail_valid),
+    .vin_chst_fail_ctx  (vin_chst_fail_ctx),
+    .vin_chst_fail_gen  (vin_chst_fail_gen),
+    .head_status        (head_status),
+    .vin_regs_inflight  (vin_regs_inflight),
+    .vin_rot_meta       (vin_rot_meta)
 );

@@ -179,6 +179,7 @@ module chst_formal
   // ---------------------------------------------------------------------------
   ctx_state_e [NCTX-1:0]            ref_state_q;
   ctx_state_e [NCTX-1:0]            ref_view;
+  logic       [NCTX-1:0]            event_prev_q;
   logic       [NCTX-1:0][GEN_W-1:0] ref_gen_q;
   logic       [NCTX-1:0]            ref_fail_q;
   logic       [NCTX-1:0][GEN_W-1:0] ref_fail_gen_q;
@@ -189,7 +190,9 @@ module chst_formal
       ref_gen_q      <= '0;
       ref_fail_q     <= '0;
       ref_fail_gen_q <= '0;
+      event_prev_q   <= '0;
     end else begin
+      event_prev_q <= commit | error;
       for (int c = 0; c < NCTX; c++) begin
         // Commit ahead of error ahead of completion
         if (commit[c]) begin
@@ -208,7 +211,9 @@ module chst_formal
         end else if (error[c]) begin
           ref_fail_q[c]     <= 1'b1;
           ref_fail_gen_q[c] <= chin_error_gen;
-        end else if (hold_fail[c]) begin
+        end else if (hold_fail[c] && !event_prev_q[c]) begin
+          // an expiry that follows an event of its context was admitted in
+          // the event's cycle, and the event takes it over
           ref_fail_q[c]     <= 1'b1;
           ref_fail_gen_q[c] <= vin_chst_fail_gen;
         end
@@ -233,6 +238,8 @@ module chst_formal
   // ---------------------------------------------------------------------------
   logic       [ NCTX-1:0]            commit_q;
   logic       [ NCTX-1:0]            error_q;
+  logic       [ NCTX-1:0]            commit_q2;
+  logic       [ NCTX-1:0]            error_q2;
   logic       [ NCTX-1:0]            hold_fail_q;
   logic       [ NCTX-1:0]            completion_q;
   logic       [ NCTX-1:0]            last_store_q;
@@ -248,6 +255,8 @@ module chst_formal
     if (!rst_n) begin
       commit_q     <= '0;
       error_q      <= '0;
+      commit_q2    <= '0;
+      error_q2     <= '0;
       hold_fail_q  <= '0;
       completion_q <= '0;
       last_store_q <= '0;
@@ -261,6 +270,8 @@ module chst_formal
     end else begin
       commit_q     <= commit;
       error_q      <= error;
+      commit_q2    <= commit_q;
+      error_q2     <= error_q;
       hold_fail_q  <= hold_fail;
       last_store_q <= last_store & ~commit & ~error;
       dead_store_q <= store & dead_q;
@@ -324,7 +335,7 @@ module chst_formal
         if (commit_q[c]) begin
           assert (!chst_fail_valid[c]);
         end
-        if (hold_fail_q[c] && !commit_q[c] && !error_q[c]) begin
+        if (hold_fail_q[c] && !commit_q[c] && !error_q[c] && !commit_q2[c] && !error_q2[c]) begin
           assert (chst_fail_valid[c] && chst_fail_gen[c] == hold_gen_q);
         end
       end
@@ -375,6 +386,7 @@ module chst_formal
       cover (dead_store_q[2] && chst_state[2] == CTX_EMPTY);
       cover (commit_q[3] && error_q[3]);
       cover (commit_q[0] && hold_fail_q[0]);
+      cover (commit_q2[1] && hold_fail_q[1] && !commit_q[1]);
     end
   end
 

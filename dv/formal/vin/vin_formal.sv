@@ -235,31 +235,57 @@ module vin_formal
     meta_q <= vin_rot_meta;
   end
 
+  // Admission as the registered events report it
+  logic                    acc_q;
+  logic        [CTX_W-1:0] acc_ctx_q;
+  logic        [GEN_W-1:0] acc_gen_q;
+  rec_status_e             acc_status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= 1'b0;
+    end else begin
+      acc_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      acc_ctx_q    <= ctx;
+      acc_gen_q    <= gen;
+      acc_status_q <= expect_status;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
-      // Accept only on the handshake, reported with the table's status
-      assert (vin_regs_accept == accept);
+      // Accept only on the handshake, reported a cycle later with the
+      // table's status
+      if (accept) begin
+        assert (u_dut.head_status == expect_status);
+      end
+      assert (vin_regs_accept == acc_q);
       if (vin_regs_accept) begin
-        assert (vin_regs_accept_ctx == ctx);
-        assert (vin_regs_accept_status == expect_status);
+        assert (vin_regs_accept_ctx == acc_ctx_q);
+        assert (vin_regs_accept_status == acc_status_q);
       end
 
       // Table rules, first match wins
       if (accept && rule1) begin
-        assert (vin_regs_accept_status == ST_NOCHAN);
+        assert (u_dut.head_status == ST_NOCHAN);
       end
       if (accept && rule3 && !rule_held) begin
-        assert (vin_regs_accept_status == ST_OK || vin_regs_accept_status == ST_RANGE);
+        assert (u_dut.head_status == ST_OK || u_dut.head_status == ST_RANGE);
       end
       if (accept && rule6) begin
-        assert (vin_regs_accept_status == ST_STALE);
+        assert (u_dut.head_status == ST_STALE);
       end
       if (accept && rule_held) begin
         assert (expired);
-        assert (vin_regs_accept_status == ST_HOLD);
+        assert (u_dut.head_status == ST_HOLD);
       end
       if (vec_tvalid && rule_held && !expired) begin
         assert (!vec_tready);
@@ -272,10 +298,10 @@ module vin_formal
       end
 
       // Hold expiry fails the vector's generation
-      assert (vin_chst_fail_valid == (accept && (expect_status == ST_HOLD)));
+      assert (vin_chst_fail_valid == (acc_q && (acc_status_q == ST_HOLD)));
       if (vin_chst_fail_valid) begin
-        assert (vin_chst_fail_ctx == ctx);
-        assert (vin_chst_fail_gen == gen);
+        assert (vin_chst_fail_ctx == acc_ctx_q);
+        assert (vin_chst_fail_gen == acc_gen_q);
       end
 
       // Credits stay between zero and D_OUT

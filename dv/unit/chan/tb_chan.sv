@@ -393,6 +393,9 @@ module tb_chan;
   bit m_last_valid[NCTX];
   logic [1:0] m_last_gen[NCTX];
 
+  // Contexts hit by a commit or error in the previous cycle
+  bit m_hit_prev[NCTX];
+
   // Counter events and clear, registered one cycle
   bit [NCNT-1:0] m_cnt_event_q;
   int m_cnt_add_q[NCNT];
@@ -458,6 +461,7 @@ module tb_chan;
       m_cnt_ctx[c]         = '0;
       m_last_valid[c]      = 0;
       m_last_gen[c]        = '0;
+      m_hit_prev[c]        = 0;
       m_cnt_ctx_event_q[c] = 0;
     end
     for (int n = 0; n < NCNT; n++) begin
@@ -890,11 +894,12 @@ module tb_chan;
       // Hold expiry
       if (vin_chst_fail_valid) begin
         wc = int'(vin_chst_fail_ctx);
-        if (!commit_ctx_hit[wc] && !error_ctx_hit[wc]) begin
+        if (!commit_ctx_hit[wc] && !error_ctx_hit[wc] && !m_hit_prev[wc]) begin
           m_fail[wc] = 1;
           m_fail_gen[wc] = vin_chst_fail_gen;
         end
       end
+      for (int c = 0; c < NCTX; c++) m_hit_prev[c] = commit_ctx_hit[c] || error_ctx_hit[c];
 
       // Vector path events
       if (vin_regs_accept) begin
@@ -1831,18 +1836,20 @@ module tb_chan;
     vin_chst_fail_valid = 1'b0;
     expect_state(0, CTX_READY, 1, 1, 2, "after hold expiry");
 
-    // Hold expiry and commit in one cycle leave no failed generation
+    // A hold expiry admitted in the commit cycle reaches the store a cycle
+    // later and leaves no failed generation
     vin_chin_idle[0] = 1'b0;
     push_write(0, 2, WLEN, 111);
     wait_pending();
     cycles(4);
-    vin_chin_idle[0]    = 1'b1;
+    vin_chin_idle[0] = 1'b1;
+    @(negedge clk);
     vin_chst_fail_valid = 1'b1;
     vin_chst_fail_ctx   = 2'd0;
     vin_chst_fail_gen   = 2'd3;
     @(negedge clk);
     vin_chst_fail_valid = 1'b0;
-    chk(last_commit_cyc == cyc, "commit not in the expiry cycle");
+    chk(last_commit_cyc == cyc - 1, "commit not in the expiry's admission cycle");
     wait_quiet();
     expect_state(0, CTX_READY, 2, 0, 0, "commit with hold expiry");
   endtask

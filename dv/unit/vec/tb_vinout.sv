@@ -347,6 +347,14 @@ module tb_vinout;
       #(SAMPLE);
       held++;
     end
+    expect_q.push_back(v);
+    y_q.push_back(vec_tdata);
+    accept_cycle = cycle;
+    send_count++;
+    // The admission events are registered and show in the next cycle
+    @(negedge clk);
+    vec_tvalid = 1'b0;
+    #(SAMPLE);
     if (!accept || (accept_status != expected) || (accept_ctx != v.ctx)) begin
       $display("  vector ctx %0d tone %0d gen %0d: status %0d, expected %0d", ctx, tone, g,
                accept_status, expected);
@@ -358,12 +366,6 @@ module tb_vinout;
     if (hold_fail_valid && ((hold_fail_ctx != v.ctx) || (hold_fail_gen != v.gen))) begin
       fail("hold expiry names the wrong context or generation");
     end
-    expect_q.push_back(v);
-    y_q.push_back(vec_tdata);
-    accept_cycle = cycle;
-    send_count++;
-    @(negedge clk);
-    vec_tvalid = 1'b0;
   endtask
 
   task automatic send_expect(input int ctx, input int tone, input int g, input logic last,
