@@ -316,3 +316,8 @@ who had only the requirements and the plan. The findings are listed below.
      - Medium
      - The store's state process ignores an expiry that arrives in the cycle after a commit or write error of its context, so the event overrides an expiry admitted in its own cycle, as before.
      - unit-chan (hold expiry in the commit cycle), formal-chst, store checker
+   * - A9
+     - With the channel input's commit registered, the decision and the copy fall in different cycles. An APB write of the shadow or ARM that takes effect at the end of the decision cycle (for example an ARM for the committing generation) is then checked against the old generation and accepted, while the channel input has already chosen and checked the old mode. The commit copies a mode that was never checked, or drops the accepted ARM without a copy. A stream error that takes effect in the cycle after a new write's first beat likewise leaves the other context's state and ARM unsettled for the check.
+     - High
+     - The mode check is registered and the decision uses it. The register block flags every cycle at whose end a write takes effect (cycle 2 of a write, the N0 result), and no decision is made when that cycle is the decision cycle or the check cycle before it, or when an earlier event is on the channel input's outputs in the check cycle. The pending flag stays up through the commit cycle, so admission holds the context until it is in WRITE.
+     - unit-chan (cycle-exact model, APB write in the decision and commit cycles), arm_commit_race, vec_in_commit_cycle, formal-chan, register checker (shadow and ARM change only in flagged cycles)

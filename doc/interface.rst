@@ -127,25 +127,40 @@ beats of a write carrying the same context and generation. The write is
 complete on the beat that ends tone LENGTH - 1 and carries ``tlast``.
 
 The write's first beat is registered and raises the context's pending flag.
-The channel stream then stalls until the write commits. The commit happens in
-the first cycle in which all of the following hold:
+The channel stream then stalls while the write is pending. The write's mode is
+checked (section 7.4) in every pending cycle, and the commit is decided in the
+first cycle D in which all of the following hold:
 
-* the pending flag was set in an earlier cycle,
-* the context has no vector in flight at the start of the cycle,
-* no tone of an earlier write of the same context is still in the QR unit.
+* the pending flag was already set in cycle D - 1,
+* the context has no vector in flight at the start of cycle D,
+* no tone of an earlier write of the same context is still in the QR unit,
+* in neither D - 1 nor D does an APB write take effect, that is neither is
+  cycle 2 of a write access (any write, refused or not) or cycle 39 of an N0
+  write at 16 or above,
+* no commit or error of an earlier write takes effect in cycle D - 1.
 
-The pending flag is set at the edge that accepts the first beat, so a commit
-that waits for nothing falls in the cycle right after the beat's handshake
-cycle. From the cycle in which the pending flag is set and the context has no
-vector in flight, vector ingress holds the context's vectors (section 5.2,
-rule 3), so no vector of the context is admitted in the commit cycle.
+The decision uses the mode check of cycle D - 1. The commit takes effect in
+the next cycle, C = D + 1, which is called the commit cycle. The rule above
+keeps the shadow, ARM and active modes unchanged from cycle D - 1 to the
+commit cycle, so the mode checked is the mode committed. The pending flag is
+set at the edge that accepts the first beat, so a commit that waits for
+nothing falls three cycles after the beat's handshake cycle. The channel
+stream resumes in the commit cycle.
 
-At the commit the context's mode is checked (section 7.4) and, if ARM is set
-with the write's generation, the shadow mode is copied to the active mode. The
-context enters WRITE and its generation becomes the write's generation. Tones
-then stream at one tone per four cycles at most. In the default build this is
-one beat per cycle, with no bubble between tones or between writes apart from
-the commit.
+The pending flag stays set up to and including the commit cycle. From the
+cycle in which the pending flag is set and the context has no vector in
+flight, vector ingress holds the context's vectors (section 5.2, rule 3), so
+no vector of the context is admitted in the decision cycle or the commit
+cycle. The first vector that sees the context in WRITE with the write's
+generation is one at the head of the stream in the cycle after the commit
+cycle.
+
+In the commit cycle, if ARM is set with the write's generation, the shadow
+mode is copied to the active mode. The context enters WRITE and its
+generation becomes the write's generation. Tones then stream at one tone per
+four cycles at most. In the default build this is one beat per cycle, with no
+bubble between tones or between writes apart from the two or more cycles
+before each commit.
 
 Each tone is written into the store 69 + 38 NSS_MAX + w cycles after it enters
 the QR unit, where w (0 to 3) aligns it to the unit's four-cycle frame (221 + w
@@ -165,9 +180,14 @@ Code   State  Meaning
 3      WRITE  Committed, tones of generation G_c still to be stored
 =====  =====  ===============================================================
 
+DRAIN is shown from the cycle after the pending flag is set up to and
+including the commit cycle, or the cycle in which the write fails.
+
 The cases below end a write as an error. The context becomes EMPTY, its failed
 generation becomes the write's generation, ``STATUS.CHAN`` or ``STATUS.MODE``
-is set and the matching counter counts.
+is set and the matching counter counts. An error found at a beat takes effect
+in the cycle after the beat's handshake, and an error found at the commit
+takes effect in the commit cycle.
 
 * The first beat of a write is not beat 0 of tone 0. The write fails without
   a commit.
@@ -373,8 +393,10 @@ Offset  Name           Acc  Fields
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
 STATUS AND IRQ_ENABLE, registered. An admission reaches the registers in the
-cycle after the vector is accepted, and is an event of that cycle below. An
-event and a W1C write of the same STATUS bit in one cycle leave the bit set. Every counter, CNT_CTX included,
+cycle after the vector is accepted, and is an event of that cycle below. A
+channel write error is an event of the cycle in which it takes effect (section
+5.1). An event and a W1C write of the same STATUS bit in one cycle leave the
+bit set. Every counter, CNT_CTX included,
 takes an event one cycle after the cycle in which it occurs, and a CNT_CLEAR
 write clears the counters one cycle after it takes effect. A counter event and
 CNT_CLEAR in one cycle therefore leave the counter at zero.
@@ -413,13 +435,15 @@ A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
 derived, then writes N0 and its derived terms to the shadow at the edge that
 ends cycle 39 of the access. A value below 16 completes in cycle 3 with
 ``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 39 or earlier
-copies the old shadow.
+copies the old shadow, and one in cycle 42 or later the new shadow. No commit
+falls in cycles 40 and 41 (section 5.1).
 
 The host writes the shadow fields and writes ARM last, with ARM_GEN set to the
 generation of the channel write that is to take the mode. At the commit of a
 write of that generation the shadow is copied to the active mode and ARM
 clears. An APB write in the cycle of a commit lands after the copy, so it
-changes only the shadow.
+changes only the shadow. A write in the cycle before the commit cycle defers
+the commit (section 5.1), so every earlier write lands before the copy.
 
 Each context keeps the generation G_w of its last channel write that either
 committed or failed with a write error (section 5.1, including a mode refused

@@ -94,9 +94,11 @@ malformed_writes           Each malformed channel write with traffic after it
 arm_gen_mismatch           An armed mode is not taken by a commit of another generation
 arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
 arm_commit_race            ARM for the committing generation in the commit cycle (refused)
-                           and one cycle earlier (taken), ARM for the next one in that cycle
-vec_in_commit_cycle        Old-generation vector in the first beat's handshake cycle (taken)
-                           and in the commit cycle of a drained context (held, then stale)
+                           and one cycle earlier, in the decision cycle (commit deferred,
+                           ARM taken), ARM for the next one in the commit cycle
+vec_in_commit_cycle        Old-generation vector in the first beat's handshake cycle (taken),
+                           in the cycle after it and in the commit cycle of a drained context
+                           (held, then stale)
 apb_errors                 Reset values, PSLVERR cases, N0 below the floor
 reset_mid_traffic          Reset between two phases of traffic, reset values read back
 hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
@@ -115,10 +117,12 @@ Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
 latency and except arm_commit_race and vec_in_commit_cycle. These place an APB
 access or a vector and a first channel beat in chosen cycles. In
-arm_commit_race the beat's handshake cycle is the first access cycle of the
-ARM write, so the commit, in the cycle after the handshake, falls in the
-write's second access cycle. In vec_in_commit_cycle the vector is offered in
-the handshake cycle or in the commit cycle. The expected records and responses
+arm_commit_race the beat's handshake cycle is two cycles before the first
+access cycle of the ARM write, so the commit, three cycles after the
+handshake, falls in the write's second access cycle. Its second write moves
+the ARM one cycle earlier, into the decision cycle, which defers the commit.
+In vec_in_commit_cycle the vector is offered in the handshake cycle, in the
+cycle after it or in the commit cycle. The expected records and responses
 follow from that alignment, which the model is given as an order of the two
 operations. The reset cases assert reset in mid-traffic and check an access in
 the first cycle after reset ends. The case reset_mid_traffic also runs from

@@ -20,6 +20,7 @@ module dmd_chin
     input ctx_mode_t  [NCTX-1:0]            regs_mode_shadow,
     input logic       [NCTX-1:0]            regs_arm,
     input logic       [NCTX-1:0][GEN_W-1:0] regs_arm_gen,
+    input logic                             regs_chin_busy,
     input ctx_state_e [NCTX-1:0]            chst_state,
     input logic       [NCTX-1:0]            vin_chin_idle,
 
@@ -95,7 +96,8 @@ module dmd_chin
 
   // Tone assembly, doubling as the issue register
   logic                                asm_full_q;
-  logic      [ TONE_W-1:0]             asm_tone_q;
+  logic      [ ADDR_W-1:0]             asm_addr_q;
+  logic                                asm_last_q;
   cpx16_t    [NSS_MAX-1:0][   NRX-1:0] asm_h_q;
 
   // ---------------------------------------------------------------------------
@@ -103,73 +105,125 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // Only the framing and QR fields of the selected mode are used here
   /* verilator lint_off UNUSEDSIGNAL */
+  ctx_mode_t [   NCTX-1:0]             cand_mode;
   ctx_mode_t                           sel_mode;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                sel_take_shadow;
+  logic      [   NCTX-1:0][   LEN_W:0] active_end;
+  logic      [   NCTX-1:0]             cand_ok;
   logic                                mode_ok;
-  logic      [    LEN_W:0]             sel_end;
-  logic      [   NCTX-1:0]             overlap;
-
-  assign sel_take_shadow = regs_arm[wr_ctx_q] && (regs_arm_gen[wr_ctx_q] == wr_gen_q);
-  assign sel_mode = sel_take_shadow ? regs_mode_shadow[wr_ctx_q] : regs_mode_active[wr_ctx_q];
-  assign sel_end = {1'b0, sel_mode.length} + (LEN_W + 1)'(sel_mode.base);
 
   for (genvar c = 0; c < NCTX; c++) begin : g_overlap
     logic [LEN_W:0] other_end;
     assign other_end = {1'b0, regs_mode_active[c].length} + (LEN_W + 1)'(regs_mode_active[c].base);
-    assign overlap[c] = (wr_ctx_q != CTX_W'(c)) && (chst_state[c] != CTX_EMPTY)
-        && ((LEN_W + 1)'(sel_mode.base) < other_end)
-        && ((LEN_W + 1)'(regs_mode_active[c].base) < sel_end);
+    assign active_end[c] = other_end;
   end
 
-  always_comb begin
-    mode_ok = 1'b1;
-    if (sel_mode.nss == '0 || sel_mode.nss > NSS_W'(NSS_MAX)) begin
-      mode_ok = 1'b0;
-    end
-    for (int n = 0; n < 4; n++) begin
-      if (NSS_W'(n) < sel_mode.nss && sel_mode.mods[n] > MOD_MAX) begin
-        mode_ok = 1'b0;
+  // Both candidates of every context are checked, and the ARM match and the
+  // write's context select the result, so neither drives the checks
+  for (genvar x = 0; x < NCTX; x++) begin : g_check
+    logic            take_shadow;
+    logic      [1:0] pair_ok;
+    ctx_mode_t [1:0] pair_mode;
+
+    assign take_shadow  = regs_arm[x] && (regs_arm_gen[x] == wr_gen_q);
+    assign pair_mode[0] = regs_mode_active[x];
+    assign pair_mode[1] = regs_mode_shadow[x];
+    assign cand_mode[x] = take_shadow ? regs_mode_shadow[x] : regs_mode_active[x];
+    assign cand_ok[x]   = pair_ok[take_shadow];
+
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      logic [ LEN_W:0] pair_end;
+      logic [NCTX-1:0] overlap;
+
+      assign pair_end = {1'b0, pair_mode[p].length} + (LEN_W + 1)'(pair_mode[p].base);
+
+      for (genvar c = 0; c < NCTX; c++) begin : g_other
+        if (c == x) begin : g_self
+          assign overlap[c] = 1'b0;
+        end else begin : g_ctx
+          assign overlap[c] = (chst_state[c] != CTX_EMPTY)
+              && ((LEN_W + 1)'(pair_mode[p].base) < active_end[c])
+              && ((LEN_W + 1)'(regs_mode_active[c].base) < pair_end);
+        end
+      end
+
+      always_comb begin
+        pair_ok[p] = 1'b1;
+        if (pair_mode[p].nss == '0 || pair_mode[p].nss > NSS_W'(NSS_MAX)) begin
+          pair_ok[p] = 1'b0;
+        end
+        for (int n = 0; n < 4; n++) begin
+          if (NSS_W'(n) < pair_mode[p].nss && pair_mode[p].mods[n] > MOD_MAX) begin
+            pair_ok[p] = 1'b0;
+          end
+        end
+        if (pair_mode[p].k == '0 || pair_mode[p].k > K_W'(K_MAX)) begin
+          pair_ok[p] = 1'b0;
+        end
+        if (pair_mode[p].m > {pair_mode[p].nss, 1'b0}) begin
+          pair_ok[p] = 1'b0;
+        end
+        if (pair_mode[p].length == '0 || pair_end > TONES_LIMIT) begin
+          pair_ok[p] = 1'b0;
+        end
+        if (|overlap) begin
+          pair_ok[p] = 1'b0;
+        end
       end
     end
-    if (sel_mode.k == '0 || sel_mode.k > K_W'(K_MAX)) begin
-      mode_ok = 1'b0;
-    end
-    if (sel_mode.m > {sel_mode.nss, 1'b0}) begin
-      mode_ok = 1'b0;
-    end
-    if (sel_mode.length == '0 || sel_end > TONES_LIMIT) begin
-      mode_ok = 1'b0;
-    end
-    if (|overlap) begin
-      mode_ok = 1'b0;
-    end
   end
+
+  assign sel_mode = cand_mode[wr_ctx_q];
+  assign mode_ok  = cand_ok[wr_ctx_q];
 
   // ---------------------------------------------------------------------------
   // Commit decision
   // ---------------------------------------------------------------------------
   logic fire;
+  logic check_valid_q;
+  logic mode_ok_q;
+  logic first_done_q;
+  logic first_bad_q;
   logic commit_ready;
-  logic first_bad;
   logic first_done;
   logic commit;
   logic pend_err_chan;
   logic pend_err_mode;
   logic fail_err;
-
-  assign commit_ready = (state_q == WR_PEND) && vin_chin_idle[wr_ctx_q] && (qcnt_q[wr_ctx_q] == '0);
+  logic event_out;
 
   // The first beat ends the write only in a one-stream build with LENGTH 1
   assign first_done = (NSS_MAX == 1) && (sel_mode.length == LEN_W'(1));
-  assign first_bad = (first_last_q != first_done);
+
+  // The mode is checked a cycle ahead of the decision, and the commit reaches
+  // the registers a cycle after it. The check is good only if no register
+  // write takes effect and no earlier event lands in either of those cycles,
+  // so the mode checked is the mode copied.
+  assign event_out  = chin_commit_valid || chin_error_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      mode_ok_q     <= 1'b0;
+      first_done_q  <= 1'b0;
+      first_bad_q   <= 1'b0;
+    end else begin
+      check_valid_q <= (state_q == WR_PEND) && !regs_chin_busy && !event_out;
+      mode_ok_q     <= mode_ok;
+      first_done_q  <= first_done;
+      first_bad_q   <= (first_last_q != first_done);
+    end
+  end
+
+  assign commit_ready = (state_q == WR_PEND) && check_valid_q && vin_chin_idle[wr_ctx_q] &&
+      (qcnt_q[wr_ctx_q] == '0) && !regs_chin_busy;
 
   // A first beat that is not tone 0 fails without a commit. A first beat
   // with the wrong tlast fails in the cycle after its commit, as any later
   // beat would.
   assign pend_err_chan = commit_ready && (first_tone_q != '0);
-  assign pend_err_mode = commit_ready && (first_tone_q == '0) && !mode_ok;
-  assign commit = commit_ready && (first_tone_q == '0) && mode_ok;
+  assign pend_err_mode = commit_ready && (first_tone_q == '0) && !mode_ok_q;
+  assign commit = commit_ready && (first_tone_q == '0) && mode_ok_q;
   assign fail_err = (state_q == WR_FAIL);
 
   // ---------------------------------------------------------------------------
@@ -186,7 +240,7 @@ module dmd_chin
 
   // The synchronized reset gates ready directly, so the first beat can be
   // taken in the cycle right after the release edge.
-  assign can_take = !asm_full_q || fire;
+  assign can_take = !asm_full_q || fire || (state_q == WR_DROP);
   assign chan_tready = rst_n && (state_q != WR_PEND) && (state_q != WR_FAIL) && can_take;
   assign beat = chan_tvalid && chan_tready;
   assign beat_other = (beat_ctx != wr_ctx_q) || (beat_gen != wr_gen_q);
@@ -216,8 +270,8 @@ module dmd_chin
         first_last_q        <= chan_tlast;
         pending_q           <= '0;
         pending_q[beat_ctx] <= 1'b1;
-      end else if (commit) begin
-        pending_q <= '0;
+        // The first beat is framed at the commit, so the write resumes from
+        // the beat after it
         if (NSS_MAX == 1) begin
           exp_tone_q <= TONE_W'(1);
           exp_beat_q <= '0;
@@ -225,9 +279,11 @@ module dmd_chin
           exp_tone_q <= '0;
           exp_beat_q <= BEAT_W'(1);
         end
-        if (first_bad) begin
+      end else if (commit) begin
+        pending_q <= '0;
+        if (first_bad_q) begin
           state_q <= WR_FAIL;
-        end else if (first_done) begin
+        end else if (first_done_q) begin
           state_q <= WR_IDLE;
         end else begin
           state_q <= WR_STREAM;
@@ -256,8 +312,10 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // Committed write parameters
   // ---------------------------------------------------------------------------
+  // Loaded in every pending cycle, so the commit decision does not drive
+  // their enables
   always_ff @(posedge clk) begin
-    if (commit) begin
+    if (state_q == WR_PEND) begin
       par_base_q      <= sel_mode.base;
       par_last_tone_q <= TONE_W'(sel_mode.length - 1'b1);
       par_nss_q       <= sel_mode.nss;
@@ -271,12 +329,14 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // A full tone waits while its write is pending or failing on its first
   // beat, so a one-stream build issues no first beat outside a good commit.
-  assign fire = asm_full_q && (state_q != WR_PEND) && (state_q != WR_FAIL) && (space_q == '0);
+  // A write refused at its commit leaves its first tone behind, which the
+  // first cycle of the drop clears, so the refusal does not drive the flag.
+  assign fire = asm_full_q && (state_q != WR_PEND) && (state_q != WR_FAIL) &&
+      (state_q != WR_DROP) && (space_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_full_q <= 1'b0;
-      asm_tone_q <= '0;
       space_q    <= '0;
     end else begin
       if (fire) begin
@@ -287,12 +347,10 @@ module dmd_chin
 
       if (new_write) begin
         asm_full_q <= (NSS_MAX == 1);
-        asm_tone_q <= '0;
-      end else if (pend_err_chan || pend_err_mode || stream_err || fail_err) begin
+      end else if (stream_err || fail_err || (state_q == WR_DROP)) begin
         asm_full_q <= 1'b0;
       end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
         asm_full_q <= 1'b1;
-        asm_tone_q <= exp_tone_q;
       end else if (fire) begin
         asm_full_q <= 1'b0;
       end
@@ -307,11 +365,23 @@ module dmd_chin
     end
   end
 
+  // Store address and last flag of the assembled tone, tone 0 from the
+  // pending mode
+  always_ff @(posedge clk) begin
+    if (state_q == WR_PEND) begin
+      asm_addr_q <= sel_mode.base;
+      asm_last_q <= (sel_mode.length == LEN_W'(1));
+    end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
+      asm_addr_q <= par_base_q + ADDR_W'(exp_tone_q);
+      asm_last_q <= (exp_tone_q == par_last_tone_q);
+    end
+  end
+
   always_comb begin
     chin_qrd_tone       = '0;
     chin_qrd_tone.ctx   = wr_ctx_q;
-    chin_qrd_tone.addr  = par_base_q + ADDR_W'(asm_tone_q);
-    chin_qrd_tone.last  = (asm_tone_q == par_last_tone_q);
+    chin_qrd_tone.addr  = asm_addr_q;
+    chin_qrd_tone.last  = asm_last_q;
     chin_qrd_tone.nss   = par_nss_q;
     chin_qrd_tone.mods  = par_mods_q;
     chin_qrd_tone.sigma = par_sigma_q;
@@ -341,16 +411,51 @@ module dmd_chin
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs
+  // Registered events
   // ---------------------------------------------------------------------------
-  assign chin_pending       = pending_q;
-  assign chin_commit_valid  = commit;
-  assign chin_commit_ctx    = wr_ctx_q;
-  assign chin_commit_gen    = wr_gen_q;
-  assign chin_error_valid   = pend_err_chan || pend_err_mode || stream_err || fail_err;
-  assign chin_error_ctx     = wr_ctx_q;
-  assign chin_error_gen     = wr_gen_q;
-  assign chin_regs_err_chan = pend_err_chan || stream_err || fail_err;
-  assign chin_regs_err_mode = pend_err_mode;
+  // The pending flag stays up through the cycle in which the commit or error
+  // is on the outputs, so admission holds the context until its state has
+  // moved.
+  logic [NCTX-1:0] decide_ctx;
+  logic            event_any;
+
+  always_comb begin
+    decide_ctx = '0;
+    decide_ctx[wr_ctx_q] = commit_ready;
+  end
+
+  assign event_any = commit_ready || stream_err || fail_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chin_pending       <= '0;
+      chin_commit_valid  <= 1'b0;
+      chin_error_valid   <= 1'b0;
+      chin_regs_err_chan <= 1'b0;
+      chin_regs_err_mode <= 1'b0;
+      chin_commit_ctx    <= '0;
+      chin_commit_gen    <= '0;
+    end else begin
+      chin_commit_valid  <= commit;
+      chin_error_valid   <= pend_err_chan || pend_err_mode || stream_err || fail_err;
+      chin_regs_err_chan <= pend_err_chan || stream_err || fail_err;
+      chin_regs_err_mode <= pend_err_mode;
+      if (new_write) begin
+        chin_pending           <= '0;
+        chin_pending[beat_ctx] <= 1'b1;
+      end else if (commit_ready) begin
+        chin_pending <= decide_ctx;
+      end else begin
+        chin_pending <= pending_q;
+      end
+      if (event_any) begin
+        chin_commit_ctx <= wr_ctx_q;
+        chin_commit_gen <= wr_gen_q;
+      end
+    end
+  end
+
+  assign chin_error_ctx = chin_commit_ctx;
+  assign chin_error_gen = chin_commit_gen;
 
 endmodule

@@ -73,6 +73,8 @@ module dmd_chst
 
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     ctx_state_e             state_q;
+    ctx_state_e             state_next;
+    ctx_state_e             state_out_q;
     logic       [GEN_W-1:0] gen_q;
     logic                   fail_q;
     logic       [GEN_W-1:0] fail_gen_q;
@@ -90,23 +92,34 @@ module dmd_chst
     assign complete[c] = qrd_chst_wr_valid && qrd_chst_wr_last
         && (qrd_chst_wr_ctx == CTX_W'(c)) && (state_q == CTX_WRITE) && !commit && !error;
 
+    always_comb begin
+      state_next = state_q;
+      if (commit) begin
+        state_next = CTX_WRITE;
+      end else if (error) begin
+        state_next = CTX_EMPTY;
+      end else if (complete[c]) begin
+        state_next = CTX_READY;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        state_q    <= CTX_EMPTY;
-        gen_q      <= '0;
-        fail_q     <= 1'b0;
-        fail_gen_q <= '0;
-        event_q    <= 1'b0;
+        state_q     <= CTX_EMPTY;
+        state_out_q <= CTX_EMPTY;
+        gen_q       <= '0;
+        fail_q      <= 1'b0;
+        fail_gen_q  <= '0;
+        event_q     <= 1'b0;
       end else begin
+        state_q <= state_next;
         event_q <= commit || error;
         if (commit) begin
-          state_q <= CTX_WRITE;
-          gen_q   <= chin_commit_gen;
-        end else if (error) begin
-          state_q <= CTX_EMPTY;
-        end else if (complete[c]) begin
-          state_q <= CTX_READY;
+          gen_q <= chin_commit_gen;
         end
+
+        // DRAIN is READY with a write pending, shown a cycle after the flag
+        state_out_q <= (state_next == CTX_READY && chin_pending[c]) ? CTX_DRAIN : state_next;
 
         if (commit) begin
           fail_q <= 1'b0;
@@ -120,8 +133,7 @@ module dmd_chst
       end
     end
 
-    // DRAIN is READY with a write waiting for its commit
-    assign chst_state[c] = (state_q == CTX_READY && chin_pending[c]) ? CTX_DRAIN : state_q;
+    assign chst_state[c] = state_out_q;
     assign chst_gen[c] = gen_q;
     assign chst_fail_valid[c] = fail_q;
     assign chst_fail_gen[c] = fail_gen_q;

@@ -26,6 +26,7 @@ module dmd_regs
     output logic      [  NCTX-1:0]            regs_arm,
     output logic      [  NCTX-1:0][GEN_W-1:0] regs_arm_gen,
     output logic      [HOLD_W-1:0]            regs_hold_limit,
+    output logic                              regs_chin_busy,
 
     // Channel path events
     input logic                              chin_commit_valid,
@@ -193,6 +194,7 @@ module dmd_regs
   logic                    n0_low;
   logic                    n0_start;
   logic                    n0_done;
+  logic                    n0_done_next;
   logic      [  CTX_W-1:0] n0_done_ctx;
   logic      [   N0_W-1:0] n0_done_value;
   logic      [SIGMA_W-1:0] n0_done_sigma;
@@ -211,6 +213,7 @@ module dmd_regs
       .n0_start_value   (n0_merged),
       .n0_start_ctx     (ctx_index),
       .n0_done          (n0_done),
+      .n0_done_next     (n0_done_next),
       .n0_done_ctx      (n0_done_ctx),
       .n0_done_value    (n0_done_value),
       .n0_done_sigma    (n0_done_sigma),
@@ -271,6 +274,17 @@ module dmd_regs
           resp_rdata_q <= '0;
         end
       endcase
+    end
+  end
+
+  // A write takes effect at the end of its decode cycle, an N0 write at the
+  // end of its done cycle. The flag is set for exactly those cycles, so the
+  // channel input never decides a commit on a mode about to change.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_chin_busy <= 1'b0;
+    end else begin
+      regs_chin_busy <= (apb_state_q == APB_IDLE && access && apb_pwrite) || n0_done_next;
     end
   end
 

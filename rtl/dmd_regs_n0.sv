@@ -15,6 +15,7 @@ module dmd_regs_n0
 
     // Result, one cycle
     output logic               n0_done,
+    output logic               n0_done_next,
     output logic [  CTX_W-1:0] n0_done_ctx,
     output logic [   N0_W-1:0] n0_done_value,
     output logic [SIGMA_W-1:0] n0_done_sigma,
@@ -183,6 +184,7 @@ module dmd_regs_n0
   // Outputs
   // ---------------------------------------------------------------------------
   assign n0_done           = (state_q == N0_DONE);
+  assign n0_done_next      = (state_q == N0_RUN) && (iter_q == ITER_W'(RUN_CYCLES - 1));
   assign n0_done_ctx       = ctx_q;
   assign n0_done_value     = value_q;
   assign n0_done_sigma     = root_q;

@@ -63,6 +63,7 @@ module dmd_top
   logic        [  NCTX-1:0]              regs_arm;
   logic        [  NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
   logic        [HOLD_W-1:0]              regs_hold_limit;
+  logic                                  regs_chin_busy;
 
   logic        [  NCTX-1:0]              chin_pending;
   logic                                  chin_commit_valid;
@@ -144,6 +145,7 @@ module dmd_top
       .regs_arm              (regs_arm),
       .regs_arm_gen          (regs_arm_gen),
       .regs_hold_limit       (regs_hold_limit),
+      .regs_chin_busy        (regs_chin_busy),
       .chin_commit_valid     (chin_commit_valid),
       .chin_commit_ctx       (chin_commit_ctx),
       .chin_commit_gen       (chin_commit_gen),
@@ -181,6 +183,7 @@ module dmd_top
       .regs_mode_shadow  (regs_mode_shadow),
       .regs_arm          (regs_arm),
       .regs_arm_gen      (regs_arm_gen),
+      .regs_chin_busy    (regs_chin_busy),
       .chst_state        (chst_state),
       .vin_chin_idle     (vin_chin_idle),
       .qrd_chst_wr_valid (qrd_chst_wr_valid),

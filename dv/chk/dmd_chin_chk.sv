@@ -13,6 +13,8 @@ module dmd_chin_chk
     input logic                                 chan_tlast,
     input logic      [CHAN_USER_W-1:0]          chan_tuser,
     input logic      [       NCTX-1:0]          vin_chin_idle,
+    input logic                                 regs_chin_busy,
+    input logic                                 commit_ready,
     input logic                                 qrd_chst_wr_valid,
     input logic      [      CTX_W-1:0]          qrd_chst_wr_ctx,
     input logic      [       NCTX-1:0]          chin_pending,
@@ -41,8 +43,12 @@ module dmd_chin_chk
   a_source_hold :
   assert property (p_source_hold);
 
+  // The flag stays up through the cycle of the decision's event, in which
+  // the stream may already resume
   a_stall_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (|chin_pending) |-> !chan_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) ((|chin_pending) && !$past(
+      commit_ready
+  )) |-> !chan_tready);
 
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !chan_tready);
@@ -53,10 +59,26 @@ module dmd_chin_chk
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chin_pending));
 
+  // Decided a cycle ahead on an idle context, with no register write taking
+  // effect in the decision cycle or the cycle of the mode check before it
+  logic [NCTX-1:0] idle_q;
+
+  always_ff @(posedge clk) begin
+    idle_q <= vin_chin_idle;
+  end
+
   a_commit_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chin_commit_valid |-> (chin_pending[chin_commit_ctx] && vin_chin_idle[chin_commit_ctx]
-                             && qcnt_q[chin_commit_ctx] == '0));
+      chin_commit_valid |-> (chin_pending[chin_commit_ctx] && idle_q[chin_commit_ctx]
+                             && qcnt_q[chin_commit_ctx] == '0 && !$past(
+      regs_chin_busy
+  ) && !$past(
+      regs_chin_busy, 2
+  )));
+
+  a_decision_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_ready |=> (chin_commit_valid || chin_error_valid));
 
   a_commit_error :
   assert property (@(posedge clk) disable iff (!rst_n) !(chin_commit_valid && chin_error_valid));
@@ -69,7 +91,8 @@ module dmd_chin_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(chin_regs_err_chan && chin_regs_err_mode));
 
   a_pending_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) chin_commit_valid |=> !chin_pending[$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chin_commit_valid && !(chan_tvalid && chan_tready)) |=> !chin_pending[$past(
       chin_commit_ctx
   )]);
 
@@ -101,6 +124,8 @@ bind dmd_chin dmd_chin_chk u_dmd_chin_chk (
     .chan_tlast        (chan_tlast),
     .chan_tuser        (chan_tuser),
     .vin_chin_idle     (vin_chin_idle),
+    .regs_chin_busy    (regs_chin_busy),
+    .commit_ready      (commit_ready),
     .qrd_chst_wr_valid (qrd_chst_wr_valid),
     .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
     .chin_pending      (chin_pending),

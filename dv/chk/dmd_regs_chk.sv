@@ -18,6 +18,7 @@ module dmd_regs_chk
     input ctx_mode_t [ NCTX-1:0]            regs_mode_active,
     input logic      [ NCTX-1:0]            regs_arm,
     input logic      [ NCTX-1:0][GEN_W-1:0] regs_arm_gen,
+    input logic                             regs_chin_busy,
     input logic                             chin_commit_valid,
     input logic      [CTX_W-1:0]            chin_commit_ctx,
     input logic      [GEN_W-1:0]            chin_commit_gen,
@@ -160,6 +161,19 @@ module dmd_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n) regs_mode_shadow[c].n0 >= N0_MIN);
   end
 
+  // The channel input decides a commit on the shadow and ARM of the cycle
+  // before, so they change only at the end of a flagged cycle or an event
+  a_mode_change_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!regs_chin_busy && !chin_commit_valid && !chin_regs_err_chan && !chin_regs_err_mode) |=>
+      ($stable(
+      regs_mode_shadow
+  ) && $stable(
+      regs_arm
+  ) && $stable(
+      regs_arm_gen
+  )));
+
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (irq == $past(
       |(status_q & irq_enable_q)
@@ -181,6 +195,7 @@ bind dmd_regs dmd_regs_chk u_dmd_regs_chk (
     .regs_mode_active  (regs_mode_active),
     .regs_arm          (regs_arm),
     .regs_arm_gen      (regs_arm_gen),
+    .regs_chin_busy    (regs_chin_busy),
     .chin_commit_valid (chin_commit_valid),
     .chin_commit_ctx   (chin_commit_ctx),
     .chin_commit_gen   (chin_commit_gen),

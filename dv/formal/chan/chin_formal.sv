@@ -15,6 +15,7 @@ module chin_formal
     input ctx_mode_t  [       NCTX-1:0]            regs_mode_shadow,
     input logic       [       NCTX-1:0]            regs_arm,
     input logic       [       NCTX-1:0][GEN_W-1:0] regs_arm_gen,
+    input logic                                    regs_chin_busy,
     input ctx_state_e [       NCTX-1:0]            chst_state,
     input logic       [       NCTX-1:0]            vin_chin_idle,
     input logic                                    qrd_chst_wr_valid,
@@ -26,6 +27,7 @@ module chin_formal
   // Write states of the channel input, by value
   localparam logic [2:0] WR_PEND = 3'd1;
   localparam logic [2:0] WR_STREAM = 3'd2;
+  localparam logic [2:0] WR_DROP = 3'd3;
 
   logic                  chan_tready;
   logic      [ NCTX-1:0] chin_pending;
@@ -52,6 +54,7 @@ module chin_formal
       .regs_mode_shadow  (regs_mode_shadow),
       .regs_arm          (regs_arm),
       .regs_arm_gen      (regs_arm_gen),
+      .regs_chin_busy    (regs_chin_busy),
       .chst_state        (chst_state),
       .vin_chin_idle     (vin_chin_idle),
       .qrd_chst_wr_valid (qrd_chst_wr_valid),
@@ -89,6 +92,39 @@ module chin_formal
   logic [CNT_W-1:0]            since_fire_q;
   logic                        fired_q;
 
+  // Inputs and the decision of the previous cycle, against which the
+  // registered events are checked
+  logic [ NCTX-1:0]            idle_prev_q;
+  logic                        busy_prev_q;
+  logic                        busy_prev2_q;
+  logic                        event_prev_q;
+  logic                        event_prev2_q;
+  logic                        pend_prev_q;
+  logic                        pend_prev2_q;
+  logic                        decided_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_prev_q   <= '0;
+      busy_prev_q   <= 1'b1;
+      busy_prev2_q  <= 1'b1;
+      event_prev_q  <= 1'b1;
+      event_prev2_q <= 1'b1;
+      pend_prev_q   <= 1'b0;
+      pend_prev2_q  <= 1'b0;
+      decided_q     <= 1'b0;
+    end else begin
+      idle_prev_q   <= vin_chin_idle;
+      busy_prev_q   <= regs_chin_busy;
+      busy_prev2_q  <= busy_prev_q;
+      event_prev_q  <= (chin_commit_valid || chin_error_valid);
+      event_prev2_q <= event_prev_q;
+      pend_prev_q   <= (u_dut.state_q == WR_PEND);
+      pend_prev2_q  <= pend_prev_q;
+      decided_q     <= u_dut.commit_ready;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tones_q      <= '0;
@@ -120,21 +156,66 @@ module chin_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Register block contract: modes and ARM change only at the end of a cycle
+  // that flags it, and context states leave or enter EMPTY only at an event
+  // ---------------------------------------------------------------------------
+  ctx_mode_t [NCTX-1:0]            shadow_prev_q;
+  ctx_mode_t [NCTX-1:0]            active_prev_q;
+  logic      [NCTX-1:0]            arm_prev_q;
+  logic      [NCTX-1:0][GEN_W-1:0] arm_gen_prev_q;
+  logic      [NCTX-1:0]            empty_prev_q;
+  logic      [NCTX-1:0]            empty_now;
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_empty
+    assign empty_now[c] = (chst_state[c] == CTX_EMPTY);
+  end
+
+  always_ff @(posedge clk) begin
+    shadow_prev_q  <= regs_mode_shadow;
+    active_prev_q  <= regs_mode_active;
+    arm_prev_q     <= regs_arm;
+    arm_gen_prev_q <= regs_arm_gen;
+    empty_prev_q   <= empty_now;
+  end
+
+  always_comb begin
+    if (rst_n && started_q && !busy_prev_q && !event_prev_q) begin
+      assume (regs_mode_shadow == shadow_prev_q);
+      assume (regs_arm == arm_prev_q);
+      assume (regs_arm_gen == arm_gen_prev_q);
+    end
+    if (rst_n && started_q && !event_prev_q) begin
+      assume (regs_mode_active == active_prev_q);
+      assume (empty_now == empty_prev_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
-      // Commit only on a visible flag, an idle context and no tone in the QR unit
+      // Commit only on a flag visible in the decision cycle, with the context
+      // idle, no register write taking effect and no tone in the QR unit. The
+      // flag stays up while the event is on the outputs.
       if (chin_commit_valid) begin
+        assert (decided_q);
         assert (chin_pending[chin_commit_ctx]);
-        assert (vin_chin_idle[chin_commit_ctx]);
+        assert (idle_prev_q[chin_commit_ctx]);
+        assert (!busy_prev_q);
+        assert (!busy_prev2_q);
+        assert (!event_prev2_q);
+        assert (pend_prev2_q);
         assert (tones_q[chin_commit_ctx] == '0);
       end
       assert (!(chin_commit_valid && chin_error_valid));
       assert (chin_error_valid == (chin_regs_err_chan || chin_regs_err_mode));
       assert ((chin_pending & (chin_pending - 1'b1)) == '0);
-      if (|chin_pending) begin
+      if (|chin_pending && !decided_q) begin
         assert (!chan_tready);
+      end
+      if (decided_q) begin
+        assert (chin_commit_valid || chin_error_valid);
       end
 
       // Internal invariants that close the induction
@@ -146,19 +227,27 @@ module chin_formal
       end else begin
         assert (u_dut.space_q == 2'(CNT_W'(3) - since_fire_q));
       end
-      assert (chin_pending == ((u_dut.state_q == WR_PEND) ? NCTX'(1) << u_dut.wr_ctx_q : '0));
+      if (u_dut.state_q == WR_PEND) begin
+        assert (chin_pending == NCTX'(1) << u_dut.wr_ctx_q);
+      end else if (decided_q) begin
+        assert (chin_pending == NCTX'(1) << chin_commit_ctx);
+      end else begin
+        assert (chin_pending == '0);
+      end
       if (u_dut.state_q == WR_PEND) begin
         assert (u_dut.asm_full_q == (NSS_MAX == 1));
-        assert (u_dut.asm_tone_q == '0);
+        assert (u_dut.exp_tone_q == TONE_W'(NSS_MAX == 1));
       end
       if (u_dut.state_q == WR_STREAM) begin
         assert (u_dut.exp_tone_q <= u_dut.par_last_tone_q);
       end
-      if (u_dut.state_q == WR_STREAM || (u_dut.asm_full_q && u_dut.state_q != WR_PEND)) begin
+      if (u_dut.state_q == WR_STREAM ||
+          (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP)) begin
         assert (int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q) < TONES);
       end
-      if (u_dut.asm_full_q && u_dut.state_q != WR_PEND) begin
-        assert (u_dut.asm_tone_q <= u_dut.par_last_tone_q);
+      if (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP) begin
+        assert (u_dut.asm_addr_q >= u_dut.par_base_q);
+        assert (int'(u_dut.asm_addr_q) <= int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q));
       end
 
       // One tone every four cycles at most, inside the store

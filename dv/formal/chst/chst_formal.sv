@@ -221,9 +221,20 @@ module chst_formal
     end
   end
 
+  // DRAIN is shown a cycle after the pending flag
+  logic [NCTX-1:0] pend_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_prev_q <= '0;
+    end else begin
+      pend_prev_q <= chin_pending;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NCTX; c++) begin
-      ref_view[c] = (ref_state_q[c] == CTX_READY && chin_pending[c]) ? CTX_DRAIN : ref_state_q[c];
+      ref_view[c] = (ref_state_q[c] == CTX_READY && pend_prev_q[c]) ? CTX_DRAIN : ref_state_q[c];
     end
   end
 
@@ -301,7 +312,7 @@ module chst_formal
         if (ref_fail_q[c]) begin
           assert (chst_fail_gen[c] == ref_fail_gen_q[c]);
         end
-        assert ((chst_state[c] == CTX_DRAIN) == ((dut_state[c] == CTX_READY) && chin_pending[c]));
+        assert ((chst_state[c] == CTX_DRAIN) == ((dut_state[c] == CTX_READY) && pend_prev_q[c]));
 
         // Commit ahead of error ahead of completion
         if (commit_q[c]) begin

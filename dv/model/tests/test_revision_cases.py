@@ -79,9 +79,11 @@ def test_arm_commit_race_files_keep_the_alignment(tmp_path):
     assert not any(line.startswith("O ") for lines in files.values() for line in lines)
     arm = f"{top.CTX_BASE + top.R_ARM:03x}"
     for gen_, kind, gap in ((1, "E", "G 1"), (2, "W", "G 2"), (3, "W", "G 1")):
-        # the ARM starts in the step that posts the barrier, and the beat follows the wait and gap
+        # the ARM starts two cycles after the step that posts the barrier, and the beat follows
+        # the wait and gap
         apb = files["apb"].index(f"B go{gen_}")
-        assert files["apb"][apb + 1].startswith(f"{kind} {arm} ")
+        assert files["apb"][apb + 1] == "D 2"
+        assert files["apb"][apb + 2].startswith(f"{kind} {arm} ")
         chan = files["chan"].index(f"A go{gen_}")
         assert files["chan"][chan + 1] == gap
         assert files["chan"][chan + 2].split()[0] == f"{top.make_tuser(0, 0, gen_):04x}"

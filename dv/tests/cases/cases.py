@@ -1203,10 +1203,12 @@ def arm_commit_race(name):
     case.vectors(0, 0, first, 10)
     case.apb_count("REC", case.vector_count())
 
-    # Each write below starts on the host's barrier. A gap of one cycle puts
-    # the first beat's handshake in the ARM's first access cycle, so the
-    # commit, in the cycle after the handshake, falls in the ARM's second
-    # access cycle. A gap of two moves the ARM one cycle ahead of the commit.
+    # Each write below starts on the host's barrier, and the ARM two cycles
+    # after it. A gap of one cycle puts the first beat's handshake two cycles
+    # before the ARM's first access cycle, so the commit, three cycles after
+    # the handshake, falls in the ARM's second access cycle. A gap of two puts
+    # the ARM's second access cycle in the decision cycle, one cycle ahead of
+    # the commit, which the ARM then defers and is taken by.
     def race(gen_, link, arm_gen, gap, before_commit):
         beats = link.beats(0, gen_)
         case.chan_wait(f"go{gen_}")
@@ -1217,6 +1219,7 @@ def arm_commit_race(name):
         case.chan_post(f"commit{gen_}")
         case.chan_beats(0, gen_, beats[1:])
         case.apb_post(f"go{gen_}")
+        case.idle(2)
         if not before_commit:
             case.apb_model_order(f"commit{gen_}")
         if arm_gen == gen_ and not before_commit:
@@ -1235,7 +1238,8 @@ def arm_commit_race(name):
     case.vectors(0, 1, writes[0], 10)
     case.apb_count("REC", case.vector_count())
 
-    # the same ARM one cycle earlier: taken by the commit
+    # the same ARM one cycle earlier, in the decision cycle: taken by the
+    # commit that it defers
     case.program(0, writes[1], k=8, m=1, base=0)
     race(2, writes[1], 2, 2, True)
     case.read(ctx_addr(0, top.R_ARM), 0)
@@ -1268,7 +1272,7 @@ def arm_commit_race(name):
 
 def vec_in_commit_cycle(name):
     case = Case(name)
-    links = [Link(case, 2, [QAM16, QAM64], 20.0, 8) for _ in range(3)]
+    links = [Link(case, 2, [QAM16, QAM64], 20.0, 8) for _ in range(4)]
     case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
     case.apb_post("configured")
     case.chan_wait("configured")
@@ -1278,9 +1282,10 @@ def vec_in_commit_cycle(name):
     case.apb_count("REC", case.vector_count())
 
     # An old-generation vector offered in the first beat's handshake cycle is
-    # admitted before the pending flag is set. Offered one cycle later, in
-    # the commit cycle, it is held and then meets the new generation (stale).
-    for gen_, gap in ((1, 0), (2, 1)):
+    # admitted before the pending flag is set. Offered one cycle later, with
+    # the flag set, or three cycles later, in the commit cycle, it is held and
+    # then meets the new generation (stale).
+    for gen_, gap in ((1, 0), (2, 1), (3, 3)):
         beats = links[gen_].beats(0, gen_)
         _, y = links[gen_ - 1].draw(1)
         case.apb_post(f"go{gen_}")

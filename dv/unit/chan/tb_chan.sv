@@ -101,6 +101,7 @@ module tb_chan;
   logic        [       NCTX-1:0]              regs_arm;
   logic        [       NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
   logic        [     HOLD_W-1:0]              regs_hold_limit;
+  logic                                       regs_chin_busy;
 
   logic        [       NCTX-1:0]              chin_pending;
   logic                                       chin_commit_valid;
@@ -171,6 +172,7 @@ module tb_chan;
       .regs_arm              (regs_arm),
       .regs_arm_gen          (regs_arm_gen),
       .regs_hold_limit       (regs_hold_limit),
+      .regs_chin_busy        (regs_chin_busy),
       .chin_commit_valid     (chin_commit_valid),
       .chin_commit_ctx       (chin_commit_ctx),
       .chin_commit_gen       (chin_commit_gen),
@@ -205,6 +207,7 @@ module tb_chan;
       .regs_mode_shadow  (regs_mode_shadow),
       .regs_arm          (regs_arm),
       .regs_arm_gen      (regs_arm_gen),
+      .regs_chin_busy    (regs_chin_busy),
       .chst_state        (chst_state),
       .vin_chin_idle     (vin_chin_idle),
       .qrd_chst_wr_valid (qrd_chst_wr_valid),
@@ -393,7 +396,17 @@ module tb_chan;
   bit m_last_valid[NCTX];
   logic [1:0] m_last_gen[NCTX];
 
-  // Contexts hit by a commit or error in the previous cycle
+  // Commit decision one cycle ahead of its events, the mode check one cycle
+  // ahead of the decision
+  bit m_check_valid;
+  mwords_t m_sel_q;
+  bit m_ev_decide;
+  bit m_ev_commit;
+  bit m_ev_err_chan;
+  bit m_ev_err_mode;
+  int m_ev_ctx;
+  int m_ev_gen;
+  bit m_pend_prev[NCTX];
   bit m_hit_prev[NCTX];
 
   // Counter events and clear, registered one cycle
@@ -461,6 +474,7 @@ module tb_chan;
       m_cnt_ctx[c]         = '0;
       m_last_valid[c]      = 0;
       m_last_gen[c]        = '0;
+      m_pend_prev[c]       = 0;
       m_hit_prev[c]        = 0;
       m_cnt_ctx_event_q[c] = 0;
     end
@@ -479,6 +493,13 @@ module tb_chan;
     m_st          = M_IDLE;
     m_ctx         = 0;
     m_wgen        = 0;
+    m_check_valid = 0;
+    m_ev_decide   = 0;
+    m_ev_commit   = 0;
+    m_ev_err_chan = 0;
+    m_ev_err_mode = 0;
+    m_ev_ctx      = 0;
+    m_ev_gen      = 0;
     m_exp_tones.delete();
   endfunction
 
@@ -558,7 +579,7 @@ module tb_chan;
   endfunction
 
   function automatic ctx_state_e model_state(int c);
-    if (m_cst[c] == CTX_READY && m_st == M_PEND && m_ctx == c) return CTX_DRAIN;
+    if (m_cst[c] == CTX_READY && m_pend_prev[c]) return CTX_DRAIN;
     return m_cst[c];
   endfunction
 
@@ -626,6 +647,11 @@ module tb_chan;
       bit beat;
       bit exp_commit;
       bit exp_err;
+      bit busy;
+      bit check_next;
+      bit decide;
+      mstate_e m_st_start;
+      int m_ctx_start;
       bit exp_err_chan;
       bit exp_err_mode;
       int err_ctx;
@@ -661,8 +687,8 @@ module tb_chan;
         chk(chst_gen[c] == m_gen[c], $sformatf("ctx %0d generation", c));
         chk(chst_fail_valid[c] == m_fail[c], $sformatf("ctx %0d failed flag", c));
         if (m_fail[c]) chk(chst_fail_gen[c] == m_fail_gen[c], $sformatf("ctx %0d failed gen", c));
-        chk(chin_pending[c] == (m_st == M_PEND && m_ctx == c), $sformatf("ctx %0d pending flag", c
-            ));
+        chk(chin_pending[c] == ((m_st == M_PEND && m_ctx == c) || (m_ev_decide && m_ev_ctx == c)),
+            $sformatf("ctx %0d pending flag", c));
         chk(regs_mode_shadow[c] === words_to_mode(m_sh[c]), $sformatf("ctx %0d shadow mode", c));
         chk(regs_mode_active[c] === words_to_mode(m_act[c]), $sformatf("ctx %0d active mode", c));
         chk(regs_arm[c] == m_arm[c], $sformatf("ctx %0d ARM", c));
@@ -681,6 +707,9 @@ module tb_chan;
       beat         = chan_tvalid && chan_tready;
       cnt_clear    = 0;
       exp_commit   = 0;
+      decide       = 0;
+      m_st_start   = m_st;
+      m_ctx_start  = m_ctx;
       exp_err      = 0;
       exp_err_chan = 0;
       exp_err_mode = 0;
@@ -696,6 +725,12 @@ module tb_chan;
       end
       irq_next = |(m_status & m_irq_en);
 
+      // A register write taking effect at the end of this cycle
+      busy = (m_apb == A_DECODE && m_req_write) ||
+          (m_apb == A_N0_WAIT && m_acc_cycle + 1 == N0_WAIT);
+      chk(regs_chin_busy == busy, "register write flag to the channel input");
+      check_next = (m_st == M_PEND) && !busy && !(m_ev_commit || m_ev_err_chan || m_ev_err_mode);
+
       // A first beat with the wrong tlast fails the write after its commit
       if (m_st == M_FAIL) begin
         exp_err = 1;
@@ -705,14 +740,18 @@ module tb_chan;
         m_st = M_DROP;
       end
 
-      // Commit decision
-      if (m_st == M_PEND && vin_chin_idle[m_ctx] && tones_of(m_ctx) == 0) begin
+      // Commit decision, one cycle ahead of the commit
+      if (m_st == M_PEND && m_check_valid && !busy && vin_chin_idle[m_ctx] && tones_of(
+              m_ctx
+          ) == 0) begin
         mwords_t sel;
         bit first_done;
         sel = (m_arm[m_ctx] && m_arm_gen[m_ctx] == 2'(m_wgen)) ? m_sh[m_ctx] : m_act[m_ctx];
         first_done = (NSS_MAX == 1) && (sel.store[27:16] == 12'd1);
         err_ctx = m_ctx;
         err_gen = m_wgen;
+        decide = 1;
+        m_sel_q = sel;
         if (m_first_tone != 0) begin
           exp_err = 1;
           exp_err_chan = 1;
@@ -725,11 +764,6 @@ module tb_chan;
         if (exp_err) begin
           m_st = M_DROP;
         end else begin
-          if (m_arm[m_ctx] && m_arm_gen[m_ctx] == 2'(m_wgen)) begin
-            m_act[m_ctx] = m_sh[m_ctx];
-            m_arm[m_ctx] = 0;
-            m_arm_gen[m_ctx] = '0;
-          end
           m_base  = int'(sel.store[10:0]);
           m_len   = int'(sel.store[27:16]);
           m_nss   = sel.mode[2:0];
@@ -804,55 +838,74 @@ module tb_chan;
         end
       end
 
-      // Commit and error outputs
-      chk(chin_commit_valid == exp_commit, $sformatf(
-          "commit %0d, expected %0d", chin_commit_valid, exp_commit));
-      chk(chin_error_valid == exp_err, $sformatf(
-          "error %0d, expected %0d", chin_error_valid, exp_err));
-      chk(chin_regs_err_chan == exp_err_chan, "CHAN error event");
-      chk(chin_regs_err_mode == exp_err_mode, "MODE error event");
-      if (exp_commit && chin_commit_valid) begin
-        chk(int'(chin_commit_ctx) == err_ctx && int'(chin_commit_gen) == err_gen,
+      // Events decided in the previous cycle are on the outputs in this one
+      chk(chin_commit_valid == m_ev_commit, $sformatf(
+          "commit %0d, expected %0d", chin_commit_valid, m_ev_commit));
+      chk(chin_error_valid == (m_ev_err_chan || m_ev_err_mode), $sformatf(
+          "error %0d, expected %0d", chin_error_valid, m_ev_err_chan || m_ev_err_mode));
+      chk(chin_regs_err_chan == m_ev_err_chan, "CHAN error event");
+      chk(chin_regs_err_mode == m_ev_err_mode, "MODE error event");
+      if (m_ev_commit && chin_commit_valid) begin
+        chk(int'(chin_commit_ctx) == m_ev_ctx && int'(chin_commit_gen) == m_ev_gen,
             "commit context or generation");
       end
-      if (exp_err && chin_error_valid) begin
-        chk(int'(chin_error_ctx) == err_ctx && int'(chin_error_gen) == err_gen,
+      if ((m_ev_err_chan || m_ev_err_mode) && chin_error_valid) begin
+        chk(int'(chin_error_ctx) == m_ev_ctx && int'(chin_error_gen) == m_ev_gen,
             "error context or generation");
       end
-      if (exp_commit) begin
-        commit_ctx_hit[err_ctx] = 1;
-        m_cst[err_ctx] = CTX_WRITE;
-        m_gen[err_ctx] = 2'(err_gen);
-        m_fail[err_ctx] = 0;
+      if (m_ev_commit) begin
+        commit_ctx_hit[m_ev_ctx] = 1;
+        m_cst[m_ev_ctx] = CTX_WRITE;
+        m_gen[m_ev_ctx] = 2'(m_ev_gen);
+        m_fail[m_ev_ctx] = 0;
+        // the mode checked a cycle ahead is the mode copied
+        if (m_arm[m_ev_ctx] && m_arm_gen[m_ev_ctx] == 2'(m_ev_gen)) begin
+          chk(m_sh[m_ev_ctx] == m_sel_q, "shadow changed between the check and the copy");
+          m_act[m_ev_ctx] = m_sh[m_ev_ctx];
+        end else begin
+          chk(m_act[m_ev_ctx] == m_sel_q, "mode changed between the check and the commit");
+        end
         last_commit_cyc = cyc;
         commit_count++;
       end
-      if (exp_err) begin
-        error_ctx_hit[err_ctx] = 1;
-        if (!commit_ctx_hit[err_ctx]) begin
-          m_cst[err_ctx] = CTX_EMPTY;
-          m_fail[err_ctx] = 1;
-          m_fail_gen[err_ctx] = 2'(err_gen);
+      if (m_ev_err_chan || m_ev_err_mode) begin
+        error_ctx_hit[m_ev_ctx] = 1;
+        if (!commit_ctx_hit[m_ev_ctx]) begin
+          m_cst[m_ev_ctx] = CTX_EMPTY;
+          m_fail[m_ev_ctx] = 1;
+          m_fail_gen[m_ev_ctx] = 2'(m_ev_gen);
         end
-        st_event[ST_CHAN] = exp_err_chan;
-        st_event[ST_MODE] = exp_err_mode;
-        cnt_event[C_CHAN] = exp_err_chan;
-        cnt_event[C_MODE] = exp_err_mode;
+        st_event[ST_CHAN] = m_ev_err_chan;
+        st_event[ST_MODE] = m_ev_err_mode;
+        cnt_event[C_CHAN] = m_ev_err_chan;
+        cnt_event[C_MODE] = m_ev_err_mode;
         last_error_cyc = cyc;
         error_count++;
       end
 
       // An ARM that is no longer one or two generations ahead is dropped
-      if (exp_commit || exp_err) begin
+      if (m_ev_commit || m_ev_err_chan || m_ev_err_mode) begin
         logic [1:0] ahead;
-        ahead = m_arm_gen[err_ctx] - 2'(err_gen);
-        if (m_arm[err_ctx] && ahead != 2'd1 && ahead != 2'd2) begin
-          m_arm[err_ctx] = 0;
-          m_arm_gen[err_ctx] = '0;
+        ahead = m_arm_gen[m_ev_ctx] - 2'(m_ev_gen);
+        if (m_arm[m_ev_ctx] && ahead != 2'd1 && ahead != 2'd2) begin
+          m_arm[m_ev_ctx] = 0;
+          m_arm_gen[m_ev_ctx] = '0;
         end
-        m_last_valid[err_ctx] = 1;
-        m_last_gen[err_ctx]   = 2'(err_gen);
+        m_last_valid[m_ev_ctx] = 1;
+        m_last_gen[m_ev_ctx]   = 2'(m_ev_gen);
       end
+
+      // Register this cycle's decisions for the next
+      for (int c = 0; c < NCTX; c++) begin
+        m_pend_prev[c] = (m_st_start == M_PEND && m_ctx_start == c) || (m_ev_decide && m_ev_ctx == c);
+      end
+      m_check_valid = check_next;
+      m_ev_decide   = decide;
+      m_ev_commit   = exp_commit;
+      m_ev_err_chan = exp_err_chan;
+      m_ev_err_mode = exp_err_mode;
+      m_ev_ctx      = err_ctx;
+      m_ev_gen      = err_gen;
 
       // Tone issue
       if (chin_qrd_valid) begin
@@ -1507,10 +1560,12 @@ module tb_chan;
     vin_chin_idle[0] = 1'b0;
     push_write(0, 1, WLEN, 24);
     wait_pending();
+    // Idle from the ARM's first access cycle, so the commit decided there
+    // falls in its second
     fork
       apb_write(ctx_addr(0, O_ARM), 32'h11);
       begin
-        repeat (3) @(negedge clk);
+        repeat (2) @(negedge clk);
         vin_chin_idle[0] = 1'b1;
       end
     join
@@ -1534,7 +1589,7 @@ module tb_chan;
     fork
       apb_write(ctx_addr(2, O_MODE), mode_word(1, 4, 3, 2));
       begin
-        repeat (3) @(negedge clk);
+        repeat (2) @(negedge clk);
         vin_chin_idle[2] = 1'b1;
       end
     join
@@ -1555,7 +1610,7 @@ module tb_chan;
     fork
       apb_write(ctx_addr(2, O_ARM), 32'h21);
       begin
-        repeat (3) @(negedge clk);
+        repeat (2) @(negedge clk);
         vin_chin_idle[2] = 1'b1;
       end
     join
@@ -1565,6 +1620,33 @@ module tb_chan;
     wait_quiet();
     apb_write(ctx_addr(2, O_ARM), 32'h0);
     check_store(ctx_base(2), WLEN, "commit cycle");
+
+    // A write taking effect in the would-be decision cycle defers the commit
+    // past the next mode check, and the commit then copies the new shadow
+    test_name = "APB write in the decision cycle";
+    prog_ctx(2, mode_word(NSS_MAX, 1, 1, 0), ctx_base(2), WLEN, 2);
+    @(negedge clk);
+    vin_chin_idle[2] = 1'b0;
+    push_write(2, 2, WLEN, 33);
+    wait_pending();
+    cycles(3);
+    fork
+      apb_write(ctx_addr(2, O_MODE), mode_word(NSS_MAX, 2, 2, 1));
+      begin
+        repeat (3) @(negedge clk);
+        vin_chin_idle[2] = 1'b1;
+      end
+    join
+    cycles(3);
+    chk(last_commit_cyc == last_xfer_cyc + 3, $sformatf(
+        "commit in %0d, expected three cycles after the write in %0d",
+        last_commit_cyc,
+        last_xfer_cyc
+        ));
+    apb_read_expect(ctx_addr(2, O_ACTIVE_MODE), mode_word(NSS_MAX, 2, 2, 1),
+                    "active took the write");
+    wait_quiet();
+    check_store(ctx_base(2), WLEN, "decision cycle");
   endtask
 
   task automatic t_commit_after_n0();
@@ -1583,8 +1665,8 @@ module tb_chan;
         vin_chin_idle[3] = 1'b1;
       end
     join
-    @(negedge clk);
-    chk(last_commit_cyc == last_ready_cyc + 1, $sformatf(
+    repeat (2) @(negedge clk);
+    chk(last_commit_cyc == last_ready_cyc + 2, $sformatf(
         "commit in %0d, not right after the N0 write in %0d", last_commit_cyc, last_ready_cyc));
     apb_read_expect(ctx_addr(3, O_ACTIVE_N0), 32'd77777, "active N0 new");
     wait_quiet();
@@ -1812,8 +1894,8 @@ module tb_chan;
     cycles(25);
     chk(last_commit_cyc < pend_cyc, "commit while a vector was in flight");
     vin_chin_idle[0] = 1'b1;
-    @(negedge clk);
-    chk(last_commit_cyc == cyc, "commit not in the first idle cycle");
+    repeat (2) @(negedge clk);
+    chk(last_commit_cyc == cyc, "commit not in the cycle after the first idle cycle");
     // Idle toggling for one cycle is enough
     wait_quiet();
 
@@ -1843,7 +1925,7 @@ module tb_chan;
     wait_pending();
     cycles(4);
     vin_chin_idle[0] = 1'b1;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     vin_chst_fail_valid = 1'b1;
     vin_chst_fail_ctx   = 2'd0;
     vin_chst_fail_gen   = 2'd3;
