@@ -282,7 +282,7 @@ Part                                           Stages       Cycles
 =============================================  ===========  ===========
 Input register                                 1            1
 Frame wait                                     0 to 3       w
-Zeroing, squares, sums, rank, permutation      1+2+2+1+1    7
+Zeroing, squares, sums, rank, permutation      1+2+3+1+1    8
 Phase step (pre-rotation, CORDIC, compensate)  1+16+2       19 x N
 Real step (state select, CORDIC, compensate)   1+16+2       19 x N
 Rows 1 to 3 behind row 0                       3 x 19       57
@@ -290,8 +290,8 @@ Output stage (multiply, round)                 2+1          3
 Entry register                                 1            1
 =============================================  ===========  ===========
 
-A tone presented in cycle t is written in cycle t + 69 + 38 N + w, that is
-221 + w cycles in the default build (N = 4) and 145 + w cycles with N = 2.
+A tone presented in cycle t is written in cycle t + 70 + 38 N + w, that is
+222 + w cycles in the default build (N = 4) and 146 + w cycles with N = 2.
 w is 0 to 3 and is the same for all tones of a stream that arrive exactly four
 cycles apart.
 

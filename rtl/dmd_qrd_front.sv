@@ -23,14 +23,16 @@ module dmd_qrd_front
   localparam int HALF_W = MAG_W / 2;
   localparam int PART_W = MAG_W + HALF_W;
   localparam int SQ_W = 2 * MAG_W;
-  localparam int PAIR_W = SQ_W + 2;
+  localparam int PAIR_W = SQ_W + 1;
+  localparam int FOUR_W = SQ_W + 2;
   localparam int POS_W = 2;
   localparam int NTERM = 2 * NRX;
 
   typedef logic [NSS_MAX-1:0][NTERM-1:0][MAG_W-1:0] mags_t;
   typedef logic [NSS_MAX-1:0][NTERM-1:0][PART_W-1:0] parts_t;
   typedef logic [NSS_MAX-1:0][NTERM-1:0][SQ_W-1:0] squares_t;
-  typedef logic [NSS_MAX-1:0][1:0][PAIR_W-1:0] pairs_t;
+  typedef logic [NSS_MAX-1:0][NTERM/2-1:0][PAIR_W-1:0] pairs_t;
+  typedef logic [NSS_MAX-1:0][1:0][FOUR_W-1:0] fours_t;
   typedef logic [NSS_MAX-1:0][NORM_W-1:0] norms_t;
   typedef logic [NSS_MAX-1:0][POS_W-1:0] positions_t;
 
@@ -151,7 +153,7 @@ module dmd_qrd_front
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 4 and 5: column norms
+  // Stages 4 to 6: column norms, one add per stage
   // ---------------------------------------------------------------------------
   logic   s4_valid_q;
   carry_t s4_carry_q;
@@ -160,15 +162,21 @@ module dmd_qrd_front
   logic   s5_valid_q;
   carry_t s5_carry_q;
   hrow_t  s5_row_q;
-  norms_t s5_norm_q;
+  fours_t s5_four_q;
+  logic   s6_valid_q;
+  carry_t s6_carry_q;
+  hrow_t  s6_row_q;
+  norms_t s6_norm_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
@@ -177,58 +185,26 @@ module dmd_qrd_front
     s4_row_q   <= s3_row_q;
     s5_carry_q <= s4_carry_q;
     s5_row_q   <= s4_row_q;
-    for (int j = 0; j < NSS_MAX; j++) begin
-      for (int half = 0; half < 2; half++) begin
-        s4_pair_q[j][half] <= (PAIR_W'(s3_sq_q[j][4*half]) + PAIR_W'(s3_sq_q[j][4*half+1]))
-                            + (PAIR_W'(s3_sq_q[j][4*half+2]) + PAIR_W'(s3_sq_q[j][4*half+3]));
-      end
-      s5_norm_q[j] <= NORM_W'(s4_pair_q[j][0]) + NORM_W'(s4_pair_q[j][1]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 6: positions
-  // ---------------------------------------------------------------------------
-  logic       s6_valid_q;
-  carry_t     s6_carry_q;
-  hrow_t      s6_row_q;
-  positions_t s6_pos_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     s6_carry_q <= s5_carry_q;
     s6_row_q   <= s5_row_q;
     for (int j = 0; j < NSS_MAX; j++) begin
-      logic [POS_W-1:0] rank;
-      rank = '0;
-      for (int k = 0; k < NSS_MAX; k++) begin
-        if (k != j && NSS_W'(k) < s5_carry_q.nss
-            && (s5_norm_q[k] < s5_norm_q[j] || (s5_norm_q[k] == s5_norm_q[j] && k < j))) begin
-          rank = rank + 1'b1;
-        end
+      for (int q = 0; q < NTERM / 2; q++) begin
+        s4_pair_q[j][q] <= PAIR_W'(s3_sq_q[j][2*q]) + PAIR_W'(s3_sq_q[j][2*q+1]);
       end
-      if (NSS_W'(j) < s5_carry_q.nss) begin
-        s6_pos_q[j] <= POS_W'(NSS_MAX - int'(s5_carry_q.nss)) + rank;
-      end else begin
-        s6_pos_q[j] <= POS_W'(j - int'(s5_carry_q.nss));
+      for (int half = 0; half < 2; half++) begin
+        s5_four_q[j][half] <= FOUR_W'(s4_pair_q[j][2*half]) + FOUR_W'(s4_pair_q[j][2*half+1]);
       end
+      s6_norm_q[j] <= NORM_W'(s5_four_q[j][0]) + NORM_W'(s5_four_q[j][1]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: permutation
+  // Stage 7: positions
   // ---------------------------------------------------------------------------
-  logic                   s7_valid_q;
-  hrow_t                  s7_row_q;
-  qrd_tag_t               s7_tag_q;
-  logic     [SIGMA_W-1:0] s7_sigma_q;
+  logic       s7_valid_q;
+  carry_t     s7_carry_q;
+  hrow_t      s7_row_q;
+  positions_t s7_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,30 +215,66 @@ module dmd_qrd_front
   end
 
   always_ff @(posedge clk) begin
-    s7_sigma_q    <= s6_carry_q.sigma;
-    s7_tag_q.ctx  <= s6_carry_q.ctx;
-    s7_tag_q.addr <= s6_carry_q.addr;
-    s7_tag_q.last <= s6_carry_q.last;
-    s7_tag_q.nss  <= s6_carry_q.nss;
+    s7_carry_q <= s6_carry_q;
+    s7_row_q   <= s6_row_q;
+    for (int j = 0; j < NSS_MAX; j++) begin
+      logic [POS_W-1:0] rank;
+      rank = '0;
+      for (int k = 0; k < NSS_MAX; k++) begin
+        if (k != j && NSS_W'(k) < s6_carry_q.nss
+            && (s6_norm_q[k] < s6_norm_q[j] || (s6_norm_q[k] == s6_norm_q[j] && k < j))) begin
+          rank = rank + 1'b1;
+        end
+      end
+      if (NSS_W'(j) < s6_carry_q.nss) begin
+        s7_pos_q[j] <= POS_W'(NSS_MAX - int'(s6_carry_q.nss)) + rank;
+      end else begin
+        s7_pos_q[j] <= POS_W'(j - int'(s6_carry_q.nss));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: permutation
+  // ---------------------------------------------------------------------------
+  logic                   s8_valid_q;
+  hrow_t                  s8_row_q;
+  qrd_tag_t               s8_tag_q;
+  logic     [SIGMA_W-1:0] s8_sigma_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s8_valid_q <= 1'b0;
+    end else begin
+      s8_valid_q <= s7_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s8_sigma_q    <= s7_carry_q.sigma;
+    s8_tag_q.ctx  <= s7_carry_q.ctx;
+    s8_tag_q.addr <= s7_carry_q.addr;
+    s8_tag_q.last <= s7_carry_q.last;
+    s8_tag_q.nss  <= s7_carry_q.nss;
     for (int p = 0; p < NSS_MAX; p++) begin
-      s7_tag_q.perm[p] <= '0;
-      s7_tag_q.mods[p] <= '0;
-      s7_row_q[p]      <= '0;
+      s8_tag_q.perm[p] <= '0;
+      s8_tag_q.mods[p] <= '0;
+      s8_row_q[p]      <= '0;
       for (int j = 0; j < NSS_MAX; j++) begin
-        if (s6_pos_q[j] == POS_W'(p)) begin
-          s7_tag_q.perm[p] <= 2'(j);
-          if (NSS_W'(j) < s6_carry_q.nss) begin
-            s7_tag_q.mods[p] <= s6_carry_q.mods[j];
+        if (s7_pos_q[j] == POS_W'(p)) begin
+          s8_tag_q.perm[p] <= 2'(j);
+          if (NSS_W'(j) < s7_carry_q.nss) begin
+            s8_tag_q.mods[p] <= s7_carry_q.mods[j];
           end
-          s7_row_q[p] <= s6_row_q[j];
+          s8_row_q[p] <= s7_row_q[j];
         end
       end
     end
   end
 
-  assign front_valid = s7_valid_q;
-  assign front_row   = s7_row_q;
-  assign front_sigma = s7_sigma_q;
-  assign front_tag   = s7_tag_q;
+  assign front_valid = s8_valid_q;
+  assign front_row   = s8_row_q;
+  assign front_sigma = s8_sigma_q;
+  assign front_tag   = s8_tag_q;
 
 endmodule

@@ -39,7 +39,7 @@ package dmd_qrd_pkg;
   // Schedule
   // ---------------------------------------------------------------------------
   localparam int FRAME = 4;
-  localparam int FRONT_LAT = 7;
+  localparam int FRONT_LAT = 8;
   localparam int STEP_LAT = CORDIC_LAT + 1;
   localparam int PE_LAT = 2 * STEP_LAT;
   localparam int ROW_LAST = NRX - 1;
