@@ -251,17 +251,19 @@ four-cycle frame, which stays free of collisions only when every tone starts
 on a frame boundary. A tone therefore waits up to three cycles at the input
 for the next frame.
 
-Each micro-rotation forms both candidate sums of each word, and the direction
-and skip of that micro-rotation only select among them and the unchanged
-word. Every rotation channel holds its own registered copy of the directions
-and skips of its vectoring channel, so one control bit never drives more than
-one channel. The R words of a row run in step with the vectoring channel, and
-their copies are loaded one cycle ahead from the vectoring channel's next
-values. The Z words run one cycle behind the R words, and their copies are
-loaded from the vectoring channel's current values. A skipped operation passes
-its compensation stages as the top partial product with the others zero,
-which returns the word unchanged. None of this changes a result or the
-latency.
+Each micro-rotation adds the shifted other word to each word, inverted with a
+carry in where the direction asks for a subtraction and forced to zero where
+the operation is skipped. Every channel holds its own registered copies of the
+directions and skips, one per half word, so one control bit drives about
+fifteen operand gates. In each step the pivot word runs in the vectoring
+channel, and every other word of the row (the R words after the pivot and the
+Z words) runs one cycle behind it in a rotation channel. The rotation channels
+therefore load their copies from registers of the vectoring channel rather
+than from the sign bits of its adders. The trailing words leave an element one
+cycle after its pivot, and the pivot of the next element is one of them, so an
+element takes 2 x 19 + 1 cycles. A skipped operation passes its compensation
+stages as the top partial product with the others zero, which returns the word
+unchanged. None of this changes a result.
 
 Rows 1 to 3 of a tone, its tag, its SIGMA and every finished state row but the
 last wait in shift registers that move once per frame, so their storage holds
@@ -285,13 +287,14 @@ Frame wait                                     0 to 3       w
 Zeroing, squares, sums, rank, permutation      1+2+3+1+1    8
 Phase step (pre-rotation, CORDIC, compensate)  1+16+2       19 x N
 Real step (state select, CORDIC, compensate)   1+16+2       19 x N
+Trailing words behind the pivot                1            N
 Rows 1 to 3 behind row 0                       3 x 19       57
 Output stage (multiply, round)                 2+1          3
 Entry register                                 1            1
 =============================================  ===========  ===========
 
-A tone presented in cycle t is written in cycle t + 70 + 38 N + w, that is
-222 + w cycles in the default build (N = 4) and 146 + w cycles with N = 2.
+A tone presented in cycle t is written in cycle t + 70 + 39 N + w, that is
+226 + w cycles in the default build (N = 4) and 148 + w cycles with N = 2.
 w is 0 to 3 and is the same for all tones of a stream that arrive exactly four
 cycles apart.
 

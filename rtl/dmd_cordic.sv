@@ -17,24 +17,29 @@ module dmd_cordic
     input  logic        [CORDIC_SKIP_W-1:0] cordic_skip_stage_in,
     output logic        [ CORDIC_STEPS-1:0] cordic_dir_out,
     output logic        [CORDIC_SKIP_W-1:0] cordic_skip_stage_out,
-    output logic        [ CORDIC_STEPS-1:0] cordic_dir_next_out,
-    output logic        [CORDIC_SKIP_W-1:0] cordic_skip_next_out,
     output logic signed [        WIDTH-1:0] cordic_x_out,
     output logic signed [        WIDTH-1:0] cordic_y_out
 );
 
-  localparam int PROD_W = WIDTH + KINV_SPLIT + 1;
+  localparam int COPIES = 2;
+  localparam int COPY_W = (WIDTH + COPIES - 1) / COPIES;
+  localparam int PROD_W = WIDTH + KINV_PART_W;
   localparam int SUM_W = WIDTH + KINV_W + 2;
   localparam int TOP_PART = KINV_PARTS - 1;
+  localparam int TOP_SHIFT = KINV_W - int'(KINV_SHIFT[TOP_PART]);
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (KINV_W - 1);
 
   typedef logic signed [PROD_W-1:0] part_t;
 
-  logic signed [        WIDTH-1:0] x_q   [CORDIC_STEPS+1];
-  logic signed [        WIDTH-1:0] y_q   [CORDIC_STEPS+1];
-  logic signed [        WIDTH-1:0] y_next[  CORDIC_STEPS];
-  logic        [CORDIC_SKIP_W-1:0] skip;
-  logic        [ CORDIC_STEPS-1:0] dir;
+  logic signed [        WIDTH-1:0]                    x_q      [CORDIC_STEPS+1];
+  logic signed [        WIDTH-1:0]                    y_q      [CORDIC_STEPS+1];
+  logic signed [        WIDTH-1:0]                    y_next   [  CORDIC_STEPS];
+  logic        [ CORDIC_STEPS-1:0]                    dir_src;
+  logic        [CORDIC_SKIP_W-1:0]                    skip_src;
+  logic        [       COPIES-1:0][ CORDIC_STEPS-1:0] dir_x;
+  logic        [       COPIES-1:0][ CORDIC_STEPS-1:0] dir_y;
+  logic        [       COPIES-1:0][CORDIC_SKIP_W-1:0] skip_x;
+  logic        [       COPIES-1:0][CORDIC_SKIP_W-1:0] skip_y;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -48,28 +53,26 @@ module dmd_cordic
   // Direction and skip source
   // ---------------------------------------------------------------------------
   if (VECTOR) begin : g_vector
-    // The directions are registered apart from the sign bits of y, which load
-    // only the adders. They equal those sign bits, so they are kept.
-    logic [CORDIC_SKIP_W-1:0] skip_q;
-    (* keep *)logic [ CORDIC_STEPS-1:0] dir_q;
+    // The direction of each micro-rotation is the sign of y that the one
+    // before it leaves. Other channels trail by one cycle and load their
+    // copies from a register of their own here, so the sign bit loads only a
+    // few registers.
+    (* keep *)logic [ CORDIC_STEPS-1:0] dir_fan_q;
+    (* keep *)logic [CORDIC_SKIP_W-1:0] skip_fan_q;
+
+    assign dir_src[0] = cordic_y_in[WIDTH-1];
+    for (genvar i = 1; i < CORDIC_STEPS; i++) begin : g_dir_src
+      assign dir_src[i] = y_next[i-1][WIDTH-1];
+    end
+    assign skip_src = {skip_x[0][CORDIC_SKIP_W-2:0], cordic_skip_in};
 
     always_ff @(posedge clk) begin
-      skip_q <= cordic_skip_next_out;
-      dir_q  <= cordic_dir_next_out;
+      dir_fan_q  <= dir_src;
+      skip_fan_q <= skip_src;
     end
 
-    assign skip = skip_q;
-    assign dir = dir_q;
-
-    // Controls of the next cycle, for channels that register their own copy
-    assign cordic_dir_next_out[0] = cordic_y_in[WIDTH-1];
-    for (genvar i = 1; i < CORDIC_STEPS; i++) begin : g_dir_next
-      assign cordic_dir_next_out[i] = y_next[i-1][WIDTH-1];
-    end
-    assign cordic_skip_next_out  = {skip_q[CORDIC_SKIP_W-2:0], cordic_skip_in};
-
-    assign cordic_dir_out        = dir;
-    assign cordic_skip_stage_out = skip;
+    assign cordic_dir_out        = dir_fan_q;
+    assign cordic_skip_stage_out = skip_fan_q;
 
     // verilator lint_off UNUSEDSIGNAL
     // Directions and skips come from this channel's own pair in vectoring mode
@@ -77,26 +80,11 @@ module dmd_cordic
     assign unused_rotate_in = ^{cordic_dir_in, cordic_skip_stage_in, rst_n};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_rotate
-    // Every rotation channel registers its own copy of the controls in the
-    // cycle before use, so each copy drives only this channel's selects. The
-    // copies equal each other and the vectoring channel's own registers, so
-    // they are kept to stop synthesis from joining them into one net with
-    // hundreds of loads.
-    (* keep *)logic [ CORDIC_STEPS-1:0] dir_copy_q;
-    (* keep *)logic [CORDIC_SKIP_W-1:0] skip_copy_q;
-
-    always_ff @(posedge clk) begin
-      dir_copy_q  <= cordic_dir_in;
-      skip_copy_q <= cordic_skip_stage_in;
-    end
-
-    assign skip                  = skip_copy_q;
-    assign dir                   = dir_copy_q;
+    assign dir_src               = cordic_dir_in;
+    assign skip_src              = cordic_skip_stage_in;
 
     assign cordic_dir_out        = '0;
     assign cordic_skip_stage_out = '0;
-    assign cordic_dir_next_out   = '0;
-    assign cordic_skip_next_out  = '0;
 
     // verilator lint_off UNUSEDSIGNAL
     // The skip of a rotation channel arrives stage by stage
@@ -106,38 +94,60 @@ module dmd_cordic
   end
 
   // ---------------------------------------------------------------------------
+  // Control copies
+  // ---------------------------------------------------------------------------
+  // Each half of each word registers its own copy of the controls in the cycle
+  // before use, so one copy drives some fifteen operand gates. The copies are
+  // equal, so they are kept to stop synthesis from joining them into one net
+  // whose buffer tree would sit in front of every carry chain.
+  for (genvar g = 0; g < COPIES; g++) begin : g_copy
+    (* keep *)logic [ CORDIC_STEPS-1:0] dir_x_q;
+    (* keep *)logic [ CORDIC_STEPS-1:0] dir_y_q;
+    (* keep *)logic [CORDIC_SKIP_W-1:0] skip_x_q;
+    (* keep *)logic [CORDIC_SKIP_W-1:0] skip_y_q;
+
+    always_ff @(posedge clk) begin
+      dir_x_q  <= dir_src;
+      dir_y_q  <= dir_src;
+      skip_x_q <= skip_src;
+      skip_y_q <= skip_src;
+    end
+
+    assign dir_x[g]  = dir_x_q;
+    assign dir_y[g]  = dir_y_q;
+    assign skip_x[g] = skip_x_q;
+    assign skip_y[g] = skip_y_q;
+  end
+
+  // ---------------------------------------------------------------------------
   // Micro-rotations
   // ---------------------------------------------------------------------------
-  // Both sums of each word are formed, and the direction only picks one
+  // Each word adds the other word's shifted value, inverted with a carry in
+  // to subtract and zero for a skipped micro-rotation
   for (genvar i = 0; i < CORDIC_STEPS; i++) begin : g_step
     logic signed [WIDTH-1:0] x_shift;
     logic signed [WIDTH-1:0] y_shift;
-    logic signed [WIDTH-1:0] x_plus;
-    logic signed [WIDTH-1:0] x_minus;
-    logic signed [WIDTH-1:0] y_plus;
-    logic signed [WIDTH-1:0] y_minus;
+    logic signed [WIDTH-1:0] x_operand;
+    logic signed [WIDTH-1:0] y_operand;
+    logic                    x_carry;
+    logic                    y_carry;
     logic signed [WIDTH-1:0] x_next;
 
     assign x_shift = x_q[i] >>> i;
     assign y_shift = y_q[i] >>> i;
 
-    assign x_plus  = x_q[i] + y_shift;
-    assign x_minus = x_q[i] - y_shift;
-    assign y_plus  = y_q[i] + x_shift;
-    assign y_minus = y_q[i] - x_shift;
-
     always_comb begin
-      if (skip[i]) begin
-        x_next    = x_q[i];
-        y_next[i] = y_q[i];
-      end else if (dir[i]) begin
-        x_next    = x_minus;
-        y_next[i] = y_plus;
-      end else begin
-        x_next    = x_plus;
-        y_next[i] = y_minus;
+      for (int b = 0; b < WIDTH; b++) begin
+        x_operand[b] = !skip_x[b/COPY_W][i] && (y_shift[b] ^ dir_x[b/COPY_W][i]);
+        y_operand[b] = !skip_y[b/COPY_W][i] && (x_shift[b] ^ !dir_y[b/COPY_W][i]);
       end
     end
+
+    assign x_carry   = !skip_x[0][i] && dir_x[0][i];
+    assign y_carry   = !skip_y[0][i] && !dir_y[0][i];
+
+    assign x_next    = x_q[i] + x_operand + WIDTH'(x_carry);
+    assign y_next[i] = y_q[i] + y_operand + WIDTH'(y_carry);
 
     always_ff @(posedge clk) begin
       x_q[i+1] <= x_next;
@@ -151,17 +161,20 @@ module dmd_cordic
   // A skipped operation loads its word into the top part and zeroes the
   // others, so the rounded sum of stage two returns the word unchanged and no
   // choice follows the adders.
-  logic  skip_comp;
-  part_t x_part_q  [KINV_PARTS];
+  if ((KINV_W + 1)'(signed'(KINV_PART[0])) + ((KINV_W + 1)'(signed'(KINV_PART[1])) <<< KINV_SHIFT[1])
+      + ((KINV_W + 1)'(signed'(KINV_PART[2])) <<< KINV_SHIFT[2]) != (KINV_W + 1)'(KINV))
+  begin : g_kinv_check
+    $error("KINV parts do not add up to KINV");
+  end
 
-  assign skip_comp = skip[CORDIC_STEPS];
+  part_t x_part_q[KINV_PARTS];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < KINV_PARTS; k++) begin
-      if (!skip_comp) begin
-        x_part_q[k] <= PROD_W'(x_q[CORDIC_STEPS]) * PROD_W'({1'b0, KINV[k*KINV_SPLIT+:KINV_SPLIT]});
+      if (!skip_x[0][CORDIC_STEPS]) begin
+        x_part_q[k] <= PROD_W'(x_q[CORDIC_STEPS]) * PROD_W'(signed'(KINV_PART[k]));
       end else if (k == TOP_PART) begin
-        x_part_q[k] <= PROD_W'(x_q[CORDIC_STEPS]) <<< KINV_SPLIT;
+        x_part_q[k] <= PROD_W'(x_q[CORDIC_STEPS]) <<< TOP_SHIFT;
       end else begin
         x_part_q[k] <= '0;
       end
@@ -173,8 +186,8 @@ module dmd_cordic
   logic signed [SUM_W-1:0] x_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign x_sum = (SUM_W'(x_part_q[0]) + (SUM_W'(x_part_q[1]) <<< KINV_SPLIT))
-               + ((SUM_W'(x_part_q[2]) <<< (2 * KINV_SPLIT)) + ROUND_HALF);
+  assign x_sum = (SUM_W'(x_part_q[0]) + (SUM_W'(x_part_q[1]) <<< KINV_SHIFT[1]))
+               + ((SUM_W'(x_part_q[2]) <<< KINV_SHIFT[2]) + ROUND_HALF);
 
   always_ff @(posedge clk) begin
     cordic_x_out <= x_sum[KINV_W+:WIDTH];
@@ -186,7 +199,7 @@ module dmd_cordic
     // verilator lint_off UNUSEDSIGNAL
     // The residual of a vectoring channel is zero by construction
     logic unused_y;
-    assign unused_y = ^{y_q[CORDIC_STEPS], y_next[CORDIC_STEPS-1]};
+    assign unused_y = ^{y_q[CORDIC_STEPS], y_next[CORDIC_STEPS-1], skip_y[COPIES-1][CORDIC_STEPS]};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_y_comp
     part_t                   y_part_q[KINV_PARTS];
@@ -196,18 +209,18 @@ module dmd_cordic
 
     always_ff @(posedge clk) begin
       for (int k = 0; k < KINV_PARTS; k++) begin
-        if (!skip_comp) begin
-          y_part_q[k] <= PROD_W'(y_q[CORDIC_STEPS]) * PROD_W'({1'b0, KINV[k*KINV_SPLIT+:KINV_SPLIT]});
+        if (!skip_y[COPIES-1][CORDIC_STEPS]) begin
+          y_part_q[k] <= PROD_W'(y_q[CORDIC_STEPS]) * PROD_W'(signed'(KINV_PART[k]));
         end else if (k == TOP_PART) begin
-          y_part_q[k] <= PROD_W'(y_q[CORDIC_STEPS]) <<< KINV_SPLIT;
+          y_part_q[k] <= PROD_W'(y_q[CORDIC_STEPS]) <<< TOP_SHIFT;
         end else begin
           y_part_q[k] <= '0;
         end
       end
     end
 
-    assign y_sum = (SUM_W'(y_part_q[0]) + (SUM_W'(y_part_q[1]) <<< KINV_SPLIT))
-                 + ((SUM_W'(y_part_q[2]) <<< (2 * KINV_SPLIT)) + ROUND_HALF);
+    assign y_sum = (SUM_W'(y_part_q[0]) + (SUM_W'(y_part_q[1]) <<< KINV_SHIFT[1]))
+                 + ((SUM_W'(y_part_q[2]) <<< KINV_SHIFT[2]) + ROUND_HALF);
 
     always_ff @(posedge clk) begin
       cordic_y_out <= y_sum[KINV_W+:WIDTH];

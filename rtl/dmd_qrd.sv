@@ -29,6 +29,7 @@ module dmd_qrd
   localparam logic signed [QSCALED_W-1:0] Q_MAX = QSCALED_W'((1 << (Q_W - 1)) - 1);
   localparam logic signed [QSCALED_W-1:0] Q_MIN = -QSCALED_W'(1 << (Q_W - 1));
   localparam int TAG_W = $bits(qrd_tag_t);
+  localparam int Q_HOLD = 1;
 
   // ---------------------------------------------------------------------------
   // Frame phase
@@ -154,7 +155,6 @@ module dmd_qrd
   // Row r of a tone reaches the array r * STEP_LAT cycles after row 0, and
   // STEP_LAT is 3 modulo 4, so row r owns the phase PHASE_T0 - r
   logic      [1:0] in_row;
-  logic      [1:0] in_row_q;
   logic            in_valid;
   qrd_meta_t       in_meta;
   rrow_t           in_u;
@@ -170,14 +170,9 @@ module dmd_qrd
       in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
     end
     for (int c = 0; c < NRX; c++) begin
-      in_v[c].re = (2'(c) == in_row_q) ? ZW_W'(1) <<< ZW_F : '0;
+      in_v[c].re = (2'(c) == in_row) ? ZW_W'(1) <<< ZW_F : '0;
       in_v[c].im = '0;
     end
-  end
-
-  // The identity row trails its H row by one cycle, as every Z word does
-  always_ff @(posedge clk) begin
-    in_row_q <= in_row;
   end
 
   // ---------------------------------------------------------------------------
@@ -265,7 +260,6 @@ module dmd_qrd
 
   for (genvar p = 0; p < NSS_MAX; p++) begin : g_done
     logic  pe_final;
-    logic  pe_final_z_q;
     logic  round_valid_q;
     qrow_t round_q;
 
@@ -273,11 +267,9 @@ module dmd_qrd
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pe_final_z_q  <= 1'b0;
         round_valid_q <= 1'b0;
       end else begin
-        pe_final_z_q  <= pe_final;
-        round_valid_q <= pe_final_z_q;
+        round_valid_q <= pe_final;
       end
     end
 
@@ -306,15 +298,38 @@ module dmd_qrd
       end
     end
 
+    // The output stage takes Q1^H two cycles after R, one cycle after the
+    // rounding
     if (p == NSS_MAX - 1) begin : g_last
+      logic  [Q_HOLD-1:0] round_hold_valid_q;
+      qrow_t              round_hold_q       [Q_HOLD];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          round_hold_valid_q <= '0;
+        end else begin
+          round_hold_valid_q[0] <= round_valid_q;
+          for (int s = 1; s < Q_HOLD; s++) begin
+            round_hold_valid_q[s] <= round_hold_valid_q[s-1];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        round_hold_q[0] <= round_q;
+        for (int s = 1; s < Q_HOLD; s++) begin
+          round_hold_q[s] <= round_hold_q[s-1];
+        end
+      end
+
       assign done_valid[p]   = pe_final;
-      assign done_z_valid[p] = round_valid_q;
+      assign done_z_valid[p] = round_hold_valid_q[Q_HOLD-1];
       assign done_r[p]       = pe_r[p];
-      assign done_q[p]       = round_q;
+      assign done_q[p]       = round_hold_q[Q_HOLD-1];
     end else begin : g_held
       localparam int FINISH = ROWS_SPAN + (p + 1) * PE_LAT;
       localparam int STROBE_PHASE = (PHASE_T0 + FINISH) % FRAME;
-      localparam int STROBE_Q_PHASE = (PHASE_T0 + FINISH + 2) % FRAME;
+      localparam int STROBE_Q_PHASE = (PHASE_T0 + FINISH + 1) % FRAME;
 
       dmd_qrd_delay #(
           .WIDTH($bits(rrow_t)),
@@ -331,7 +346,7 @@ module dmd_qrd
 
       dmd_qrd_delay #(
           .WIDTH($bits(qrow_t)),
-          .DELAY(DONE_LAT - FINISH)
+          .DELAY(DONE_LAT - FINISH + Q_HOLD)
       ) u_done_q_delay (
           .clk            (clk),
           .rst_n          (rst_n),

@@ -23,9 +23,9 @@ module dmd_qrd_pe
     output zrow_t                   pe_z_out
 );
 
-  // Z words (v and the state z) trail the R words of their row by one cycle,
-  // so their channels register the directions of the current cycle, while the
-  // R channels register those of the next
+  // Every word but the pivot of each step trails it by one cycle, so the
+  // rotation channels load their control copies from the vectoring channel's
+  // registers rather than from the sign bits of its adders
   // ===========================================================================
   // Phase step
   // ===========================================================================
@@ -36,6 +36,8 @@ module dmd_qrd_pe
   logic  pre_negate;
   logic  pre_skip;
   logic  ph_negate_q;
+  rrow_t u_trail_q;
+  zrow_t v_trail_q;
   rrow_t ph_u_in;
   zrow_t ph_v_in;
 
@@ -44,23 +46,32 @@ module dmd_qrd_pe
 
   always_ff @(posedge clk) begin
     ph_negate_q <= pre_negate;
+    u_trail_q   <= pe_u_in;
+    v_trail_q   <= pe_v_in;
   end
 
   always_comb begin
-    for (int k = 0; k < NSS_MAX; k++) begin
-      if (pre_negate) begin
-        ph_u_in[k].re = -pe_u_in[k].re;
-        ph_u_in[k].im = -pe_u_in[k].im;
+    ph_u_in = '0;
+    if (pre_negate) begin
+      ph_u_in[POS].re = -pe_u_in[POS].re;
+      ph_u_in[POS].im = -pe_u_in[POS].im;
+    end else begin
+      ph_u_in[POS] = pe_u_in[POS];
+    end
+    for (int k = POS + 1; k < NSS_MAX; k++) begin
+      if (ph_negate_q) begin
+        ph_u_in[k].re = -u_trail_q[k].re;
+        ph_u_in[k].im = -u_trail_q[k].im;
       end else begin
-        ph_u_in[k] = pe_u_in[k];
+        ph_u_in[k] = u_trail_q[k];
       end
     end
     for (int c = 0; c < NRX; c++) begin
       if (ph_negate_q) begin
-        ph_v_in[c].re = -pe_v_in[c].re;
-        ph_v_in[c].im = -pe_v_in[c].im;
+        ph_v_in[c].re = -v_trail_q[c].re;
+        ph_v_in[c].im = -v_trail_q[c].im;
       end else begin
-        ph_v_in[c] = pe_v_in[c];
+        ph_v_in[c] = v_trail_q[c];
       end
     end
   end
@@ -73,8 +84,6 @@ module dmd_qrd_pe
   // verilator lint_off PINCONNECTEMPTY
   logic  [ CORDIC_STEPS-1:0] ph_dir;
   logic  [CORDIC_SKIP_W-1:0] ph_skip;
-  logic  [ CORDIC_STEPS-1:0] ph_dir_next;
-  logic  [CORDIC_SKIP_W-1:0] ph_skip_next;
   rrow_t                     ph_u_out;
   zrow_t                     ph_v_out;
 
@@ -91,8 +100,6 @@ module dmd_qrd_pe
       .cordic_skip_stage_in ('0),
       .cordic_dir_out       (ph_dir),
       .cordic_skip_stage_out(ph_skip),
-      .cordic_dir_next_out  (ph_dir_next),
-      .cordic_skip_next_out (ph_skip_next),
       .cordic_x_out         (ph_u_out[POS].re),
       .cordic_y_out         (ph_u_out[POS].im)
   );
@@ -111,12 +118,10 @@ module dmd_qrd_pe
         .cordic_x_in          (ph_u_in[k].re),
         .cordic_y_in          (ph_u_in[k].im),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (ph_dir_next),
-        .cordic_skip_stage_in (ph_skip_next),
+        .cordic_dir_in        (ph_dir),
+        .cordic_skip_stage_in (ph_skip),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
         .cordic_x_out         (ph_u_out[k].re),
         .cordic_y_out         (ph_u_out[k].im)
     );
@@ -136,8 +141,6 @@ module dmd_qrd_pe
         .cordic_skip_stage_in (ph_skip),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
         .cordic_x_out         (ph_v_out[c].re),
         .cordic_y_out         (ph_v_out[c].im)
     );
@@ -186,6 +189,7 @@ module dmd_qrd_pe
   logic  re_first;
   logic  re_first_q;
   logic  re_skip;
+  rrow_t state_r;
   rrow_t re_r_in;
   zrow_t re_z_in;
 
@@ -197,10 +201,15 @@ module dmd_qrd_pe
   end
 
   always_comb begin
-    re_r_in = pe_r_out;
+    re_r_in = state_r;
     if (re_first) begin
-      re_r_in = '0;
       re_r_in[POS].re = RW_W'(pe_sigma_in) <<< (RW_F - SIGMA_F);
+      re_r_in[POS].im = '0;
+    end
+    if (re_first_q) begin
+      for (int k = POS + 1; k < NSS_MAX; k++) begin
+        re_r_in[k] = '0;
+      end
     end
     re_z_in = re_first_q ? '0 : pe_z_out;
   end
@@ -211,8 +220,6 @@ module dmd_qrd_pe
   // verilator lint_off PINCONNECTEMPTY
   logic [ CORDIC_STEPS-1:0] re_dir;
   logic [CORDIC_SKIP_W-1:0] re_skip_stage;
-  logic [ CORDIC_STEPS-1:0] re_dir_next;
-  logic [CORDIC_SKIP_W-1:0] re_skip_next;
 
   dmd_cordic #(
       .WIDTH (RW_W),
@@ -227,20 +234,18 @@ module dmd_qrd_pe
       .cordic_skip_stage_in ('0),
       .cordic_dir_out       (re_dir),
       .cordic_skip_stage_out(re_skip_stage),
-      .cordic_dir_next_out  (re_dir_next),
-      .cordic_skip_next_out (re_skip_next),
-      .cordic_x_out         (pe_r_out[POS].re),
+      .cordic_x_out         (state_r[POS].re),
       .cordic_y_out         ()
   );
 
-  assign pe_r_out[POS].im = '0;
+  assign state_r[POS].im = '0;
 
   for (genvar k = 0; k < POS + 1; k++) begin : g_u_zero
     assign pe_u_out[k] = '0;
   end
 
   for (genvar k = 0; k < POS; k++) begin : g_r_zero
-    assign pe_r_out[k] = '0;
+    assign state_r[k] = '0;
   end
 
   for (genvar k = POS + 1; k < NSS_MAX; k++) begin : g_re_u
@@ -253,13 +258,11 @@ module dmd_qrd_pe
         .cordic_x_in          (re_r_in[k].re),
         .cordic_y_in          (ph_u_out[k].re),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (re_dir_next),
-        .cordic_skip_stage_in (re_skip_next),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
-        .cordic_x_out         (pe_r_out[k].re),
+        .cordic_x_out         (state_r[k].re),
         .cordic_y_out         (pe_u_out[k].re)
     );
 
@@ -272,13 +275,11 @@ module dmd_qrd_pe
         .cordic_x_in          (re_r_in[k].im),
         .cordic_y_in          (ph_u_out[k].im),
         .cordic_skip_in       (1'b0),
-        .cordic_dir_in        (re_dir_next),
-        .cordic_skip_stage_in (re_skip_next),
+        .cordic_dir_in        (re_dir),
+        .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
-        .cordic_x_out         (pe_r_out[k].im),
+        .cordic_x_out         (state_r[k].im),
         .cordic_y_out         (pe_u_out[k].im)
     );
   end
@@ -297,8 +298,6 @@ module dmd_qrd_pe
         .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
         .cordic_x_out         (pe_z_out[c].re),
         .cordic_y_out         (pe_v_out[c].re)
     );
@@ -316,8 +315,6 @@ module dmd_qrd_pe
         .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_dir_next_out  (),
-        .cordic_skip_next_out (),
         .cordic_x_out         (pe_z_out[c].im),
         .cordic_y_out         (pe_v_out[c].im)
     );
@@ -325,12 +322,27 @@ module dmd_qrd_pe
 
   // verilator lint_on PINCONNECTEMPTY
 
+  // ---------------------------------------------------------------------------
+  // State row out
+  // ---------------------------------------------------------------------------
+  // The pivot word leaves one cycle after its vectoring channel, in step with
+  // the rotation words
+  logic signed [RW_W-1:0] r_pivot_q;
+
+  always_ff @(posedge clk) begin
+    r_pivot_q <= state_r[POS].re;
+  end
+
+  always_comb begin
+    pe_r_out         = state_r;
+    pe_r_out[POS].re = r_pivot_q;
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   // The phase step leaves Im of the pivot at zero, the state row keeps no Im
-  // word on its diagonal, and the last position has no R word to rotate
+  // word on its diagonal, and only the words after the pivot trail it
   logic unused_ph;
-  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, ph_dir_next, ph_skip_next, re_dir_next,
-                       re_skip_next};
+  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, u_trail_q[POS:0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -23,9 +23,15 @@ package dmd_qrd_pkg;
   localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
   localparam int CORDIC_LAT = CORDIC_STEPS + 2;
   localparam int KINV_W = 24;
-  localparam int KINV_SPLIT = 8;
-  localparam int KINV_PARTS = KINV_W / KINV_SPLIT;
   localparam logic [KINV_W-1:0] KINV = 24'd10188014;
+
+  // KINV as three signed parts of three signed digits each, so no partial
+  // product adds more than three shifted words
+  localparam int KINV_PARTS = 3;
+  localparam int KINV_PART_W = 9;
+  localparam int KINV_SHIFT_W = 5;
+  localparam logic [KINV_PARTS-1:0][KINV_PART_W-1:0] KINV_PART = {9'd39, -9'sd35, 9'd238};
+  localparam logic [KINV_PARTS-1:0][KINV_SHIFT_W-1:0] KINV_SHIFT = {5'd18, 5'd10, 5'd0};
 
   // ---------------------------------------------------------------------------
   // Level scaling
@@ -41,7 +47,9 @@ package dmd_qrd_pkg;
   localparam int FRAME = 4;
   localparam int FRONT_LAT = 8;
   localparam int STEP_LAT = CORDIC_LAT + 1;
-  localparam int PE_LAT = 2 * STEP_LAT;
+  // The words after the pivot trail it by one cycle through both steps, and
+  // the next element's pivot is one of them
+  localparam int PE_LAT = 2 * STEP_LAT + 1;
   localparam int ROW_LAST = NRX - 1;
 
   // Frame phase of a tone's row 0 at the array input

@@ -85,17 +85,21 @@ module dmd_qrd_chk
   // ---------------------------------------------------------------------------
   // Fold schedule: each row finds the state of the previous row of its tone
   // ---------------------------------------------------------------------------
+  // A row leaves the element PE_LAT cycles after it enters, so the row that
+  // entered STEP_LAT cycles after it is seen HIST cycles back
+  localparam int HIST = PE_LAT - STEP_LAT;
+
   for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
-    row_mark_t row_hist_q[STEP_LAT];
+    row_mark_t row_hist_q[HIST];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        for (int s = 0; s < STEP_LAT; s++) begin
+        for (int s = 0; s < HIST; s++) begin
           row_hist_q[s] <= '0;
         end
       end else begin
         row_hist_q[0] <= '{valid: pe_valid[p], row: pe_row[p]};
-        for (int s = 1; s < STEP_LAT; s++) begin
+        for (int s = 1; s < HIST; s++) begin
           row_hist_q[s] <= row_hist_q[s-1];
         end
       end
@@ -103,13 +107,13 @@ module dmd_qrd_chk
 
     state_meets_next_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(row_hist_q[STEP_LAT-1].valid && row_hist_q[STEP_LAT-1].row != 2'd0)
-        || (pe_valid[p+1] && pe_row[p+1] == row_hist_q[STEP_LAT-1].row - 2'd1));
+        !(row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row != 2'd0)
+        || (pe_valid[p+1] && pe_row[p+1] == row_hist_q[HIST-1].row - 2'd1));
 
     next_row_meets_state :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(pe_valid[p+1] && pe_row[p+1] != 2'(ROW_LAST))
-        || (row_hist_q[STEP_LAT-1].valid && row_hist_q[STEP_LAT-1].row == pe_row[p+1] + 2'd1));
+        || (row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row == pe_row[p+1] + 2'd1));
   end
 
   // ---------------------------------------------------------------------------

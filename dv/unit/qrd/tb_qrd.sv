@@ -9,7 +9,7 @@ module tb_qrd;
   localparam int NOFF_T = NOFF;
   localparam int NQ = NSS_MAX * NRX;
   // Latency of the QR Arithmetic Specification, section 7.1, before the frame wait
-  localparam int LAT_BASE = 70 + 38 * NSS_MAX;
+  localparam int LAT_BASE = 70 + 39 * NSS_MAX;
   localparam int FRAME_WAIT_MAX = 3;
   localparam int SHOW_MAX = 12;
 
