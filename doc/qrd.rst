@@ -276,8 +276,13 @@ and rank stages.
 The Z rows are rounded into Q1^H (section 6.2) in the cycle after they leave
 their element, so they wait in the 18-bit store format.
 
+The output stage multiplies each R word by three-bit parts of D, adds the
+parts in two halves and then adds the halves, so the scale takes three stages.
+The tag of the tone is read one cycle ahead of the R words, so every word's D
+comes from a register of its own.
+
 The pipeline stages are given in the table below. Every CORDIC stage holds one
-micro-rotation, and every multiply spans two register stages.
+micro-rotation, and every multiply spans at least two register stages.
 
 =============================================  ===========  ===========
 Part                                           Stages       Cycles
@@ -289,8 +294,8 @@ Phase step (pre-rotation, CORDIC, compensate)  1+16+2       19 x N
 Real step (state select, CORDIC, compensate)   1+16+2       19 x N
 Trailing words behind the pivot                1            N
 Rows 1 to 3 behind row 0                       3 x 19       57
-Output stage (multiply, round)                 2+1          3
-Entry register                                 1            1
+Output stage (three-bit parts, halves, sum)    1+1+1        3
+Entry register (round, saturate)               1            1
 =============================================  ===========  ===========
 
 A tone presented in cycle t is written in cycle t + 70 + 39 N + w, that is

@@ -29,7 +29,7 @@ module dmd_qrd
   localparam logic signed [QSCALED_W-1:0] Q_MAX = QSCALED_W'((1 << (Q_W - 1)) - 1);
   localparam logic signed [QSCALED_W-1:0] Q_MIN = -QSCALED_W'(1 << (Q_W - 1));
   localparam int TAG_W = $bits(qrd_tag_t);
-  localparam int Q_HOLD = 1;
+  localparam int Q_HOLD = 2;
 
   // ---------------------------------------------------------------------------
   // Frame phase
@@ -298,7 +298,7 @@ module dmd_qrd
       end
     end
 
-    // The output stage takes Q1^H two cycles after R, one cycle after the
+    // The output stage takes Q1^H three cycles after R, two cycles after the
     // rounding
     if (p == NSS_MAX - 1) begin : g_last
       logic  [Q_HOLD-1:0] round_hold_valid_q;
@@ -360,14 +360,14 @@ module dmd_qrd
   end
 
   // ---------------------------------------------------------------------------
-  // Tag of the tone
+  // Tag of the tone, one cycle ahead of the entry
   // ---------------------------------------------------------------------------
   logic     tag_valid;
   qrd_tag_t tag;
 
   dmd_qrd_delay #(
       .WIDTH(TAG_W),
-      .DELAY(DONE_LAT)
+      .DELAY(DONE_LAT - 1)
   ) u_tag_delay (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -19,8 +19,7 @@ module dmd_qrd_out
     output entry_t                 qrd_chst_wr_entry
 );
 
-  localparam int DHI_W = D_W - D_SPLIT;
-  localparam int PROD_W = RW_W + DHI_W + 1;
+  localparam int PROD_W = RW_W + D_PART_W + 1;
   localparam int SUM_W = RW_W + D_W + 2;
   localparam int LVL_SHIFT = RW_F + D_F - C_F;
   localparam logic signed [SUM_W-1:0] LVL_HALF = SUM_W'(1) <<< (LVL_SHIFT - 1);
@@ -34,7 +33,12 @@ module dmd_qrd_out
   typedef logic signed [RW_W-1:0] rword_t;
   typedef logic [D_W-1:0] dval_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef prod_t [D_PARTS-1:0] parts_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+
+  if (D_PARTS != 6 || D_PARTS * D_PART_W < D_W) begin : g_part_check
+    $error("the level step must be cut into six parts that cover it");
+  end
 
   // ---------------------------------------------------------------------------
   // Level step of every position
@@ -54,11 +58,15 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Words to scale: diagonals first, then Re and Im of the couplings
   // ---------------------------------------------------------------------------
-  rword_t [NRE-1:0] lvl_word;
-  dval_t [NRE-1:0] lvl_step;
-  dval_t [NSS_MAX-1:0] pos_step;
+  // The tag arrives one cycle ahead of the R words, so each word's step is
+  // decoded into a register of its own. The steps of one position are equal,
+  // so they are kept to stop synthesis from joining them into one net that
+  // loads up to seven multipliers.
+  qrd_tag_t tag_q;
+  (* keep *) dval_t [NRE-1:0] lvl_step_q;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
+    dval_t [NSS_MAX-1:0] pos_step;
     for (int p = 0; p < NSS_MAX; p++) begin
       if (p >= NSS_MAX - int'(out_tag_in.nss)) begin
         pos_step[p] = level_step(out_tag_in.mods[p]);
@@ -66,18 +74,30 @@ module dmd_qrd_out
         pos_step[p] = D_INACTIVE;
       end
     end
+    tag_q <= out_tag_in;
+    lvl_step_q <= '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      lvl_step_q[p] <= pos_step[p];
+    end
+    for (int j = 1; j < NSS_MAX; j++) begin
+      for (int i = 0; i < j; i++) begin
+        lvl_step_q[NSS_MAX+2*(j*(j-1)/2+i)]   <= pos_step[j];
+        lvl_step_q[NSS_MAX+2*(j*(j-1)/2+i)+1] <= pos_step[j];
+      end
+    end
+  end
+
+  rword_t [NRE-1:0] lvl_word;
+
+  always_comb begin
     lvl_word = '0;
-    lvl_step = '0;
     for (int p = 0; p < NSS_MAX; p++) begin
       lvl_word[p] = out_r_in[p][p].re;
-      lvl_step[p] = pos_step[p];
     end
     for (int j = 1; j < NSS_MAX; j++) begin
       for (int i = 0; i < j; i++) begin
         lvl_word[NSS_MAX+2*(j*(j-1)/2+i)]   = out_r_in[i][j].re;
         lvl_word[NSS_MAX+2*(j*(j-1)/2+i)+1] = out_r_in[i][j].im;
-        lvl_step[NSS_MAX+2*(j*(j-1)/2+i)]   = pos_step[j];
-        lvl_step[NSS_MAX+2*(j*(j-1)/2+i)+1] = pos_step[j];
       end
     end
   end
@@ -85,10 +105,11 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Stage 1: partial products
   // ---------------------------------------------------------------------------
+  // The step is cut into parts of D_PART_W bits, so each product has at most
+  // D_PART_W rows
   logic               s1_valid_q;
   qrd_tag_t           s1_tag_q;
-  prod_t    [NRE-1:0] s1_hi_q;
-  prod_t    [NRE-1:0] s1_lo_q;
+  parts_t   [NRE-1:0] s1_part_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,19 +120,22 @@ module dmd_qrd_out
   end
 
   always_ff @(posedge clk) begin
-    s1_tag_q <= out_tag_in;
+    s1_tag_q <= tag_q;
     for (int e = 0; e < NRE; e++) begin
-      s1_hi_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_W-1:D_SPLIT]});
-      s1_lo_q[e] <= PROD_W'(lvl_word[e]) * PROD_W'({1'b0, lvl_step[e][D_SPLIT-1:0]});
+      for (int k = 0; k < D_PARTS; k++) begin
+        s1_part_q[e][k] <= PROD_W'(lvl_word[e])
+                         * PROD_W'({1'b0, D_PART_W'(lvl_step_q[e] >> (k * D_PART_W))});
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products with the rounding half
+  // Stage 2: low and high halves of the products, with the rounding half
   // ---------------------------------------------------------------------------
   logic               s2_valid_q;
   qrd_tag_t           s2_tag_q;
-  sum_t     [NRE-1:0] s2_sum_q;
+  sum_t     [NRE-1:0] s2_low_q;
+  sum_t     [NRE-1:0] s2_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,19 +148,19 @@ module dmd_qrd_out
   always_ff @(posedge clk) begin
     s2_tag_q <= s1_tag_q;
     for (int e = 0; e < NRE; e++) begin
-      s2_sum_q[e] <= (SUM_W'(s1_hi_q[e]) <<< D_SPLIT) + SUM_W'(s1_lo_q[e]) + LVL_HALF;
+      s2_low_q[e] <= (SUM_W'(s1_part_q[e][0]) + (SUM_W'(s1_part_q[e][1]) <<< D_PART_W))
+                   + ((SUM_W'(s1_part_q[e][2]) <<< (2 * D_PART_W)) + LVL_HALF);
+      s2_high_q[e] <= (SUM_W'(s1_part_q[e][3]) + (SUM_W'(s1_part_q[e][4]) <<< D_PART_W))
+                    + (SUM_W'(s1_part_q[e][5]) <<< (2 * D_PART_W));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: shift and saturate into the entry
+  // Stage 3: products
   // ---------------------------------------------------------------------------
-  // Q1^H arrives already rounded, two cycles behind the R words
-  logic s3_valid_q;
-  entry_t s3_entry_q;
-  logic [CTX_W-1:0] s3_ctx_q;
-  logic [ADDR_W-1:0] s3_addr_q;
-  logic s3_last_q;
+  logic               s3_valid_q;
+  qrd_tag_t           s3_tag_q;
+  sum_t     [NRE-1:0] s3_sum_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,50 +171,22 @@ module dmd_qrd_out
   end
 
   always_ff @(posedge clk) begin
-    logic signed [SCALED_W-1:0] lvl;
-    s3_ctx_q            <= s2_tag_q.ctx;
-    s3_addr_q           <= s2_tag_q.addr;
-    s3_last_q           <= s2_tag_q.last;
-    s3_entry_q.lat.perm <= s2_tag_q.perm;
-    s3_entry_q.lat.mods <= s2_tag_q.mods;
-    s3_entry_q.lat.roff <= '0;
-    for (int p = 0; p < NSS_MAX; p++) begin
-      lvl = s2_sum_q[p][SUM_W-1:LVL_SHIFT];
-      if (lvl < 0) begin
-        s3_entry_q.lat.rdiag[p] <= '0;
-      end else if (lvl > RD_MAX) begin
-        s3_entry_q.lat.rdiag[p] <= RD_MAX[RD_W-1:0];
-      end else begin
-        s3_entry_q.lat.rdiag[p] <= lvl[RD_W-1:0];
-      end
+    s3_tag_q <= s2_tag_q;
+    for (int e = 0; e < NRE; e++) begin
+      s3_sum_q[e] <= s2_low_q[e] + (s2_high_q[e] <<< (3 * D_PART_W));
     end
-    for (int n = 0; n < NOFF; n++) begin
-      for (int a = 0; a < 2; a++) begin
-        lvl = s2_sum_q[NSS_MAX+2*n+a][SUM_W-1:LVL_SHIFT];
-        if (lvl < RO_MIN) begin
-          lvl = RO_MIN;
-        end else if (lvl > RO_MAX) begin
-          lvl = RO_MAX;
-        end
-        if (a == 0) begin
-          s3_entry_q.lat.roff[n].re <= lvl[RO_W-1:0];
-        end else begin
-          s3_entry_q.lat.roff[n].im <= lvl[RO_W-1:0];
-        end
-      end
-    end
-    s3_entry_q.qh <= out_q_in;
   end
 
   // verilator lint_off UNUSEDSIGNAL
   // NSS is only needed for the level steps of stage 1
   logic unused_nss;
-  assign unused_nss = ^s2_tag_q.nss;
+  assign unused_nss = ^s3_tag_q.nss;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
-  // Entry register
+  // Entry register: shift and saturate
   // ---------------------------------------------------------------------------
+  // Q1^H arrives already rounded, three cycles behind the R words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qrd_chst_wr_valid <= 1'b0;
@@ -200,10 +196,39 @@ module dmd_qrd_out
   end
 
   always_ff @(posedge clk) begin
-    qrd_chst_wr_ctx   <= s3_ctx_q;
-    qrd_chst_wr_addr  <= s3_addr_q;
-    qrd_chst_wr_last  <= s3_last_q;
-    qrd_chst_wr_entry <= s3_entry_q;
+    logic signed [SCALED_W-1:0] lvl;
+    qrd_chst_wr_ctx            <= s3_tag_q.ctx;
+    qrd_chst_wr_addr           <= s3_tag_q.addr;
+    qrd_chst_wr_last           <= s3_tag_q.last;
+    qrd_chst_wr_entry.lat.perm <= s3_tag_q.perm;
+    qrd_chst_wr_entry.lat.mods <= s3_tag_q.mods;
+    qrd_chst_wr_entry.lat.roff <= '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      lvl = s3_sum_q[p][SUM_W-1:LVL_SHIFT];
+      if (lvl < 0) begin
+        qrd_chst_wr_entry.lat.rdiag[p] <= '0;
+      end else if (lvl > RD_MAX) begin
+        qrd_chst_wr_entry.lat.rdiag[p] <= RD_MAX[RD_W-1:0];
+      end else begin
+        qrd_chst_wr_entry.lat.rdiag[p] <= lvl[RD_W-1:0];
+      end
+    end
+    for (int n = 0; n < NOFF; n++) begin
+      for (int a = 0; a < 2; a++) begin
+        lvl = s3_sum_q[NSS_MAX+2*n+a][SUM_W-1:LVL_SHIFT];
+        if (lvl < RO_MIN) begin
+          lvl = RO_MIN;
+        end else if (lvl > RO_MAX) begin
+          lvl = RO_MAX;
+        end
+        if (a == 0) begin
+          qrd_chst_wr_entry.lat.roff[n].re <= lvl[RO_W-1:0];
+        end else begin
+          qrd_chst_wr_entry.lat.roff[n].im <= lvl[RO_W-1:0];
+        end
+      end
+    end
+    qrd_chst_wr_entry.qh <= out_q_in;
   end
 
 endmodule

@@ -37,7 +37,8 @@ package dmd_qrd_pkg;
   // Level scaling
   // ---------------------------------------------------------------------------
   localparam int D_W = 17;
-  localparam int D_SPLIT = 8;
+  localparam int D_PARTS = 6;
+  localparam int D_PART_W = 3;
   localparam int D_F = 16;
   localparam logic [D_W-1:0] D_INACTIVE = 17'd65536;
 

@@ -119,24 +119,28 @@ module dmd_qrd_chk
   // ---------------------------------------------------------------------------
   // Entry assembly
   // ---------------------------------------------------------------------------
-  // Q1^H rows are rounded on the way out, two cycles behind their R rows
-  logic [1:0] done_last_q;
+  // Q1^H rows are rounded on the way out and due three cycles behind their R
+  // rows, and the tag is due one cycle ahead of them
+  logic [2:0] done_last_q;
+  logic       tag_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_last_q <= '0;
+      tag_valid_q <= 1'b0;
     end else begin
-      done_last_q <= {done_last_q[0], done_valid[NSS_MAX-1]};
+      done_last_q <= {done_last_q[1:0], done_valid[NSS_MAX-1]};
+      tag_valid_q <= tag_valid;
     end
   end
 
   rows_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !done_valid[NSS_MAX-1] || ((&done_valid) && tag_valid));
+      !done_valid[NSS_MAX-1] || ((&done_valid) && tag_valid_q));
 
   z_rows_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_z_valid[NSS_MAX-1] == done_last_q[1] && (!done_last_q[1] || (&done_z_valid)));
+      done_z_valid[NSS_MAX-1] == done_last_q[2] && (!done_last_q[2] || (&done_z_valid)));
 
 endmodule
 
