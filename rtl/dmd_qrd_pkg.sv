@@ -23,15 +23,22 @@ package dmd_qrd_pkg;
   localparam int CORDIC_SKIP_W = CORDIC_STEPS + 1;
   localparam int CORDIC_LAT = CORDIC_STEPS + 2;
   localparam int KINV_W = 24;
-  localparam int KINV_SPLIT = 8;
-  localparam int KINV_PARTS = KINV_W / KINV_SPLIT;
   localparam logic [KINV_W-1:0] KINV = 24'd10188014;
+
+  // KINV as three signed parts of three signed digits each, so no partial
+  // product adds more than three shifted words
+  localparam int KINV_PARTS = 3;
+  localparam int KINV_PART_W = 9;
+  localparam int KINV_SHIFT_W = 5;
+  localparam logic [KINV_PARTS-1:0][KINV_PART_W-1:0] KINV_PART = {9'd39, -9'sd35, 9'd238};
+  localparam logic [KINV_PARTS-1:0][KINV_SHIFT_W-1:0] KINV_SHIFT = {5'd18, 5'd10, 5'd0};
 
   // ---------------------------------------------------------------------------
   // Level scaling
   // ---------------------------------------------------------------------------
   localparam int D_W = 17;
-  localparam int D_SPLIT = 8;
+  localparam int D_PARTS = 6;
+  localparam int D_PART_W = 3;
   localparam int D_F = 16;
   localparam logic [D_W-1:0] D_INACTIVE = 17'd65536;
 
@@ -39,9 +46,11 @@ package dmd_qrd_pkg;
   // Schedule
   // ---------------------------------------------------------------------------
   localparam int FRAME = 4;
-  localparam int FRONT_LAT = 7;
+  localparam int FRONT_LAT = 8;
   localparam int STEP_LAT = CORDIC_LAT + 1;
-  localparam int PE_LAT = 2 * STEP_LAT;
+  // The words after the pivot trail it by one cycle through both steps, and
+  // the next element's pivot is one of them
+  localparam int PE_LAT = 2 * STEP_LAT + 1;
   localparam int ROW_LAST = NRX - 1;
 
   // Frame phase of a tone's row 0 at the array input
