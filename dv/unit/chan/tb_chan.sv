@@ -1275,6 +1275,7 @@ module tb_chan;
       vin_chst_rd_addr = ADDR_W'(a);
       @(negedge clk);
       vin_chst_rd_en = 1'b0;
+      repeat (RAM_RD_LAT - 1) @(negedge clk);
       if (m_store.exists(a)) begin
         chk(chst_vin_rd_entry === entry_t'(ENTRY_W'(m_store[a])), $sformatf(
             "%s: store entry %0d", what, a));
