@@ -321,3 +321,8 @@ who had only the requirements and the plan. The findings are listed below.
      - High
      - The mode check is registered and the decision uses it. The register block flags every cycle at whose end a write takes effect (cycle 2 of a write, the N0 result), and no decision is made when that cycle is the decision cycle or the check cycle before it, or when an earlier event is on the channel input's outputs in the check cycle. The pending flag stays up through the commit cycle, so admission holds the context until it is in WRITE.
      - unit-chan (cycle-exact model, APB write in the decision and commit cycles), arm_commit_race, vec_in_commit_cycle, formal-chan, register checker (shadow and ARM change only in flagged cycles)
+   * - A10
+     - The store of the default build is 16 rows by 16 columns of register files. The ingress drives the read address and enable of every macro from one register, the write port reaches every macro the same way, and a 16-to-1 row select follows the macro read in the same cycle. Before layout the address net is one unbuffered load of 256 macros, and synthesis times the whole design at -9,842 ps. The read pointers of the penalty delay lines in RAM show the same fault (-2,069 to -3,811 ps).
+     - High
+     - The RAM wrapper registers its ports once per group of at most eight macros, in copies kept apart from each other, and registers the row select. Its read latency is one constant of the package that the ingress, the output unit and the delay lines read. A delay line keeps its read pointer in a register of its own.
+     - make synth (whole-design worst slack), make synth-unit of the store and of a penalty delay line
