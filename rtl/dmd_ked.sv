@@ -424,37 +424,17 @@ module dmd_ked
   parent_t [PAR-1:0] gather_parent;
 
   if (RE_NEXT > 0) begin : g_gather_early
-    // Resolve the slot of each list a cycle early, because the second-slot
-    // flag would otherwise load every parent bit of the gather.
-    parent_t [PAR-1:0] early_young;
-    parent_t [PAR-1:0] early_own;
-    parent_t [PAR-1:0] early_old;
-    logic second_next;
-
-    dmd_delay #(
+    dmd_slot_pair #(
         .WIDTH($bits(parent_e7)),
-        .DEPTH(RE_NEXT - 1)
-    ) u_parent_delay (
+        .DEPTH(RE_NEXT - 1),
+        .SPLIT(RE_NEXT < LAT_RE)
+    ) u_gather_pair (
         .clk           (clk),
         .rst_n         (rst_n),
-        .delay_in_data (parent_e7),
-        .delay_out_data(early_young)
+        .pair_in_second(ctl_d[T_GATHER-1].second),
+        .pair_in_data  (parent_e7),
+        .pair_out_data (gather_slot)
     );
-
-    if (RE_NEXT < LAT_RE) begin : g_own
-      always_ff @(posedge clk) early_own <= early_young;
-    end else begin : g_same
-      assign early_own = early_young;
-    end
-
-    always_ff @(posedge clk) early_old <= early_own;
-
-    assign second_next = ctl_d[T_GATHER-1].second;
-
-    always_ff @(posedge clk) begin
-      gather_slot[0] <= second_next ? early_old : early_own;
-      gather_slot[1] <= second_next ? early_own : early_young;
-    end
   end else begin : g_gather_late
     parent_t [PAR-1:0] parent_old;
 
@@ -617,37 +597,17 @@ module dmd_ked
   (* keep *) logic [PAR-1:0][CPL_ROWS-1:0][4:0] im_index_q;
 
   if (TWO_SLOTS) begin : g_update_early
-    // The slot of each Re survivor list is resolved a cycle early, as at the
-    // gather.
-    resurv_t [PAR-1:0] early_young;
-    resurv_t [PAR-1:0] early_own;
-    resurv_t [PAR-1:0] early_old;
-    logic second_next;
-
-    dmd_delay #(
+    dmd_slot_pair #(
         .WIDTH($bits(resurv_g_q)),
-        .DEPTH(IM_NEXT - 1 - SUB_DEPTH)
-    ) u_resurv_delay (
+        .DEPTH(IM_NEXT - 1 - SUB_DEPTH),
+        .SPLIT(IM_NEXT < LAT_SEL)
+    ) u_update_pair (
         .clk           (clk),
         .rst_n         (rst_n),
-        .delay_in_data (resurv_sub_q),
-        .delay_out_data(early_young)
+        .pair_in_second(ctl_d[T_UPDATE-1].second),
+        .pair_in_data  (resurv_sub_q),
+        .pair_out_data (update_slot)
     );
-
-    if (IM_NEXT < LAT_SEL) begin : g_own
-      always_ff @(posedge clk) early_own <= early_young;
-    end else begin : g_same
-      assign early_own = early_young;
-    end
-
-    always_ff @(posedge clk) early_old <= early_own;
-
-    assign second_next = ctl_d[T_UPDATE-1].second;
-
-    always_ff @(posedge clk) begin
-      update_slot[0] <= second_next ? early_old : early_own;
-      update_slot[1] <= second_next ? early_own : early_young;
-    end
   end else begin : g_update_one
     // A one-slot build never gathers from a second slot
     dmd_delay #(
@@ -675,31 +635,18 @@ module dmd_ked
   typedef logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] pen_set_t;
 
   pen_set_t [1:0] pen_slot;
-  pen_set_t pen_early_young;
-  pen_set_t pen_early_own;
-  pen_set_t pen_early_old;
 
-  dmd_delay #(
+  dmd_slot_pair #(
       .WIDTH($bits(pen_set_t)),
-      .DEPTH(PEN_NEXT - 1)
-  ) u_pen_delay (
+      .DEPTH(PEN_NEXT - 1),
+      .SPLIT(PEN_NEXT < D_PEN)
+  ) u_pen_pair (
       .clk           (clk),
       .rst_n         (rst_n),
-      .delay_in_data (enum_pen),
-      .delay_out_data(pen_early_young)
+      .pair_in_second(ctl_d[T_UPDATE-1].second),
+      .pair_in_data  (enum_pen),
+      .pair_out_data (pen_slot)
   );
-
-  if (PEN_NEXT < D_PEN) begin : g_pen_own
-    always_ff @(posedge clk) pen_early_own <= pen_early_young;
-  end else begin : g_pen_same
-    assign pen_early_own = pen_early_young;
-  end
-
-  always_ff @(posedge clk) begin
-    pen_early_old <= pen_early_own;
-    pen_slot[0]   <= ctl_d[T_UPDATE-1].second ? pen_early_old : pen_early_own;
-    pen_slot[1]   <= ctl_d[T_UPDATE-1].second ? pen_early_own : pen_early_young;
-  end
 
   logic [PAR-1:0][BITS_MAX-1:0][PED_W-1:0] pen_gather;
 

@@ -2,6 +2,7 @@ rtl/dmd_pkg.sv
 rtl/dmd_rst_sync.sv
 rtl/dmd_ram_1r1w.sv
 rtl/dmd_delay.sv
+rtl/dmd_slot_pair.sv
 rtl/dmd_merge.sv
 rtl/dmd_ksel.sv
 rtl/dmd_regs_n0.sv

@@ -4,6 +4,7 @@ dv/models/fakeregfile_64x64.sv
 rtl/dmd_pkg.sv
 rtl/dmd_ram_1r1w.sv
 rtl/dmd_delay.sv
+rtl/dmd_slot_pair.sv
 rtl/dmd_merge.sv
 rtl/dmd_ksel.sv
 rtl/dmd_sqr.sv
