@@ -16,14 +16,33 @@ module dmd_candgen
 );
 
   // ---------------------------------------------------------------------------
-  // Base multiples 1, 3, 5 and 7, then 8 h + l with one add
+  // Base multiples 1, 3, 5 and 7, then 8 h + l over two cycles
   // ---------------------------------------------------------------------------
+  // The last add is split at LOW_W with its carry registered, because a
+  // whole-width add after the fan-out of the base multiples misses the clock.
   localparam int NBASE = 4;
+  localparam int LOW_W = MUL_W / 2;
+
+  typedef logic signed [MUL_W-1:0] base_t[NBASE];
+
+  // Multiple h r for h from 0 to 7
+  function automatic logic signed [MUL_W-1:0] high_multiple(input base_t base, input int h);
+    case (h)
+      1: high_multiple = base[0];
+      2: high_multiple = base[0] <<< 1;
+      3: high_multiple = base[1];
+      4: high_multiple = base[0] <<< 2;
+      5: high_multiple = base[2];
+      6: high_multiple = base[1] <<< 1;
+      7: high_multiple = base[3];
+      default: high_multiple = '0;
+    endcase
+  endfunction
 
   for (genvar r = 0; r < NR; r++) begin : g_value
     logic signed [MUL_W-1:0] value;
-    logic signed [MUL_W-1:0] base_q[NBASE];
-    logic signed [MUL_W-1:0] high[8];
+    base_t                   base_q;
+    base_t                   base_hold_q;
 
     assign value = MUL_W'($signed(gen_in_r[r]));
 
@@ -34,18 +53,29 @@ module dmd_candgen
       base_q[3] <= (value <<< 3) - value;
     end
 
-    assign high[0] = '0;
-    assign high[1] = base_q[0];
-    assign high[2] = base_q[0] <<< 1;
-    assign high[3] = base_q[1];
-    assign high[4] = base_q[0] <<< 2;
-    assign high[5] = base_q[2];
-    assign high[6] = base_q[1] <<< 1;
-    assign high[7] = base_q[3];
+    always_ff @(posedge clk) base_hold_q <= base_q;
 
     for (genvar o = 0; o < NODD; o++) begin : g_odd
+      localparam int HIGH = (2 * o + 1) >> 3;
+      localparam int LOW = ((2 * o + 1) & 7) >> 1;
+
+      logic [      LOW_W-1:0] high_low;
+      logic [MUL_W-LOW_W-1:0] high_top;
+      logic [        LOW_W:0] low_sum_q;
+
+      assign high_low = LOW_W'(high_multiple(base_q, HIGH) <<< 3);
+      assign high_top = (MUL_W - LOW_W)'((high_multiple(base_hold_q, HIGH) <<< 3) >>> LOW_W);
+
+      // Low half with its carry
       always_ff @(posedge clk) begin
-        gen_out_mult[r][o] <= (high[(2*o+1)>>3] <<< 3) + base_q[((2*o+1)&7)>>1];
+        low_sum_q <= {1'b0, high_low} + {1'b0, base_q[LOW][LOW_W-1:0]};
+      end
+
+      // High half
+      always_ff @(posedge clk) begin
+        gen_out_mult[r][o][LOW_W-1:0] <= low_sum_q[LOW_W-1:0];
+        gen_out_mult[r][o][MUL_W-1:LOW_W] <= high_top + base_hold_q[LOW][MUL_W-1:LOW_W]
+            + (MUL_W - LOW_W)'(low_sum_q[LOW_W]);
       end
     end
   end

@@ -365,7 +365,7 @@ module dmd_ked
 
     dmd_delay #(
         .WIDTH($bits(column_in)),
-        .DEPTH(T_IM - 2)
+        .DEPTH(T_IM - 3)
     ) u_column_re (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -388,8 +388,8 @@ module dmd_ked
     logic [CPL_ROWS-1:0][RO_W-1:0] column_re_gen;
     logic [CPL_ROWS-1:0][RO_W-1:0] column_im_gen;
 
-    assign column_re_gen = ctl_d[T_IM-2].bypass ? '0 : column_re;
-    assign column_im_gen = ctl_d[T_FINAL-2].bypass ? '0 : column_im;
+    assign column_re_gen = ctl_d[T_IM-3].bypass ? '0 : column_re;
+    assign column_im_gen = ctl_d[T_FINAL-3].bypass ? '0 : column_im;
 
     // Multiples for the Re term as the gather ends
     dmd_candgen #(
