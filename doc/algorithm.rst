@@ -318,10 +318,14 @@ Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
 first distance, the lane distance and two square cycles, the second of which
 also adds the parent PED and forms the key. The gather takes two cycles, one to
 select each Re survivor's parent and one to add its PED to the parent's Im
-list. The update takes two cycles because the Im coupling term is selected
-from regenerated multiples and subtracted in a cycle of its own. Between stages the slot fields
-and the lattice run one cycle ahead of the survivors, so the first cycle of a
-stage's diagonal multiples overlaps the last update cycle of the stage before.
+list. The second gather cycle also selects the coupling terms of the Re level
+and of the first child of the Im list, and both are subtracted, one per cycle,
+during the Im selection. The Im level is a0 + 2 s, where a0 is that first
+child and s an integer of magnitude at most K_MAX - 1. The first update cycle
+selects 2 s r from multiples regenerated for it, and the second subtracts it
+and saturates. Between stages the slot fields and the lattice run one cycle
+ahead of the survivors, so the first cycle of a stage's diagonal multiples
+overlaps the last update cycle of the stage before.
 
 The results per build are listed in the table below.
 

@@ -47,7 +47,7 @@ module dmd_ked
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
   localparam int T_UPDATE = T_IM + LAT_SEL;
-  localparam int T_FINAL = T_UPDATE + 1;
+  localparam int T_TERM = T_GATHER + 1;
   localparam int LAT = T_UPDATE + LAT_UPDATE;
 
   // Taps of the other slot of a two-slot vector, one cycle younger or older
@@ -106,7 +106,7 @@ module dmd_ked
     level_t [NDONE-1:0][1:0]             sym;
     level_t [1:0]                        own_sym;
     logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
-    logic                                im_negative;
+    logic [NCPL-1:0][1:0][CX_W-1:0]      im_term;
     logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
   } upd_t;
 
@@ -348,8 +348,16 @@ module dmd_ked
   // ---------------------------------------------------------------------------
   // Column of this position, for both coupling generators
   // ---------------------------------------------------------------------------
-  logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] re_mult;
-  logic [CPL_ROWS-1:0][NODD-1:0][MUL_W-1:0] im_mult;
+  // The Re generator feeds the Re term and the first Im child's term, both
+  // selected in the gather's second cycle. The Im generator feeds the rest of
+  // the Im term, selected in the first update cycle.
+  localparam int LAT_GEN = 3;
+  localparam int T_RE_GEN = T_TERM - LAT_GEN;
+  localparam int T_IM_GEN = T_UPDATE - LAT_GEN;
+  localparam int NODD_STEP = (K_MAX > 1) ? K_MAX / 2 : 1;
+
+  logic [CPL_ROWS-1:0][     NODD-1:0][MUL_W-1:0] re_mult;
+  logic [CPL_ROWS-1:0][NODD_STEP-1:0][MUL_W-1:0] im_mult;
 
   if (POS > 0) begin : g_coupling
     logic [CPL_ROWS-1:0][RO_W-1:0] column_in;
@@ -365,7 +373,7 @@ module dmd_ked
 
     dmd_delay #(
         .WIDTH($bits(column_in)),
-        .DEPTH(T_IM - 3)
+        .DEPTH(T_RE_GEN)
     ) u_column_re (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -375,7 +383,7 @@ module dmd_ked
 
     dmd_delay #(
         .WIDTH($bits(column_in)),
-        .DEPTH(T_FINAL - T_IM)
+        .DEPTH(T_IM_GEN - T_RE_GEN)
     ) u_column_im (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -388,10 +396,10 @@ module dmd_ked
     logic [CPL_ROWS-1:0][RO_W-1:0] column_re_gen;
     logic [CPL_ROWS-1:0][RO_W-1:0] column_im_gen;
 
-    assign column_re_gen = ctl_d[T_IM-3].bypass ? '0 : column_re;
-    assign column_im_gen = ctl_d[T_FINAL-3].bypass ? '0 : column_im;
+    assign column_re_gen = ctl_d[T_RE_GEN].bypass ? '0 : column_re;
+    assign column_im_gen = ctl_d[T_IM_GEN].bypass ? '0 : column_im;
 
-    // Multiples for the Re term as the gather ends
+    // Every odd multiple, for the Re term and the first Im child
     dmd_candgen #(
         .NR   (CPL_ROWS),
         .NODD (NODD),
@@ -402,10 +410,11 @@ module dmd_ked
         .gen_out_mult(re_mult)
     );
 
-    // Regenerated for the Im term rather than held across the Im selection
+    // Regenerated for the step from the first Im child rather than held
+    // across the Im selection
     dmd_candgen #(
         .NR   (CPL_ROWS),
-        .NODD (NODD),
+        .NODD (NODD_STEP),
         .MUL_W(MUL_W)
     ) u_candgen_im (
         .clk         (clk),
@@ -417,11 +426,20 @@ module dmd_ked
     assign im_mult = '0;
   end
 
+  // Term of one coupling row, inverted for a subtraction whose carry is added
+  // with it
+  function automatic logic [CX_W-1:0] signed_term(input logic [MUL_W-1:0] multiple,
+                                                  input logic subtract);
+    logic [CX_W-1:0] term;
+    term        = CX_W'($signed(multiple));
+    signed_term = subtract ? ~term : term;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Im gather
   // ---------------------------------------------------------------------------
   parent_t [1:0][PAR-1:0] gather_slot;
-  parent_t [PAR-1:0] gather_parent;
+  parent_t [  PAR-1:0]    gather_parent;
 
   if (RE_NEXT > 0) begin : g_gather_early
     dmd_slot_pair #(
@@ -443,14 +461,15 @@ module dmd_ked
     assign gather_slot[0] = ctl_gather.second ? parent_old : parent_e7;
     assign gather_slot[1] = parent_e7;
   end
-  level_t [PAR-1:0] gather_re_level;
-  resurv_t [PAR-1:0] resurv_g_q;
-  // Each coupling row takes its own copy of the level index, kept apart
-  // because one copy would load every bit of the row selects.
-  (* keep *) logic [PAR-1:0][CPL_ROWS-1:0][4:0] re_index_g_q;
-  logic [PAR-1:0] re_negative_g_q;
-  logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
+  level_t  [PAR-1:0]                          gather_re_level;
+  resurv_t [PAR-1:0]                          resurv_g_q;
+  logic    [PAR-1:0][   K_MAX-1:0][KEY_W-1:0] im_key_g_q;
+  // Terms of the Re level and of the first Im child, per coupling row
+  logic    [PAR-1:0][CPL_ROWS-1:0][ CX_W-1:0] re_term_g_q;
+  logic    [PAR-1:0][CPL_ROWS-1:0]            re_carry_g_q;
+  logic    [PAR-1:0][CPL_ROWS-1:0][ CX_W-1:0] first_term_g_q;
+  logic    [PAR-1:0][CPL_ROWS-1:0]            first_carry_g_q;
 
   for (genvar n = 0; n < PAR; n++) begin : g_gather
     logic slot;
@@ -474,12 +493,18 @@ module dmd_ked
         .klevel_out_level(gather_re_level[n])
     );
 
-    // First cycle: the gathered parent and the Re survivor's level
+    // First cycle: the gathered parent, the Re survivor's level and the
+    // first Im child, whose level is the odd level at the slice
     resurv_t gather_q;
-    logic [4:0] index_q;
-    logic negative_q;
     logic [KEY_W-1:0] re_key_q;
     logic [K_MAX-1:0][KEY_W-1:0] im_list_q;
+    // Each coupling row takes its own copy of both level indices and
+    // directions, kept apart because one copy would load every bit of the
+    // row selects.
+    (* keep *) logic [CPL_ROWS-1:0][4:0] re_index_q;
+    (* keep *) logic [CPL_ROWS-1:0] re_subtract_q;
+    (* keep *) logic [CPL_ROWS-1:0][4:0] first_index_q;
+    (* keep *) logic [CPL_ROWS-1:0] first_subtract_q;
 
     always_ff @(posedge clk) begin
       gather_q.sym      <= gather_parent[n].carry.sym;
@@ -491,28 +516,40 @@ module dmd_ked
           gather_q.cx[i][part] <= CX_W'($signed(gather_parent[n].carry.c[i][part]));
         end
       end
-      index_q    <= level_index(gather_re_level[n]);
-      negative_q <= gather_re_level[n][LVL_W-1];
-      re_key_q   <= re_key[n];
-      im_list_q  <= gather_parent[n].im_key;
+      re_key_q  <= re_key[n];
+      im_list_q <= gather_parent[n].im_key;
+      for (int row = 0; row < CPL_ROWS; row++) begin
+        re_index_q[row]       <= level_index(gather_re_level[n]);
+        re_subtract_q[row]    <= !gather_re_level[n][LVL_W-1];
+        first_index_q[row]    <= gather_parent[n].im_slice[5:1];
+        first_subtract_q[row] <= gather_parent[n].im_slice[6] ^ row[0];
+      end
     end
 
-    // Second cycle: keys of the Im list
+    // Second cycle: keys of the Im list and both coupling terms. The Re level
+    // takes r a off each row, and the first Im child adds r_im a to the Re
+    // part and takes r_re a off the Im part.
     always_ff @(posedge clk) begin
-      resurv_g_q[n]      <= gather_q;
-      re_negative_g_q[n] <= negative_q;
-      for (int row = 0; row < CPL_ROWS; row++) re_index_g_q[n][row] <= index_q;
+      resurv_g_q[n] <= gather_q;
       for (int r = 0; r < K_MAX; r++) begin
         logic [PED_W:0] sum;
         sum = {1'b0, re_key_q[PED_W-1:0]} + {1'b0, im_list_q[r][PED_W-1:0]};
         im_key_g_q[n][r] <= (re_key_q[KEY_W-1] || im_list_q[r][KEY_W-1]) ?
             KEY_NONE : {1'b0, sum[PED_W] ? PED_MAX : sum[PED_W-1:0]};
       end
+      for (int row = 0; row < CPL_ROWS; row++) begin
+        re_term_g_q[n][row] <= signed_term(re_mult[row][re_index_q[row]], re_subtract_q[row]);
+        re_carry_g_q[n][row] <= re_subtract_q[row];
+        first_term_g_q[n][row] <= signed_term(
+            re_mult[row^1][first_index_q[row]], first_subtract_q[row]
+        );
+        first_carry_g_q[n][row] <= first_subtract_q[row];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Im selection, Re interference removed meanwhile
+  // Im selection, Re level and first Im child removed meanwhile
   // ---------------------------------------------------------------------------
   logic [PAR-1:0][KEY_W-1:0] im_key;
   logic [PAR-1:0][SRC_W-1:0] im_src;
@@ -547,16 +584,21 @@ module dmd_ked
   resurv_t [PAR-1:0] resurv_sub_q;
 
   if (SUB_DEPTH == 2) begin : g_sub_two
+    // One add a cycle: the Re term, then the first Im child's term
     resurv_t [PAR-1:0] resurv_mid_q;
-    logic [PAR-1:0] negative_mid_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] term_q;
+    logic [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] first_term_q;
+    logic [PAR-1:0][CPL_ROWS-1:0] first_carry_q;
 
     always_ff @(posedge clk) begin
-      resurv_mid_q   <= resurv_g_q;
-      negative_mid_q <= re_negative_g_q;
+      resurv_mid_q  <= resurv_g_q;
+      first_term_q  <= first_term_g_q;
+      first_carry_q <= first_carry_g_q;
       for (int n = 0; n < PAR; n++) begin
-        for (int row = 0; row < CPL_ROWS; row++) begin
-          term_q[n][row] <= CX_W'($signed(re_mult[row][re_index_g_q[n][row]]));
+        for (int i = 0; i < POS; i++) begin
+          for (int part = 0; part < 2; part++) begin
+            resurv_mid_q[n].cx[i][part] <= resurv_g_q[n].cx[i][part]
+                + re_term_g_q[n][2*i+part] + CX_W'(re_carry_g_q[n][2*i+part]);
+          end
         end
       end
     end
@@ -566,9 +608,8 @@ module dmd_ked
       for (int n = 0; n < PAR; n++) begin
         for (int i = 0; i < POS; i++) begin
           for (int part = 0; part < 2; part++) begin
-            resurv_sub_q[n].cx[i][part] <= negative_mid_q[n] ?
-                resurv_mid_q[n].cx[i][part] + term_q[n][2*i+part] :
-                resurv_mid_q[n].cx[i][part] - term_q[n][2*i+part];
+            resurv_sub_q[n].cx[i][part] <= resurv_mid_q[n].cx[i][part]
+                + first_term_q[n][2*i+part] + CX_W'(first_carry_q[n][2*i+part]);
           end
         end
       end
@@ -579,10 +620,9 @@ module dmd_ked
       for (int n = 0; n < PAR; n++) begin
         for (int i = 0; i < POS; i++) begin
           for (int part = 0; part < 2; part++) begin
-            logic signed [CX_W-1:0] term;
-            term = CX_W'($signed(re_mult[2*i+part][re_index_g_q[n][2*i+part]]));
-            resurv_sub_q[n].cx[i][part] <= re_negative_g_q[n] ?
-                resurv_g_q[n].cx[i][part] + term : resurv_g_q[n].cx[i][part] - term;
+            resurv_sub_q[n].cx[i][part] <= resurv_g_q[n].cx[i][part]
+                + re_term_g_q[n][2*i+part] + CX_W'(re_carry_g_q[n][2*i+part])
+                + first_term_g_q[n][2*i+part] + CX_W'(first_carry_g_q[n][2*i+part]);
           end
         end
       end
@@ -593,12 +633,10 @@ module dmd_ked
   // Re survivors of both slots at the update
   // ---------------------------------------------------------------------------
   resurv_t [1:0][PAR-1:0] update_slot;
-  upd_t [PAR-1:0] upd_q;
-  (* keep *) logic [PAR-1:0][CPL_ROWS-1:0][4:0] im_index_q;
 
   if (TWO_SLOTS) begin : g_update_early
     dmd_slot_pair #(
-        .WIDTH($bits(resurv_g_q)),
+        .WIDTH($bits(resurv_sub_q)),
         .DEPTH(IM_NEXT - 1 - SUB_DEPTH),
         .SPLIT(IM_NEXT < LAT_SEL)
     ) u_update_pair (
@@ -611,7 +649,7 @@ module dmd_ked
   end else begin : g_update_one
     // A one-slot build never gathers from a second slot
     dmd_delay #(
-        .WIDTH($bits(resurv_g_q)),
+        .WIDTH($bits(resurv_sub_q)),
         .DEPTH(LAT_SEL - SUB_DEPTH)
     ) u_resurv_delay (
         .clk           (clk),
@@ -662,8 +700,61 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
-  // Update, first cycle: survivor record and Im level
+  // Update, first cycle: survivor record, Im level and the rest of its term
   // ---------------------------------------------------------------------------
+  // Step of the Im child from the first child of its list, in units of two
+  // levels, as the level logic counts it. The child lies above the first one
+  // when the zig-zag goes up on an unmirrored list or down on a mirrored one.
+  typedef struct packed {
+    logic [SRC_RANK_W-1:0] step;
+    logic                  above_first;
+  } im_step_t;
+
+  function automatic im_step_t im_step(input logic [6:0] slice, input logic [2:0] bits,
+                                       input logic [SRC_RANK_W-1:0] rank);
+    logic [4:0] upper_mask;
+    logic [4:0] above;
+    logic [5:0] outer;
+    logic       up;
+    upper_mask = 5'((6'd1 << (bits - 3'd1)) - 6'd1);
+    above      = ~slice[5:1] & upper_mask;
+    outer      = (6'(rank) + 6'd1) >> 1;
+    if (6'(above) >= outer) begin
+      im_step.step = SRC_RANK_W'(outer);
+      up           = rank[0] == slice[0];
+    end else begin
+      im_step.step = SRC_RANK_W'(6'(rank) - 6'(above));
+      up           = 1'b0;
+    end
+    im_step.above_first = up ^ slice[6];
+  endfunction
+
+  // Multiple 2 s r of a step s, an odd multiple shifted
+  localparam int STEPS = 1 << SRC_RANK_W;
+
+  function automatic logic [MUL_W-1:0] step_multiple(input logic [NODD_STEP-1:0][MUL_W-1:0] odd,
+                                                     input logic [SRC_RANK_W-1:0] step);
+    logic [STEPS-1:0][MUL_W-1:0] table_mult;
+    table_mult = '0;
+    for (int s = 1; s < K_MAX; s++) begin
+      int shift;
+      int value;
+      shift = 1;
+      value = s;
+      for (int b = 0; b < SRC_RANK_W; b++) begin
+        if (value[0] == 1'b0) begin
+          value = value >> 1;
+          shift = shift + 1;
+        end
+      end
+      table_mult[s] = odd[(value-1)>>1] << shift;
+    end
+    step_multiple = table_mult[step];
+  endfunction
+
+  upd_t [PAR-1:0] upd_q;
+  logic [PAR-1:0][NCPL-1:0][1:0] im_carry_q;
+
   for (genvar n = 0; n < PAR; n++) begin : g_update
     logic slot;
     int list;
@@ -673,6 +764,7 @@ module dmd_ked
     resurv_t resurv;
     // verilator lint_on UNUSEDSIGNAL
     level_t im_level;
+    im_step_t step;
 
     always_comb begin
       slot = im_src[n][SRC_W-1];
@@ -680,6 +772,7 @@ module dmd_ked
       rank = im_src[n][SRC_RANK_W-1:0];
       if (list >= PAR) list = 0;
       resurv = update_slot[slot][list];
+      step   = im_step(resurv.im_slice, ctl_update.bits, rank);
     end
 
     dmd_klevel #(
@@ -698,15 +791,25 @@ module dmd_ked
       upd_q[n].own_sym[0] <= ctl_update.bypass ? '0 : resurv.re_level;
       upd_q[n].own_sym[1] <= ctl_update.bypass ? '0 : im_level;
       upd_q[n].cx         <= resurv.cx;
-      for (int row = 0; row < CPL_ROWS; row++) im_index_q[n][row] <= level_index(im_level);
-      upd_q[n].im_negative <= im_level[LVL_W-1];
-      upd_q[n].pen[0]      <= ctl_update.re_zf ? pen_slot[ctl_update.second][n][0] : '0;
-      upd_q[n].pen[1]      <= ctl_update.im_zf ? pen_gather[n] : '0;
+      upd_q[n].pen[0]     <= ctl_update.re_zf ? pen_slot[ctl_update.second][n][0] : '0;
+      upd_q[n].pen[1]     <= ctl_update.im_zf ? pen_gather[n] : '0;
+      // A step above the first child adds r_im to the Re part and takes r_re
+      // off the Im part
+      for (int i = 0; i < NCPL; i++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic subtract;
+          subtract = step.above_first ^ (part == 0);
+          upd_q[n].im_term[i][part] <= signed_term(
+              step_multiple(im_mult[2*i+1-part], step.step), subtract
+          );
+          im_carry_q[n][i][part] <= subtract;
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Update, second cycle: Im interference
+  // Update, second cycle: rest of the Im term
   // ---------------------------------------------------------------------------
   // In range when the bits above the result all match its sign
   function automatic logic signed [C_W-1:0] saturate(input logic signed [CX_W-1:0] value);
@@ -725,16 +828,9 @@ module dmd_ked
       out.sym[POS] = upd_q[n].own_sym;
       for (int i = 0; i < STAGE - 1; i++) out.sym[POS+1+i] = upd_q[n].sym[i];
       for (int i = 0; i < POS; i++) begin
-        logic signed [CX_W-1:0] term_re;
-        logic signed [CX_W-1:0] term_im;
-        term_re = CX_W'($signed(im_mult[2*i][im_index_q[n][2*i]]));
-        term_im = CX_W'($signed(im_mult[2*i+1][im_index_q[n][2*i+1]]));
-        if (upd_q[n].im_negative) begin
-          out.c[i][0] = saturate(upd_q[n].cx[i][0] - term_im);
-          out.c[i][1] = saturate(upd_q[n].cx[i][1] + term_re);
-        end else begin
-          out.c[i][0] = saturate(upd_q[n].cx[i][0] + term_im);
-          out.c[i][1] = saturate(upd_q[n].cx[i][1] - term_re);
+        for (int part = 0; part < 2; part++) begin
+          out.c[i][part] = saturate(
+              upd_q[n].cx[i][part] + upd_q[n].im_term[i][part] + CX_W'(im_carry_q[n][i][part]));
         end
       end
       ked_out_surv[n] <= out;
