@@ -95,9 +95,9 @@ LAT_INGRESS = 2
 LAT_ROTATION = 4
 LAT_ENUMERATE = 8
 LAT_GATHER = 2
-LAT_UPDATE = 2
-# a later stage starts its diagonal multiples in the last update cycle of the one before
-LAT_OVERLAP = 1
+LAT_UPDATE = 3
+# a later stage starts its diagonal multiples in the last two update cycles of the one before
+LAT_OVERLAP = 2
 LAT_LLR = 8
 LAT_OUTPUT = 2
 
