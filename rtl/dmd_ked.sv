@@ -373,7 +373,7 @@ module dmd_ked
 
     dmd_delay #(
         .WIDTH($bits(column_in)),
-        .DEPTH(T_RE_GEN)
+        .DEPTH(T_RE_GEN - 1)
     ) u_column_re (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -393,11 +393,14 @@ module dmd_ked
 
     // A stage that is passed through gets zero multiples, so its father
     // terms come out unchanged with no bypass select on the update adders.
+    // The flag is applied a cycle ahead, because it loads every column bit.
     logic [CPL_ROWS-1:0][RO_W-1:0] column_re_gen;
     logic [CPL_ROWS-1:0][RO_W-1:0] column_im_gen;
 
-    assign column_re_gen = ctl_d[T_RE_GEN].bypass ? '0 : column_re;
-    assign column_im_gen = ctl_d[T_IM_GEN].bypass ? '0 : column_im;
+    always_ff @(posedge clk) begin
+      column_re_gen <= ctl_d[T_RE_GEN-1].bypass ? '0 : column_re;
+      column_im_gen <= ctl_d[T_IM_GEN-1].bypass ? '0 : column_im;
+    end
 
     // Every odd multiple, for the Re term and the first Im child
     dmd_candgen #(
