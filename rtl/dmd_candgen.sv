@@ -16,10 +16,11 @@ module dmd_candgen
 );
 
   // ---------------------------------------------------------------------------
-  // Base multiples 1, 3, 5 and 7, then 8 h + l over two cycles
+  // Base multiples 1, 3, 5 and 7, then 8 h + l
   // ---------------------------------------------------------------------------
-  // The last add is split at LOW_W with its carry registered, because a
-  // whole-width add after the fan-out of the base multiples misses the clock.
+  // Every add is split at LOW_W with its carry registered, because a
+  // whole-width add misses the clock. The low halves of the base multiples are
+  // all that the low halves of 8 h + l read.
   localparam int NBASE = 4;
   localparam int LOW_W = MUL_W / 2;
 
@@ -41,19 +42,42 @@ module dmd_candgen
 
   for (genvar r = 0; r < NR; r++) begin : g_value
     logic signed [MUL_W-1:0] value;
+    logic        [MUL_W-1:0] value_q;
+    logic        [  LOW_W:0] base_low_q  [1:NBASE-1];
     base_t                   base_q;
     base_t                   base_hold_q;
 
     assign value = MUL_W'($signed(gen_in_r[r]));
 
+    // Low halves, 7 r as 8 r plus the complement of r plus one
     always_ff @(posedge clk) begin
-      base_q[0] <= value;
-      base_q[1] <= value + (value <<< 1);
-      base_q[2] <= value + (value <<< 2);
-      base_q[3] <= (value <<< 3) - value;
+      value_q <= value;
+      base_low_q[1] <= {1'b0, value[LOW_W-1:0]} + {1'b0, value[LOW_W-2:0], 1'b0};
+      base_low_q[2] <= {1'b0, value[LOW_W-1:0]} + {1'b0, value[LOW_W-3:0], 2'b0};
+      base_low_q[3] <= {1'b0, value[LOW_W-4:0], 3'b0} + {1'b0, ~value[LOW_W-1:0]} + (LOW_W + 1)'(1);
     end
 
-    always_ff @(posedge clk) base_hold_q <= base_q;
+    always_comb begin
+      base_q[0] = value_q;
+      for (int k = 1; k < NBASE; k++) base_q[k] = MUL_W'(base_low_q[k][LOW_W-1:0]);
+    end
+
+    // High halves
+    always_ff @(posedge clk) begin
+      base_hold_q[0] <= value_q;
+      base_hold_q[1] <= {
+        value_q[MUL_W-1:LOW_W] + value_q[MUL_W-2:LOW_W-1] + (MUL_W - LOW_W)'(base_low_q[1][LOW_W]),
+        base_low_q[1][LOW_W-1:0]
+      };
+      base_hold_q[2] <= {
+        value_q[MUL_W-1:LOW_W] + value_q[MUL_W-3:LOW_W-2] + (MUL_W - LOW_W)'(base_low_q[2][LOW_W]),
+        base_low_q[2][LOW_W-1:0]
+      };
+      base_hold_q[3] <= {
+        value_q[MUL_W-4:LOW_W-3] + ~value_q[MUL_W-1:LOW_W] + (MUL_W - LOW_W)'(base_low_q[3][LOW_W]),
+        base_low_q[3][LOW_W-1:0]
+      };
+    end
 
     for (genvar o = 0; o < NODD; o++) begin : g_odd
       localparam int HIGH = (2 * o + 1) >> 3;
