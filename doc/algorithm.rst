@@ -308,8 +308,8 @@ Part                                                                            
 =========================================================================================  ==========
 Vector ingress (store address at admission, store read 3)                                  4
 Rotation                                                                                   4
-Stage 1 (enumerate 8, gather 2, select S, update 3)                                        13 + S
-Each later stage (enumerate 6 after 2 overlapped, select S, gather 2, select S, update 3)  11 + 2 S
+Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
+Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
 LLR                                                                                        8
 Output                                                                                     1
 =========================================================================================  ==========
@@ -322,10 +322,10 @@ list. The second gather cycle also selects the coupling terms of the Re level
 and of the first child of the Im list, and both are subtracted, one per cycle,
 during the Im selection. The Im level is a0 + 2 s, where a0 is that first
 child and s an integer of magnitude at most K_MAX - 1. The first update cycle
-selects 2 s r from multiples regenerated for it, and the next two subtract it,
-half a word per cycle, and saturate. Between stages the slot fields and the
-lattice run two cycles ahead of the survivors, so the two cycles of a stage's
-diagonal multiples overlap the last two update cycles of the stage before.
+selects 2 s r from multiples regenerated for it, and the second subtracts it
+and saturates. Between stages the slot fields and the lattice run one cycle
+ahead of the survivors, so the first cycle of a stage's diagonal multiples
+overlaps the last update cycle of the stage before.
 
 The ingress registers the store address at admission, and the store returns the
 entry three cycles later: one cycle in the port copies of the RAM wrapper, one
@@ -338,6 +338,6 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    97
-Reduced (2 streams, K_MAX 4)                2    46
+Default (4 streams, K_MAX 16)               5    96
+Reduced (2 streams, K_MAX 4)                2    45
 ==========================================  ===  ===============

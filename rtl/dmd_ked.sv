@@ -55,9 +55,9 @@ module dmd_ked
   localparam int RE_NEXT = (TWO_SLOTS && LAT_RE > 0) ? LAT_RE - 1 : LAT_RE;
   localparam int IM_NEXT = (TWO_SLOTS && LAT_SEL > 1) ? LAT_SEL - 1 : LAT_SEL;
 
-  // Cycles of the Im selection that subtract the coupling terms, at most
-  // three and at most what the selection leaves room for
-  localparam int SUB_DEPTH = (LAT_SEL > 3) ? 3 : (LAT_SEL > 1) ? 2 : 1;
+  // The Re term is selected and subtracted in two cycles when the Im
+  // selection leaves room for it
+  localparam int SUB_DEPTH = (LAT_SEL > 1) ? 2 : 1;
 
   typedef struct packed {
     logic            valid;
@@ -586,65 +586,7 @@ module dmd_ked
 
   resurv_t [PAR-1:0] resurv_sub_q;
 
-  // Halves of a split add, low with its carry
-  localparam int LOW_W = CX_W / 2;
-  localparam int HIGH_W = CX_W - LOW_W;
-
-  if (SUB_DEPTH == 3) begin : g_sub_three
-    // Both adds are split at LOW_W with the carry registered: the low half of
-    // the Re term, then its high half beside the low half of the first Im
-    // child's term, then the high half of that. A whole add misses the clock.
-    resurv_t [PAR-1:0] resurv_low_q;
-    resurv_t [PAR-1:0] resurv_mid_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][LOW_W:0] re_low_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][HIGH_W-1:0] re_high_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] first_term_q;
-    logic [PAR-1:0][CPL_ROWS-1:0] first_carry_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][LOW_W:0] first_low_q;
-    logic [PAR-1:0][CPL_ROWS-1:0][HIGH_W-1:0] first_high_q;
-
-    always_ff @(posedge clk) begin
-      resurv_low_q  <= resurv_g_q;
-      first_term_q  <= first_term_g_q;
-      first_carry_q <= first_carry_g_q;
-      for (int n = 0; n < PAR; n++) begin
-        for (int row = 0; row < 2 * POS; row++) begin
-          re_low_q[n][row] <= {1'b0, resurv_g_q[n].cx[row>>1][row&1][LOW_W-1:0]}
-              + {1'b0, re_term_g_q[n][row][LOW_W-1:0]} + (LOW_W + 1)'(re_carry_g_q[n][row]);
-          re_high_q[n][row] <= re_term_g_q[n][row][CX_W-1:LOW_W];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      resurv_mid_q <= resurv_low_q;
-      for (int n = 0; n < PAR; n++) begin
-        for (int row = 0; row < 2 * POS; row++) begin
-          resurv_mid_q[n].cx[row>>1][row&1] <= {
-            resurv_low_q[n].cx[row>>1][row&1][CX_W-1:LOW_W] + re_high_q[n][row]
-                + HIGH_W'(re_low_q[n][row][LOW_W]),
-            re_low_q[n][row][LOW_W-1:0]
-          };
-          first_low_q[n][row] <= {1'b0, re_low_q[n][row][LOW_W-1:0]}
-              + {1'b0, first_term_q[n][row][LOW_W-1:0]} + (LOW_W + 1)'(first_carry_q[n][row]);
-          first_high_q[n][row] <= first_term_q[n][row][CX_W-1:LOW_W];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      resurv_sub_q <= resurv_mid_q;
-      for (int n = 0; n < PAR; n++) begin
-        for (int row = 0; row < 2 * POS; row++) begin
-          resurv_sub_q[n].cx[row>>1][row&1] <= {
-            resurv_mid_q[n].cx[row>>1][row&1][CX_W-1:LOW_W] + first_high_q[n][row]
-                + HIGH_W'(first_low_q[n][row][LOW_W]),
-            first_low_q[n][row][LOW_W-1:0]
-          };
-        end
-      end
-    end
-  end else if (SUB_DEPTH == 2) begin : g_sub_two
+  if (SUB_DEPTH == 2) begin : g_sub_two
     // One add a cycle: the Re term, then the first Im child's term
     resurv_t [PAR-1:0] resurv_mid_q;
     logic [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] first_term_q;
@@ -870,27 +812,7 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
-  // Update, second cycle: low half of the rest of the Im term
-  // ---------------------------------------------------------------------------
-  // The add is split at LOW_W with its carry registered, because a whole add
-  // and the saturation miss the clock.
-  upd_t [PAR-1:0] upd_low_q;
-  logic [PAR-1:0][NCPL-1:0][1:0][LOW_W:0] im_low_q;
-
-  always_ff @(posedge clk) begin
-    upd_low_q <= upd_q;
-    for (int n = 0; n < PAR; n++) begin
-      for (int i = 0; i < POS; i++) begin
-        for (int part = 0; part < 2; part++) begin
-          im_low_q[n][i][part] <= {1'b0, upd_q[n].cx[i][part][LOW_W-1:0]}
-              + {1'b0, upd_q[n].im_term[i][part][LOW_W-1:0]} + (LOW_W + 1)'(im_carry_q[n][i][part]);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Update, third cycle: high half and saturation
+  // Update, second cycle: rest of the Im term
   // ---------------------------------------------------------------------------
   // In range when the bits above the result all match its sign
   function automatic logic signed [C_W-1:0] saturate(input logic signed [CX_W-1:0] value);
@@ -904,20 +826,18 @@ module dmd_ked
     for (int n = 0; n < PAR; n++) begin
       surv_t out;
       out          = '0;
-      out.valid    = upd_low_q[n].valid;
-      out.ped      = upd_low_q[n].ped;
-      out.sym[POS] = upd_low_q[n].own_sym;
-      for (int i = 0; i < STAGE - 1; i++) out.sym[POS+1+i] = upd_low_q[n].sym[i];
+      out.valid    = upd_q[n].valid;
+      out.ped      = upd_q[n].ped;
+      out.sym[POS] = upd_q[n].own_sym;
+      for (int i = 0; i < STAGE - 1; i++) out.sym[POS+1+i] = upd_q[n].sym[i];
       for (int i = 0; i < POS; i++) begin
         for (int part = 0; part < 2; part++) begin
-          logic [HIGH_W-1:0] high;
-          high = upd_low_q[n].cx[i][part][CX_W-1:LOW_W] + upd_low_q[n].im_term[i][part][CX_W-1:LOW_W]
-              + HIGH_W'(im_low_q[n][i][part][LOW_W]);
-          out.c[i][part] = saturate({high, im_low_q[n][i][part][LOW_W-1:0]});
+          out.c[i][part] = saturate(
+              upd_q[n].cx[i][part] + upd_q[n].im_term[i][part] + CX_W'(im_carry_q[n][i][part]));
         end
       end
       ked_out_surv[n] <= out;
-      ked_out_pen[n]  <= upd_low_q[n].pen;
+      ked_out_pen[n]  <= upd_q[n].pen;
     end
   end
 

@@ -87,10 +87,10 @@ package dmd_pkg;
   localparam int LAT_ROT = 4;
   localparam int LAT_ENUM = 8;
   localparam int LAT_GATHER = 2;
-  localparam int LAT_UPDATE = 3;
+  localparam int LAT_UPDATE = 2;
   // Between stages the slot fields and lattice run this far ahead of the
   // survivors, so the next diagonal multiples start during the update
-  localparam int LAT_LEAD = 2;
+  localparam int LAT_LEAD = 1;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE - LAT_LEAD;
   localparam int LAT_LLR = 8;

@@ -97,9 +97,9 @@ LAT_INGRESS = 1 + LAT_STORE_READ
 LAT_ROTATION = 4
 LAT_ENUMERATE = 8
 LAT_GATHER = 2
-LAT_UPDATE = 3
-# a later stage starts its diagonal multiples in the last two update cycles of the one before
-LAT_OVERLAP = 2
+LAT_UPDATE = 2
+# a later stage starts its diagonal multiples in the last update cycle of the one before
+LAT_OVERLAP = 1
 LAT_LLR = 8
 LAT_OUTPUT = 1
 
