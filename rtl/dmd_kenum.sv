@@ -78,20 +78,6 @@ module dmd_kenum
     };
   endfunction
 
-  // Multiple m r from the odd multiples by shifting
-  function automatic logic [MUL_W-1:0] multiple(input logic [NODD-1:0][MUL_W-1:0] table_in,
-                                                input int m);
-    int odd;
-    int shift;
-    odd   = m;
-    shift = 0;
-    while ((odd % 2) == 0) begin
-      odd   = odd / 2;
-      shift = shift + 1;
-    end
-    return table_in[(odd-1)/2] << shift;
-  endfunction
-
   // ===========================================================================
   // Cycle 0: fold c, first slice step
   // ===========================================================================
@@ -156,7 +142,8 @@ module dmd_kenum
     for (int l = 0; l < 7; l++) begin
       fine_thr[l] = '0;
       for (int h = 0; h < 8; h++) begin
-        if (coarse_copy[l] == 3'(h)) fine_thr[l] = multiple(enum_e1_mult, 8 * h + l + 1);
+        if (coarse_copy[l] == 3'(h))
+          fine_thr[l] = MUL_W'(odd_multiple(enum_e1_mult, 8 * h + l + 1));
       end
     end
   end

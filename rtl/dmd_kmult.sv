@@ -28,7 +28,6 @@ module dmd_kmult
   localparam int T_MAX = 13;
   localparam int LEFT_W = $clog2(T_MAX + 1);
   localparam int BASE_W = RD_W + 3;
-  localparam int ODD_W = RD_W + 6;
 
   // ---------------------------------------------------------------------------
   // Diagonal, registered at the stage input
@@ -91,7 +90,7 @@ module dmd_kmult
     endcase
   endfunction
 
-  logic [NODD-1:0][ODD_W-1:0] odd_e1_q;
+  odd_table_t odd_e1_q;
   logic [LEFT_W-1:0] scale_e1_q;
 
   always_ff @(posedge clk) begin
@@ -111,21 +110,8 @@ module dmd_kmult
   always_ff @(posedge clk) begin
     kmult_e2_step[0] <= STEP_W'(odd_e1_q[0]) << scale_e1_q;
     for (int p = 1; p < NSTEP; p++) begin
-      kmult_e2_step[p] <= STEP_W'(multiple(2 * p)) << scale_e1_q;
+      kmult_e2_step[p] <= STEP_W'(odd_multiple(odd_e1_q, 2 * p)) << scale_e1_q;
     end
   end
-
-  // Even multiple m r from its odd part by shifting
-  function automatic logic [ODD_W-1:0] multiple(input int m);
-    int odd;
-    int shift;
-    odd   = m;
-    shift = 0;
-    while ((odd % 2) == 0) begin
-      odd   = odd / 2;
-      shift = shift + 1;
-    end
-    return odd_e1_q[(odd-1)/2] << shift;
-  endfunction
 
 endmodule

@@ -77,6 +77,29 @@ package dmd_pkg;
   localparam logic [PED_W-1:0] PED_MAX = {PED_W{1'b1}};
 
   // ---------------------------------------------------------------------------
+  // Odd multiples of a diagonal entry
+  // ---------------------------------------------------------------------------
+  // Entry o of a table holds (2 o + 1) r, up to 63 r
+  localparam int ODD_LEVELS = 32;
+  localparam int ODD_W = RD_W + 7;
+
+  typedef logic [ODD_LEVELS-1:0][ODD_W-1:0] odd_table_t;
+
+  // Multiple m r, m = 1..63, as an odd multiple shifted by the power of two in m
+  function automatic logic [ODD_W-1:0] odd_multiple(input odd_table_t odd_table, input int m);
+    int odd;
+    int shift;
+    if (m <= 0) return '0;
+    odd   = m;
+    shift = 0;
+    while ((odd % 2) == 0) begin
+      odd   = odd / 2;
+      shift = shift + 1;
+    end
+    return odd_table[(odd-1)/2] << shift;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Latency budget
   // ---------------------------------------------------------------------------
   localparam int MERGE_LEVELS = $clog2(PAR);
