@@ -314,14 +314,15 @@ LLR                                                                             
 Output                                                                                     2
 =========================================================================================  ==========
 
-Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
-first distance, the lane distance and two square cycles, the second of which
-also adds the parent PED and forms the key. The gather takes two cycles, one to
+Enumeration is one cycle of diagonal multiples, two slice cycles, the first
+distance, two lane-distance cycles (the sum, then the right shift towards PED
+units) and two square cycles, the second of which also adds the parent PED and
+forms the key. The gather takes two cycles, one to
 select each Re survivor's parent and one to add its PED to the parent's Im
 list. The update takes two cycles because the Im coupling term is selected
 from regenerated multiples and subtracted in a cycle of its own. Between stages the slot fields
-and the lattice run one cycle ahead of the survivors, so the first cycle of a
-stage's diagonal multiples overlaps the last update cycle of the stage before.
+and the lattice run one cycle ahead of the survivors, so a stage's diagonal
+multiples are formed during the last update cycle of the stage before.
 
 The results per build are listed in the table below.
 

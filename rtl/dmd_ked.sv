@@ -35,14 +35,14 @@ module dmd_ked
   localparam int MUL_W = RO_W + 6;
   localparam int CX_W = MUL_W + 2;
   localparam int NSTEP = 17;
-  localparam int STEP_W = RD_W + 18;
+  localparam int STEP_W = RD_W + 5;
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
   localparam int PTR_W = 1 + SRC_PAR_W;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
   localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
-  localparam int T_FATHER = LAT_ENUM - 6;
+  localparam int T_FATHER = LAT_ENUM - 7;
   localparam int T_PARENT = LAT_ENUM - 2;
   localparam int T_GATHER = LAT_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
@@ -172,7 +172,7 @@ module dmd_ked
   logic   [PAR-1:0][1:0][C_W-1:0] father_in;
   logic   [PAR-1:0][1:0][C_W-1:0] father_e0;
   head_t  [PAR-1:0]               head_in;
-  head_t  [PAR-1:0]               head_e4;
+  head_t  [PAR-1:0]               head_e5;
   carry_t [PAR-1:0]               carry_in;
   carry_t [PAR-1:0]               carry_e7;
 
@@ -207,7 +207,7 @@ module dmd_ked
       .clk           (clk),
       .rst_n         (rst_n),
       .delay_in_data (head_in),
-      .delay_out_data(head_e4)
+      .delay_out_data(head_e5)
   );
 
   dmd_delay #(
@@ -221,19 +221,23 @@ module dmd_ked
   );
 
   // ---------------------------------------------------------------------------
-  // Diagonal multiples, two cycles ahead of the slice
+  // Diagonal multiples, one cycle ahead of the slice
   // ---------------------------------------------------------------------------
-  logic [6:0][MUL_W-1:0] diag_thr;
-  logic [NODD-1:0][MUL_W-1:0] diag_mult;
-  logic [NSTEP-1:0][STEP_W-1:0] diag_step;
+  // Both axes of a parent share one copy of the multiples
+  logic       [PAR-1:0][      6:0][ ODD_W-1:0] diag_thr;
+  odd_table_t [PAR-1:0]                        diag_mult;
+  logic       [PAR-1:0][NSTEP-1:0][STEP_W-1:0] diag_step;
 
-  dmd_kmult u_kmult (
-      .clk           (clk),
-      .kmult_in_r    (ked_in_lat.rdiag[POS]),
-      .kmult_in_shift(ked_in_meta.dmode.ped_shift),
-      .kmult_e0_thr  (diag_thr),
-      .kmult_e1_mult (diag_mult),
-      .kmult_e2_step (diag_step)
+  dmd_kmult #(
+      .COPIES(PAR),
+      .NSTEP (NSTEP),
+      .STEP_W(STEP_W)
+  ) u_kmult (
+      .clk          (clk),
+      .kmult_in_r   (ked_in_lat.rdiag[POS]),
+      .kmult_e0_thr (diag_thr),
+      .kmult_e1_mult(diag_mult),
+      .kmult_e2_step(diag_step)
   );
 
   // ---------------------------------------------------------------------------
@@ -254,19 +258,23 @@ module dmd_ked
 
   for (genvar j = 0; j < PAR; j++) begin : g_parent
     for (genvar axis = 0; axis < 2; axis++) begin : g_axis
-      dmd_kenum u_kenum (
+      dmd_kenum #(
+          .LANES (LANES),
+          .NSTEP (NSTEP),
+          .STEP_W(STEP_W)
+      ) u_kenum (
           .clk           (clk),
           .enum_e0_c     (father_e0[j][axis]),
           .enum_e0_bits  (ctl_d[T_FATHER].bits),
           .enum_e0_shift (ctl_d[T_FATHER].shift),
           .enum_e0_zf    ((axis == 0) ? ctl_d[T_FATHER].re_zf : ctl_d[T_FATHER].im_zf),
-          .enum_e0_thr   (diag_thr),
-          .enum_e1_mult  (diag_mult),
-          .enum_e2_step  (diag_step),
-          .enum_e4_valid (head_e4[j].valid),
-          .enum_e4_k     (ctl_d[T_PARENT].k),
-          .enum_e4_ped   ((axis == 0) ? head_e4[j].ped : '0),
-          .enum_e4_bypass(ctl_d[T_PARENT].bypass),
+          .enum_e0_thr   (diag_thr[j]),
+          .enum_e1_mult  (diag_mult[j]),
+          .enum_e2_step  (diag_step[j]),
+          .enum_e5_valid (head_e5[j].valid),
+          .enum_e5_k     (ctl_d[T_PARENT].k),
+          .enum_e5_ped   ((axis == 0) ? head_e5[j].ped : '0),
+          .enum_e5_bypass(ctl_d[T_PARENT].bypass),
           .enum_out_key  (enum_key[j][axis]),
           .enum_out_pen  (enum_pen[j][axis]),
           .enum_out_slice(enum_slice[j][axis])

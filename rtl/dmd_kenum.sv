@@ -5,11 +5,9 @@
 module dmd_kenum
   import dmd_pkg::*;
 #(
-    parameter int NODD   = 32,
-    parameter int MUL_W  = RO_W + 6,
     parameter int LANES  = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1,
     parameter int NSTEP  = 17,
-    parameter int STEP_W = RD_W + 18
+    parameter int STEP_W = RD_W + 5
 ) (
     input logic clk,
 
@@ -20,15 +18,15 @@ module dmd_kenum
     input logic            enum_e0_zf,
 
     // Shared multiples of the diagonal
-    input logic [      6:0][ MUL_W-1:0] enum_e0_thr,
-    input logic [ NODD-1:0][ MUL_W-1:0] enum_e1_mult,
-    input logic [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
+    input logic       [      6:0][ ODD_W-1:0] enum_e0_thr,
+    input odd_table_t                         enum_e1_mult,
+    input logic       [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
 
     // Parent
-    input logic             enum_e4_valid,
-    input logic [  K_W-1:0] enum_e4_k,
-    input logic [PED_W-1:0] enum_e4_ped,
-    input logic             enum_e4_bypass,
+    input logic             enum_e5_valid,
+    input logic [  K_W-1:0] enum_e5_k,
+    input logic [PED_W-1:0] enum_e5_ped,
+    input logic             enum_e5_bypass,
 
     // Child keys in Schnorr-Euchner order, penalties and the slice
     output logic [   LANES-1:0][KEY_W-1:0] enum_out_key,
@@ -39,12 +37,15 @@ module dmd_kenum
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  // A lane sum holds |e| shifted left by 13 - t, so m always sits at bits
-  // 28:13. PED shifts reach 27, so t never exceeds 13.
+  // A lane sum holds the distance in lattice units, and m is the sum shifted
+  // right by t. PED shifts reach 27, so t never exceeds 13.
   localparam int T_MAX = 13;
-  localparam int LEFT_W = $clog2(T_MAX + 1);
+  localparam int RIGHT_W = $clog2(T_MAX + 1);
   localparam int FOLD_W = C_W - 1;
-  localparam int SUM_W = STEP_W + 1;
+  localparam int DIST_W = C_W + 1;
+  localparam int SUM_W = ODD_W;
+  localparam int GROUP = 4;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam int M_W16 = 16;
   localparam int SQ_W = 2 * M_W16;
   localparam int SQ_SHIFT = 12;
@@ -94,20 +95,20 @@ module dmd_kenum
 
   always_comb begin
     for (int i = 0; i < 7; i++) begin
-      coarse_hit[i] = (MUL_W'(folded) >= enum_e0_thr[i]) && (7'(8 * (i + 1)) < levels_e0);
+      coarse_hit[i] = (ODD_W'(folded) >= enum_e0_thr[i]) && (7'(8 * (i + 1)) < levels_e0);
     end
   end
 
   // The hits are monotone, so their count is read from the edge
   assign coarse = thermometer_count(coarse_hit);
 
-  logic [FOLD_W-1:0] folded_e1_q;
-  logic [   C_W-1:0] magnitude_e1_q;
-  logic              sign_e1_q;
-  logic [       2:0] bits_e1_q;
-  logic              zf_e1_q;
-  logic              odd_e1_q;
-  logic [LEFT_W-1:0] scale_e1_q;
+  logic [ FOLD_W-1:0] folded_e1_q;
+  logic [    C_W-1:0] magnitude_e1_q;
+  logic               sign_e1_q;
+  logic [        2:0] bits_e1_q;
+  logic               zf_e1_q;
+  logic               odd_e1_q;
+  logic [RIGHT_W-1:0] right_e1_q;
 
   always_ff @(posedge clk) begin
     folded_e1_q    <= folded;
@@ -116,7 +117,7 @@ module dmd_kenum
     bits_e1_q      <= enum_e0_bits;
     zf_e1_q        <= enum_e0_zf;
     odd_e1_q       <= enum_e0_shift[0];
-    scale_e1_q     <= LEFT_W'(T_MAX) - LEFT_W'(enum_e0_shift >> 1);
+    right_e1_q     <= RIGHT_W'(enum_e0_shift >> 1);
   end
 
   // ===========================================================================
@@ -124,7 +125,7 @@ module dmd_kenum
   // ===========================================================================
   logic [6:0] fine_hit;
   logic [2:0] fine;
-  logic [MUL_W-1:0] fine_thr[7];
+  logic [ODD_W-1:0] fine_thr[7];
 
   // Each threshold's 8-to-1 select takes its own copy of the coarse count,
   // kept apart because one copy would load 210 select bits.
@@ -142,8 +143,7 @@ module dmd_kenum
     for (int l = 0; l < 7; l++) begin
       fine_thr[l] = '0;
       for (int h = 0; h < 8; h++) begin
-        if (coarse_copy[l] == 3'(h))
-          fine_thr[l] = MUL_W'(odd_multiple(enum_e1_mult, 8 * h + l + 1));
+        if (coarse_copy[l] == 3'(h)) fine_thr[l] = odd_multiple(enum_e1_mult, 8 * h + l + 1);
       end
     end
   end
@@ -154,7 +154,7 @@ module dmd_kenum
 
   always_comb begin
     for (int l = 0; l < 7; l++) begin
-      fine_hit[l] = (MUL_W'(folded_e1_q) >= fine_thr[l]) && (7'(l + 1) < levels_e1 || levels_e1 > 7'd8);
+      fine_hit[l] = (ODD_W'(folded_e1_q) >= fine_thr[l]) && (7'(l + 1) < levels_e1 || levels_e1 > 7'd8);
     end
   end
 
@@ -165,7 +165,7 @@ module dmd_kenum
   // its top bits are dropped.
   logic [      3:0] first_select;
   // verilator lint_off UNUSEDSIGNAL
-  logic [MUL_W-1:0] first_multiple;
+  logic [ODD_W-1:0] first_multiple;
   // verilator lint_on UNUSEDSIGNAL
 
   assign first_select = {
@@ -179,42 +179,67 @@ module dmd_kenum
     end
   end
 
-  logic [      5:0] count_e2_q;
-  logic [SUM_W-1:0] first_e2_q;
-  logic [SUM_W-1:0] magnitude_e2_q;
-  logic             sign_e2_q;
-  logic [      2:0] bits_e2_q;
-  logic             zf_e2_q;
-  logic             odd_e2_q;
+  logic [        5:0] count_e2_q;
+  logic [    C_W-1:0] first_e2_q;
+  logic [    C_W-1:0] magnitude_e2_q;
+  logic               sign_e2_q;
+  logic [        2:0] bits_e2_q;
+  logic               zf_e2_q;
+  logic               odd_e2_q;
+  logic [RIGHT_W-1:0] right_e2_q;
+  logic [RIGHT_W-1:0] right_e3_q;
 
   always_ff @(posedge clk) begin
     count_e2_q     <= {coarse_copy[7], fine};
-    first_e2_q     <= SUM_W'(first_multiple[C_W-1:0]) << scale_e1_q;
-    magnitude_e2_q <= SUM_W'(magnitude_e1_q) << scale_e1_q;
+    first_e2_q     <= first_multiple[C_W-1:0];
+    magnitude_e2_q <= magnitude_e1_q;
     sign_e2_q      <= sign_e1_q;
     bits_e2_q      <= bits_e1_q;
     zf_e2_q        <= zf_e1_q;
     odd_e2_q       <= odd_e1_q;
+    right_e2_q     <= right_e1_q;
   end
+
+  always_ff @(posedge clk) right_e3_q <= right_e2_q;
 
   // ===========================================================================
   // Cycle 2: distance of the first child, lane steps
   // ===========================================================================
-  logic signed [SUM_W-1:0] distance_e3_q;
-  logic signed [SUM_W-1:0] negated_e3_q;
-  logic signed [SUM_W-1:0] magnitude_e3_q;
+  logic signed [DIST_W-1:0] distance;
+  logic signed [DIST_W-1:0] flip_distance;
 
-  always_ff @(posedge clk) begin
-    distance_e3_q  <= $signed(magnitude_e2_q) - $signed(first_e2_q);
-    negated_e3_q   <= $signed(first_e2_q) - $signed(magnitude_e2_q);
-    magnitude_e3_q <= magnitude_e2_q;
+  assign distance      = $signed({1'b0, magnitude_e2_q}) - $signed({1'b0, first_e2_q});
+  assign flip_distance = zf_e2_q ? $signed({1'b0, magnitude_e2_q}) : distance;
+
+  // Lane 1 reads |c| for the sign flip of a zero-forcing layer, the others
+  // the distance. Each group of lanes takes its own copy, kept apart because
+  // one copy would load every lane's adder. The copies are sign-extended at
+  // the adders, so a sign bit loads one register input.
+  logic signed [SUM_W-1:0] operand_e3[LANES];
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_distance
+    (* keep *) logic signed [DIST_W-1:0] distance_e3_q;
+
+    always_ff @(posedge clk) distance_e3_q <= distance;
+
+    for (genvar k = g * GROUP; k < (g + 1) * GROUP && k < LANES; k++) begin : g_member
+      if (k != 1) begin : g_read
+        assign operand_e3[k] = SUM_W'(distance_e3_q);
+      end
+    end
   end
+
+  logic signed [DIST_W-1:0] flip_e3_q;
+
+  always_ff @(posedge clk) flip_e3_q <= flip_distance;
+
+  assign operand_e3[1] = SUM_W'(flip_e3_q);
 
   // Flip steps of label bits 1 and up
   logic [BITS_MAX-1:1]            flip_up;
   logic [BITS_MAX-1:1][      4:0] flip_step;
   logic [  BITS_MAX:0][PED_W-1:0] lane_inc;
-  logic [         2:0]            bits_e6_q;
+  logic [         2:0]            bits_e7_q;
 
   dmd_zfl u_zfl (
       .clk         (clk),
@@ -222,7 +247,7 @@ module dmd_kenum
       .zfl_in_half (count_e2_q[5:1]),
       .zfl_out_up  (flip_up),
       .zfl_out_step(flip_step),
-      .zfl_inc_bits(bits_e6_q),
+      .zfl_inc_bits(bits_e7_q),
       .zfl_in_inc  (lane_inc),
       .zfl_out_pen (enum_out_pen)
   );
@@ -233,90 +258,94 @@ module dmd_kenum
   assign above = ~count_e2_q[5:1] & 5'((6'd1 << (bits_e2_q - 3'd1)) - 6'd1);
 
   // ===========================================================================
-  // Cycles 2 and 3: lane distances
+  // Cycles 2 to 4: lane distances
   // ===========================================================================
-  logic [LANES-1:0][M_W16-1:0] lane_m_e4_q;
-  logic [LANES-1:0]            lane_over_e4_q;
+  logic [LANES-1:0][M_W16-1:0] lane_m_e5_q;
+  logic [LANES-1:0]            lane_over_e5_q;
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     localparam logic [NSTEP-1:0] ALLOWED = allowed_steps(k);
 
-    // verilator lint_off UNUSEDSIGNAL
-    // Bits below m only carry into it, and a valid lane's sum is never negative.
-    logic signed [SUM_W-1:0] lane_sum;
-    // verilator lint_on UNUSEDSIGNAL
+    logic [4:0] step;
+    logic       up;
+    logic [4:0] flip_lane_step;
+    logic       flip_lane_up;
 
-    if (k == 0) begin : g_first
-      // Lane 0 is the first child itself, on whichever side c lies
-      assign lane_sum = distance_e3_q[SUM_W-1] ? negated_e3_q : distance_e3_q;
-    end else begin : g_other
-      logic [4:0] step;
-      logic       up;
-      logic       use_magnitude;
-      logic [4:0] flip_lane_step;
-      logic       flip_lane_up;
-
-      // Lane 1 flips the sign bit through r and |c|, lanes 2 up the others
-      if (k >= 2 && k <= BITS_MAX) begin : g_flip
-        assign flip_lane_step = flip_step[k-1];
-        assign flip_lane_up   = flip_up[k-1];
-      end else begin : g_no_flip
-        assign flip_lane_step = '0;
-        assign flip_lane_up   = 1'b0;
-      end
-
-      // Step and side of the lane's level
-      always_comb begin
-        logic [4:0] outer;
-        outer         = 5'((k + 1) / 2);
-        use_magnitude = 1'b0;
-        if (above >= outer) begin
-          step = outer;
-          up   = (k % 2 == 1) == count_e2_q[0];
-        end else begin
-          step = 5'(k) - above;
-          up   = 1'b0;
-        end
-        if (zf_e2_q) begin
-          step          = flip_lane_step;
-          up            = flip_lane_up;
-          use_magnitude = k == 1;
-        end
-      end
-
-      // A level above c is 2 p r - delta away, one below it delta + 2 p r
-      logic        [STEP_W-1:0] step_value;
-      logic        [STEP_W-1:0] step_e3_q;
-      logic                     up_e3_q;
-      logic                     magnitude_sel_e3_q;
-      logic signed [ SUM_W-1:0] operand;
-
-      always_comb begin
-        step_value = '0;
-        for (int p = 0; p < NSTEP; p++) begin
-          if (ALLOWED[p] && step == 5'(p)) step_value = step_value | enum_e2_step[p];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        step_e3_q          <= step_value;
-        up_e3_q            <= up;
-        magnitude_sel_e3_q <= use_magnitude;
-      end
-
-      always_comb begin
-        if (magnitude_sel_e3_q) operand = magnitude_e3_q;
-        else if (up_e3_q) operand = negated_e3_q;
-        else operand = distance_e3_q;
-      end
-
-      assign lane_sum = $signed({1'b0, step_e3_q}) + operand;
+    // Lane 0 is the first child, lane 1 flips the sign bit through r and |c|,
+    // lanes 2 up the others
+    if (k >= 2 && k <= BITS_MAX) begin : g_flip
+      assign flip_lane_step = flip_step[k-1];
+      assign flip_lane_up   = flip_up[k-1];
+    end else begin : g_no_flip
+      assign flip_lane_step = '0;
+      assign flip_lane_up   = 1'b0;
     end
+
+    // Step and side of the lane's level. The first child lies above c when
+    // the slice count is even, so lane 0 takes the side from the count too.
+    always_comb begin
+      logic [4:0] outer;
+      outer = 5'((k + 1) / 2);
+      if (above >= outer) begin
+        step = outer;
+        up   = (k % 2 == 1) == count_e2_q[0];
+      end else begin
+        step = 5'(k) - above;
+        up   = 1'b0;
+      end
+      if (zf_e2_q && k != 0) begin
+        step = flip_lane_step;
+        up   = flip_lane_up;
+      end
+    end
+
+    // A level above c is 2 p r - delta away, one below it delta + 2 p r. The
+    // step of a level above is stored inverted, so the lane adds the same
+    // operand either way and inverts the sum, because ~(~s + d) = s - d.
+    logic [STEP_W-1:0] step_value;
+    logic [ SUM_W-1:0] step_e3_q;
+    logic              up_e3_q;
+
+    always_comb begin
+      step_value = '0;
+      for (int p = 0; p < NSTEP; p++) begin
+        if (ALLOWED[p] && step == 5'(p)) step_value = step_value | enum_e2_step[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      step_e3_q <= SUM_W'(step_value) ^ {SUM_W{up}};
+      up_e3_q   <= up;
+    end
+
+    // Sum, then shift and overflow in a cycle of their own
+    logic [SUM_W-1:0] lane_e4_q;
+    logic             up_e4_q;
+
+    always_ff @(posedge clk) begin
+      lane_e4_q <= step_e3_q + operand_e3[k];
+      up_e4_q   <= up_e3_q;
+    end
+
+    // The shift takes its own copy of t, kept apart because one copy would
+    // load the selects of every lane.
+    (* keep *) logic [RIGHT_W-1:0] right_e4_q;
+
+    always_ff @(posedge clk) right_e4_q <= right_e3_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits below t only carry into m, and a valid lane's sum is never negative.
+    logic [SUM_W-1:0] lane_shifted;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [SUM_W-1:0] high_mask;
+
+    assign lane_shifted = lane_e4_q >> right_e4_q;
+    assign high_mask = ({SUM_W{1'b1}} << (M_W16 + 32'(right_e4_q))) & {1'b0, {(SUM_W - 1) {1'b1}}};
 
     // m and its overflow, clamped in front of the square
     always_ff @(posedge clk) begin
-      lane_m_e4_q[k]    <= lane_sum[T_MAX+M_W16-1:T_MAX];
-      lane_over_e4_q[k] <= |lane_sum[SUM_W-2:T_MAX+M_W16];
+      lane_m_e5_q[k]    <= lane_shifted[M_W16-1:0] ^ {M_W16{up_e4_q}};
+      lane_over_e5_q[k] <= |((lane_e4_q ^ {SUM_W{up_e4_q}}) & high_mask);
     end
   end
 
@@ -326,70 +355,78 @@ module dmd_kenum
   logic [6:0] slice_e3_q;
   logic [6:0] slice_e4_q;
   logic [6:0] slice_e5_q;
+  logic [6:0] slice_e6_q;
   logic [2:0] bits_e3_q;
   logic [2:0] bits_e4_q;
   logic [2:0] bits_e5_q;
+  logic [2:0] bits_e6_q;
   logic       zf_e3_q;
   logic       zf_e4_q;
   logic       zf_e5_q;
+  logic       zf_e6_q;
   logic       odd_e3_q;
   logic       odd_e4_q;
+  logic       odd_e5_q;
 
   always_ff @(posedge clk) begin
     slice_e3_q <= {sign_e2_q, count_e2_q};
     slice_e4_q <= slice_e3_q;
     slice_e5_q <= slice_e4_q;
+    slice_e6_q <= slice_e5_q;
     bits_e3_q  <= bits_e2_q;
     bits_e4_q  <= bits_e3_q;
     bits_e5_q  <= bits_e4_q;
     bits_e6_q  <= bits_e5_q;
+    bits_e7_q  <= bits_e6_q;
     zf_e3_q    <= zf_e2_q;
     zf_e4_q    <= zf_e3_q;
     zf_e5_q    <= zf_e4_q;
+    zf_e6_q    <= zf_e5_q;
     odd_e3_q   <= odd_e2_q;
     odd_e4_q   <= odd_e3_q;
+    odd_e5_q   <= odd_e4_q;
   end
 
   // ===========================================================================
-  // Cycles 4 and 5: clamp, square and key
+  // Cycles 5 and 6: clamp, square and key
   // ===========================================================================
   // The parent PED joins the square as ped << s, so one sum gives
   // ped + (m^2 >> s). A saturated increment saturates the key too, so the
   // key needs no saturation of its own increment.
-  logic [PED_W-1:0] ped_e5_q;
-  logic [SQ_W-1:0] addend_e5_q;
-  logic [SQ_W-1:0] flip_addend_e5_q;
-  logic valid_e5_q;
-  logic [K_W-1:0] k_e5_q;
-  logic bypass_e5_q;
+  logic [PED_W-1:0] ped_e6_q;
+  logic [SQ_W-1:0] addend_e6_q;
+  logic [SQ_W-1:0] flip_addend_e6_q;
+  logic valid_e6_q;
+  logic [K_W-1:0] k_e6_q;
+  logic bypass_e6_q;
 
   always_ff @(posedge clk) begin
-    ped_e5_q         <= enum_e4_ped;
-    addend_e5_q      <= SQ_W'(enum_e4_ped) << (SQ_SHIFT + 32'(odd_e4_q));
-    flip_addend_e5_q <= zf_e4_q ? '0 : SQ_W'(enum_e4_ped) << (SQ_SHIFT + 32'(odd_e4_q));
-    valid_e5_q       <= enum_e4_valid;
-    k_e5_q           <= enum_e4_k;
-    bypass_e5_q      <= enum_e4_bypass;
+    ped_e6_q         <= enum_e5_ped;
+    addend_e6_q      <= SQ_W'(enum_e5_ped) << (SQ_SHIFT + 32'(odd_e5_q));
+    flip_addend_e6_q <= zf_e5_q ? '0 : SQ_W'(enum_e5_ped) << (SQ_SHIFT + 32'(odd_e5_q));
+    valid_e6_q       <= enum_e5_valid;
+    k_e6_q           <= enum_e5_k;
+    bypass_e6_q      <= enum_e5_bypass;
   end
 
-  logic [6:0] levels_e5;
+  logic [6:0] levels_e6;
 
-  assign levels_e5 = 7'd1 << bits_e5_q;
+  assign levels_e6 = 7'd1 << bits_e6_q;
 
   // Each lane takes its own copy of the odd shift, kept apart because one
   // copy would load every lane's sum.
   logic odd_copy[LANES];
 
   for (genvar k = 0; k < LANES; k++) begin : g_odd
-    (* keep *) logic odd_e5_q;
+    (* keep *) logic odd_e6_q;
 
-    always_ff @(posedge clk) odd_e5_q <= odd_e4_q;
+    always_ff @(posedge clk) odd_e6_q <= odd_e5_q;
 
-    assign odd_copy[k] = odd_e5_q;
+    assign odd_copy[k] = odd_e6_q;
   end
 
   // Increments of the flip lanes and of the first child, for the penalties
-  logic [BITS_MAX:0][PED_W-1:0] inc_e6_q;
+  logic [BITS_MAX:0][PED_W-1:0] inc_e7_q;
 
   for (genvar k = 0; k < LANES; k++) begin : g_key
     logic [M_W16-1:0] clamped;
@@ -398,7 +435,7 @@ module dmd_kenum
     logic [PED_W-1:0] value;
     logic             ok;
 
-    assign clamped = lane_over_e4_q[k] ? {M_W16{1'b1}} : lane_m_e4_q[k];
+    assign clamped = lane_over_e5_q[k] ? {M_W16{1'b1}} : lane_m_e5_q[k];
 
     // verilator lint_off UNUSEDSIGNAL
     // Only the first lane reads the square without the PED.
@@ -411,18 +448,18 @@ module dmd_kenum
     ) u_sqr (
         .clk       (clk),
         .sqr_in_m  (clamped),
-        .sqr_e1_add((k == 0) ? addend_e5_q : flip_addend_e5_q),
+        .sqr_e1_add((k == 0) ? addend_e6_q : flip_addend_e6_q),
         .sqr_e1_sq (bare_square),
         .sqr_e1_sum(sum)
     );
 
     assign reduced = sum >> (SQ_SHIFT + 32'(odd_copy[k]));
     assign value = (|reduced[SQ_W:PED_W]) ? PED_MAX : reduced[PED_W-1:0];
-    assign ok = valid_e5_q && (7'(k) < levels_e5) && (32'(k) < 32'(k_e5_q)) && (!zf_e5_q || k == 0);
+    assign ok = valid_e6_q && (7'(k) < levels_e6) && (32'(k) < 32'(k_e6_q)) && (!zf_e6_q || k == 0);
 
     always_ff @(posedge clk) begin
-      if (bypass_e5_q) begin
-        enum_out_key[k] <= (k == 0 && valid_e5_q) ? {1'b0, ped_e5_q} : KEY_NONE;
+      if (bypass_e6_q) begin
+        enum_out_key[k] <= (k == 0 && valid_e6_q) ? {1'b0, ped_e6_q} : KEY_NONE;
       end else begin
         enum_out_key[k] <= ok ? {1'b0, value} : KEY_NONE;
       end
@@ -434,18 +471,18 @@ module dmd_kenum
       assign bare = bare_square >> (SQ_SHIFT + 32'(odd_copy[k]));
 
       always_ff @(posedge clk) begin
-        inc_e6_q[0] <= (|bare[SQ_W-1:PED_W]) ? PED_MAX : bare[PED_W-1:0];
+        inc_e7_q[0] <= (|bare[SQ_W-1:PED_W]) ? PED_MAX : bare[PED_W-1:0];
       end
     end else if (k <= BITS_MAX) begin : g_flip_inc
       // A zero-forcing layer adds no PED to its flip lanes
-      always_ff @(posedge clk) inc_e6_q[k] <= value;
+      always_ff @(posedge clk) inc_e7_q[k] <= value;
     end
   end
 
   always_ff @(posedge clk) begin
-    enum_out_slice <= slice_e5_q;
+    enum_out_slice <= slice_e6_q;
   end
 
-  assign lane_inc = inc_e6_q;
+  assign lane_inc = inc_e7_q;
 
 endmodule

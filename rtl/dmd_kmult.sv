@@ -5,113 +5,115 @@
 module dmd_kmult
   import dmd_pkg::*;
 #(
-    parameter int NODD   = 32,
-    parameter int MUL_W  = RO_W + 6,
+    parameter int COPIES = 1,
     parameter int NSTEP  = 17,
-    parameter int STEP_W = RD_W + 18
+    parameter int STEP_W = RD_W + 5
 ) (
     input logic clk,
 
-    // Slot diagonal and PED shift, two cycles before the slice
+    // Slot diagonal, one cycle before the slice
     input logic [RD_W-1:0] kmult_in_r,
-    input logic [SH_W-1:0] kmult_in_shift,
 
-    // Slice thresholds 8 i r, i = 1..7, and odd multiples (2 o + 1) r
-    output logic [6:0][MUL_W-1:0] kmult_e0_thr,
-    output logic [NODD-1:0][MUL_W-1:0] kmult_e1_mult,
+    // Slice thresholds 8 i r, i = 1..7, and odd multiples (2 o + 1) r, per copy
+    output logic       [COPIES-1:0][6:0][ODD_W-1:0] kmult_e0_thr,
+    output odd_table_t [COPIES-1:0]                 kmult_e1_mult,
 
-    // Lane steps r and 2 p r, p = 1..16, scaled to the slot's PED shift
-    output logic [NSTEP-1:0][STEP_W-1:0] kmult_e2_step
+    // Lane steps r and 2 p r, p = 1..16, per copy
+    output logic [COPIES-1:0][NSTEP-1:0][STEP_W-1:0] kmult_e2_step
 );
 
-  // Largest right shift of a distance (PED shifts reach 27)
-  localparam int T_MAX = 13;
-  localparam int LEFT_W = $clog2(T_MAX + 1);
   localparam int BASE_W = RD_W + 3;
-
-  // ---------------------------------------------------------------------------
-  // Diagonal, registered at the stage input
-  // ---------------------------------------------------------------------------
-  logic [  RD_W-1:0] r_q;
-  logic [LEFT_W-1:0] scale_q;
-
-  always_ff @(posedge clk) begin
-    r_q     <= kmult_in_r;
-    scale_q <= LEFT_W'(T_MAX) - LEFT_W'(kmult_in_shift >> 1);
-  end
+  localparam int GROUP = 4;
+  localparam int GROUPS = (COPIES + GROUP - 1) / GROUP;
 
   // ---------------------------------------------------------------------------
   // Base multiples 1, 3, 5 and 7 r
   // ---------------------------------------------------------------------------
-  logic [BASE_W-1:0] base_e0_q  [4];
-  logic [LEFT_W-1:0] scale_e0_q;
+  // The diagonal comes straight from the stage input, whose driver is a
+  // register, so the adds fit in front of the first registers here.
+  logic [3:0][BASE_W-1:0] base;
 
-  always_ff @(posedge clk) begin
-    base_e0_q[0] <= BASE_W'(r_q);
-    base_e0_q[1] <= BASE_W'(r_q) + (BASE_W'(r_q) << 1);
-    base_e0_q[2] <= BASE_W'(r_q) + (BASE_W'(r_q) << 2);
-    base_e0_q[3] <= (BASE_W'(r_q) << 3) - BASE_W'(r_q);
-    scale_e0_q   <= scale_q;
-  end
-
-  // The thresholds leave from a copy of their own, kept apart because the
-  // ports' load would slow the adds of the odd multiples.
-  (* keep *) logic [BASE_W-1:0] thr_base_e0_q[4];
-
-  always_ff @(posedge clk) begin
-    thr_base_e0_q[0] <= BASE_W'(r_q);
-    thr_base_e0_q[1] <= BASE_W'(r_q) + (BASE_W'(r_q) << 1);
-    thr_base_e0_q[2] <= BASE_W'(r_q) + (BASE_W'(r_q) << 2);
-    thr_base_e0_q[3] <= (BASE_W'(r_q) << 3) - BASE_W'(r_q);
-  end
-
-  // Thresholds of the first slice step
-  assign kmult_e0_thr[0] = MUL_W'(thr_base_e0_q[0]) << 3;
-  assign kmult_e0_thr[1] = MUL_W'(thr_base_e0_q[0]) << 4;
-  assign kmult_e0_thr[2] = MUL_W'(thr_base_e0_q[1]) << 3;
-  assign kmult_e0_thr[3] = MUL_W'(thr_base_e0_q[0]) << 5;
-  assign kmult_e0_thr[4] = MUL_W'(thr_base_e0_q[2]) << 3;
-  assign kmult_e0_thr[5] = MUL_W'(thr_base_e0_q[1]) << 4;
-  assign kmult_e0_thr[6] = MUL_W'(thr_base_e0_q[3]) << 3;
+  assign base[0] = BASE_W'(kmult_in_r);
+  assign base[1] = BASE_W'(kmult_in_r) + (BASE_W'(kmult_in_r) << 1);
+  assign base[2] = BASE_W'(kmult_in_r) + (BASE_W'(kmult_in_r) << 2);
+  assign base[3] = (BASE_W'(kmult_in_r) << 3) - BASE_W'(kmult_in_r);
 
   // ---------------------------------------------------------------------------
   // Odd multiples, 8 h + l with one add
   // ---------------------------------------------------------------------------
-  function automatic logic [ODD_W-1:0] small_multiple(input int m);
+  function automatic logic [ODD_W-1:0] small_multiple(input logic [3:0][BASE_W-1:0] base_in,
+                                                      input int m);
     case (m)
       0: return '0;
-      1: return ODD_W'(base_e0_q[0]);
-      2: return ODD_W'(base_e0_q[0]) << 1;
-      3: return ODD_W'(base_e0_q[1]);
-      4: return ODD_W'(base_e0_q[0]) << 2;
-      5: return ODD_W'(base_e0_q[2]);
-      6: return ODD_W'(base_e0_q[1]) << 1;
-      default: return ODD_W'(base_e0_q[3]);
+      1: return ODD_W'(base_in[0]);
+      2: return ODD_W'(base_in[0]) << 1;
+      3: return ODD_W'(base_in[1]);
+      4: return ODD_W'(base_in[0]) << 2;
+      5: return ODD_W'(base_in[2]);
+      6: return ODD_W'(base_in[1]) << 1;
+      default: return ODD_W'(base_in[3]);
     endcase
   endfunction
 
-  odd_table_t odd_e1_q;
-  logic [LEFT_W-1:0] scale_e1_q;
+  // The thresholds and each part of the odd multiples take registers of their
+  // own, kept apart because one register would load every adder and
+  // comparator of the stage. The slice reads the thresholds straight from
+  // their register, because it starts in the next cycle.
+  (* keep *)logic       [3:0][BASE_W-1:0] thr_e0_q;
+  (* keep *)logic       [3:0][BASE_W-1:0] high_q;
+  (* keep *)logic       [3:0][BASE_W-1:0] low_q;
+  odd_table_t                   odd;
 
   always_ff @(posedge clk) begin
-    for (int o = 0; o < NODD; o++) begin
-      odd_e1_q[o] <= (small_multiple((2 * o + 1) >> 3) << 3) + small_multiple((2 * o + 1) & 7);
-    end
-    scale_e1_q <= scale_e0_q;
+    thr_e0_q <= base;
+    high_q   <= base;
+    low_q    <= base;
   end
 
-  for (genvar o = 0; o < NODD; o++) begin : g_odd
-    assign kmult_e1_mult[o] = MUL_W'(odd_e1_q[o]);
+  always_comb begin
+    for (int o = 0; o < ODD_LEVELS; o++) begin
+      odd[o] = (small_multiple(high_q, (2 * o + 1) >> 3) << 3) +
+          small_multiple(low_q, (2 * o + 1) & 7);
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Steps scaled by 13 - t, so a lane sum holds m at a fixed place
+  // Copies
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    kmult_e2_step[0] <= STEP_W'(odd_e1_q[0]) << scale_e1_q;
-    for (int p = 1; p < NSTEP; p++) begin
-      kmult_e2_step[p] <= STEP_W'(odd_multiple(odd_e1_q, 2 * p)) << scale_e1_q;
+  // Each group of four parents reads its own copy of the odd multiples, and
+  // each parent its own copy of the steps, registered one cycle before use.
+  // The copies are kept apart because synthesis would merge them into one
+  // heavily loaded net. The odd multiples leave their adds for one register
+  // per group only, because each further register input slows the last carry.
+  odd_table_t [GROUPS-1:0] group_mult;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    (* keep *) odd_table_t mult_e1_q;
+
+    always_ff @(posedge clk) mult_e1_q <= odd;
+
+    assign group_mult[group] = mult_e1_q;
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    (* keep *) logic [NSTEP-1:0][STEP_W-1:0] step_e2_q;
+
+    always_ff @(posedge clk) begin
+      step_e2_q[0] <= STEP_W'(group_mult[copy/GROUP][0]);
+      for (int p = 1; p < NSTEP; p++) begin
+        step_e2_q[p] <= STEP_W'(odd_multiple(group_mult[copy/GROUP], 2 * p));
+      end
     end
+
+    assign kmult_e0_thr[copy][0] = ODD_W'(thr_e0_q[0]) << 3;
+    assign kmult_e0_thr[copy][1] = ODD_W'(thr_e0_q[0]) << 4;
+    assign kmult_e0_thr[copy][2] = ODD_W'(thr_e0_q[1]) << 3;
+    assign kmult_e0_thr[copy][3] = ODD_W'(thr_e0_q[0]) << 5;
+    assign kmult_e0_thr[copy][4] = ODD_W'(thr_e0_q[2]) << 3;
+    assign kmult_e0_thr[copy][5] = ODD_W'(thr_e0_q[1]) << 4;
+    assign kmult_e0_thr[copy][6] = ODD_W'(thr_e0_q[3]) << 3;
+    assign kmult_e1_mult[copy]   = group_mult[copy/GROUP];
+    assign kmult_e2_step[copy]   = step_e2_q;
   end
 
 endmodule

@@ -9,13 +9,11 @@ module tb_kenum;
   // Geometry
   // ---------------------------------------------------------------------------
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
-  localparam int NODD = 32;
-  localparam int MUL_W = RO_W + 6;
   localparam int NSTEP = 17;
-  localparam int STEP_W = RD_W + 18;
+  localparam int STEP_W = RD_W + 5;
   localparam int CASES_MAX = 20000;
-  localparam int LEAD = 2;
-  localparam int DEPTH = LEAD + 6;
+  localparam int LEAD = 1;
+  localparam int DEPTH = LEAD + 7;
   localparam int RANK_W = $clog2(LANES);
 
   typedef struct {
@@ -84,32 +82,30 @@ module tb_kenum;
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic [    RD_W-1:0]             kmult_r;
-  logic [    SH_W-1:0]             kmult_shift;
-  logic [         6:0][ MUL_W-1:0] thr;
-  logic [    NODD-1:0][ MUL_W-1:0] mult;
-  logic [   NSTEP-1:0][STEP_W-1:0] step;
+  logic       [    RD_W-1:0]                        kmult_r;
+  logic       [         0:0][      6:0][ ODD_W-1:0] thr;
+  odd_table_t [         0:0]                        mult;
+  logic       [         0:0][NSTEP-1:0][STEP_W-1:0] step;
 
-  logic [     C_W-1:0]             enum_c;
-  logic [         2:0]             enum_bits;
-  logic [    SH_W-1:0]             enum_shift;
-  logic                            enum_zf;
-  logic                            enum_valid;
-  logic [     K_W-1:0]             enum_k;
-  logic [   PED_W-1:0]             enum_ped;
-  logic                            enum_bypass;
-  logic [   LANES-1:0][ KEY_W-1:0] out_key;
-  logic [BITS_MAX-1:0][ PED_W-1:0] out_pen;
-  logic [         6:0]             out_slice;
-  logic [   LANES-1:0][ LVL_W-1:0] out_level;
+  logic       [     C_W-1:0]                        enum_c;
+  logic       [         2:0]                        enum_bits;
+  logic       [    SH_W-1:0]                        enum_shift;
+  logic                                             enum_zf;
+  logic                                             enum_valid;
+  logic       [     K_W-1:0]                        enum_k;
+  logic       [   PED_W-1:0]                        enum_ped;
+  logic                                             enum_bypass;
+  logic       [   LANES-1:0][KEY_W-1:0]             out_key;
+  logic       [BITS_MAX-1:0][PED_W-1:0]             out_pen;
+  logic       [         6:0]                        out_slice;
+  logic       [   LANES-1:0][LVL_W-1:0]             out_level;
 
   dmd_kmult u_kmult (
-      .clk           (clk),
-      .kmult_in_r    (kmult_r),
-      .kmult_in_shift(kmult_shift),
-      .kmult_e0_thr  (thr),
-      .kmult_e1_mult (mult),
-      .kmult_e2_step (step)
+      .clk          (clk),
+      .kmult_in_r   (kmult_r),
+      .kmult_e0_thr (thr),
+      .kmult_e1_mult(mult),
+      .kmult_e2_step(step)
   );
 
   dmd_kenum u_kenum (
@@ -118,13 +114,13 @@ module tb_kenum;
       .enum_e0_bits  (enum_bits),
       .enum_e0_shift (enum_shift),
       .enum_e0_zf    (enum_zf),
-      .enum_e0_thr   (thr),
-      .enum_e1_mult  (mult),
-      .enum_e2_step  (step),
-      .enum_e4_valid (enum_valid),
-      .enum_e4_k     (enum_k),
-      .enum_e4_ped   (enum_ped),
-      .enum_e4_bypass(enum_bypass),
+      .enum_e0_thr   (thr[0]),
+      .enum_e1_mult  (mult[0]),
+      .enum_e2_step  (step[0]),
+      .enum_e5_valid (enum_valid),
+      .enum_e5_k     (enum_k),
+      .enum_e5_ped   (enum_ped),
+      .enum_e5_bypass(enum_bypass),
       .enum_out_key  (out_key),
       .enum_out_pen  (out_pen),
       .enum_out_slice(out_slice)
@@ -154,7 +150,6 @@ module tb_kenum;
   always_comb begin
     int at;
     kmult_r     = '0;
-    kmult_shift = '0;
     enum_c      = '0;
     enum_bits   = 3'd1;
     enum_shift  = '0;
@@ -166,8 +161,7 @@ module tb_kenum;
     out_bits    = 3'd1;
     at          = cycle;
     if (in_range(at)) begin
-      kmult_r     = RD_W'(cases[at].r);
-      kmult_shift = SH_W'(cases[at].shift);
+      kmult_r = RD_W'(cases[at].r);
     end
     at = cycle - LEAD;
     if (in_range(at)) begin
@@ -176,7 +170,7 @@ module tb_kenum;
       enum_shift = SH_W'(cases[at].shift);
       enum_zf    = 1'(cases[at].zf);
     end
-    at = cycle - LEAD - 4;
+    at = cycle - LEAD - 5;
     if (in_range(at)) begin
       enum_valid  = 1'(cases[at].valid);
       enum_k      = K_W'(cases[at].k);
