@@ -38,13 +38,16 @@ module dmd_kenum
   // Widths
   // ---------------------------------------------------------------------------
   // A lane sum holds the distance in lattice units, and m is the sum shifted
-  // right by t. PED shifts reach 27, so t never exceeds 13.
+  // right by t. PED shifts reach 27, so t never exceeds 13. A valid lane's
+  // distance stays below 2^29, so the sums wrap at SUM_W bits.
   localparam int T_MAX = 13;
   localparam int RIGHT_W = $clog2(T_MAX + 1);
   localparam int FOLD_W = C_W - 1;
   localparam int DIST_W = C_W + 1;
-  localparam int SUM_W = ODD_W;
-  localparam int GROUP = 4;
+  localparam int SUM_W = ODD_W - 1;
+  localparam int LOW_W = 15;
+  localparam int HIGH_W = SUM_W - LOW_W;
+  localparam int GROUP = 8;
   localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam int M_W16 = 16;
   localparam int SQ_W = 2 * M_W16;
@@ -181,6 +184,7 @@ module dmd_kenum
 
   logic [        5:0] count_e2_q;
   logic [    C_W-1:0] first_e2_q;
+  logic [    C_W-1:0] flip_first_e2_q;
   logic [    C_W-1:0] magnitude_e2_q;
   logic               sign_e2_q;
   logic [        2:0] bits_e2_q;
@@ -190,14 +194,15 @@ module dmd_kenum
   logic [RIGHT_W-1:0] right_e3_q;
 
   always_ff @(posedge clk) begin
-    count_e2_q     <= {coarse_copy[7], fine};
-    first_e2_q     <= first_multiple[C_W-1:0];
-    magnitude_e2_q <= magnitude_e1_q;
-    sign_e2_q      <= sign_e1_q;
-    bits_e2_q      <= bits_e1_q;
-    zf_e2_q        <= zf_e1_q;
-    odd_e2_q       <= odd_e1_q;
-    right_e2_q     <= right_e1_q;
+    count_e2_q      <= {coarse_copy[7], fine};
+    first_e2_q      <= first_multiple[C_W-1:0];
+    flip_first_e2_q <= zf_e1_q ? '0 : first_multiple[C_W-1:0];
+    magnitude_e2_q  <= magnitude_e1_q;
+    sign_e2_q       <= sign_e1_q;
+    bits_e2_q       <= bits_e1_q;
+    zf_e2_q         <= zf_e1_q;
+    odd_e2_q        <= odd_e1_q;
+    right_e2_q      <= right_e1_q;
   end
 
   always_ff @(posedge clk) right_e3_q <= right_e2_q;
@@ -208,32 +213,50 @@ module dmd_kenum
   logic signed [DIST_W-1:0] distance;
   logic signed [DIST_W-1:0] flip_distance;
 
+  // Lane 1 of a zero-forcing layer subtracts no first child, so it reads |c|
   assign distance      = $signed({1'b0, magnitude_e2_q}) - $signed({1'b0, first_e2_q});
-  assign flip_distance = zf_e2_q ? $signed({1'b0, magnitude_e2_q}) : distance;
+  assign flip_distance = $signed({1'b0, magnitude_e2_q}) - $signed({1'b0, flip_first_e2_q});
 
-  // Lane 1 reads |c| for the sign flip of a zero-forcing layer, the others
-  // the distance. Each group of lanes takes its own copy, kept apart because
-  // one copy would load every lane's adder. The copies are sign-extended at
-  // the adders, so a sign bit loads one register input.
-  logic signed [SUM_W-1:0] operand_e3[LANES];
+  // Each group of lanes takes its own copy of the distance, kept apart
+  // because one copy would load every lane's adder. The copies are
+  // sign-extended at the adders, so a sign bit loads one register input. The
+  // high part follows a cycle later for the second half of the lane sums.
+  logic [SUM_W-1:0] operand_e3[LANES];
+  logic [HIGH_W-1:0] operand_high_e4[LANES];
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_distance
     (* keep *) logic signed [DIST_W-1:0] distance_e3_q;
+    logic [SUM_W-1:0] distance_wide;
+    logic [HIGH_W-1:0] distance_high_e4_q;
 
-    always_ff @(posedge clk) distance_e3_q <= distance;
+    assign distance_wide = SUM_W'(distance_e3_q);
+
+    always_ff @(posedge clk) begin
+      distance_e3_q      <= distance;
+      distance_high_e4_q <= distance_wide[SUM_W-1:LOW_W];
+    end
 
     for (genvar k = g * GROUP; k < (g + 1) * GROUP && k < LANES; k++) begin : g_member
       if (k != 1) begin : g_read
-        assign operand_e3[k] = SUM_W'(distance_e3_q);
+        assign operand_e3[k]      = distance_wide;
+        assign operand_high_e4[k] = distance_high_e4_q;
       end
     end
   end
 
   logic signed [DIST_W-1:0] flip_e3_q;
+  logic        [ SUM_W-1:0] flip_wide;
+  logic        [HIGH_W-1:0] flip_high_e4_q;
 
-  always_ff @(posedge clk) flip_e3_q <= flip_distance;
+  assign flip_wide = SUM_W'(flip_e3_q);
 
-  assign operand_e3[1] = SUM_W'(flip_e3_q);
+  always_ff @(posedge clk) begin
+    flip_e3_q      <= flip_distance;
+    flip_high_e4_q <= flip_wide[SUM_W-1:LOW_W];
+  end
+
+  assign operand_e3[1]      = flip_wide;
+  assign operand_high_e4[1] = flip_high_e4_q;
 
   // Flip steps of label bits 1 and up
   logic [BITS_MAX-1:1]            flip_up;
@@ -318,14 +341,25 @@ module dmd_kenum
       up_e3_q   <= up;
     end
 
-    // Sum, then shift and overflow in a cycle of their own
-    logic [SUM_W-1:0] lane_e4_q;
-    logic             up_e4_q;
+    // The sum is split over two cycles at bit LOW_W, and the second one also
+    // shifts and checks the overflow
+    logic [   LOW_W:0] low_sum;
+    logic [ LOW_W-1:0] low_e4_q;
+    logic              carry_e4_q;
+    logic [HIGH_W-1:0] step_high_e4_q;
+    logic              up_e4_q;
+    logic [ SUM_W-1:0] lane_sum;
+
+    assign low_sum = {1'b0, step_e3_q[LOW_W-1:0]} + {1'b0, operand_e3[k][LOW_W-1:0]};
 
     always_ff @(posedge clk) begin
-      lane_e4_q <= step_e3_q + operand_e3[k];
-      up_e4_q   <= up_e3_q;
+      low_e4_q       <= low_sum[LOW_W-1:0];
+      carry_e4_q     <= low_sum[LOW_W];
+      step_high_e4_q <= step_e3_q[SUM_W-1:LOW_W];
+      up_e4_q        <= up_e3_q;
     end
+
+    assign lane_sum = {step_high_e4_q + operand_high_e4[k] + HIGH_W'(carry_e4_q), low_e4_q};
 
     // The shift takes its own copy of t, kept apart because one copy would
     // load the selects of every lane.
@@ -334,18 +368,18 @@ module dmd_kenum
     always_ff @(posedge clk) right_e4_q <= right_e3_q;
 
     // verilator lint_off UNUSEDSIGNAL
-    // Bits below t only carry into m, and a valid lane's sum is never negative.
+    // Bits below t only carry into m.
     logic [SUM_W-1:0] lane_shifted;
     // verilator lint_on UNUSEDSIGNAL
     logic [SUM_W-1:0] high_mask;
 
-    assign lane_shifted = lane_e4_q >> right_e4_q;
-    assign high_mask = ({SUM_W{1'b1}} << (M_W16 + 32'(right_e4_q))) & {1'b0, {(SUM_W - 1) {1'b1}}};
+    assign lane_shifted = lane_sum >> right_e4_q;
+    assign high_mask    = {SUM_W{1'b1}} << (M_W16 + 32'(right_e4_q));
 
     // m and its overflow, clamped in front of the square
     always_ff @(posedge clk) begin
       lane_m_e5_q[k]    <= lane_shifted[M_W16-1:0] ^ {M_W16{up_e4_q}};
-      lane_over_e5_q[k] <= |((lane_e4_q ^ {SUM_W{up_e4_q}}) & high_mask);
+      lane_over_e5_q[k] <= |((lane_sum ^ {SUM_W{up_e4_q}}) & high_mask);
     end
   end
 
