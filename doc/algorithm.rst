@@ -315,9 +315,9 @@ Output                                                                          
 =========================================================================================  ==========
 
 Enumeration is one cycle of diagonal multiples, two slice cycles, the first
-distance, two lane-distance cycles (the sum, then the right shift towards PED
-units) and two square cycles, the second of which also adds the parent PED and
-forms the key. The gather takes two cycles, one to
+distance, two lane-distance cycles (the low and the high half of the sum, the
+second also shifting towards PED units) and two square cycles, the second of
+which also adds the parent PED and forms the key. The gather takes two cycles, one to
 select each Re survivor's parent and one to add its PED to the parent's Im
 list. The update takes two cycles because the Im coupling term is selected
 from regenerated multiples and subtracted in a cycle of its own. Between stages the slot fields
