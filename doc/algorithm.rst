@@ -314,9 +314,10 @@ LLR                                                                             
 Output                                                                                     1
 =========================================================================================  ==========
 
-Enumeration is two cycles of shared diagonal multiples, two slice cycles, the
-first distance, the lane distance and two square cycles, the second of which
-also adds the parent PED and forms the key. The gather takes two cycles, one to
+Enumeration is one cycle of diagonal multiples, two slice cycles, the first
+distance, two lane-distance cycles (the low and the high half of the sum, the
+second also shifting towards PED units) and two square cycles, the second of
+which also adds the parent PED and forms the key. The gather takes two cycles, one to
 select each Re survivor's parent and one to add its PED to the parent's Im
 list. The second gather cycle also selects the coupling terms of the Re level
 and of the first child of the Im list, and both are subtracted, one per cycle,
@@ -324,8 +325,8 @@ during the Im selection. The Im level is a0 + 2 s, where a0 is that first
 child and s an integer of magnitude at most K_MAX - 1. The first update cycle
 selects 2 s r from multiples regenerated for it, and the second subtracts it
 and saturates. Between stages the slot fields and the lattice run one cycle
-ahead of the survivors, so the first cycle of a stage's diagonal multiples
-overlaps the last update cycle of the stage before.
+ahead of the survivors, so a stage's diagonal multiples are formed during the
+last update cycle of the stage before.
 
 The ingress registers the store address at admission, and the store returns the
 entry three cycles later: one cycle in the port copies of the RAM wrapper, one
