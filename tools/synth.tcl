@@ -68,6 +68,11 @@ foreach sdc $env(SYNTH_SDC) {
 # ------------------------------------------------------------------------------
 # Build and write
 # ------------------------------------------------------------------------------
+# The sizing aims below the period because gatesyn's own layout estimate is
+# kinder than its timing report on long adders and weak buffer trees. Reports
+# still time against the full period of the constraints.
+set_layout_estimate -figures [list aim [env_or SYNTH_AIM 0.85]]
+
 if {$words ne ""} {
   synthesize -stages $out/stages -words $words
 } else {

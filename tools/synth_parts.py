@@ -127,7 +127,7 @@ def synth_part(args, folder, top, parameters=(), boxes=(), budget="top"):
 
     # A part is built again unless its settings and every input are unchanged
     keys = ("SYNTH_TOP", "SYNTH_DEFINES", "SYNTH_PARAMETERS", "SYNTH_BLACKBOXES",
-            "SYNTH_PORT_BUDGET", "SYNTH_LIBS", "SYNTH_DONT_USE", "SYNTH_SDC")
+            "SYNTH_PORT_BUDGET", "SYNTH_LIBS", "SYNTH_DONT_USE", "SYNTH_SDC", "SYNTH_AIM")
     settings = "\n".join(f"{key}={env.get(key, '')}" for key in keys) + "\n"
     stamp = folder / "settings.txt"
     inputs = args.files + env["SYNTH_SDC"].split() + [str(TOOLS / "synth.tcl")]
