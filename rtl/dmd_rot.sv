@@ -58,8 +58,10 @@ module dmd_rot
   slot_meta_t                                 s1_meta_q;
   lattice_t                                   s1_lat_q;
   qh_t        [NSS_MAX-1:0][NRX-1:0]          s1_qh_q;
-  // y is registered once per position and axis for the product digits.
-  // Synthesis joins most copies again; forcing them apart measured slower.
+  // y is registered once per position and axis, so each copy feeds only its
+  // own products. The copies are kept because synthesis would join them into
+  // one net of over a hundred loads, which it leaves unbuffered.
+  (* keep *)
   cpx16_t     [NSS_MAX-1:0][    1:0][NRX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
