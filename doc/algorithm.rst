@@ -310,7 +310,7 @@ Vector ingress (store address at admission, store data)                         
 Rotation                                                                                   4
 Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
 Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
-LLR                                                                                        8
+LLR                                                                                        9
 Output                                                                                     2
 =========================================================================================  ==========
 
@@ -323,11 +323,17 @@ from regenerated multiples and subtracted in a cycle of its own. Between stages 
 and the lattice run one cycle ahead of the survivors, so the first cycle of a
 stage's diagonal multiples overlaps the last update cycle of the stage before.
 
+The LLR unit takes one cycle each for the labels and flipped sums, the keys
+with the minimum of each group of up to four candidates, the last minimum of
+the slot, the merge of the two slots, the difference, the quarter products of
+the scale, their sums into two half products, rounding with saturation, and the
+label map.
+
 The results per build are listed in the table below.
 
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    96
-Reduced (2 streams, K_MAX 4)                2    45
+Default (4 streams, K_MAX 16)               5    97
+Reduced (2 streams, K_MAX 4)                2    46
 ==========================================  ===  ===============

@@ -27,6 +27,7 @@ module dmd_llr
   localparam int CAND_POW = 1 << LEVELS;
   localparam int EARLY_LEVELS = (LEVELS < 2) ? LEVELS : 2;
   localparam int EARLY_OUT = CAND_POW >> EARLY_LEVELS;
+  localparam int GROUP = 1 << EARLY_LEVELS;
   localparam int MAG_W = LLR_W - 1;
   localparam int COUNT_W = 6;
   localparam int NAT_BITS = NSS_MAX * 2 * BITS_MAX;
@@ -38,8 +39,13 @@ module dmd_llr
   localparam int DIFF_HI_W = PED_W - DIFF_LO_W;
   localparam int LO_PROD_W = DIFF_LO_W + FACTOR_W;
   localparam int HI_PROD_W = DIFF_HI_W + FACTOR_W;
-  localparam int DIGITS = (DIFF_HI_W + 1) / 2;
-  localparam int MULT_W = FACTOR_W + 2;
+  localparam int LO_KEEP_W = LO_PROD_W - DIFF_LO_W;
+  localparam int FACTOR_LO_W = (FACTOR_W + 1) / 2;
+  localparam int FACTOR_HI_W = FACTOR_W - FACTOR_LO_W;
+  localparam int LL_W = DIFF_LO_W + FACTOR_LO_W;
+  localparam int LH_W = DIFF_LO_W + FACTOR_HI_W;
+  localparam int HL_W = DIFF_HI_W + FACTOR_LO_W;
+  localparam int HH_W = DIFF_HI_W + FACTOR_HI_W;
   localparam int QUOT_SH = ROUND_SH - DIFF_LO_W;
   localparam int KEEP_W = QUOT_SH + MAG_W;
 
@@ -63,20 +69,15 @@ module dmd_llr
     nat_bits_t bits;
   } best_t;
 
-  // Flipped sum of one natural bit, before saturation
+  // Flipped sum of one natural bit: the key's top bit, the saturation flag
+  // and the low bits of the sum
   typedef struct packed {
-    logic           offer;
-    logic [PED_W:0] total;
+    logic             none;
+    logic             sat;
+    logic [PED_W-1:0] sum;
   } flip_t;
 
   typedef flip_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_flips_t;
-
-  // Own PED, labels and flipped sums of one candidate
-  typedef struct packed {
-    key_t       own;
-    nat_bits_t  label;
-    nat_flips_t flip;
-  } cand_t;
 
   typedef enum logic [1:0] {
     CLS_NONE = 2'd0,
@@ -169,26 +170,17 @@ module dmd_llr
     return count;
   endfunction
 
-  // Multiple of the factor that a radix-4 digit of the difference selects
-  function automatic logic [MULT_W-1:0] multiple(logic [1:0] digit, logic [FACTOR_W-1:0] factor,
-                                                 logic [MULT_W-1:0] factor3);
-    case (digit)
-      2'd0:    return '0;
-      2'd1:    return MULT_W'(factor);
-      2'd2:    return MULT_W'(factor) << 1;
-      default: return factor3;
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Stage 1: labels and keys of every candidate
+  // Stage 1: labels and flipped sums of every candidate
   // ---------------------------------------------------------------------------
   logic       [NSS_MAX-1:0][1:0] s1_zf_layer;
-  cand_t                         s1_cand     [CAND_POW];
+  key_t                          s1_own      [CAND_POW];
+  nat_bits_t                     s1_label    [CAND_POW];
+  nat_flips_t                    s1_flip     [CAND_POW];
   logic                          s1_valid_q;
   slot_meta_t                    s1_meta_q;
   lat_part_t                     s1_lat_q;
-  cand_t                         s1_cand_q   [CAND_POW];
+  nat_flips_t                    s1_flip_q   [CAND_POW];
   // Every position reads its own copy of a candidate's PED, and the two
   // hypotheses read separate copies of the labels, because each would
   // otherwise load dozens of selects. The copies are kept so that synthesis
@@ -196,7 +188,7 @@ module dmd_llr
   (* keep *)
   key_t                          s1_own_q    [CAND_POW] [NSS_MAX];
   (* keep *)
-  nat_bits_t                     s1_label_q  [CAND_POW];
+  nat_bits_t                     s1_label_q  [CAND_POW] [      2];
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -212,25 +204,35 @@ module dmd_llr
     end
   end
 
-  // Only a zero-forcing layer offers the flipped sum
+  // Only a zero-forcing layer offers the flipped sum, and a sum past the PED
+  // range becomes the largest PED
   always_comb begin
     for (int c = 0; c < CAND_POW; c++) begin
-      s1_cand[c].own   = KEY_NONE;
-      s1_cand[c].label = '0;
-      s1_cand[c].flip  = '0;
+      s1_own[c]   = KEY_NONE;
+      s1_label[c] = '0;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a_x = 0; a_x < 2; a_x++) begin
+          for (int j = 0; j < BITS_MAX; j++) begin
+            s1_flip[c][p][a_x][j].none = 1'b1;
+            s1_flip[c][p][a_x][j].sat  = 1'b1;
+            s1_flip[c][p][a_x][j].sum  = '0;
+          end
+        end
+      end
     end
     for (int c = 0; c < PAR; c++) begin
-      s1_cand[c].own = stage_llr_surv[c].valid ? {1'b0, stage_llr_surv[c].ped} : KEY_NONE;
+      s1_own[c] = stage_llr_surv[c].valid ? {1'b0, stage_llr_surv[c].ped} : KEY_NONE;
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           logic offer;
           offer = stage_llr_surv[c].valid && s1_zf_layer[p][a_x];
-          s1_cand[c].label[p][a_x] =
-              gray_label(stage_llr_surv[c].sym[p][a_x], stage_llr_lat.mods[p]);
+          s1_label[c][p][a_x] = gray_label(stage_llr_surv[c].sym[p][a_x], stage_llr_lat.mods[p]);
           for (int j = 0; j < BITS_MAX; j++) begin
-            s1_cand[c].flip[p][a_x][j].offer = offer;
-            s1_cand[c].flip[p][a_x][j].total = {1'b0, stage_llr_surv[c].ped} +
-                {1'b0, stage_llr_pen[c][p][a_x][j]};
+            logic [PED_W:0] total;
+            total = {1'b0, stage_llr_surv[c].ped} + {1'b0, stage_llr_pen[c][p][a_x][j]};
+            s1_flip[c][p][a_x][j].none = !offer;
+            s1_flip[c][p][a_x][j].sat = total[PED_W] || !offer;
+            s1_flip[c][p][a_x][j].sum = total[PED_W-1:0];
           end
         end
       end
@@ -250,21 +252,23 @@ module dmd_llr
       s1_meta_q     <= stage_llr_meta;
       s1_lat_q.perm <= stage_llr_lat.perm;
       s1_lat_q.mods <= stage_llr_lat.mods;
-      s1_cand_q     <= s1_cand;
+      s1_flip_q     <= s1_flip;
       for (int c = 0; c < CAND_POW; c++) begin
-        s1_label_q[c] <= s1_cand[c].label;
+        s1_label_q[c][0] <= s1_label[c];
+        s1_label_q[c][1] <= s1_label[c];
         for (int p = 0; p < NSS_MAX; p++) begin
-          s1_own_q[c][p] <= s1_cand[c].own;
+          s1_own_q[c][p] <= s1_own[c];
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: hypothesis keys, first two minimum levels
+  // Stage 2: hypothesis keys, minimum of each group of candidates
   // ---------------------------------------------------------------------------
   hyp_t       s2_hyp     [ CAND_POW];
   best_t      s2_best    [ CAND_POW];
+  hyp_t       s2_group   [EARLY_OUT];
   logic       s2_valid_q;
   slot_meta_t s2_meta_q;
   lat_part_t  s2_lat_q;
@@ -272,23 +276,20 @@ module dmd_llr
   best_t      s2_best_q  [EARLY_OUT];
 
   // A candidate offers its own PED to the value of its label bit and its
-  // flipped sum to the other value. A sum past the PED range becomes the
-  // largest PED here, after the add, to keep stage 1 short.
+  // flipped sum to the other value
   always_comb begin
     for (int c = 0; c < CAND_POW; c++) begin
-      s2_best[c].key  = s1_cand_q[c].own;
-      s2_best[c].bits = s1_cand_q[c].label;
+      s2_best[c].key  = s1_own_q[c][0];
+      s2_best[c].bits = s1_label_q[c][0];
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
             flip_t flip;
             key_t  flip_key;
-            flip = s1_cand_q[c].flip[p][a_x][j];
-            flip_key = {
-              !flip.offer, flip.total[PED_W-1:0] | {PED_W{flip.total[PED_W] || !flip.offer}}
-            };
-            s2_hyp[c].l0[p][a_x][j] = s1_cand_q[c].label[p][a_x][j] ? flip_key : s1_own_q[c][p];
-            s2_hyp[c].l1[p][a_x][j] = s1_label_q[c][p][a_x][j] ? s1_own_q[c][p] : flip_key;
+            flip = s1_flip_q[c][p][a_x][j];
+            flip_key = {flip.none, flip.sum | {PED_W{flip.sat}}};
+            s2_hyp[c].l0[p][a_x][j] = s1_label_q[c][0][p][a_x][j] ? flip_key : s1_own_q[c][p];
+            s2_hyp[c].l1[p][a_x][j] = s1_label_q[c][1][p][a_x][j] ? s1_own_q[c][p] : flip_key;
           end
         end
       end
@@ -296,8 +297,44 @@ module dmd_llr
 
     for (int level = 0; level < EARLY_LEVELS; level++) begin
       for (int i = 0; i < (CAND_POW >> (level + 1)); i++) begin
-        s2_hyp[i]  = hyp_min(s2_hyp[2*i], s2_hyp[2*i+1]);
         s2_best[i] = best_min(s2_best[2*i], s2_best[2*i+1]);
+      end
+    end
+  end
+
+  // Every pair of a group is compared at once, and the lower index wins a
+  // tie, so the group's minimum takes one compare and one select
+  always_comb begin
+    for (int g = 0; g < EARLY_OUT; g++) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a_x = 0; a_x < 2; a_x++) begin
+          for (int j = 0; j < BITS_MAX; j++) begin
+            key_t             keys0[GROUP];
+            key_t             keys1[GROUP];
+            logic [GROUP-1:0] win0;
+            logic [GROUP-1:0] win1;
+            for (int m = 0; m < GROUP; m++) begin
+              keys0[m] = s2_hyp[g*GROUP+m].l0[p][a_x][j];
+              keys1[m] = s2_hyp[g*GROUP+m].l1[p][a_x][j];
+            end
+            win0 = '1;
+            win1 = '1;
+            for (int m = 0; m < GROUP; m++) begin
+              for (int n = 0; n < m; n++) begin
+                win0[m] = win0[m] && (keys0[m] < keys0[n]);
+                win0[n] = win0[n] && !(keys0[m] < keys0[n]);
+                win1[m] = win1[m] && (keys1[m] < keys1[n]);
+                win1[n] = win1[n] && !(keys1[m] < keys1[n]);
+              end
+            end
+            s2_group[g].l0[p][a_x][j] = '0;
+            s2_group[g].l1[p][a_x][j] = '0;
+            for (int m = 0; m < GROUP; m++) begin
+              s2_group[g].l0[p][a_x][j] = s2_group[g].l0[p][a_x][j] | (keys0[m] & {KEY_W{win0[m]}});
+              s2_group[g].l1[p][a_x][j] = s2_group[g].l1[p][a_x][j] | (keys1[m] & {KEY_W{win1[m]}});
+            end
+          end
+        end
       end
     end
   end
@@ -315,7 +352,7 @@ module dmd_llr
       s2_meta_q <= s1_meta_q;
       s2_lat_q  <= s1_lat_q;
       for (int i = 0; i < EARLY_OUT; i++) begin
-        s2_hyp_q[i]  <= s2_hyp[i];
+        s2_hyp_q[i]  <= s2_group[i];
         s2_best_q[i] <= s2_best[i];
       end
     end
@@ -412,19 +449,21 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Stage 5: differences, classes and output selections
   // ---------------------------------------------------------------------------
-  ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_diff;
-  llr_class_e [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_class;
-  nat_bits_t                                               s5_neg;
-  nat_bits_t                                               s5_used;
-  logic       [NAT_BITS-1:0]                               s5_clip_flags;
-  out_sel_t   [ NSS_MAX-1:0][LABEL_BITS-1:0]               s5_sel;
-  logic       [ NSS_MAX-1:0][   NSS_MAX-1:0]               s5_match;
-  logic                                                    s5_valid_q;
-  side_t                                                   s5_q;
-  ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0] s5_diff_q;
-  // One factor per layer limits its fanout into the products
-  logic       [ NSS_MAX-1:0][           1:0][FACTOR_W-1:0] s5_factor_q;
-  logic       [ NSS_MAX-1:0][           1:0][  MULT_W-1:0] s5_factor3_q;
+  ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_diff;
+  llr_class_e [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_class;
+  nat_bits_t                                                             s5_neg;
+  nat_bits_t                                                             s5_used;
+  logic       [NAT_BITS-1:0]                                             s5_clip_flags;
+  out_sel_t   [ NSS_MAX-1:0][LABEL_BITS-1:0]                             s5_sel;
+  logic       [ NSS_MAX-1:0][   NSS_MAX-1:0]                             s5_match;
+  logic                                                                  s5_valid_q;
+  side_t                                                                 s5_q;
+  ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_diff_q;
+  // The factor is registered once per natural bit, so each copy feeds only
+  // that bit's products. The copies are kept because synthesis would join
+  // them into nets of dozens of loads, which it leaves unbuffered.
+  (* keep *)
+  logic       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0][FACTOR_W-1:0] s5_factor_q;
 
   // Both differences are formed and the positive one kept
   always_comb begin
@@ -496,52 +535,42 @@ module dmd_llr
       s5_q.sel <= s5_sel;
       s5_q.match <= s5_match;
       s5_diff_q <= s5_diff;
-      s5_factor_q <= {(2 * NSS_MAX) {s4_meta_q.lmode.llr_factor}};
-      s5_factor3_q    <= {(2 * NSS_MAX) {MULT_W'(s4_meta_q.lmode.llr_factor) +
-                                         (MULT_W'(s4_meta_q.lmode.llr_factor) << 1)}};
+      s5_factor_q <= {NAT_BITS{s4_meta_q.lmode.llr_factor}};
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: half products of the scale
+  // Stage 6: quarter products of the scale
   // ---------------------------------------------------------------------------
-  // Each radix-4 digit of a half picks a multiple of the layer's factor, and
-  // three times the factor is formed once per layer in stage 5. Product bits
-  // at or above the saturation weight only raise a flag, and the low
-  // product's bits below the high half's weight never carry.
-  logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_lo;
-  logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_hi;
-  nat_bits_t                                              s6_over;
-  logic                                                   s6_valid_q;
-  side_t                                                  s6_q;
-  logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_lo_q;
-  logic      [NSS_MAX-1:0][1:0][BITS_MAX-1:0][KEEP_W-1:0] s6_hi_q;
-  nat_bits_t                                              s6_over_q;
+  // Each half of the difference meets each half of the factor
+  typedef struct packed {
+    logic [LL_W-1:0] lo_lo;
+    logic [LH_W-1:0] lo_hi;
+    logic [HL_W-1:0] hi_lo;
+    logic [HH_W-1:0] hi_hi;
+  } quarter_t;
+
+  quarter_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] s6_quarter;
+  logic                                      s6_valid_q;
+  side_t                                     s6_q;
+  quarter_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] s6_quarter_q;
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic [LO_PROD_W-1:0] lo;
-          /* verilator lint_on UNUSEDSIGNAL */
-          logic [HI_PROD_W-1:0] hi;
-          logic [ 2*DIGITS-1:0] half_lo;
-          logic [ 2*DIGITS-1:0] half_hi;
-          half_lo = (2 * DIGITS)'(s5_diff_q[p][a_x][j][DIFF_LO_W-1:0]);
-          half_hi = (2 * DIGITS)'(s5_diff_q[p][a_x][j][PED_W-1:DIFF_LO_W]);
-          lo = '0;
-          hi = '0;
-          for (int g = 0; g < DIGITS; g++) begin
-            lo = lo + (LO_PROD_W'(multiple(half_lo[2*g+:2], s5_factor_q[p][a_x],
-                                           s5_factor3_q[p][a_x])) << (2 * g));
-            hi = hi + (HI_PROD_W'(multiple(half_hi[2*g+:2], s5_factor_q[p][a_x],
-                                           s5_factor3_q[p][a_x])) << (2 * g));
-          end
-          s6_lo[p][a_x][j] = lo[DIFF_LO_W+:KEEP_W];
-          s6_hi[p][a_x][j] = hi[KEEP_W-1:0];
-          s6_over[p][a_x][j] = (lo[LO_PROD_W-1:DIFF_LO_W+KEEP_W] != '0) ||
-              (hi[HI_PROD_W-1:KEEP_W] != '0);
+          logic [  DIFF_LO_W-1:0] diff_lo;
+          logic [  DIFF_HI_W-1:0] diff_hi;
+          logic [FACTOR_LO_W-1:0] factor_lo;
+          logic [FACTOR_HI_W-1:0] factor_hi;
+          diff_lo = s5_diff_q[p][a_x][j][DIFF_LO_W-1:0];
+          diff_hi = s5_diff_q[p][a_x][j][PED_W-1:DIFF_LO_W];
+          factor_lo = s5_factor_q[p][a_x][j][FACTOR_LO_W-1:0];
+          factor_hi = s5_factor_q[p][a_x][j][FACTOR_W-1:FACTOR_LO_W];
+          s6_quarter[p][a_x][j].lo_lo = LL_W'(diff_lo) * LL_W'(factor_lo);
+          s6_quarter[p][a_x][j].lo_hi = LH_W'(diff_lo) * LH_W'(factor_hi);
+          s6_quarter[p][a_x][j].hi_lo = HL_W'(diff_hi) * HL_W'(factor_lo);
+          s6_quarter[p][a_x][j].hi_hi = HH_W'(diff_hi) * HH_W'(factor_hi);
         end
       end
     end
@@ -557,51 +586,35 @@ module dmd_llr
 
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
-      s6_q      <= s5_q;
-      s6_lo_q   <= s6_lo;
-      s6_hi_q   <= s6_hi;
-      s6_over_q <= s6_over;
+      s6_q         <= s5_q;
+      s6_quarter_q <= s6_quarter;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: rounding, saturation and clipping
+  // Stage 7: half products of the scale
   // ---------------------------------------------------------------------------
-  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s7_mag;
-  logic      [  NAT_BITS-1:0]                                          s7_sat_flags;
-  logic      [     MAG_W-1:0]                                          s7_clip_mag;
-  logic                                                                s7_valid_q;
-  vtag_t                                                               s7_tag_q;
-  logic      [LABEL_BITS-1:0]                                          s7_inv_q;
-  nat_bits_t                                                           s7_neg_q;
-  nat_bits_t                                                           s7_hard_q;
-  logic      [   COUNT_W-1:0]                                          s7_clip_count_q;
-  out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s7_sel_q;
-  logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s7_match_q;
-  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s7_mag_q;
-  logic      [  NAT_BITS-1:0]                                          s7_sat_flags_q;
-
-  if (MAG_W >= CLIP_W) begin : g_clip_fits
-    assign s7_clip_mag = MAG_W'(s6_q.meta.lmode.clip);
-  end else begin : g_clip_limit
-    assign s7_clip_mag = (s6_q.meta.lmode.clip > CLIP_W'(MAG_MAX)) ? MAG_MAX :
-        MAG_W'(s6_q.meta.lmode.clip);
-  end
+  // The low product's bits below the high half's weight never carry, so they
+  // are dropped here
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][LO_KEEP_W-1:0] s7_lo;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][HI_PROD_W-1:0] s7_hi;
+  logic                                                  s7_valid_q;
+  side_t                                                 s7_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][LO_KEEP_W-1:0] s7_lo_q;
+  logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][HI_PROD_W-1:0] s7_hi_q;
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          logic [KEEP_W:0] sum;
-          logic            saturated;
-          sum = {1'b0, s6_hi_q[p][a_x][j]} + {1'b0, s6_lo_q[p][a_x][j]} + ROUND_HALF;
-          saturated = s6_over_q[p][a_x][j] || sum[KEEP_W];
-          s7_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s6_q.cls[p][a_x][j] == CLS_BOTH);
-          case (s6_q.cls[p][a_x][j])
-            CLS_BOTH: s7_mag[p][a_x][j] = saturated ? MAG_MAX : sum[KEEP_W-1-:MAG_W];
-            CLS_CLIP: s7_mag[p][a_x][j] = s7_clip_mag;
-            default:  s7_mag[p][a_x][j] = '0;
-          endcase
+          /* verilator lint_off UNUSEDSIGNAL */
+          logic     [LO_PROD_W-1:0] lo;
+          /* verilator lint_on UNUSEDSIGNAL */
+          quarter_t                 quarter;
+          quarter = s6_quarter_q[p][a_x][j];
+          lo = LO_PROD_W'(quarter.lo_lo) + (LO_PROD_W'(quarter.lo_hi) << FACTOR_LO_W);
+          s7_lo[p][a_x][j] = lo[LO_PROD_W-1:DIFF_LO_W];
+          s7_hi[p][a_x][j] = HI_PROD_W'(quarter.hi_lo) + (HI_PROD_W'(quarter.hi_hi) << FACTOR_LO_W);
         end
       end
     end
@@ -617,28 +630,94 @@ module dmd_llr
 
   always_ff @(posedge clk) begin
     if (s6_valid_q) begin
-      s7_tag_q        <= s6_q.meta.tag;
-      s7_inv_q        <= s6_q.meta.lmode.label_inv;
-      s7_neg_q        <= s6_q.neg;
-      s7_hard_q       <= s6_q.hard;
-      s7_clip_count_q <= s6_q.clip_count;
-      s7_sel_q        <= s6_q.sel;
-      s7_match_q      <= s6_q.match;
-      s7_mag_q        <= s7_mag;
-      s7_sat_flags_q  <= s7_sat_flags;
+      s7_q    <= s6_q;
+      s7_lo_q <= s7_lo;
+      s7_hi_q <= s7_hi;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 8: label map, inversion and stream order
+  // Stage 8: rounding, saturation and clipping
   // ---------------------------------------------------------------------------
-  rec_data_t s8_data;
-  logic      s8_ok;
+  // Product bits at or above the saturation weight only raise a flag
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s8_mag;
+  logic      [  NAT_BITS-1:0]                                          s8_sat_flags;
+  logic      [     MAG_W-1:0]                                          s8_clip_mag;
+  logic                                                                s8_valid_q;
+  vtag_t                                                               s8_tag_q;
+  logic      [LABEL_BITS-1:0]                                          s8_inv_q;
+  nat_bits_t                                                           s8_neg_q;
+  nat_bits_t                                                           s8_hard_q;
+  logic      [   COUNT_W-1:0]                                          s8_clip_count_q;
+  out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s8_sel_q;
+  logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s8_match_q;
+  logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s8_mag_q;
+  logic      [  NAT_BITS-1:0]                                          s8_sat_flags_q;
 
-  assign s8_ok = (s7_tag_q.status == ST_OK);
+  if (MAG_W >= CLIP_W) begin : g_clip_fits
+    assign s8_clip_mag = MAG_W'(s7_q.meta.lmode.clip);
+  end else begin : g_clip_limit
+    assign s8_clip_mag = (s7_q.meta.lmode.clip > CLIP_W'(MAG_MAX)) ? MAG_MAX :
+        MAG_W'(s7_q.meta.lmode.clip);
+  end
 
   always_comb begin
-    s8_data = '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          logic [LO_KEEP_W-1:0] lo;
+          logic [HI_PROD_W-1:0] hi;
+          logic [     KEEP_W:0] sum;
+          logic                 over;
+          logic                 saturated;
+          lo = s7_lo_q[p][a_x][j];
+          hi = s7_hi_q[p][a_x][j];
+          over = (lo[LO_KEEP_W-1:KEEP_W] != '0) || (hi[HI_PROD_W-1:KEEP_W] != '0);
+          sum = {1'b0, hi[KEEP_W-1:0]} + {1'b0, lo[KEEP_W-1:0]} + ROUND_HALF;
+          saturated = over || sum[KEEP_W];
+          s8_sat_flags[(p*2+a_x)*BITS_MAX+j] = saturated && (s7_q.cls[p][a_x][j] == CLS_BOTH);
+          case (s7_q.cls[p][a_x][j])
+            CLS_BOTH: s8_mag[p][a_x][j] = saturated ? MAG_MAX : sum[KEEP_W-1-:MAG_W];
+            CLS_CLIP: s8_mag[p][a_x][j] = s8_clip_mag;
+            default:  s8_mag[p][a_x][j] = '0;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s8_valid_q <= 1'b0;
+    end else begin
+      s8_valid_q <= s7_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s7_valid_q) begin
+      s8_tag_q        <= s7_q.meta.tag;
+      s8_inv_q        <= s7_q.meta.lmode.label_inv;
+      s8_neg_q        <= s7_q.neg;
+      s8_hard_q       <= s7_q.hard;
+      s8_clip_count_q <= s7_q.clip_count;
+      s8_sel_q        <= s7_q.sel;
+      s8_match_q      <= s7_q.match;
+      s8_mag_q        <= s8_mag;
+      s8_sat_flags_q  <= s8_sat_flags;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 9: label map, inversion and stream order
+  // ---------------------------------------------------------------------------
+  rec_data_t s9_data;
+  logic      s9_ok;
+
+  assign s9_ok = (s8_tag_q.status == ST_OK);
+
+  always_comb begin
+    s9_data = '0;
     for (int s = 0; s < NSS_MAX; s++) begin
       for (int k = 0; k < LABEL_BITS; k++) begin
         logic             present;
@@ -651,18 +730,18 @@ module dmd_llr
         hard = 1'b0;
         for (int p = 0; p < NSS_MAX; p++) begin
           out_sel_t sel;
-          sel = s7_sel_q[p][k];
-          if (s7_match_q[s][p] && sel.ok) begin
+          sel = s8_sel_q[p][k];
+          if (s8_match_q[s][p] && sel.ok) begin
             present = 1'b1;
-            mag     = mag | s7_mag_q[p][sel.axis][sel.j];
-            neg     = neg | s7_neg_q[p][sel.axis][sel.j];
-            hard    = hard | s7_hard_q[p][sel.axis][sel.j];
+            mag     = mag | s8_mag_q[p][sel.axis][sel.j];
+            neg     = neg | s8_neg_q[p][sel.axis][sel.j];
+            hard    = hard | s8_hard_q[p][sel.axis][sel.j];
           end
         end
-        if (present && s8_ok) begin
-          neg = neg ^ s7_inv_q[k];
-          s8_data.llr[s][k] = neg ? -LLR_W'(mag) : LLR_W'(mag);
-          s8_data.hard[s][k] = hard ^ s7_inv_q[k];
+        if (present && s9_ok) begin
+          neg = neg ^ s8_inv_q[k];
+          s9_data.llr[s][k] = neg ? -LLR_W'(mag) : LLR_W'(mag);
+          s9_data.hard[s][k] = hard ^ s8_inv_q[k];
         end
       end
     end
@@ -672,16 +751,16 @@ module dmd_llr
     if (!rst_n) begin
       llr_out_valid <= 1'b0;
     end else begin
-      llr_out_valid <= s7_valid_q;
+      llr_out_valid <= s8_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s7_valid_q) begin
-      llr_out_rec.tag        <= s7_tag_q;
-      llr_out_rec.data       <= s8_data;
-      llr_out_rec.sat_count  <= s8_ok ? popcount(s7_sat_flags_q) : '0;
-      llr_out_rec.clip_count <= s8_ok ? s7_clip_count_q : '0;
+    if (s8_valid_q) begin
+      llr_out_rec.tag        <= s8_tag_q;
+      llr_out_rec.data       <= s9_data;
+      llr_out_rec.sat_count  <= s9_ok ? popcount(s8_sat_flags_q) : '0;
+      llr_out_rec.clip_count <= s9_ok ? s8_clip_count_q : '0;
     end
   end
 

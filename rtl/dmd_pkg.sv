@@ -91,7 +91,7 @@ package dmd_pkg;
   localparam int LAT_LEAD = 1;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE - LAT_LEAD;
-  localparam int LAT_LLR = 8;
+  localparam int LAT_LLR = 9;
   localparam int LAT_OUT = 2;
   localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
                               + LAT_LLR + LAT_OUT;
