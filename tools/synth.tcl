@@ -71,7 +71,7 @@ foreach sdc $env(SYNTH_SDC) {
 # The sizing aims below the period because gatesyn's own layout estimate is
 # kinder than its timing report on long adders and weak buffer trees. Reports
 # still time against the full period of the constraints.
-set_layout_estimate -figures [list aim [env_or SYNTH_AIM 0.85]]
+set_layout_estimate -figures [list aim [env_or SYNTH_AIM 0.8]]
 
 if {$words ne ""} {
   synthesize -stages $out/stages -words $words
