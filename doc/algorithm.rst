@@ -345,6 +345,6 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    97
-Reduced (2 streams, K_MAX 4)                2    46
+Default (4 streams, K_MAX 16)               5    98
+Reduced (2 streams, K_MAX 4)                2    47
 ==========================================  ===  ===============

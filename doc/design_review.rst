@@ -125,7 +125,7 @@ The findings on budgets are listed below.
    * - B1
      - With two register stages per merge level the selection depth is 9 and the latency 103 cycles.
      - Medium
-     - Each merge level is one stage carrying only key and source index. The latency is 96 cycles in the default build after the area and timing revision (section 7).
+     - Each merge level is one stage carrying only key and source index. The latency is 98 cycles in the default build after the area and timing revision and the closure work (section 7).
      - four_ctx_throughput latency check, synthesis timing
    * - B2
      - The default build is about two million cells, and a per- vector model with one compile per test would take CI far past ten minutes.

@@ -321,7 +321,7 @@ Code  Name    Cause
 
 The latency from the cycle in which a vector is accepted to the first cycle in
 which its record is valid is the constant ``LATENCY`` of the build, readable in
-the ``LATENCY`` register, when the record stream is idle and ready. It is 96
+the ``LATENCY`` register, when the record stream is idle and ready. It is 98
 cycles in the default build and is the same for every mode.
 
 A vector admitted with status OK is in flight from its admission until the
