@@ -48,7 +48,7 @@ SYNTH_CONFIG   ?= default
 SYNTH_JOBS     ?= 1
 SYNTH_GLUE     := dmd_rst_sync
 SYNTH_LOCK     ?=
-SYNTH_TIMING_GB ?= 12
+SYNTH_TIMING_GB ?= 16
 
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -12,7 +12,7 @@ import sys
 from pathlib import Path
 
 TOOLS = Path(__file__).resolve().parent
-TIMING_BYTES_PER_CELL = 5000
+TIMING_BYTES_PER_CELL = 4200
 
 
 # ------------------------------------------------------------------------------
@@ -223,7 +223,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--endpoints", type=int, default=2000)
     parser.add_argument("--lock", default="", help="file locked around every run")
-    parser.add_argument("--timing-limit-gb", type=float, default=12)
+    parser.add_argument("--timing-limit-gb", type=float, default=16)
     args = parser.parse_args()
     args.synth = os.environ.get("SYNTH", "gatesyn")
     args.defines = args.defines.split()
@@ -261,9 +261,10 @@ def main():
     unit_modules = sorted({module for module, _ in distinct.values()})
     figures["top"] = synth_part(args, out / "top", args.top, (), unit_modules, "top")
 
-    # Whole design, timed with no optimisation. Linking took about 5 kB a cell
-    # (4.1 GB for 835,000 cells), so a run that cannot fit is refused up front
-    # rather than left to the out-of-memory killer on a shared machine.
+    # Whole design, timed with no optimisation. The run took about 4.2 kB a cell
+    # (13 GB for the 3.14 million cells of the default build), so a run that
+    # cannot fit is refused up front rather than left to the out-of-memory
+    # killer on a shared machine.
     copies = {}
     for _, variant, _ in variants.values():
         copies[variant] = copies.get(variant, 0) + 1
