@@ -44,4 +44,5 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # utilization to give the pins enough perimeter.
 ifneq ($(DESIGN_NAME),dmd_top)
 export CORE_UTILIZATION = 20
+export PORT_BUDGET      = unit
 endif

@@ -15,10 +15,14 @@ set port_inputs  [all_inputs -no_clocks]
 set port_outputs [all_outputs]
 
 # The top leaves a fifth of the period outside on each side. A unit run
-# (port_budget set to unit) instead sees a register in the next unit on every
-# port, so the logic before its first register and after its last is timed.
+# (port_budget, or PORT_BUDGET in the environment, set to unit) instead sees a
+# register in the next unit on every port, so the logic before its first
+# register and after its last is timed.
 if {![info exists port_budget]} {
   set port_budget top
+  if {[info exists ::env(PORT_BUDGET)]} {
+    set port_budget $::env(PORT_BUDGET)
+  }
 }
 
 set register_clock_to_q 100

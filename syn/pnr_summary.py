@@ -3,19 +3,20 @@
 # pnr_summary.py : layout sign-off summary, fails on a missing section
 # ==============================================================================
 
-import re
+import argparse
 import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+JOBS = ("words", "reference")
 
 
-def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: pnr_summary.py SIGNOFF_REPORT")
-    path = Path(sys.argv[1])
+# ------------------------------------------------------------------------------
+# Sign-off report
+# ------------------------------------------------------------------------------
+def read_signoff(path):
     if not path.is_file():
-        sys.exit(f"pnr: missing report {path}")
+        return None, [f"missing report {path}"]
 
     values = {}
     unread = []
@@ -37,14 +38,44 @@ def main():
     # Every section must be there, and every line must be understood
     needed = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     needed += ["faults", "open_nets", "cells", "area", "result"]
+    errors = [f"unread line: {line}" for line in unread]
     missing = [key for key in needed if key not in values]
-    if missing or unread:
-        for line in unread:
-            print(f"pnr: unread line: {line}")
-        sys.exit(f"pnr: {path} lacks {', '.join(missing) or 'nothing'}"
-                 f"{' and has unread lines' if unread else ''}")
+    if missing:
+        errors.append(f"{path} lacks {', '.join(missing)}")
+    if errors:
+        return None, errors
 
-    # Summary
+    met = (values["open_nets"] == 0 and values["faults"] == 0
+           and all(values[key] >= 0 for key in needed if key.startswith(("setup", "hold"))))
+    if met != (values["result"] == "pass"):
+        return None, [f"{path}: the result disagrees with its figures"]
+    values["met"] = met
+    return values, []
+
+
+# ------------------------------------------------------------------------------
+# Equivalence verdicts, one exit code per job
+# ------------------------------------------------------------------------------
+def read_verdicts(path):
+    codes = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and words[0] in JOBS and words[1].isdigit():
+                codes[words[0]] = int(words[1])
+            elif words:
+                return None, f"unread verdict line: {line}"
+    missing = [job for job in JOBS if job not in codes]
+    if missing:
+        return None, f"no equivalence verdict for {', '.join(missing)}"
+    failed = [f"{job} exit {code}" for job, code in codes.items() if code != 0]
+    return not failed, "proved" if not failed else "not proved (" + ", ".join(failed) + ")"
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+def table(values):
     rows = [
         ("Unrouted nets", f"{values['open_nets']}"),
         ("Router DRC violations", f"{values['faults']}"),
@@ -54,15 +85,45 @@ def main():
         rows.append((f"Hold slack {corner} (ps)", f"{values['hold ' + corner]:.1f}"))
     rows.append(("Cells", f"{values['cells']}"))
     rows.append(("Area (um2)", f"{values['area']:.1f}"))
+    rows.append(("Result", values["result"]))
     for name, value in rows:
         print(f"{name:<26} {value:>12}")
 
-    met = (values["open_nets"] == 0 and values["faults"] == 0
-           and all(values[key] >= 0 for key in needed if key.startswith(("setup", "hold"))))
-    if met != (values["result"] == "pass"):
-        sys.exit("pnr: the report's result disagrees with its figures")
-    print(f"{'Result':<26} {values['result']:>12}")
-    sys.exit(0 if met else 1)
+
+def line(unit, values, errors, proved, equivalence):
+    if values is None:
+        print(f"{unit}: {'; '.join(errors)}, equivalence {equivalence} fail")
+        return False
+    passed = values["met"] and proved is True
+    setup = " ".join(f"{values['setup ' + corner]:.1f}" for corner in CORNERS)
+    hold = " ".join(f"{values['hold ' + corner]:.1f}" for corner in CORNERS)
+    print(f"{unit}: cells {values['cells']} area {values['area']:.1f} um2 "
+          f"drc {values['faults']} open {values['open_nets']} "
+          f"setup {setup} ps hold {hold} ps ({'/'.join(CORNERS)}) "
+          f"equivalence {equivalence} {'pass' if passed else 'fail'}")
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("report")
+    parser.add_argument("--line", metavar="UNIT", help="one summary line for the unit")
+    parser.add_argument("--verdicts", help="equivalence exit codes, one job a line")
+    args = parser.parse_args()
+
+    values, errors = read_signoff(Path(args.report))
+    if args.line:
+        if not args.verdicts:
+            sys.exit("pnr: --line needs --verdicts")
+        proved, equivalence = read_verdicts(Path(args.verdicts))
+        sys.exit(0 if line(args.line, values, errors, proved, equivalence) else 1)
+
+    if values is None:
+        for error in errors:
+            print(f"pnr: {error}")
+        sys.exit(1)
+    table(values)
+    sys.exit(0 if values["met"] else 1)
 
 
 if __name__ == "__main__":
