@@ -79,69 +79,119 @@ synth-unit:
 # ------------------------------------------------------------------------------
 # Layout of the reduced build under the stock flow, outside CI
 # ------------------------------------------------------------------------------
-# PNR_TOP may name one unit, to lay it out alone from the same config and SDC
+# Without PNR_TOP, make pnr lays out every distinct unit instance of the top,
+# PNR_JOBS at a time. PNR_TOP names one unit and PNR_PARAMS its parameters
+# (STAGE=2), laid out alone from the same config and SDC.
+PNR_SET      := $(if $(filter undefined,$(origin PNR_TOP)),all,one)
 PNR_TOP      ?= dmd_top
+PNR_PARAMS   ?=
 PNR_CONFIG   ?= reduced
+PNR_JOBS     ?= 1
 PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
-PNR_ROOT     := $(abspath $(PNR_HOME))/$(PNR_TOP)
+PNR_SPACE    := $(subst ,, )
+PNR_UNIT     := $(PNR_TOP)$(subst $(PNR_SPACE),,$(subst =,_,$(addprefix __,$(PNR_PARAMS))))
+PNR_BUDGET   := $(if $(filter dmd_top,$(PNR_TOP)),top,unit)
+PNR_ROOT     := $(abspath $(PNR_HOME))/$(PNR_UNIT)
 PNR_SYNTH    := $(PNR_ROOT)/synth
 PNR_FLOW     := $(PNR_ROOT)/flow
 PNR_EQUIV    := $(PNR_ROOT)/equiv
 PNR_GATES    := $(PNR_ROOT)/gates
-PNR_NICKNAME := $(PNR_TOP)_$(PNR_CONFIG)
+PNR_NICKNAME := $(PNR_UNIT)_$(PNR_CONFIG)
 PNR_RUN      := asap7/$(PNR_NICKNAME)/base
 PNR_REPORT   := $(PNR_FLOW)/reports/$(PNR_RUN)/signoff.rpt
+PNR_LINE     := $(abspath $(PNR_HOME))/$(PNR_UNIT).summary
 NUM_CORES    ?= 4
 
-ifneq ($(filter $(abspath .)/%,$(PNR_ROOT)),)
+ifneq ($(filter $(abspath .)/%,$(abspath $(PNR_HOME))/),)
 $(error PNR_HOME must lie outside the repository)
 endif
 ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
                 DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NICKNAME) \
                 SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_TOP).v NUM_CORES=$(NUM_CORES)
+SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)"
 
-.PHONY: pnr-gates pnr-gates-test pnr-gates-reset
+.PHONY: pnr-all pnr-one pnr-gates pnr-gates-test pnr-gates-reset pnr-signoff pnr-prove
 
-pnr: pnr-equiv
+pnr: pnr-$(PNR_SET)
+
+# Every unit, each to a summary line of its own; a unit that fails does not
+# stop the others, but fails the run
+pnr-all:
+	@mkdir -p $(PNR_HOME)
+	$(PYTHON) tools/synth_parts.py --list --out $(abspath $(PNR_HOME))/units --file-list rtl/dmd_top.f \
+	  --defines "$(BUILD_$(PNR_CONFIG))" --glue "$(SYNTH_GLUE)" > $(PNR_HOME)/units.txt
+	@rm -f $(PNR_HOME)/*.summary
+	@xargs -P $(PNR_JOBS) -L 1 sh -c 'unit=$$0 top=$$1; shift; \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$top PNR_PARAMS="$$*" > $(PNR_HOME)/$$unit.log 2>&1; \
+	  echo "pnr: $$unit done, exit $$?"' < $(PNR_HOME)/units.txt
+	@failed=0; while read unit module parameters; do \
+	  cat $(PNR_HOME)/$$unit.summary 2>/dev/null || { echo "$$unit: no summary, see $(PNR_HOME)/$$unit.log"; failed=1; }; \
+	  grep -qs " pass$$" $(PNR_HOME)/$$unit.summary || failed=1; \
+	done < $(PNR_HOME)/units.txt; exit $$failed
+
+# One unit through every step, then its summary line. Equivalence is checked
+# even where sign-off fails, as long as a routed netlist was written.
+pnr-one:
+	@rm -f $(PNR_LINE)
+	@$(SUBMAKE) pnr-synth || { echo "$(PNR_UNIT): synthesis failed fail" > $(PNR_LINE); cat $(PNR_LINE); exit 1; }
+	@$(ORFS); layout=$$?; \
+	[ $$layout -ne 0 ] || $(SUBMAKE) pnr-signoff; \
+	[ ! -f $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v ] || $(SUBMAKE) pnr-prove; \
+	$(PYTHON) syn/pnr_summary.py --line $(PNR_UNIT) --verdicts $(PNR_EQUIV)/verdicts.txt $(PNR_REPORT) > $(PNR_LINE); \
+	rc=$$?; cat $(PNR_LINE); exit $$rc
 
 # Registers keep their source names, so the word-level reference of the same
-# run pairs them under the control rule
+# run pairs them under the control rule. The unit is timed against registers
+# in its neighbours, as in the bottom-up synthesis.
 pnr-synth:
 	rm -rf $(PNR_ROOT)
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
 	(SYNTH_OUT=$(PNR_SYNTH) SYNTH_TOP=$(PNR_TOP) SYNTH_FILE_LIST=rtl/dmd_top.f \
-	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
+	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_PARAMETERS="$(PNR_PARAMS)" \
+	  SYNTH_PORT_BUDGET=$(PNR_BUDGET) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_WORDS=$(PNR_EQUIV)/in/words.v SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(SYNTH) tools/synth.tcl 2>&1; echo $$? > $(PNR_SYNTH)/synth.rc) > $(PNR_SYNTH)/synth.log
 	@test "$$(cat $(PNR_SYNTH)/synth.rc)" = 0 || { tail -20 $(PNR_SYNTH)/synth.log; exit 1; }
+	@grep -qE "^module $(PNR_TOP)\b" $(PNR_SYNTH)/$(PNR_TOP).v || \
+	  { echo "pnr: $(PNR_SYNTH)/$(PNR_TOP).v has no module $(PNR_TOP)"; exit 1; }
 	@grep -E "^(cells|registers|worst slack|peak memory) " $(PNR_SYNTH)/results.rpt
 
 pnr-layout: pnr-synth
 	$(ORFS)
 
 pnr-check: pnr-layout
+	@$(SUBMAKE) pnr-signoff
+
+pnr-signoff:
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/signoff.tcl)
 	$(PYTHON) syn/pnr_summary.py $(PNR_REPORT)
+
+pnr-equiv: pnr-check
+	@$(SUBMAKE) pnr-prove
 
 # The checker refuses inputs in its working folder, so they sit one below. The
 # first job pairs registers with the word-level reference under the control
 # rule; the second proves against the independent reference, which has no
-# flip-flop cells for the rule to pair.
+# flip-flop cells for the rule to pair. Each job's exit code goes to
+# verdicts.txt, and only 0 passes.
 EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
 
-pnr-equiv: pnr-check
+pnr-prove:
+	rm -f $(PNR_EQUIV)/verdicts.txt
 	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
-	  --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
+	  $(addprefix -G,$(PNR_PARAMS)) --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v \
+	  -f rtl/dmd_top.f
 	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
-	cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
-	for job in words reference; do \
+	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
+	@failed=0; for job in words reference; do \
 	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
 	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
 	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
-	  grep -h "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \
-	  [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; exit 1; }; \
-	done
+	  grep -hs "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \
+	  echo "$$job $$rc" >> $(PNR_EQUIV)/verdicts.txt; \
+	  [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; failed=1; }; \
+	done; exit $$failed
 
 # ------------------------------------------------------------------------------
 # Gate-level runs of the reduced netlist, outside CI

@@ -224,6 +224,8 @@ def main():
     parser.add_argument("--endpoints", type=int, default=2000)
     parser.add_argument("--lock", default="", help="file locked around every run")
     parser.add_argument("--timing-limit-gb", type=float, default=16)
+    parser.add_argument("--list", action="store_true",
+                        help="print each distinct unit and its parameters, then stop")
     args = parser.parse_args()
     args.synth = os.environ.get("SYNTH", "gatesyn")
     args.defines = args.defines.split()
@@ -244,6 +246,10 @@ def main():
     distinct = {}
     for module, variant, parameters in variants.values():
         distinct[variant] = (module, parameters)
+    if args.list:
+        for variant, (module, parameters) in sorted(distinct.items()):
+            print(" ".join([variant, module] + [f"{name}={value}" for name, value in parameters]))
+        return
 
     # Units, largest memory first is not known, so in name order
     figures = {}
