@@ -23,6 +23,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLD
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Register files in rows with their pin edges on a channel, and hold repair
+# with no buffer limit for their data pins
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
+export POST_CTS_TCL        = $(SYN_DIR)cts_post.tcl
+
 # ------------------------------------------------------------------------------
 # Corners: slow for setup, fast for hold
 # ------------------------------------------------------------------------------
@@ -41,7 +46,8 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 
 # A unit laid out alone has its whole bus interface on the die edge, about
 # 2,000 pins on a core of 3,000 cells, so its core is drawn at half the
-# utilization to give the pins enough perimeter.
+# utilization to give the pins enough perimeter. Its ports are timed against
+# registers in the neighbouring units (the SDC reads PORT_BUDGET).
 ifneq ($(DESIGN_NAME),dmd_top)
 export CORE_UTILIZATION = 20
 export PORT_BUDGET      = unit
