@@ -70,8 +70,10 @@ foreach sdc $env(SYNTH_SDC) {
 # ------------------------------------------------------------------------------
 # The sizing aims below the period because gatesyn's own layout estimate is
 # kinder than its timing report on long adders and weak buffer trees. Reports
-# still time against the full period of the constraints.
-set_layout_estimate -figures [list aim [env_or SYNTH_AIM 0.8]]
+# still time against the full period of the constraints. A register output
+# read by 16 or more data pins gets its buffer tree here, not in layout, so
+# the netlist timed as written agrees with the synthesis report.
+set_layout_estimate -figures [list aim [env_or SYNTH_AIM 0.8] pin_trees 16 hand_over 0]
 
 if {$words ne ""} {
   synthesize -stages $out/stages -words $words
