@@ -246,8 +246,8 @@ the list below that applies, where arithmetic on generations is modulo 4.
 2. The context is EMPTY: held.
 3. The context is READY or DRAIN and G_v = G_c: admitted, except in a cycle
    in which the context's pending flag is set and the context has no vector in
-   flight, when the vector is held. A tone at or beyond the context's LENGTH
-   gives an error record ``RANGE``.
+   flight, when the vector is held whatever its tone. An admitted vector whose
+   tone is at or beyond the context's LENGTH gives an error record ``RANGE``.
 4. The context is READY or DRAIN and G_v = G_c + 1: held.
 5. The context is WRITE and G_v = G_c or G_c + 1: held.
 6. Otherwise: error record ``STALE``.
@@ -256,8 +256,10 @@ A held vector blocks the stream behind it. The hold count of the head vector
 advances in every cycle in which ``vec_tvalid`` is high, a hold rule applies
 and the context has no write pending or in WRITE. It stays while such a write
 is in progress, saturates, and returns to zero when the head vector is
-admitted. When ``HOLD_LIMIT`` is nonzero and the count is at least
-``HOLD_LIMIT``, the vector is admitted as an error record ``HOLD`` and G_v
+admitted. The count is compared with the value that ``HOLD_LIMIT`` held in
+the previous cycle, so a write of ``HOLD_LIMIT`` reaches the rule one cycle
+after it takes effect. When that value is nonzero and the count is at least
+that value, the vector is admitted as an error record ``HOLD`` and G_v
 becomes the context's failed generation at the end of the cycle after the
 admission, so later vectors of that generation are answered by rule 1 from the
 second cycle after it. A commit of the context clears its failed generation. A
@@ -266,9 +268,11 @@ the expired vector is admitted, or later, overrides the expiry. A commit then
 leaves no failed generation, and a write error leaves the write's generation
 as the failed one.
 
-A vector is accepted only in a cycle in which it is admitted. ``vec_tready``
-depends on ``vec_tvalid`` and ``vec_tuser`` of the head vector, on the credits
-and on the slot, and no vector waits inside the detector. Admission needs a
+A vector is accepted only in a cycle in which it is admitted, and no vector
+waits inside the detector. Within a cycle ``vec_tready`` depends only on the
+context and generation fields of ``vec_tuser`` and on registers (the credits,
+the slot, the hold count, and the states and flags of the contexts), not on
+``vec_tvalid``, the tone, ``vec_tdata`` or ``vec_tlast``. Admission needs a
 free credit (section 6). A vector of K 9 to 16 takes two consecutive slots, so
 ``vec_tready`` is low in the cycle after it is accepted. Every admitted
 vector, error or not, yields exactly one record. Only vectors admitted with
