@@ -55,9 +55,18 @@ module dmd_vin
   localparam int SCALE_DIGIT = 2;
   localparam int SCALE_DIGITS = SCALE_W / SCALE_DIGIT;
   localparam int PP_W = INV_W + SCALE_DIGIT;
+  localparam int NGEN = 2 ** GEN_W;
 
   // Error records travel with the smallest legal mode
   localparam dmode_t DMODE_ERROR = '{nss: NSS_W'(1), k: K_W'(1), m: '0, ped_shift: '0};
+
+  // Outcome of the admission table for one context and generation
+  typedef enum logic [1:0] {
+    RULE_NOCHAN,
+    RULE_HOLD,
+    RULE_CURRENT,
+    RULE_STALE
+  } rule_e;
 
   // ---------------------------------------------------------------------------
   // Head of the stream
@@ -69,48 +78,126 @@ module dmd_vin
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_mode_t                head_mode;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_state_e               head_state;
-  logic                     head_gen_now;
-  logic                     head_gen_next;
-  logic                     head_live;
-  logic                     head_rule_held;
-  rec_status_e              head_rule_status;
-  logic                     head_expired;
+  rule_e                    head_rule;
   logic                     head_held;
+  logic                     head_counts;
+  logic                     head_in_range;
   rec_status_e              head_status;
   logic                     head_two_slot;
   logic                     head_ok;
-  logic                     head_drained;
 
-  assign head_ctx = vec_tuser[CTX_W-1:0];
+  assign head_ctx  = vec_tuser[CTX_W-1:0];
   assign head_tone = vec_tuser[CTX_W+:TONE_W];
-  assign head_gen = vec_tuser[CTX_W+TONE_W+:GEN_W];
+  assign head_gen  = vec_tuser[CTX_W+TONE_W+:GEN_W];
   assign head_mode = regs_mode_active[head_ctx];
-  assign head_state = chst_state[head_ctx];
-  assign head_gen_now = (head_gen == chst_gen[head_ctx]);
-  assign head_gen_next = (head_gen == chst_gen[head_ctx] + GEN_W'(1));
-  assign head_live = (head_state == CTX_READY) || (head_state == CTX_DRAIN);
 
-  // Admission rules, first match wins
-  always_comb begin
-    head_rule_held   = 1'b0;
-    head_rule_status = ST_OK;
-    if (chst_fail_valid[head_ctx] && (chst_fail_gen[head_ctx] == head_gen)) begin
-      head_rule_status = ST_NOCHAN;
-    end else if (head_state == CTX_EMPTY) begin
-      head_rule_held = 1'b1;
-    end else if (head_live && head_gen_now) begin
-      if (LEN_W'(head_tone) >= head_mode.length) begin
-        head_rule_status = ST_RANGE;
-      end else if (head_drained) begin
-        head_rule_held = 1'b1;
+  // ---------------------------------------------------------------------------
+  // Admission rules of every context and generation
+  // ---------------------------------------------------------------------------
+  // The rules are decided for all generations of every context from registers
+  // alone, so the head's context and generation only select a result. The
+  // tone takes no part: a tone beyond the length changes the status, never
+  // the admission.
+  rule_e [NCTX-1:0][NGEN-1:0] rule;
+  logic  [NCTX-1:0][NGEN-1:0] rule_open;
+  logic  [NCTX-1:0][NGEN-1:0] rule_counts;
+  logic  [NCTX-1:0]           drained;
+  logic  [NCTX-1:0]           idle_q;
+  logic  [NCTX-1:0]           in_range;
+  logic                       expired_q;
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_rule
+    logic live;
+
+    assign live = (chst_state[c] == CTX_READY) || (chst_state[c] == CTX_DRAIN);
+
+    // A pending write commits as soon as its context has nothing in flight,
+    // so from then on a vector of that context is held rather than admitted.
+    // The idle flags are registered and carry no admission of the current
+    // cycle.
+    assign drained[c] = chin_pending[c] && idle_q[c];
+
+    for (genvar g = 0; g < NGEN; g++) begin : g_gen
+      logic gen_now;
+      logic gen_next;
+
+      assign gen_now  = (chst_gen[c] == GEN_W'(g));
+      assign gen_next = (GEN_W'(chst_gen[c] + GEN_W'(1)) == GEN_W'(g));
+
+      // First match wins
+      always_comb begin
+        if (chst_fail_valid[c] && (chst_fail_gen[c] == GEN_W'(g))) begin
+          rule[c][g] = RULE_NOCHAN;
+        end else if (chst_state[c] == CTX_EMPTY) begin
+          rule[c][g] = RULE_HOLD;
+        end else if (live && gen_now) begin
+          rule[c][g] = drained[c] ? RULE_HOLD : RULE_CURRENT;
+        end else if (live && gen_next) begin
+          rule[c][g] = RULE_HOLD;
+        end else if ((chst_state[c] == CTX_WRITE) && (gen_now || gen_next)) begin
+          rule[c][g] = RULE_HOLD;
+        end else begin
+          rule[c][g] = RULE_STALE;
+        end
       end
-    end else if (head_live && head_gen_next) begin
-      head_rule_held = 1'b1;
-    end else if ((head_state == CTX_WRITE) && (head_gen_now || head_gen_next)) begin
-      head_rule_held = 1'b1;
+
+      assign rule_open[c][g] = (rule[c][g] != RULE_HOLD) || expired_q;
+
+      // The count stands still while a write of the context is pending or in
+      // progress, so the hold limit bounds only waits that no write will end
+      assign rule_counts[c][g] = (rule[c][g] == RULE_HOLD) && !chin_pending[c] &&
+          (chst_state[c] != CTX_WRITE);
+    end
+
+    assign in_range[c] = (LEN_W'(head_tone) < regs_mode_active[c].length);
+  end
+
+  // Head selection
+  assign head_rule     = rule[head_ctx][head_gen];
+  assign head_held     = !rule_open[head_ctx][head_gen];
+  assign head_counts   = rule_counts[head_ctx][head_gen];
+  assign head_in_range = in_range[head_ctx];
+
+  always_comb begin
+    case (head_rule)
+      RULE_NOCHAN:  head_status = ST_NOCHAN;
+      RULE_HOLD:    head_status = ST_HOLD;
+      RULE_CURRENT: head_status = head_in_range ? ST_OK : ST_RANGE;
+      default:      head_status = ST_STALE;
+    endcase
+  end
+
+  assign head_ok = (head_status == ST_OK);
+  assign head_two_slot = (K_MAX > KPAR_MAX) && head_ok && (head_mode.k > K_W'(KPAR_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Credits, slot and admission
+  // ---------------------------------------------------------------------------
+  logic [D_OUT_W-1:0] credit_q;
+  logic [D_OUT_W-1:0] credit_keep;
+  logic [D_OUT_W-1:0] credit_take;
+  logic               slot_busy_q;
+  logic               open_q;
+  logic               admit;
+
+  assign credit_keep = credit_q + D_OUT_W'(out_vin_credit);
+  assign credit_take = credit_keep - D_OUT_W'(1);
+
+  // Ready is gated by the synchronized reset so that the first transfer can
+  // happen on the edge that ends reset, as the port timing requires.
+  assign vec_tready = rst_n && open_q && !head_held;
+  assign admit = vec_tvalid && vec_tready;
+
+  // The open flag is a credit free and no second slot due, in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q    <= D_OUT_W'(D_OUT);
+      slot_busy_q <= 1'b0;
+      open_q      <= 1'b1;
     end else begin
-      head_rule_status = ST_STALE;
+      credit_q    <= admit ? credit_take : credit_keep;
+      slot_busy_q <= admit && head_two_slot;
+      open_q      <= admit ? ((credit_take != '0) && !head_two_slot) : (credit_keep != '0);
     end
   end
 
@@ -119,36 +206,19 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   logic [HOLD_W-1:0] hold_count_q;
   logic              hold_advance;
+  logic              hold_reach_now;
+  logic              hold_reach_step;
+  logic              expired_next;
 
-  // The count stands still while a write of the context is pending or in
-  // progress, so the hold limit bounds only waits that no write will end
-  assign hold_advance = vec_tvalid && head_rule_held && !chin_pending[head_ctx] &&
-      (head_state != CTX_WRITE);
-  assign head_expired = (regs_hold_limit != '0) && (hold_count_q >= regs_hold_limit);
-  assign head_held = head_rule_held && !head_expired;
-  assign head_status = head_rule_held ? ST_HOLD : head_rule_status;
-  assign head_ok = (head_status == ST_OK);
-  assign head_two_slot = (K_MAX > KPAR_MAX) && (head_status == ST_OK) &&
-      (head_mode.k > K_W'(KPAR_MAX));
+  assign hold_advance = vec_tvalid && head_counts;
 
-  // ---------------------------------------------------------------------------
-  // Credits, slot and admission
-  // ---------------------------------------------------------------------------
-  logic [D_OUT_W-1:0]              credit_q;
-  logic                            slot_busy_q;
-  logic                            credit_avail;
-  logic                            admit;
-  logic [   NCTX-1:0]              admit_ctx;
-  logic [   NCTX-1:0]              done_ctx;
-  logic [   NCTX-1:0][D_OUT_W-1:0] inflight_q;
-  logic [   NCTX-1:0]              idle_q;
-
-  assign credit_avail = (credit_q != '0);
-
-  // Ready is gated by the synchronized reset so that the first transfer can
-  // happen on the edge that ends reset, as the port timing requires.
-  assign vec_tready = rst_n && !slot_busy_q && credit_avail && !head_held;
-  assign admit = vec_tvalid && vec_tready;
+  // The expiry is decided for the count of the next cycle against the limit
+  // of this one, which is why a HOLD_LIMIT write reaches it a cycle late
+  assign hold_reach_now = (hold_count_q >= regs_hold_limit);
+  assign hold_reach_step = ((HOLD_W + 1)'(hold_count_q) + (HOLD_W + 1)'(1)) >=
+      (HOLD_W + 1)'(regs_hold_limit);
+  assign expired_next = (regs_hold_limit != '0) && !admit &&
+      (hold_advance ? hold_reach_step : hold_reach_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,25 +232,29 @@ module dmd_vin
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_q    <= D_OUT_W'(D_OUT);
-      slot_busy_q <= 1'b0;
+      expired_q <= 1'b0;
     end else begin
-      credit_q    <= credit_q + D_OUT_W'(out_vin_credit) - D_OUT_W'(admit);
-      slot_busy_q <= admit && head_two_slot;
+      expired_q <= expired_next;
     end
   end
 
   // ---------------------------------------------------------------------------
   // In-flight counts
   // ---------------------------------------------------------------------------
+  logic [NCTX-1:0]              admit_ctx;
+  logic [NCTX-1:0]              done_ctx;
+  logic [NCTX-1:0][D_OUT_W-1:0] inflight_q;
+
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     logic [D_OUT_W-1:0] inflight_next;
     logic               idle_next;
 
     // Error records read neither the store nor the mode, so only vectors
-    // admitted OK are in flight
-    assign admit_ctx[c] = admit && head_ok && (head_ctx == CTX_W'(c));
-    assign done_ctx[c]  = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
+    // admitted OK are in flight. A current-generation vector is never held,
+    // so its admission needs only the open flag.
+    assign admit_ctx[c] = vec_tvalid && rst_n && open_q && (head_ctx == CTX_W'(c)) &&
+        (rule[c][head_gen] == RULE_CURRENT) && in_range[c];
+    assign done_ctx[c] = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
 
     // The next idle flag comes from the present count, not the next one, to
     // keep the admission off a compare
@@ -207,12 +281,7 @@ module dmd_vin
     end
   end
 
-  // A pending write commits as soon as its context has nothing in flight, so
-  // from then on a vector of that context is held rather than admitted. The
-  // idle flags are registered and carry no admission of the current cycle.
-  assign head_drained      = chin_pending[head_ctx] && idle_q[head_ctx];
   assign vin_chin_idle     = idle_q;
-
   assign vin_regs_inflight = inflight_q;
 
   // ---------------------------------------------------------------------------

@@ -28,6 +28,10 @@ module dmd_vin_chk
     input slot_meta_t                                vin_rot_meta,
     input logic        [   D_OUT_W-1:0]              credit_q,
     input logic                                      slot_busy_q,
+    input logic                                      open_q,
+    input logic                                      expired_q,
+    input logic        [    HOLD_W-1:0]              hold_count_q,
+    input logic        [    HOLD_W-1:0]              regs_hold_limit,
     input ctx_mode_t   [      NCTX-1:0]              regs_mode_active,
     input logic        [      NCTX-1:0]              chin_pending
 );
@@ -43,24 +47,25 @@ module dmd_vin_chk
     rec_status_e       status;
   } adm_t;
 
-  adm_t                                 adm_now;
-  adm_t        [ HIST-1:0]              adm_hist_q;
-  logic        [D_OUT_W:0]              outstanding_q;
-  logic        [ NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
-  logic        [ NCTX-1:0]              idle_model;
-  logic                                 handshake;
+  adm_t                                  adm_now;
+  adm_t        [  HIST-1:0]              adm_hist_q;
+  logic        [ D_OUT_W:0]              outstanding_q;
+  logic        [  NCTX-1:0][D_OUT_W-1:0] inflight_model_q;
+  logic        [  NCTX-1:0]              idle_model;
+  logic                                  handshake;
 
-  logic                                 accept_ok;
-  logic                                 adm_valid;
-  logic        [CTX_W-1:0]              adm_ctx;
-  rec_status_e                          adm_status;
+  logic                                  accept_ok;
+  logic                                  adm_valid;
+  logic        [ CTX_W-1:0]              adm_ctx;
+  rec_status_e                           adm_status;
 
   // Mode of the admitted context in the admission cycle and the cycle before
-  ctx_mode_t   [ NCTX-1:0]              mode_prev_q;
-  logic                                 adm_ok_q;
-  logic        [CTX_W-1:0]              adm_ctx_q;
-  ctx_mode_t                            adm_mode_q;
-  ctx_mode_t                            adm_mode_prev_q;
+  ctx_mode_t   [  NCTX-1:0]              mode_prev_q;
+  logic                                  adm_ok_q;
+  logic        [ CTX_W-1:0]              adm_ctx_q;
+  ctx_mode_t                             adm_mode_q;
+  ctx_mode_t                             adm_mode_prev_q;
+  logic        [HOLD_W-1:0]              limit_prev_q;
 
   assign handshake = vec_tvalid && vec_tready;
 
@@ -110,6 +115,7 @@ module dmd_vin_chk
 
   always_ff @(posedge clk) begin
     mode_prev_q     <= regs_mode_active;
+    limit_prev_q    <= regs_hold_limit;
     adm_ok_q        <= rst_n && accept_ok;
     adm_ctx_q       <= adm_ctx;
     adm_mode_q      <= regs_mode_active[adm_ctx];
@@ -162,6 +168,18 @@ module dmd_vin_chk
 
   a_admit_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> (credit_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // Registered terms of the ready
+  // ---------------------------------------------------------------------------
+  a_open_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_q == ((credit_q != '0) && !slot_busy_q));
+
+  // The expiry compares the count with the limit of the previous cycle
+  a_expiry_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expired_q == ((limit_prev_q != '0) && (hold_count_q >= limit_prev_q)));
 
   // ---------------------------------------------------------------------------
   // In-flight counts
@@ -241,6 +259,10 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_rot_meta          (vin_rot_meta),
     .credit_q              (credit_q),
     .slot_busy_q           (slot_busy_q),
+    .open_q                (open_q),
+    .expired_q             (expired_q),
+    .hold_count_q          (hold_count_q),
+    .regs_hold_limit       (regs_hold_limit),
     .regs_mode_active      (regs_mode_active),
     .chin_pending          (chin_pending)
 );

@@ -70,20 +70,22 @@ module dmd_vin_formal_chk
   assign accept = vec_tvalid && vec_tready;
   assign in_range = {1'b0, tone} < regs_mode_active[ctx].length;
 
-  // A drained context with a write pending holds its vectors in range
+  // A drained context with a write pending holds its current vectors
   assign drained = chin_pending[ctx] && (vin_regs_inflight[ctx] == '0);
-  assign rule_held = rule2 || (rule3 && in_range && drained) || rule4 || rule5;
+  assign rule_held = rule2 || (rule3 && drained) || rule4 || rule5;
   assign two_slot = rule3 && in_range && !rule_held && (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and slot, kept apart from the design
   // ---------------------------------------------------------------------------
   logic [HOLD_W-1:0] hold_q;
+  logic [HOLD_W-1:0] limit_q;
   logic [ CNT_W-1:0] credit_q;
   logic              second_due_q;
   logic [ SUM_W-1:0] inflight_sum;
 
-  assign expired = (regs_hold_limit != '0) && (hold_q >= regs_hold_limit);
+  // The hold rule reads the limit of the previous cycle
+  assign expired = (limit_q != '0) && (hold_q >= limit_q);
 
   always_comb begin
     inflight_sum = '0;
@@ -95,6 +97,7 @@ module dmd_vin_formal_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q       <= '0;
+      limit_q      <= '0;
       credit_q     <= CNT_W'(D_OUT);
       second_due_q <= 1'b0;
     end else begin
@@ -104,6 +107,7 @@ module dmd_vin_formal_chk
                    (chst_state[ctx] != CTX_WRITE) && (hold_q != '1)) begin
         hold_q <= hold_q + 1'b1;
       end
+      limit_q      <= regs_hold_limit;
       credit_q     <= credit_q - CNT_W'(accept) + CNT_W'(out_vin_credit);
       second_due_q <= accept && two_slot;
     end

@@ -128,7 +128,7 @@ module vin_formal
       (gen_now || gen_next);
   assign rule6 = !rule1 && !rule2 && !rule3 && !rule4 && !rule5;
   assign in_range = {1'b0, tone} < regs_mode_active[ctx].length;
-  assign rule_held = rule2 || (rule3 && in_range && drained) || rule4 || rule5;
+  assign rule_held = rule2 || (rule3 && drained) || rule4 || rule5;
 
   always_comb begin
     if (rule1) begin
@@ -149,15 +149,17 @@ module vin_formal
   // Hold count, credits and in-flight counts kept apart from the design
   // ---------------------------------------------------------------------------
   logic [HOLD_W-1:0]            hold_q;
+  logic [HOLD_W-1:0]            limit_q;
   logic [ CNT_W-1:0]            credit_q;
   logic [  NCTX-1:0][CNT_W-1:0] inflight_q;
   logic [ SUM_W-1:0]            inflight_sum;
   logic                         second_due_q;
 
-  // A drained context with a write pending holds its vectors in range
+  // A drained context with a write pending holds its current vectors
   assign drained = chin_pending[ctx] && (inflight_q[ctx] == '0);
 
-  assign expired = (regs_hold_limit != '0) && (hold_q >= regs_hold_limit);
+  // The hold rule reads the limit of the previous cycle
+  assign expired = (limit_q != '0) && (hold_q >= limit_q);
 
   always_comb begin
     inflight_sum = '0;
@@ -169,6 +171,7 @@ module vin_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q       <= '0;
+      limit_q      <= '0;
       credit_q     <= CNT_W'(D_OUT);
       inflight_q   <= '0;
       second_due_q <= 1'b0;
@@ -179,6 +182,7 @@ module vin_formal
                    (chst_state[ctx] != CTX_WRITE) && (hold_q != '1)) begin
         hold_q <= hold_q + 1'b1;
       end
+      limit_q  <= regs_hold_limit;
       credit_q <= credit_q - CNT_W'(accept) + CNT_W'(out_vin_credit);
       for (int c = 0; c < NCTX; c++) begin
         inflight_q[c] <= inflight_q[c]
@@ -349,6 +353,8 @@ module vin_formal
       assert (u_dut.hold_count_q == hold_q);
       assert (CNT_W'(u_dut.credit_q) == credit_q);
       assert (u_dut.slot_busy_q == second_due_q);
+      assert (u_dut.open_q == ((credit_q != '0) && !second_due_q));
+      assert (u_dut.expired_q == expired);
     end
   end
 
@@ -359,6 +365,8 @@ module vin_formal
     if (rst_n) begin
       cover (accept && rule_held);
       cover (vec_tvalid && rule3 && in_range && drained);
+      cover (vec_tvalid && rule3 && !in_range && drained);
+      cover (accept && rule_held && (regs_hold_limit != limit_q));
       cover (accept && rule1);
       cover (accept && rule6);
       cover (accept && rule3 && expect_status == ST_RANGE);

@@ -564,9 +564,17 @@ module tb_vinout;
 
     // A context whose write is pending and which has nothing in flight may
     // commit in any cycle, so its vectors wait until the write leaves the
-    // pending state; a vector beyond the length still goes at once
+    // pending state. The tone takes no part, so a vector beyond the length
+    // waits as well.
     pending_write[0] = 1'b1;
-    send_expect(0, 70, 1, 1'b0, ST_RANGE, 0);
+    fork
+      send_expect(0, 70, 1, 1'b0, ST_RANGE, 4);
+      begin
+        repeat (4) @(negedge clk);
+        pending_write[0] = 1'b0;
+      end
+    join
+    pending_write[0] = 1'b1;
     fork
       send_expect(0, 5, 1, 1'b0, ST_OK, 6);
       begin
