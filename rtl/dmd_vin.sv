@@ -96,8 +96,8 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   // The rules are decided for all generations of every context from registers
   // alone, so the head's context and generation only select a result. The
-  // tone takes no part: a tone beyond the length changes the status, never
-  // the admission.
+  // tone takes no part, because a tone beyond the length changes only the
+  // status of an admitted vector.
   rule_e [NCTX-1:0][NGEN-1:0] rule;
   logic  [NCTX-1:0][NGEN-1:0] rule_open;
   logic  [NCTX-1:0][NGEN-1:0] rule_counts;
@@ -188,7 +188,7 @@ module dmd_vin
   assign vec_tready = rst_n && open_q && !head_held;
   assign admit = vec_tvalid && vec_tready;
 
-  // The open flag is a credit free and no second slot due, in the next cycle
+  // Open means a credit is free and no second slot is due
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q    <= D_OUT_W'(D_OUT);
