@@ -44,7 +44,8 @@ package dmd_tb_pkg;
     CMD_READ,
     CMD_POLL,
     CMD_DELAY,
-    CMD_COUNT
+    CMD_COUNT,
+    CMD_PACE
   } cmd_kind_e;
 
   typedef struct packed {
@@ -68,6 +69,7 @@ package dmd_tb_pkg;
     logic      [          31:0] value;
     logic      [          31:0] mask;
     longint                     count;
+    longint                     count_max;
     stream_e                    stream;
     string                      name;
     bit                         internal;
@@ -436,6 +438,16 @@ package dmd_tb_pkg;
     bit                                  first_check;
     int                                  gap;
 
+    // Wait of the next beat, from a P line
+    bit                                  pace_next;
+    longint                              pace_min;
+    longint                              pace_max;
+    bit                                  paced;
+    longint                              paced_min;
+    longint                              paced_max;
+    longint                              waited;
+    int                                  paced_line;
+
     // Values driven on the next cycle
     logic                                tvalid;
     logic               [    BEAT_W-1:0] tdata;
@@ -467,6 +479,8 @@ package dmd_tb_pkg;
       first_beat  = 1;
       first_check = 0;
       gap         = 0;
+      pace_next   = 0;
+      paced       = 0;
       step();
     endfunction
 
@@ -501,6 +515,12 @@ package dmd_tb_pkg;
             gap += int'(cmd.count);
             position++;
           end
+          CMD_PACE: begin
+            pace_next = 1;
+            pace_min  = cmd.count;
+            pace_max  = cmd.count_max;
+            position++;
+          end
           CMD_POST: begin
             env.post(cmd.name);
             position++;
@@ -523,12 +543,18 @@ package dmd_tb_pkg;
             // The first beat of the channel stream after a reset must go
             // through on the first edge at which the port can accept
             first_check = first_beat && stream == STREAM_CHAN && env.release_edge <= 1;
-            first_beat = 0;
-            presenting = 1;
-            tvalid = 1'b1;
-            tdata = cmd.data;
-            tuser = cmd.user;
-            tlast = cmd.last;
+            first_beat  = 0;
+            presenting  = 1;
+            paced       = pace_next;
+            paced_min   = pace_min;
+            paced_max   = pace_max;
+            paced_line  = cmd.line;
+            pace_next   = 0;
+            waited      = 0;
+            tvalid      = 1'b1;
+            tdata       = cmd.data;
+            tuser       = cmd.user;
+            tlast       = cmd.last;
             return;
           end
           default: begin
@@ -537,6 +563,23 @@ package dmd_tb_pkg;
           end
         endcase
       end
+    endfunction
+
+    // The wait is the number of cycles the beat was offered with tready low
+    function void check_pace();
+      string span;
+      if (!env.pace_checks_on()) return;
+      env.pace_checked++;
+      span = $sformatf("%0d", paced_min);
+      if (paced_max != paced_min) span = $sformatf("%0d to %0d", paced_min, paced_max);
+      if (waited < paced_min || waited > paced_max)
+        env.fail($sformatf(
+                 "%s line %0d: accepted after %0d wait cycle(s), expected %s",
+                 file_name,
+                 paced_line,
+                 waited,
+                 span
+                 ));
     endfunction
 
     function void step();
@@ -551,11 +594,13 @@ package dmd_tb_pkg;
                      RESET_WINDOW_EDGES + 1
                      ));
           first_check = 0;
+          if (paced) check_pace();
           env.note_accept(stream, program_line());
           presenting = 0;
           position++;
         end else begin
           if (vif.tready !== 1'b0) env.fail($sformatf("%s: tready is %b", where(), vif.tready));
+          waited++;
           if (first_check && env.release_edge >= RESET_WINDOW_EDGES + 1) begin
             env.fail($sformatf(
                      "%s: first beat after reset not accepted on edge %0d after release",
@@ -586,6 +631,11 @@ package dmd_tb_pkg;
     longint            valid_edge;
     logic              tready;
 
+    // Scripted stall: cycles left, and whether the ready now driven is its own
+    int                stall_left;
+    bit                stall_driven;
+    bit                stalled_now;
+
     function new(dmd_env env, virtual dmd_rec_if vif, int unsigned seed, int ready_percent);
       this.env           = env;
       this.vif           = vif;
@@ -594,8 +644,11 @@ package dmd_tb_pkg;
     endfunction
 
     function void clear();
-      held      = 0;
-      presented = 0;
+      held         = 0;
+      presented    = 0;
+      stall_left   = 0;
+      stall_driven = 0;
+      stalled_now  = 0;
     endfunction
 
     function void step();
@@ -633,8 +686,33 @@ package dmd_tb_pkg;
         end
       end
 
-      tready = rng.chance(ready_percent);
+      // A stall starts in the cycle after its barrier is seen
+      stalled_now = stall_driven;
+      if (!env.in_reset_window()) env.note_sink(valid === 1'b1, stalled_now);
+      if (stall_left == 0) stall_left = env.start_stall();
+      stall_driven = stall_left > 0;
+      if (stall_left > 0) begin
+        stall_left--;
+        tready = 1'b0;
+      end else begin
+        tready = rng.chance(ready_percent);
+      end
     endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One scripted sink stall of the case
+  // ---------------------------------------------------------------------------
+  class dmd_stall;
+    string  name;
+    longint cycles;
+    longint vectors;
+    bit     started;
+    bit     ended;
+    longint first;
+    longint last;
+    longint clean;
+    longint accepted;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -666,6 +744,11 @@ package dmd_tb_pkg;
     longint config_vectors;
     longint config_records;
     string settings[string];
+    dmd_stall stalls[$];
+    string reset_after_name;
+    longint reset_after_cycles;
+    bit reset_after_armed;
+    int pace_lines;
 
     // Expected records, split into phases by reset lines
     rec_beat_t expected[$];
@@ -701,6 +784,8 @@ package dmd_tb_pkg;
     longint latency_min;
     longint latency_max;
     longint latency_checked;
+    longint latency_backlog;
+    longint pace_checked;
 
     // Results
     int records_passed;
@@ -731,6 +816,91 @@ package dmd_tb_pkg;
 
     function bit in_reset_window();
       return release_edge <= RESET_WINDOW_EDGES;
+    endfunction
+
+    // Waits are fixed only with every beat offered at once and the sink ready
+    function bit pace_checks_on();
+      return sink_ready_percent >= 100 && src_gap_percent == 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Scripted sink stalls
+    // -------------------------------------------------------------------------
+    // Called by the sink when it is free: the length of a stall whose barrier
+    // has been posted, which then holds ready low from the next cycle
+    function int start_stall();
+      foreach (stalls[i]) begin
+        if (!stalls[i].started && posted(stalls[i].name)) begin
+          stalls[i].started = 1;
+          stalls[i].first   = cycle + 1;
+          stalls[i].last    = cycle + stalls[i].cycles;
+          $display("tb: sink stall %s from cycle %0d to %0d", stalls[i].name, stalls[i].first,
+                   stalls[i].last);
+          return int'(stalls[i].cycles);
+        end
+      end
+      return 0;
+    endfunction
+
+    // The backlog of a stall is gone in the first cycle after it without a
+    // valid record
+    function void note_sink(bit valid, bit stalled);
+      foreach (stalls[i]) begin
+        if (!stalls[i].started) continue;
+        if (!stalls[i].ended && !stalled && cycle > stalls[i].last) stalls[i].ended = 1;
+        if (stalls[i].ended && stalls[i].clean < 0 && !valid) stalls[i].clean = cycle;
+      end
+    endfunction
+
+    function void cut_stalls();
+      foreach (stalls[i]) begin
+        if (!stalls[i].started || stalls[i].ended) continue;
+        if (stalls[i].last > cycle) stalls[i].last = cycle;
+        stalls[i].ended = 1;
+        if (stalls[i].clean < 0) stalls[i].clean = cycle;
+      end
+    endfunction
+
+    // A record queued behind a stall is exempt from the exact latency
+    function bit behind_stall(longint accept_edge);
+      foreach (stalls[i]) begin
+        if (stalls[i].started && stalls[i].first <= accept_edge + latency_register &&
+            (stalls[i].clean < 0 || accept_edge <= stalls[i].clean))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function void load_stalls(string text);
+      string_q_t words = split_words(text);
+      longint value;
+      if (words.size() == 0 || words.size() % 3 != 0) begin
+        fail($sformatf("config.txt: sink_stall '%s' is not NAME CYCLES VECTORS ...", text));
+        return;
+      end
+      for (int i = 0; i < words.size(); i += 3) begin
+        dmd_stall stall = new();
+        stall.name  = words[i];
+        stall.clean = -1;
+        if (!parse_decimal("config.txt", 0, words[i+1], value)) return;
+        stall.cycles = value;
+        if (!parse_decimal("config.txt", 0, words[i+2], value)) return;
+        stall.vectors = value;
+        if (stall.cycles <= 0)
+          fail($sformatf("config.txt: sink stall %s has no cycles", stall.name));
+        stalls.push_back(stall);
+      end
+    endfunction
+
+    function void load_reset_after(string text);
+      string_q_t words = split_words(text);
+      longint value;
+      if (words.size() != 2 || !parse_decimal("config.txt", 0, words[1], value)) begin
+        fail($sformatf("config.txt: reset_after '%s' is not NAME CYCLES", text));
+        return;
+      end
+      reset_after_name   = words[0];
+      reset_after_cycles = value;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -814,10 +984,12 @@ package dmd_tb_pkg;
       min_rate_den  = config_number("min_rate_den", 1);
       if (timeout <= 0) timeout = config_number("timeout", DEFAULT_TIMEOUT);
       if (reset_at < 0) reset_at = config_number("reset_at", -1);
+      if (settings.exists("sink_stall")) load_stalls(settings["sink_stall"]);
+      if (settings.exists("reset_after") && reset_at < 0) load_reset_after(settings["reset_after"]);
       foreach (settings[key]) begin
         if (key != "build" && key != "vectors" && key != "records" && key != "check_latency" &&
             key != "min_rate_num" && key != "min_rate_den" && key != "timeout" &&
-            key != "reset_at")
+            key != "reset_at" && key != "sink_stall" && key != "reset_after")
           $display("tb: config.txt key '%s' ignored", key);
       end
     endfunction
@@ -877,7 +1049,7 @@ package dmd_tb_pkg;
         if (words.size() == 0) continue;
         cmd = new();
         cmd.line = numbers[i];
-        if (words.size() == 3) begin
+        if (words.size() == 3 && words[0] != "P") begin
           cmd.kind = CMD_BEAT;
           if (!parse_hex(name, cmd.line, words[0], VEC_USER_W, value)) continue;
           cmd.user = value[VEC_USER_W-1:0];
@@ -895,6 +1067,16 @@ package dmd_tb_pkg;
           cmd.kind = CMD_GAP;
           if (!parse_decimal(name, cmd.line, words[1], number)) continue;
           cmd.count = number;
+        end else if ((words.size() == 2 || words.size() == 3) && words[0] == "P") begin
+          cmd.kind = CMD_PACE;
+          if (!parse_decimal(name, cmd.line, words[1], number)) continue;
+          cmd.count = number;
+          cmd.count_max = number;
+          if (words.size() == 3) begin
+            if (!parse_decimal(name, cmd.line, words[2], number)) continue;
+            cmd.count_max = number;
+          end
+          pace_lines++;
         end else if (words.size() == 2 && words[0] == "A") begin
           cmd.kind = CMD_WAIT;
           cmd.name = words[1];
@@ -1070,6 +1252,9 @@ package dmd_tb_pkg;
       phase_count[stream]++;
       total_count[stream]++;
       if (stream == STREAM_VEC) begin
+        foreach (stalls[i])
+        if (stalls[i].started && cycle >= stalls[i].first && cycle <= stalls[i].last)
+          stalls[i].accepted++;
         accept_edges.push_back(cycle);
         if (phase_vectors == 0) first_accept = cycle;
         last_accept = cycle;
@@ -1092,7 +1277,18 @@ package dmd_tb_pkg;
         latency = valid_edge - accept_edges[index];
         if (latency < latency_min || latency_min < 0) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
-        if (check_latency && sink_ready_percent >= 100) begin
+        if (check_latency && sink_ready_percent >= 100 && behind_stall(accept_edges[index])) begin
+          latency_backlog++;
+          if (latency < latency_register)
+            fail($sformatf(
+                 "record %0d (phase %0d index %0d): latency %0d behind a sink stall, below LATENCY %0d",
+                 total_count[STREAM_REC] - 1,
+                 phase,
+                 index,
+                 latency,
+                 latency_register
+                 ));
+        end else if (check_latency && sink_ready_percent >= 100) begin
           latency_checked++;
           if (!latency_read) fail("latency not checked: LATENCY register was not read");
           else if (latency != latency_register)
@@ -1209,6 +1405,7 @@ package dmd_tb_pkg;
     function void begin_reset();
       bit cut = !(markers_reached() && phase_complete());
       resets++;
+      cut_stalls();
       host.abort();
       chan.abort();
       vec.abort();
@@ -1275,6 +1472,12 @@ package dmd_tb_pkg;
         host.step();
         chan.step();
         vec.step();
+      end
+
+      // A reset a given number of cycles after a barrier
+      if (reset_after_name != "" && !reset_after_armed && posted(reset_after_name)) begin
+        reset_after_armed = 1;
+        reset_at = cycle + reset_after_cycles;
       end
 
       // Reset requests: a fixed cycle first, then quiet resets at markers
@@ -1363,10 +1566,40 @@ package dmd_tb_pkg;
       if (check_latency && sink_ready_percent >= 100 && total_count[STREAM_REC] > 0 &&
           latency_checked == 0)
         fail("latency check enabled but no record was measured");
+      foreach (stalls[i]) begin
+        if (!stalls[i].started)
+          fail($sformatf("sink stall %s never started: barrier not posted", stalls[i].name));
+        else if (stalls[i].accepted != stalls[i].vectors)
+          fail($sformatf(
+               "sink stall %s (cycles %0d to %0d): %0d vectors accepted, expected %0d",
+               stalls[i].name,
+               stalls[i].first,
+               stalls[i].last,
+               stalls[i].accepted,
+               stalls[i].vectors
+               ));
+        else
+          $display(
+              "tb: sink stall %s: %0d vectors accepted while stalled",
+              stalls[i].name,
+              stalls[i].accepted
+          );
+      end
+      if (reset_after_name != "" && !reset_after_armed)
+        fail($sformatf("reset_after barrier %s never posted", reset_after_name));
+      if (pace_lines > 0 && pace_checks_on() && pace_checked == 0)
+        fail("wait lines given but no beat wait was checked");
       $display("tb: %0d cycles, %0d channel beats, %0d vectors, %0d records, %0d reset(s)", cycle,
                total_count[STREAM_CHAN], total_count[STREAM_VEC], total_count[STREAM_REC], resets);
       $display("tb: latency min %0d max %0d, %0d records checked against LATENCY %0d", latency_min,
                latency_max, latency_checked, latency_register);
+      if (latency_backlog > 0)
+        $display(
+            "tb: %0d records behind a sink stall checked for latency at least LATENCY",
+            latency_backlog
+        );
+      if (pace_lines > 0)
+        $display("tb: %0d beat waits checked of %0d wait lines", pace_checked, pace_lines);
       $display("tb: %0d check failure(s) outside the record comparison", check_failures);
       $display("%0d passed, %0d failed", records_passed, records_failed);
     endfunction

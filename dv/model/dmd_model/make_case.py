@@ -51,6 +51,8 @@ def stream_line(op):
         return f"{op[1]:04x} {int(op[2])} {op[3]:032x}"
     if kind == "G":
         return f"G {op[1]}"
+    if kind == "P":
+        return f"P {op[1]}" if op[1] == op[2] else f"P {op[1]} {op[2]}"
     if kind in ("A", "B"):
         return f"{kind} {op[1]}"
     raise ValueError(f"unknown stream operation {op!r}")
@@ -112,6 +114,11 @@ def write_case(case, out_dir):
     ]
     if case.min_rate:
         config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
+    stalls = getattr(case, "sink_stalls", [])
+    if stalls:
+        config.append(("sink_stall", " ".join(f"{n} {c} {v}" for n, c, v in stalls)))
+    if getattr(case, "reset_after", None):
+        config.append(("reset_after", "{} {}".format(*case.reset_after)))
     config.append(("timeout", case.timeout_cycles()))
     (out / "config.txt").write_text(header + "".join(f"{k} {v}\n" for k, v in config))
     for name, lines in files.items():

@@ -19,7 +19,8 @@ Script operations are tuples:
   mask)``, ``("D", cycles)``, ``("B", name)``, ``("A", name)``, ``("C",
   "CHAN" | "VEC" | "REC", count)``.
 * Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
-  ``("A", name)`` and ``("B", name)``.
+  ``("P", low, high)``, ``("A", name)`` and ``("B", name)``. ``P`` gives the
+  testbench the wait of the next beat and is no operation here.
 * Any script: ``("O", name)`` waits like ``("A", name)`` in the model only and
   is not written to the case files. It gives the model the order that the
   testbench reaches by cycle alignment, for a case that places two operations
@@ -696,7 +697,7 @@ class Runner:
                 return False
         elif kind == "B":
             self.posted.add(op[1])
-        elif kind in ("G", "D"):
+        elif kind in ("G", "D") or (kind == "P" and name != "apb"):
             pass
         elif name == "apb":
             if not self._apb(op):

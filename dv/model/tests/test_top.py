@@ -378,3 +378,32 @@ def test_reduced_build_records_follow_float_kbest():
     assert hard.shape[1] == 2
     assert np.mean(hard[:, 0, :4] == expected[:, 0, :4]) > 0.99
     assert np.mean(hard[:, 1, :6] == expected[:, 1, :6]) > 0.99
+
+
+def test_wait_lines_and_sink_stalls(tmp_path):
+    case = CASES.Case("wait_lines")
+    link = CASES.Link(case, 1, [CASES.QPSK], 10.0, 8)
+    case.program(0, link, k=2, m=0, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.apb_post("ready")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.vec_wait("ready")
+    case.sink_stall("hold_sink", 300, 4)
+    case.vec_post("hold_sink")
+    case.vec_pace(0)
+    case.vectors(0, 0, link, 3, last="none")
+    case.vec_pace(0, 1)
+    case.vectors(0, 0, link, 1)
+    case.reset_after = ("hold_sink", 200)
+    case.apb_count("REC", 4)
+
+    # the stream's P is no operation, the host's P still polls
+    records = make_case.write_case(case, tmp_path)
+    assert [r.status for r in records] == [top.OK] * 4
+    vec = [line for line in (tmp_path / "vec.txt").read_text().splitlines() if not line.startswith("#")]
+    assert vec[1:3] == ["B hold_sink", "P 0"] and "P 0 1" in vec
+    config = (tmp_path / "config.txt").read_text().splitlines()
+    assert "sink_stall hold_sink 300 4" in config and "reset_after hold_sink 200" in config
+    assert (tmp_path / "apb.txt").read_text().count("\nP ") == 1
