@@ -58,7 +58,10 @@ PEDs never decrease along a path                             Model tests
 Full-coverage cases equal the fixed-point exhaustive search  Model tests, full_coverage_1ss, qpsk_2ss_k16
 One record per accepted vector, in order, with its tag       Testbench scoreboard, bound checker
 Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput,
-                                                             latency_every_mode
+                                                             latency_every_mode, latency_mixed_slots
+Vector waits set by the slot, hold and credit rules alone    Testbench, latency_mixed_slots,
+                                                             credit_stall_recovery,
+                                                             gen_edges_ready_drain_write
 Every parent's child list is sorted by key                   Model, in every K-best layer
 Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep and every case)
 ===========================================================  ============================================
@@ -68,53 +71,62 @@ Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep 
 
 The top-level cases are listed below with what each one shows.
 
-=========================  ================================================================
-Case                       Purpose
-=========================  ================================================================
-qpsk_1ss_smoke             One stream QPSK end to end through every unit
-paper_4ss_16qam_k6_m3      Reference setting: four streams, 16-QAM, K 6, M 3
-full_coverage_1ss          One stream with K at least the level count, exhaustive equality
-qpsk_2ss_k16               Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
-mixed_mod_2ss_swap         Two modulations whose sort order swaps from tone to tone
-m_full_depth               Every layer zero-forcing, the root keeps one child
-m_zero                     Every layer K-best
-m_odd_1ss                  One stream half K-best, half zero-forcing
-equal_peds                 Equal PEDs resolved by the tie rule
-fullscale_4096qam          Full-scale input at 4096-QAM, saturation without wrap
-near_singular_floor_n0     Near-singular channel at the N0 floor
-rank_deficient             Rank-deficient channels
-nss_below_max_unused_cols  NSS below NSS_MAX with nonzero unused columns
-four_ctx_throughput        10,000 back-to-back vectors over four contexts, rate and latency
-two_slot_throughput        K 9 to 16 at one vector every two cycles
-ctx_rewrite_drain          Context rewritten while its last vectors drain
-stale_and_hold             Stale records, hold expiry and the failed generation
-empty_ctx_hold             Vectors sent before the first commit are held
-missing_tlast_next_gen     A write without tlast followed by the next generation's write
-malformed_writes           Each malformed channel write with traffic after it
-arm_gen_mismatch           An armed mode is not taken by a commit of another generation
-arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
-arm_commit_race            ARM for the committing generation in the commit cycle (refused)
-                           and one cycle earlier, in the decision cycle (commit deferred,
-                           ARM taken), ARM for the next one in the commit cycle
-vec_in_commit_cycle        Old-generation vector in the first beat's handshake cycle (taken),
-                           in the cycle after it and in the commit cycle of a drained context
-                           (held, then stale)
-apb_errors                 Reset values, PSLVERR cases, N0 below the floor
-reset_mid_traffic          Reset between two phases of traffic, reset values read back
-hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
-zf_4096qam_outer_levels    4096-QAM zero-forcing layers with c at, inside and past the outer
-                           levels and at zero
-latency_every_mode         Latency of every record against LATENCY over every modulation,
-                           NSS 1 to 4, one- and two-slot K, M of 0 and full depth
-drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
-source_rule_cross_ctx      Writes of two contexts pass a write that waits for its tlast vector
-commit_offset_sweep        A rewrite's first beat swept across a burst of old vectors and
-                           another context's vectors, then a reset and a write from the first
-                           cycle after it
-reduced_qpsk_2ss           Reduced build, two-stream QPSK
-reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
-reduced_throughput         Reduced build, rate and latency over four contexts
-=========================  ================================================================
+=============================  ================================================================
+Case                           Purpose
+=============================  ================================================================
+qpsk_1ss_smoke                 One stream QPSK end to end through every unit
+paper_4ss_16qam_k6_m3          Reference setting: four streams, 16-QAM, K 6, M 3
+full_coverage_1ss              One stream with K at least the level count, exhaustive equality
+qpsk_2ss_k16                   Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
+mixed_mod_2ss_swap             Two modulations whose sort order swaps from tone to tone
+m_full_depth                   Every layer zero-forcing, the root keeps one child
+m_zero                         Every layer K-best
+m_odd_1ss                      One stream half K-best, half zero-forcing
+equal_peds                     Equal PEDs resolved by the tie rule
+fullscale_4096qam              Full-scale input at 4096-QAM, saturation without wrap
+near_singular_floor_n0         Near-singular channel at the N0 floor
+rank_deficient                 Rank-deficient channels
+nss_below_max_unused_cols      NSS below NSS_MAX with nonzero unused columns
+four_ctx_throughput            10,000 back-to-back vectors over four contexts, rate and latency
+two_slot_throughput            K 9 to 16 at one vector every two cycles
+ctx_rewrite_drain              Context rewritten while its last vectors drain
+stale_and_hold                 Stale records, hold expiry and the failed generation
+empty_ctx_hold                 Vectors sent before the first commit are held
+missing_tlast_next_gen         A write without tlast followed by the next generation's write
+malformed_writes               Each malformed channel write with traffic after it
+arm_gen_mismatch               An armed mode is not taken by a commit of another generation
+arm_late_and_pending           ARM for a write pending behind a drain, late ARMs refused, clears
+arm_commit_race                ARM for the committing generation in the commit cycle (refused)
+                               and one cycle earlier, in the decision cycle (commit deferred,
+                               ARM taken), ARM for the next one in the commit cycle
+vec_in_commit_cycle            Old-generation vector in the first beat's handshake cycle (taken),
+                               in the cycle after it and in the commit cycle of a drained context
+                               (held, then stale)
+apb_errors                     Reset values, PSLVERR cases, N0 below the floor
+reset_mid_traffic              Reset between two phases of traffic, reset values read back
+hiqam_4ss_positions            256-, 1024- and 4096-QAM at every stream position
+zf_4096qam_outer_levels        4096-QAM zero-forcing layers with c at, inside and past the outer
+                               levels and at zero
+latency_every_mode             Latency of every record against LATENCY over every modulation,
+                               NSS 1 to 4, one- and two-slot K, M of 0 and full depth
+drain_commit_cross_ctx         Arrival in DRAIN and a commit beside another context's admission
+source_rule_cross_ctx          Writes of two contexts pass a write that waits for its tlast vector
+commit_offset_sweep            A rewrite's first beat swept across a burst of old vectors and
+                               another context's vectors, then a reset and a write from the first
+                               cycle after it
+latency_mixed_slots            One- and two-slot contexts back to back with a context held until
+                               its write is stored and an expiring hold, latency and wait of
+                               every vector
+credit_stall_recovery          Every credit taken with the sink stalled, by one- and two-slot
+                               vectors, full rate after it, and a commit while the sink is stalled
+reset_credits_holds            Reset with every credit taken, a held head vector and a failed
+                               generation, then expiries at a new limit and every credit again
+gen_edges_ready_drain_write    Current, next and stale generations back to back to a context in
+                               READY, DRAIN and WRITE, with each outcome and wait
+reduced_qpsk_2ss               Reduced build, two-stream QPSK
+reduced_16qam_k4_m1            Reduced build, three contexts, K 4 and M 1
+reduced_throughput             Reduced build, rate and latency over four contexts
+=============================  ================================================================
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -149,6 +161,23 @@ through the drain and the write under a hold limit of 16, which must not
 expire. The case ends with a reset and a second phase that writes context 0
 and offers its vectors from the first cycle after the reset.
 
+The cases latency_mixed_slots, credit_stall_recovery, reset_credits_holds and
+gen_edges_ready_drain_write offer their vectors back to back and give the
+wait of every vector that the slot, hold and credit rules fix (section 5 of
+dv/tb/README.rst). A vector behind a one-slot vector waits no cycle, and one
+behind a two-slot vector waits one. A head vector of a context with no write
+expires after exactly HOLD_LIMIT cycles, and a vector of the same generation
+right behind it waits one cycle, because the failed generation holds only from
+the second cycle after the expiry. The Interface Specification does not say
+whether an error record of a context of K 9 to 16 takes a second slot, so the
+vector after one may wait zero or one cycle. With the sink stalled, exactly
+D_OUT = LATENCY + 4 vectors are accepted, whatever their slots. A vector stops
+being in flight once its record is in the output buffer, so in
+credit_stall_recovery a context also commits and admits its next generation
+while the sink is stalled. The case gen_edges_ready_drain_write places the
+next write's first beat in a burst of context 0's vectors, so it has no stress
+run either.
+
 The commit, ARM, admission and hold rules do not depend on the build, so the
 cases in the table below also run on the reduced build, under the same name
 with the prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for
@@ -157,19 +186,23 @@ example). Their modes are fitted to that build, with NSS at most 2, K at most
 reduced in the test list run on the reduced build only, and every other case
 on the default build only.
 
-======================  =============  =============
-Case                    Default build  Reduced build
-======================  =============  =============
-arm_gen_mismatch        yes            yes
-arm_late_and_pending    yes            yes
-arm_commit_race         yes            yes
-vec_in_commit_cycle     yes            yes
-source_rule_cross_ctx   yes            yes
-drain_commit_cross_ctx  yes            yes
-stale_and_hold          yes            yes
-empty_ctx_hold          yes            yes
-commit_offset_sweep     yes            yes
-======================  =============  =============
+===========================  =============  =============
+Case                         Default build  Reduced build
+===========================  =============  =============
+arm_gen_mismatch             yes            yes
+arm_late_and_pending         yes            yes
+arm_commit_race              yes            yes
+vec_in_commit_cycle          yes            yes
+source_rule_cross_ctx        yes            yes
+drain_commit_cross_ctx       yes            yes
+stale_and_hold               yes            yes
+empty_ctx_hold               yes            yes
+commit_offset_sweep          yes            yes
+latency_mixed_slots          yes            yes
+credit_stall_recovery        yes            yes
+reset_credits_holds          yes            yes
+gen_edges_ready_drain_write  yes            yes
+===========================  =============  =============
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
@@ -185,16 +218,23 @@ top-reset-commit_offset_sweep@2000   In a drain, with a commit pending and old v
                                      flight, then phase 2 from the first cycle after it
 top-case-reset_mid_traffic           Between phases, with a write left open, then phase 2
 top-case-commit_offset_sweep         Between phases, after the sweep, then phase 2
+top-case-reset_credits_holds         In a sink stall, with every credit taken, a held head
+                                     vector and a failed generation, then phase 2 from the
+                                     first cycle after it
 top-random-1 to top-random-6         reset_mid_traffic from a random initial state
 ===================================  ======================================================
 
 In every phase of every case the testbench starts a read of ID in the first
 access cycle after the reset and checks its wait states. A phase whose channel
-stream begins with a beat (phase 2 of reset_mid_traffic and of
-commit_offset_sweep) checks that the beat is accepted on the third edge after
-the release. Vectors offered from the first cycle after a reset are held,
-because every context is EMPTY, and their records are checked once the write
-is stored.
+stream begins with a beat (phase 2 of reset_mid_traffic, of
+commit_offset_sweep and of reset_credits_holds) checks that the beat is
+accepted on the third edge after the release. Vectors offered from the first
+cycle after a reset are held, because every context is EMPTY, and their
+records are checked once the write is stored. In reset_credits_holds the
+reset falls three D_OUT cycles into a sink stall. After it, the head vectors
+of contexts 1 to 3, one of them of the generation that failed before the
+reset, each expire after exactly the new HOLD_LIMIT, and a second stall again
+takes exactly D_OUT vectors.
 
 5 Unit Tests
 ============

@@ -140,6 +140,8 @@ class Case:
         self.min_rate = None
         self.orders = 2
         self.extra_cycles = 0
+        self.sink_stalls = []
+        self.reset_after = None
 
     # APB program
     def write(self, addr, data):
@@ -253,6 +255,15 @@ class Case:
 
     def vec_gap(self, cycles):
         self.vec.append(("G", cycles))
+
+    def vec_pace(self, low, high=None):
+        """Wait of the next vector: cycles offered with vec_tready low."""
+        self.vec.append(("P", low, low if high is None else high))
+
+    def sink_stall(self, name, cycles, vectors):
+        """Sink ready low for ``cycles`` from barrier ``name``, with ``vectors`` accepted meanwhile."""
+        self.sink_stalls.append((name, cycles, vectors))
+        self.extra_cycles += cycles
 
     def next_phase(self):
         """Close the scripts of this phase; a reset separates it from the next."""
@@ -1536,6 +1547,458 @@ def apb_errors(name):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Vector port scenarios
+# ----------------------------------------------------------------------------
+class Paced:
+    """Vector source that gives the wait of each vector it sends.
+
+    A vector offered in the cycle after the one before it was accepted waits
+    one cycle behind a two-slot vector and none behind a one-slot one. Whether
+    an error record of a context of K 9 to 16 takes the second slot is left
+    open, so the vector after one may wait either way.
+    """
+
+    def __init__(self, case):
+        self.case = case
+        self.k = {}
+        self.next_wait = None
+
+    def set_k(self, ctx, link, k):
+        self.k[ctx] = fit_mode(self.case.build, link.nss, link.mods, k, 0)[2]
+
+    def two_slot(self, ctx):
+        return self.k.get(ctx, 1) > self.case.build.par
+
+    def pause(self):
+        """The next vector follows a barrier or a gap, so its wait is not given."""
+        self.next_wait = None
+
+    def send(self, ctx, tone, gen_, y, tlast=False, wait="auto", ok=True):
+        case = self.case
+        if wait == "auto":
+            wait = self.next_wait
+        if wait is not None:
+            low, high = wait if isinstance(wait, tuple) else (wait, wait)
+            case.vec_pace(low, high)
+        case.vec_raw(ctx, tone, gen_, y, tlast)
+        if self.two_slot(ctx):
+            self.next_wait = 1 if ok else (0, 1)
+        else:
+            self.next_wait = 0
+
+
+class Draws:
+    """Vectors of each context's link, taken in order."""
+
+    def __init__(self, links, count):
+        self.draws = {ctx: link.draw(count) for ctx, link in links.items()}
+        self.used = dict.fromkeys(links, 0)
+
+    def take(self, ctx):
+        i = self.used[ctx]
+        self.used[ctx] += 1
+        tones, y = self.draws[ctx]
+        return int(tones[i]), y[i]
+
+
+def send_mixed(case, pacer, draws, ctxs, count, gen_=0, last=50):
+    """``count`` vectors over ``ctxs`` at random, back to back."""
+    for ctx in case.rng.choice(ctxs, count):
+        ctx = int(ctx)
+        tone, y = draws.take(ctx)
+        pacer.send(ctx, tone, gen_, y, tlast=draws.used[ctx] % last == 0)
+
+
+def stall_after(case, after, name, cycles, vectors):
+    """Sink stall ``name`` once the records of the vectors sent before ``after`` have left.
+
+    The host posts the stall's barrier, so the stall begins with every credit
+    free.
+    """
+    case.sink_stall(name, cycles, vectors)
+    case.vec_post(after)
+    case.apb_wait(after)
+    case.idle(case.build.latency + 20)
+    case.apb_post(name)
+    case.vec_wait(name)
+
+
+def qr_delay(build):
+    """Cycles from a tone entering the QR unit to its store write, at least."""
+    return 70 + 39 * build.nss_max
+
+
+def latency_mixed_slots(name, build=top.DEFAULT):
+    case = Case(name, build)
+    hold = 48
+    links = {
+        0: Link(case, 4, [QAM16] * 4, 18.0, 32),
+        1: Link(case, 2, [QAM64, QPSK], 22.0, 32),
+        2: Link(case, 1, [QAM256], 26.0, 16),
+    }
+    settings = {0: (8, 2, 0), 1: (16, 0, 32), 2: (9, 1, 64)}
+    pacer = Paced(case)
+    for ctx, (k, m, base) in settings.items():
+        case.program(ctx, links[ctx], k=k, m=m, base=base, arm_gen=0)
+        pacer.set_k(ctx, links[ctx], k)
+    case.write(top.HOLD_LIMIT, hold)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.chan_write(1, 0, links[1])
+    case.chan_wait("ctx2_at_head")
+    case.chan_write(2, 0, links[2])
+
+    # one- and two-slot contexts back to back
+    draws = Draws(links, 900)
+    case.vec_wait("ready")
+    send_mixed(case, pacer, draws, [0, 1], 200)
+
+    # context 2 holds the stream until its write is stored, with the hold
+    # count stopped by the write
+    case.vec_post("ctx2_at_head")
+    tone, y = draws.take(2)
+    pacer.send(2, tone, 0, y, wait=(qr_delay(build), 20 * qr_delay(build)))
+    send_mixed(case, pacer, draws, [0, 1, 2], 300)
+
+    # context 3 has no channel: the head vector expires, the next one finds
+    # the failed generation only from the second cycle after the expiry
+    _, y3 = links[0].draw(3)
+    pacer.send(3, 5, 0, y3[0], wait=hold, ok=False)
+    pacer.send(3, 6, 0, y3[1], wait=1, ok=False)
+    pacer.send(3, 7, 0, y3[2], tlast=True, ok=False)
+    send_mixed(case, pacer, draws, [0, 1, 2], 300)
+    for ctx in links:
+        tone, y = draws.take(ctx)
+        pacer.send(ctx, tone, 0, y, tlast=True)
+
+    case.apb_wait("ready")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.LATENCY, build.latency)
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_HOLD)
+    case.read_counters()
+    case.check_latency = True
+    case.orders = 1
+    return case
+
+
+def credit_stall_recovery(name, build=top.DEFAULT):
+    case = Case(name, build)
+    d_out = build.latency + 4
+    links = {
+        0: Link(case, 2, [QAM16, QAM16], 18.0, 16),
+        1: Link(case, 1, [QAM64], 22.0, 16),
+    }
+    new = Link(case, 2, [QAM64, QPSK], 22.0, 16)
+    pacer = Paced(case)
+    case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
+    case.program(1, links[1], k=12, m=0, base=16, arm_gen=0)
+    pacer.set_k(0, links[0], 4)
+    pacer.set_k(1, links[1], 12)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+    case.program(0, new, k=6, m=2, base=0, arm_gen=1)
+    case.apb_post("armed1")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.chan_write(1, 0, links[1])
+    case.chan_wait("ctx0_closed")
+    case.chan_wait("armed1")
+    case.chan_write(0, 1, new)
+
+    draws = Draws(links, 2 * d_out + 200)
+    case.vec_wait("ready")
+    send_mixed(case, pacer, draws, [0, 1], 20)
+
+    # Every credit is taken with the sink stalled, one per vector whatever its
+    # slots. The vector after the last credit waits for the first record to
+    # leave, and the ones after it are accepted at full rate again.
+    stalls = [("stall_one", 0, 40), ("stall_two", 1, 20)]
+    for barrier, ctx, extra in stalls:
+        per_vector = 2 if pacer.two_slot(ctx) else 1
+        stall_after(case, barrier + "_after", barrier, per_vector * d_out + build.latency + 200, d_out)
+        case.vec_gap(4)
+        for i in range(d_out + extra):
+            tone, y = draws.take(ctx)
+            wait = 0 if i == 0 else None if i == d_out else "auto"
+            pacer.send(ctx, tone, 0, y, wait=wait)
+        case.vec_gap(400)
+        pacer.pause()
+        send_mixed(case, pacer, draws, [0, 1], 20)
+
+    # A vector stops being in flight once its record is in the output buffer,
+    # so context 0 commits and admits its next generation while the sink is
+    # stalled
+    old_count, new_count, other_count = 20, 15, 5
+    stall_three = old_count + build.latency + qr_delay(build) + 16 * 4 + 600
+    stall_after(case, "stall_three_after", "stall_three", stall_three, old_count + new_count + other_count)
+    case.vec_gap(4)
+    pacer.pause()
+    for i in range(old_count):
+        tone, y = draws.take(0)
+        pacer.send(0, tone, 0, y, tlast=i == old_count - 1, wait=0 if i == 0 else "auto")
+    case.vec_post("ctx0_closed")
+    new_tones, new_y = new.draw(new_count)
+    pacer.pause()
+    for i in range(new_count):
+        pacer.send(0, int(new_tones[i]), 1, new_y[i], tlast=i == new_count - 1)
+    for i in range(other_count):
+        tone, y = draws.take(1)
+        pacer.send(1, tone, 0, y, tlast=i == other_count - 1)
+    case.vec_gap(stall_three + 200)
+    pacer.pause()
+    send_mixed(case, pacer, draws, [1], 10)
+    tone, y = draws.take(1)
+    pacer.send(1, tone, 0, y, tlast=True)
+
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 1 << 4, STATE_MASK)
+    case.read_counters()
+    case.check_latency = True
+    case.orders = 1
+    return case
+
+
+def reset_credits_holds(name, build=top.DEFAULT):
+    case = Case(name, build)
+    d_out = build.latency + 4
+    hold = 30
+    links = {
+        0: Link(case, 2, [QAM16, QAM16], 18.0, 16),
+        1: Link(case, 2, [QPSK, QPSK], 10.0, 16),
+        2: Link(case, 1, [QAM64], 22.0, 16),
+    }
+    pacer = Paced(case)
+    for ctx, (k, base) in {0: (4, 0), 1: (16, 16), 2: (6, 32)}.items():
+        pacer.set_k(ctx, links[ctx], k)
+        if ctx < 2:
+            case.program(ctx, links[ctx], k=k, m=0, base=base, arm_gen=0)
+    case.write(top.HOLD_LIMIT, hold)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+
+    # phase 1: context 3's generation 1 fails by expiry, then the sink stalls
+    # until every credit is taken and context 2's vector holds the stream
+    # with its hold count running. The reset falls in that stall.
+    case.apb_wait("expired")
+    case.write(top.HOLD_LIMIT, 0)
+    case.apb_post("limit_off")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.chan_write(1, 0, links[1])
+    case.chan_wait("late")
+    case.chan_write(2, 0, links[2])
+
+    draws = Draws(links, d_out + 100)
+    case.vec_wait("ready")
+    _, y3 = links[0].draw(2)
+    pacer.send(3, 1, 1, y3[0], wait=hold, ok=False)
+    pacer.send(3, 2, 1, y3[1], wait=1, ok=False)
+    send_mixed(case, pacer, draws, [0, 1], 10)
+    case.vec_post("expired")
+    case.vec_wait("limit_off")
+    stall_after(case, "stall_p1_after", "stall_p1", 4 * d_out + 400, d_out)
+    case.reset_after = ("stall_p1", 3 * d_out)
+    case.apb_wait("stall_p1")
+    case.idle(20 * d_out)
+    case.program(2, links[2], k=6, m=0, base=32, arm_gen=0)
+    case.apb_post("late")
+    case.vec_gap(4)
+    pacer.pause()
+    for i in range(d_out):
+        tone, y = draws.take(0)
+        pacer.send(0, tone, 0, y, wait=0 if i == 0 else "auto")
+    tone, y = draws.take(2)
+    case.vec_raw(2, tone, 0, y, True)
+    case.next_phase()
+
+    # phase 2: the first channel beat is offered at once. Every context is
+    # EMPTY with no failed generation and no hold count, so each head vector
+    # of contexts 1 to 3 expires exactly at the new limit, and context 0
+    # takes every credit again.
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    case.chan_write(0, 0, plain)
+    case.write(top.HOLD_LIMIT, 24)
+    case.apb_post("limit_set")
+    case.wait_ready(0, 0)
+    case.apb_post("ctx0_ready")
+
+    pacer = Paced(case)
+    pacer.set_k(0, plain, 1)
+    case.vec_wait("limit_set")
+    _, y = plain.draw(3)
+    pacer.send(1, 3, 0, y[0], wait=24, ok=False)
+    pacer.send(3, 4, 1, y[1], wait=24, ok=False)
+    pacer.send(2, 5, 0, y[2], wait=24, ok=False, tlast=True)
+    tones, y = plain.draw(10 + d_out + 20 + 20)
+    index = iter(range(len(tones)))
+    pacer.pause()
+    for _ in range(10):
+        i = next(index)
+        pacer.send(0, int(tones[i]), 0, y[i])
+    case.vec_wait("ctx0_ready")
+    stall_after(case, "stall_p2_after", "stall_p2", d_out + build.latency + 200, d_out)
+    case.vec_gap(4)
+    pacer.pause()
+    for j in range(d_out + 20):
+        i = next(index)
+        pacer.send(0, int(tones[i]), 0, y[i], wait=0 if j == 0 else None if j == d_out else "auto")
+    case.vec_gap(d_out + build.latency + 600)
+    pacer.pause()
+    for j in range(20):
+        i = next(index)
+        pacer.send(0, int(tones[i]), 0, y[i], tlast=j == 19)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_HOLD)
+    for ctx in (1, 2, 3):
+        case.read(ctx_addr(ctx, top.R_STATE), 1 << 6 | (1 if ctx == 3 else 0) << 8, 0x3FF)
+    case.read_counters()
+    case.check_latency = True
+    case.orders = 1
+    return case
+
+
+def gen_edges_ready_drain_write(name, build=top.DEFAULT):
+    case = Case(name, build)
+    hold = 40
+    length = 16
+    latency = build.latency
+    links = {
+        0: Link(case, 2, [QAM16, QAM16], 18.0, length),
+        1: Link(case, 1, [QAM64], 22.0, length),
+    }
+    gen2 = Link(case, 2, [QAM64, QPSK], 22.0, length)
+    gen3 = Link(case, 1, [QAM256], 26.0, length)
+    pacer = Paced(case)
+    case.program(0, links[0], k=4, m=1, base=0, arm_gen=1)
+    case.program(1, links[1], k=12, m=0, base=16, arm_gen=0)
+    pacer.set_k(0, links[0], 4)
+    pacer.set_k(1, links[1], 12)
+    case.write(top.HOLD_LIMIT, hold)
+    case.apb_post("configured")
+    case.wait_ready(0, 1)
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+    case.program(0, gen2, k=6, m=2, base=0, arm_gen=2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 2)
+    case.program(0, gen3, k=3, m=0, base=0, arm_gen=3)
+    case.apb_post("armed3")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 1, links[0])
+    case.chan_write(1, 0, links[1])
+
+    # the next write's first beat lands in the burst, with context 0's
+    # vectors in flight, so the burst meets DRAIN
+    case.chan_wait("burst2")
+    case.chan.append(("G", 4))
+    case.chan_model_order("burst2_done")
+    beats = gen2.beats(0, 2)
+    case.chan_beats(0, 2, beats[:1], tlast=False)
+    case.chan_post("first_beat2")
+    case.chan_beats(0, 2, beats[1:])
+    case.chan_wait("gen2_closed")
+    case.chan_wait("armed3")
+    beats = gen3.beats(0, 3)
+    case.chan_beats(0, 3, beats[:1], tlast=False)
+    case.chan_post("first_beat3")
+    case.chan_beats(0, 3, beats[1:])
+
+    draws = Draws({0: links[0], 1: links[1]}, 200)
+    other = {2: gen2, 3: gen3}
+    other_draws = {g: link.draw(40) for g, link in other.items()}
+    other_used = dict.fromkeys(other, 0)
+
+    def vector(ctx, gen_, tone=None, **kwargs):
+        """One vector; ``kwargs`` go to the pacer."""
+        if ctx == 0 and gen_ in other:
+            i = other_used[gen_]
+            other_used[gen_] += 1
+            t, y = int(other_draws[gen_][0][i]), other_draws[gen_][1][i]
+        else:
+            t, y = draws.take(ctx)
+        pacer.send(ctx, t if tone is None else tone, gen_, y, **kwargs)
+
+    # READY, generation 1: current, both stale ones and a tone out of range,
+    # back to back with context 1
+    case.vec_wait("ready")
+    sequence = [(0, 1), (0, 3), (0, 1), (0, 0), (1, 0), (0, 3), (0, 0), (0, 1), (1, 0), (0, 1),
+                (0, 0), (0, 1), (1, 0), (0, 0), (1, 0), (0, 1)]
+    for ctx, gen_ in sequence:
+        vector(ctx, gen_, ok=gen_ == (1 if ctx == 0 else 0))
+    vector(0, 1, tone=length, ok=False)
+    vector(0, 1, tlast=True)
+    vector(1, 0)
+
+    # DRAIN: the same mix while the write of generation 2 is pending
+    case.vec_wait("armed2")
+    case.vec_post("burst2")
+    pacer.pause()
+    for i in range(12):
+        vector(0, 1, wait=0 if i == 0 else "auto")
+        vector(1, 0)
+        vector(0, 3, ok=False)
+        vector(0, 0, ok=False)
+        if i == 6:
+            vector(0, 1, tone=length + i, ok=False)
+    vector(0, 1)
+    case.vec_post("burst2_done")
+
+    # WRITE, generation 2: generation 1, current a moment ago, is now stale
+    # like generation 0, and the current generation is held until READY
+    case.vec_wait("first_beat2")
+    case.vec_gap(latency + 20)
+    pacer.pause()
+    for i in range(6):
+        vector(0, 1, ok=False, wait=0 if i == 0 else "auto")
+        vector(0, 0, ok=False)
+        vector(1, 0)
+    vector(0, 2, wait=(qr_delay(build), 20 * qr_delay(build)))
+    for _ in range(5):
+        vector(0, 2)
+    # READY, generation 2: the next generation is held and expires
+    vector(0, 3, wait=hold, ok=False)
+    vector(0, 3, wait=1, ok=False)
+    vector(0, 2, tlast=True)
+    case.vec_post("gen2_closed")
+
+    # WRITE, generation 3: stale generations 1 and 2, then generation 0, the
+    # next one, held through WRITE and READY until it expires
+    case.vec_wait("first_beat3")
+    case.vec_gap(latency + 20)
+    pacer.pause()
+    for i in range(6):
+        vector(0, 1, ok=False, wait=0 if i == 0 else "auto")
+        vector(0, 2, ok=False)
+        vector(1, 0)
+    vector(0, 0, wait=(qr_delay(build) + hold, 20 * qr_delay(build)), ok=False)
+    vector(0, 0, wait=1, ok=False)
+    for i in range(6):
+        vector(0, 3, tlast=i == 5)
+    vector(1, 0, tlast=True)
+
+    case.apb_wait("ready")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_STALE | top.ST_RANGE | top.ST_HOLD)
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 3 << 4 | 1 << 6 | 0 << 8, 0x3FF)
+    case.read_counters()
+    case.check_latency = True
+    case.orders = 1
+    return case
+
+
 SCENARIOS = {
     "qpsk_1ss_smoke": qpsk_1ss_smoke,
     "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
@@ -1572,6 +2035,10 @@ SCENARIOS = {
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
     "reduced_throughput": reduced_throughput,
     "commit_offset_sweep": commit_offset_sweep,
+    "latency_mixed_slots": latency_mixed_slots,
+    "credit_stall_recovery": credit_stall_recovery,
+    "reset_credits_holds": reset_credits_holds,
+    "gen_edges_ready_drain_write": gen_edges_ready_drain_write,
 }
 
 
@@ -1594,6 +2061,10 @@ SCENARIOS.update(
             "stale_and_hold",
             "empty_ctx_hold",
             "commit_offset_sweep",
+            "latency_mixed_slots",
+            "credit_stall_recovery",
+            "reset_credits_holds",
+            "gen_edges_ready_drain_write",
         ]
     }
 )
