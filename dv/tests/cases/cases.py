@@ -1881,9 +1881,9 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     gen2 = Link(case, 2, [QAM64, QPSK], 22.0, length)
     gen3 = Link(case, 1, [QAM256], 26.0, length)
     pacer = Paced(case)
-    case.program(0, links[0], k=4, m=1, base=0, arm_gen=1)
+    case.program(0, links[0], k=10, m=1, base=0, arm_gen=1)
     case.program(1, links[1], k=12, m=0, base=16, arm_gen=0)
-    pacer.set_k(0, links[0], 4)
+    pacer.set_k(0, links[0], 10)
     pacer.set_k(1, links[1], 12)
     case.write(top.HOLD_LIMIT, hold)
     case.apb_post("configured")
@@ -1931,8 +1931,8 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
             t, y = draws.take(ctx)
         pacer.send(ctx, t if tone is None else tone, gen_, y, **kwargs)
 
-    # READY, generation 1: current, both stale ones and a tone out of range,
-    # back to back with context 1
+    # READY, generation 1 at K 10: current, both stale ones and a tone out of
+    # range, back to back with context 1
     case.vec_wait("ready")
     sequence = [(0, 1), (0, 3), (0, 1), (0, 0), (1, 0), (0, 3), (0, 0), (0, 1), (1, 0), (0, 1),
                 (0, 0), (0, 1), (1, 0), (0, 0), (1, 0), (0, 1)]
@@ -1960,6 +1960,7 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     # like generation 0, and the current generation is held until READY
     case.vec_wait("first_beat2")
     case.vec_gap(latency + 20)
+    pacer.set_k(0, gen2, 6)
     pacer.pause()
     for i in range(6):
         vector(0, 1, ok=False, wait=0 if i == 0 else "auto")
@@ -1978,6 +1979,7 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     # next one, held through WRITE and READY until it expires
     case.vec_wait("first_beat3")
     case.vec_gap(latency + 20)
+    pacer.set_k(0, gen3, 3)
     pacer.pause()
     for i in range(6):
         vector(0, 1, ok=False, wait=0 if i == 0 else "auto")
