@@ -231,10 +231,10 @@ commit_offset_sweep and of reset_credits_holds) checks that the beat is
 accepted on the third edge after the release. Vectors offered from the first
 cycle after a reset are held, because every context is EMPTY, and their
 records are checked once the write is stored. In reset_credits_holds the
-reset falls three D_OUT cycles into a sink stall. After it, the head vectors
-of contexts 1 to 3, one of them of the generation that failed before the
-reset, each expire after exactly the new HOLD_LIMIT, and a second stall again
-takes exactly D_OUT vectors.
+reset falls three D_OUT cycles into a sink stall. After it, a vector of the
+generation that failed before the reset, offered from the first cycle, and
+the head vectors of two other contexts each expire after exactly the new
+HOLD_LIMIT, and a second stall again takes exactly D_OUT vectors.
 
 5 Unit Tests
 ============

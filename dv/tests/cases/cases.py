@@ -1823,23 +1823,25 @@ def reset_credits_holds(name, build=top.DEFAULT):
     case.vec_raw(2, tone, 0, y, True)
     case.next_phase()
 
-    # phase 2: the first channel beat is offered at once. Every context is
-    # EMPTY with no failed generation and no hold count, so each head vector
-    # of contexts 1 to 3 expires exactly at the new limit, and context 0
-    # takes every credit again.
+    # phase 2: the first channel beat and the first vector are offered at
+    # once. Every context is EMPTY with no failed generation, and the hold
+    # count starts from zero, so the vector of the generation that failed
+    # before the reset and the head vectors of contexts 1 and 2 each expire
+    # exactly at the limit written just after the reset. Context 0 then takes
+    # every credit again.
     plain = Link(case, 1, [QPSK], 10.0, 64)
     case.chan_write(0, 0, plain)
     case.write(top.HOLD_LIMIT, 24)
-    case.apb_post("limit_set")
     case.wait_ready(0, 0)
     case.apb_post("ctx0_ready")
 
     pacer = Paced(case)
     pacer.set_k(0, plain, 1)
-    case.vec_wait("limit_set")
     _, y = plain.draw(3)
-    pacer.send(1, 3, 0, y[0], wait=24, ok=False)
-    pacer.send(3, 4, 1, y[1], wait=24, ok=False)
+    # the first vector is offered from the last cycle of the internal reset,
+    # one cycle before its hold count can start
+    pacer.send(3, 4, 1, y[0], wait=1 + 24, ok=False)
+    pacer.send(1, 3, 0, y[1], wait=24, ok=False)
     pacer.send(2, 5, 0, y[2], wait=24, ok=False, tlast=True)
     tones, y = plain.draw(10 + d_out + 20 + 20)
     index = iter(range(len(tones)))
