@@ -1677,7 +1677,6 @@ def latency_mixed_slots(name, build=top.DEFAULT):
         tone, y = draws.take(ctx)
         pacer.send(ctx, tone, 0, y, tlast=True)
 
-    case.apb_wait("ready")
     case.apb_count("REC", case.vector_count())
     case.read(top.LATENCY, build.latency)
     case.read(top.STATUS, top.ST_NOCHAN | top.ST_HOLD)
@@ -1993,7 +1992,6 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
         vector(0, 3, tlast=i == 5)
     vector(1, 0, tlast=True)
 
-    case.apb_wait("ready")
     case.apb_count("REC", case.vector_count())
     case.read(top.STATUS, top.ST_NOCHAN | top.ST_STALE | top.ST_RANGE | top.ST_HOLD)
     case.read(ctx_addr(0, top.R_STATE), top.READY | 3 << 4 | 1 << 6 | 0 << 8, 0x3FF)
