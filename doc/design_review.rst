@@ -13,8 +13,8 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
 findings of section 5, a review of the revised specification those of
-section 6, and the review of the revision for area and timing those of
-section 7. The tables give the failing case, its severity, the fix that the
+section 6, the review of the revision for area and timing those of
+section 7, and the review of the release closure those of section 8. The tables give the failing case, its severity, the fix that the
 specification carries (or the reason for none) and the test or run that
 covers it.
 
@@ -326,3 +326,30 @@ who had only the requirements and the plan. The findings are listed below.
      - High
      - The RAM wrapper registers its ports once per group of at most eight macros, in copies kept apart from each other, and registers the row select. Its read latency is one constant of the package that the ingress, the output unit and the delay lines read. A delay line keeps its read pointer in a register of its own.
      - make synth (whole-design worst slack), make synth-unit of the store and of a penalty delay line
+
+8 Release Closure
+=================
+
+The closure of the last timing misses before the first release was reviewed
+once by a reviewer who had only the requirements and the plan. The two
+findings below changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A two-entry register slice in front of the vector port, with a back-to-back source at K of 16. The slice takes V2 while V1 is in its second slot, so the wait from acceptance to admission grows 1, 2, 3, 3 cycles, and a held vector keeps the one behind it in the slice for a whole channel write. The latency, counted from acceptance, is then neither constant nor bounded.
+     - High
+     - No slice sits in front of admission, so acceptance is admission. Every term of the ready that does not depend on the port (credit available, slot busy, the hold flags of each context and generation, hold expiry) is a register, and the port's context and generation fields only select among them. The credit and in-flight counts see the admission through that select alone.
+     - latency_every_mode, two_slot_throughput and four_ctx_throughput (latency checked on every record), latency_mixed_slots (wait of every vector and latency of every record under mixed slots, holds and an expiry), gen_edges_ready_drain_write, make synth (whole-design worst slack)
+   * - C2
+     - Every lattice field delivered two cycles ahead of the survivors, stage 1 included. Stage 1's y and root would then wait two cycles in the rotation unit, and the latency would pass 100 cycles.
+     - High
+     - Only the stages after the first receive their diagonal and coupling row two cycles ahead. Stage 1 keeps its inputs as they were, and the latency stays 98 cycles.
+     - latency_every_mode, make synth (slack of stages 3 and 4)
