@@ -77,6 +77,7 @@ module dmd_chin
   // State
   // ---------------------------------------------------------------------------
   wr_state_e                           state_q;
+  wr_state_e                           state_d;
   logic      [  CTX_W-1:0]             wr_ctx_q;
   logic      [  GEN_W-1:0]             wr_gen_q;
   logic      [ TONE_W-1:0]             first_tone_q;
@@ -96,6 +97,7 @@ module dmd_chin
 
   // Tone assembly, doubling as the issue register
   logic                                asm_full_q;
+  logic                                asm_full_d;
   logic      [ ADDR_W-1:0]             asm_addr_q;
   logic                                asm_last_q;
   cpx16_t    [NSS_MAX-1:0][   NRX-1:0] asm_h_q;
@@ -179,7 +181,7 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // Commit decision
   // ---------------------------------------------------------------------------
-  logic fire;
+  logic fire_q;
   logic check_valid_q;
   logic mode_ok_q;
   logic first_done_q;
@@ -240,7 +242,7 @@ module dmd_chin
 
   // The synchronized reset gates ready directly, so the first beat can be
   // taken in the cycle right after the release edge.
-  assign can_take = !asm_full_q || fire || (state_q == WR_DROP);
+  assign can_take = !asm_full_q || fire_q || (state_q == WR_DROP);
   assign chan_tready = rst_n && (state_q != WR_PEND) && (state_q != WR_FAIL) && can_take;
   assign beat = chan_tvalid && chan_tready;
   assign beat_other = (beat_ctx != wr_ctx_q) || (beat_gen != wr_gen_q);
@@ -250,6 +252,27 @@ module dmd_chin
 
   assign stream_err = beat && (state_q == WR_STREAM) && (beat_other || beat_bad);
   assign new_write = beat && ((state_q == WR_IDLE) || beat_other);
+
+  always_comb begin
+    state_d = state_q;
+    if (new_write) begin
+      state_d = WR_PEND;
+    end else if (commit) begin
+      if (first_bad_q) begin
+        state_d = WR_FAIL;
+      end else if (first_done_q) begin
+        state_d = WR_IDLE;
+      end else begin
+        state_d = WR_STREAM;
+      end
+    end else if (pend_err_chan || pend_err_mode || stream_err || fail_err) begin
+      state_d = WR_DROP;
+    end else if (beat && state_q == WR_STREAM && beat_write_end) begin
+      state_d = WR_IDLE;
+    end else if (beat && state_q == WR_DROP && chan_tlast) begin
+      state_d = WR_IDLE;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,8 +285,8 @@ module dmd_chin
       exp_beat_q   <= '0;
       pending_q    <= '0;
     end else begin
+      state_q <= state_d;
       if (new_write) begin
-        state_q             <= WR_PEND;
         wr_ctx_q            <= beat_ctx;
         wr_gen_q            <= beat_gen;
         first_tone_q        <= beat_tone;
@@ -279,32 +302,15 @@ module dmd_chin
           exp_tone_q <= '0;
           exp_beat_q <= BEAT_W'(1);
         end
-      end else if (commit) begin
+      end else if (commit || pend_err_chan || pend_err_mode) begin
         pending_q <= '0;
-        if (first_bad_q) begin
-          state_q <= WR_FAIL;
-        end else if (first_done_q) begin
-          state_q <= WR_IDLE;
-        end else begin
-          state_q <= WR_STREAM;
-        end
-      end else if (pend_err_chan || pend_err_mode) begin
-        pending_q <= '0;
-        state_q   <= WR_DROP;
-      end else if (stream_err || fail_err) begin
-        state_q <= WR_DROP;
-      end else if (beat && state_q == WR_STREAM) begin
+      end else if (beat && state_q == WR_STREAM && !stream_err) begin
         if (beat_tone_end) begin
           exp_beat_q <= '0;
           exp_tone_q <= exp_tone_q + 1'b1;
         end else begin
           exp_beat_q <= exp_beat_q + 1'b1;
         end
-        if (beat_write_end) begin
-          state_q <= WR_IDLE;
-        end
-      end else if (beat && state_q == WR_DROP && chan_tlast) begin
-        state_q <= WR_IDLE;
       end
     end
   end
@@ -331,29 +337,45 @@ module dmd_chin
   // beat, so a one-stream build issues no first beat outside a good commit.
   // A write refused at its commit leaves its first tone behind, which the
   // first cycle of the drop clears, so the refusal does not drive the flag.
-  assign fire = asm_full_q && (state_q != WR_PEND) && (state_q != WR_FAIL) &&
-      (state_q != WR_DROP) && (space_q == '0);
+  // The issue is decided a cycle ahead from the next state, so the valid
+  // leaves the unit from a register.
+  logic [SPACE_W-1:0] space_d;
+  logic               fire_next;
+
+  always_comb begin
+    if (new_write) begin
+      asm_full_d = (NSS_MAX == 1);
+    end else if (stream_err || fail_err || (state_q == WR_DROP)) begin
+      asm_full_d = 1'b0;
+    end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
+      asm_full_d = 1'b1;
+    end else if (fire_q) begin
+      asm_full_d = 1'b0;
+    end else begin
+      asm_full_d = asm_full_q;
+    end
+
+    if (fire_q) begin
+      space_d = SPACE_W'(3);
+    end else if (space_q != '0) begin
+      space_d = space_q - 1'b1;
+    end else begin
+      space_d = '0;
+    end
+  end
+
+  assign fire_next = asm_full_d && (state_d != WR_PEND) && (state_d != WR_FAIL) &&
+      (state_d != WR_DROP) && (space_d == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       asm_full_q <= 1'b0;
       space_q    <= '0;
+      fire_q     <= 1'b0;
     end else begin
-      if (fire) begin
-        space_q <= SPACE_W'(3);
-      end else if (space_q != '0) begin
-        space_q <= space_q - 1'b1;
-      end
-
-      if (new_write) begin
-        asm_full_q <= (NSS_MAX == 1);
-      end else if (stream_err || fail_err || (state_q == WR_DROP)) begin
-        asm_full_q <= 1'b0;
-      end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
-        asm_full_q <= 1'b1;
-      end else if (fire) begin
-        asm_full_q <= 1'b0;
-      end
+      asm_full_q <= asm_full_d;
+      space_q    <= space_d;
+      fire_q     <= fire_next;
     end
   end
 
@@ -388,7 +410,7 @@ module dmd_chin
     chin_qrd_tone.h     = asm_h_q;
   end
 
-  assign chin_qrd_valid = fire;
+  assign chin_qrd_valid = fire_q;
 
   // ---------------------------------------------------------------------------
   // Tones in the QR unit, per context
@@ -396,7 +418,7 @@ module dmd_chin
   for (genvar c = 0; c < NCTX; c++) begin : g_qcnt
     logic up;
     logic down;
-    assign up   = fire && (wr_ctx_q == CTX_W'(c));
+    assign up   = fire_q && (wr_ctx_q == CTX_W'(c));
     assign down = qrd_chst_wr_valid && (qrd_chst_wr_ctx == CTX_W'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -28,6 +28,7 @@ module chin_formal
   localparam logic [2:0] WR_PEND = 3'd1;
   localparam logic [2:0] WR_STREAM = 3'd2;
   localparam logic [2:0] WR_DROP = 3'd3;
+  localparam logic [2:0] WR_FAIL = 3'd4;
 
   logic                  chan_tready;
   logic      [ NCTX-1:0] chin_pending;
@@ -249,6 +250,11 @@ module chin_formal
         assert (u_dut.asm_addr_q >= u_dut.par_base_q);
         assert (int'(u_dut.asm_addr_q) <= int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q));
       end
+
+      // The registered issue is the decode of the state it was decided from
+      assert (chin_qrd_valid == (u_dut.asm_full_q && u_dut.state_q != WR_PEND &&
+                                 u_dut.state_q != WR_FAIL && u_dut.state_q != WR_DROP &&
+                                 u_dut.space_q == '0));
 
       // One tone every four cycles at most, inside the store
       if (chin_qrd_valid) begin
