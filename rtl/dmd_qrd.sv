@@ -63,6 +63,7 @@ module dmd_qrd
       .clk              (clk),
       .rst_n            (rst_n),
       .front_frame_start(frame_at[0]),
+      .front_frame_next (frame_at[FRAME-1]),
       .chin_qrd_valid   (chin_qrd_valid),
       .chin_qrd_tone    (chin_qrd_tone),
       .front_h_valid    (front_h_valid),

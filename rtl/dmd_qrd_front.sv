@@ -9,6 +9,7 @@ module dmd_qrd_front
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    front_frame_start,
+    input  logic                    front_frame_next,
     input  logic                    chin_qrd_valid,
     input  qrd_tone_t               chin_qrd_tone,
     output logic                    front_h_valid,
@@ -48,22 +49,30 @@ module dmd_qrd_front
   // ---------------------------------------------------------------------------
   // Input hold until the frame starts
   // ---------------------------------------------------------------------------
+  // The input register takes the port in every cycle in which it holds no
+  // waiting tone. Its enable is a register decided a cycle ahead, so the
+  // input valid reaches two flops and no enable tree.
   logic      in_pending_q;
+  logic      in_pending_d;
+  logic      in_take_q;
   qrd_tone_t in_tone_q;
   logic      in_launch;
 
-  assign in_launch = in_pending_q && front_frame_start;
+  assign in_launch    = in_pending_q && front_frame_start;
+  assign in_pending_d = chin_qrd_valid || (in_pending_q && !in_launch);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_pending_q <= 1'b0;
+      in_take_q    <= 1'b1;
     end else begin
-      in_pending_q <= chin_qrd_valid || (in_pending_q && !in_launch);
+      in_pending_q <= in_pending_d;
+      in_take_q    <= !in_pending_d || front_frame_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (chin_qrd_valid) begin
+    if (in_take_q) begin
       in_tone_q <= chin_qrd_tone;
     end
   end

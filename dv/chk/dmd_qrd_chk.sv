@@ -13,6 +13,7 @@ module dmd_qrd_chk
     input logic                    chin_qrd_valid,
     input logic                    qrd_chst_wr_valid,
     input logic                    hold_busy,
+    input logic                    in_take,
     input logic      [  NSS_MAX:0] pe_valid,
     input qrd_meta_t [  NSS_MAX:0] pe_meta,
     input logic      [NSS_MAX-1:0] done_valid,
@@ -61,6 +62,10 @@ module dmd_qrd_chk
 
   in_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) !chin_qrd_valid || !hold_busy);
+
+  // The registered input enable is the decode it stands for
+  in_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take == !hold_busy);
 
   // ---------------------------------------------------------------------------
   // Tones in flight, written in input order
@@ -150,6 +155,7 @@ bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
     .chin_qrd_valid   (chin_qrd_valid),
     .qrd_chst_wr_valid(qrd_chst_wr_valid),
     .hold_busy        (u_front.in_pending_q && !u_front.in_launch),
+    .in_take          (u_front.in_take_q),
     .pe_valid         (pe_valid),
     .pe_meta          (pe_meta),
     .done_valid       (done_valid),
