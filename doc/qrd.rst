@@ -251,6 +251,12 @@ four-cycle frame, which stays free of collisions only when every tone starts
 on a frame boundary. A tone therefore waits up to three cycles at the input
 for the next frame.
 
+The input register takes the tone port in every cycle in which no tone waits
+in it, and holds a waiting tone until its frame starts. Its enable is a
+register set a cycle ahead from the frame phase and the input valid, so the
+valid from the channel ingest drives two flops rather than an enable per bit
+of the tone.
+
 Each micro-rotation adds the shifted other word to each word, inverted with a
 carry in where the direction asks for a subtraction and forced to zero where
 the operation is skipped. Every channel holds its own registered copies of the
