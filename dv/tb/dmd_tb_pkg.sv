@@ -667,6 +667,13 @@ package dmd_tb_pkg;
     longint config_records;
     string settings[string];
 
+    // Cycle checks between two barriers of one phase, from "cycles" lines
+    int span_phase[$];
+    string span_from[$];
+    string span_to[$];
+    longint span_min[$];
+    longint span_max[$];
+
     // Expected records, split into phases by reset lines
     rec_beat_t expected[$];
     int phase_first[$];
@@ -687,6 +694,7 @@ package dmd_tb_pkg;
     bit draining;
     bit finished;
     bit barriers[string];
+    longint barrier_cycle[string];
     longint phase_count[3];
     longint total_count[3];
 
@@ -721,8 +729,12 @@ package dmd_tb_pkg;
       $error("[cycle %0d] %s", cycle, text);
     endfunction
 
+    // The cycle of a barrier's first post in each phase is kept for the cycle
+    // checks
     function void post(string name);
+      string key = $sformatf("%0d:%s", phase, name);
       barriers[name] = 1;
+      if (!barrier_cycle.exists(key)) barrier_cycle[key] = cycle;
     endfunction
 
     function bit posted(string name);
@@ -798,6 +810,10 @@ package dmd_tb_pkg;
           fail($sformatf("config.txt line %0d: key without value", numbers[i]));
           continue;
         end
+        if (words[0] == "cycles") begin
+          load_span(numbers[i], words);
+          continue;
+        end
         text = words[1];
         for (int w = 2; w < words.size(); w++) text = {text, " ", words[w]};
         settings[words[0]] = text;
@@ -820,6 +836,27 @@ package dmd_tb_pkg;
             key != "reset_at")
           $display("tb: config.txt key '%s' ignored", key);
       end
+    endfunction
+
+    // cycles PHASE FROM TO MIN MAX: the barrier TO is posted MIN to MAX cycles
+    // after FROM, both in phase PHASE
+    function void load_span(int line, string_q_t words);
+      longint number[3];
+      bit ok = words.size() == 6;
+      if (ok) begin
+        ok &= parse_decimal("config.txt", line, words[1], number[0]);
+        ok &= parse_decimal("config.txt", line, words[4], number[1]);
+        ok &= parse_decimal("config.txt", line, words[5], number[2]);
+      end
+      if (!ok || number[1] > number[2]) begin
+        fail($sformatf("config.txt line %0d: cycles line not understood", line));
+        return;
+      end
+      span_phase.push_back(int'(number[0]));
+      span_from.push_back(words[2]);
+      span_to.push_back(words[3]);
+      span_min.push_back(number[1]);
+      span_max.push_back(number[2]);
     endfunction
 
     function longint config_number(string key, longint fallback);
@@ -1347,9 +1384,43 @@ package dmd_tb_pkg;
     // -------------------------------------------------------------------------
     // Final checks and summary
     // -------------------------------------------------------------------------
+    // A check whose phase ran to its end must find both barriers
+    function void check_spans();
+      string  label;
+      string  from_key;
+      string  to_key;
+      string  missing;
+      longint span;
+      foreach (span_from[i]) begin
+        label = $sformatf("phase %0d %s to %s", span_phase[i], span_from[i], span_to[i]);
+        from_key = $sformatf("%0d:%s", span_phase[i], span_from[i]);
+        to_key = $sformatf("%0d:%s", span_phase[i], span_to[i]);
+        if (span_phase[i] < phase_cut.size() && phase_cut[span_phase[i]]) begin
+          $display("tb: cycles %s not checked (phase cut by reset)", label);
+          continue;
+        end
+        if (sink_ready_percent < 100 || src_gap_percent > 0) begin
+          $display("tb: cycles %s not checked (sink stalls or source gaps)", label);
+          continue;
+        end
+        missing = !barrier_cycle.exists(from_key) ? span_from[i] :
+            !barrier_cycle.exists(to_key) ? span_to[i] : "";
+        if (missing != "") begin
+          fail($sformatf("cycles %s cannot be checked: %s was never posted", label, missing));
+          continue;
+        end
+        span = barrier_cycle[to_key] - barrier_cycle[from_key];
+        $display("tb: cycles %s: %0d (expected %0d to %0d)", label, span, span_min[i], span_max[i]);
+        if (span < span_min[i] || span > span_max[i])
+          fail($sformatf(
+               "cycles %s: %0d, expected %0d to %0d", label, span, span_min[i], span_max[i]));
+      end
+    endfunction
+
     function void report();
       bit any_cut;
       close_phase(0);
+      check_spans();
       foreach (phase_cut[i]) any_cut |= phase_cut[i];
       if (!any_cut && cycle < timeout) begin
         if (config_records >= 0 && total_count[STREAM_REC] != config_records)

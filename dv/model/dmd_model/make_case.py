@@ -112,7 +112,16 @@ def write_case(case, out_dir):
     ]
     if case.min_rate:
         config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
+    if getattr(case, "reset_at", None) is not None:
+        config.append(("reset_at", case.reset_at))
     config.append(("timeout", case.timeout_cycles()))
+    phases = case_phases(case)
+    for phase, first, last, low, high in getattr(case, "spans", []):
+        posted = [op[1] for script in phases[phase] for op in script if op[0] == "B"]
+        for name in (first, last):
+            if posted.count(name) != 1:
+                raise top.CaseError(f"cycle check names {name!r}, posted {posted.count(name)} times in phase {phase}")
+        config.append(("cycles", f"{phase} {first} {last} {low} {high}"))
     (out / "config.txt").write_text(header + "".join(f"{k} {v}\n" for k, v in config))
     for name, lines in files.items():
         (out / f"{name}.txt").write_text(header + "".join(line + "\n" for line in lines))
