@@ -23,6 +23,9 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
 # Cases that place two operations in chosen cycles, so no random gap may move them
 TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle commit_offset_sweep
+# Cases that check the cycles of channel port events, also free of stalls and gaps
+TB_CASES_CHAN    ?= chan_full_store_rate chan_four_ctx_back_to_back chan_rewrite_qr_wait \
+                    chan_store_edges chan_reset_mid_write
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -30,13 +33,14 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     ctx_rewrite_drain drain_commit_cross_ctx source_rule_cross_ctx \
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
-                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE)
-TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED),$(TB_CASES_DEFAULT))
+                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN)
+TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN), \
+                    $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
                     reduced_vec_in_commit_cycle reduced_source_rule_cross_ctx \
                     reduced_drain_commit_cross_ctx reduced_stale_and_hold reduced_empty_ctx_hold \
-                    reduced_commit_offset_sweep
+                    reduced_commit_offset_sweep $(addprefix reduced_,$(TB_CASES_CHAN))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight)

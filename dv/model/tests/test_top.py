@@ -378,3 +378,23 @@ def test_reduced_build_records_follow_float_kbest():
     assert hard.shape[1] == 2
     assert np.mean(hard[:, 0, :4] == expected[:, 0, :4]) > 0.99
     assert np.mean(hard[:, 1, :6] == expected[:, 1, :6]) > 0.99
+
+
+def test_case_cycle_spans(tmp_path):
+    case = CASES.SCENARIOS["chan_store_edges"]("chan_store_edges")
+    make_case.write_case(case, tmp_path / "good")
+    lines = (tmp_path / "good" / "config.txt").read_text().splitlines()
+    spans = [line.split()[1:] for line in lines if line.startswith("cycles ")]
+    assert ["0", "upper_first", "upper_commit", "3", "3"] in spans
+    assert ["0", "upper_last", "lower_first", "1", "1"] in spans
+    assert ["0", "lower_commit", "lower_last", "158", "158"] in spans
+
+    # a span must name barriers that its phase posts
+    case.cycles("upper_first", "nowhere", 0, 1)
+    with pytest.raises(top.CaseError):
+        make_case.write_case(case, tmp_path / "bad")
+
+
+def test_qr_latency_of_the_builds():
+    assert CASES.qr_latency(top.DEFAULT) == 226
+    assert CASES.qr_latency(top.Build(2, 4, 128, 8)) == 148

@@ -140,6 +140,8 @@ class Case:
         self.min_rate = None
         self.orders = 2
         self.extra_cycles = 0
+        self.spans = []
+        self.reset_at = None
 
     # APB program
     def write(self, addr, data):
@@ -253,6 +255,10 @@ class Case:
 
     def vec_gap(self, cycles):
         self.vec.append(("G", cycles))
+
+    def cycles(self, first, last, low, high):
+        """Barrier ``last`` is posted ``low`` to ``high`` cycles after ``first``, in this phase."""
+        self.spans.append((len(self.phases), first, last, low, high))
 
     def next_phase(self):
         """Close the scripts of this phase; a reset separates it from the next."""
@@ -1536,6 +1542,291 @@ def apb_errors(name):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Channel port scenarios
+# ----------------------------------------------------------------------------
+# First beat's handshake to the commit cycle, when the commit waits for nothing
+COMMIT_DELAY = 3
+FRAME_WAIT_MAX = 3
+
+# The store write is given from a tone's entry into the QR unit, and the
+# interface does not tie that entry to the port. The checks let a tone enter
+# one or two cycles after the handshake of its last beat.
+ENTRY_DELAY_MIN = 1
+ENTRY_DELAY_MAX = 2
+
+# Handshake cycle of the first channel beat of a run, set by the testbench's
+# power-up reset (four low edges, then the third edge after the release)
+FIRST_BEAT_CYCLE = 7
+
+
+def qr_latency(build):
+    """Cycles from a tone's entry into the QR unit to its store write, without the frame wait."""
+    return 70 + 39 * build.nss_max
+
+
+def write_span(build, length):
+    """Cycles from a write's commit to its last beat: one beat a cycle, one tone per four cycles."""
+    return length * build.nss_max - 2, build.nss_max - 2 + 4 * (length - 1)
+
+
+def ready_bounds(build, length):
+    """First READY cycle of a write, at least ``from_last`` after its last beat and at most
+    ``from_commit`` after its commit.
+
+    A build with fewer than four beats per tone may take a tone's beats ahead
+    of the QR unit's frame, so its last tone is bounded from the commit.
+    """
+    from_last = ENTRY_DELAY_MIN + qr_latency(build) + 1
+    from_commit = write_span(build, length)[1] + ENTRY_DELAY_MAX + qr_latency(build) + FRAME_WAIT_MAX + 1
+    return from_last, from_commit
+
+
+def timed_write(case, ctx, gen_, link, mark, after=None, waits=False):
+    """A write with barriers on its first, second and last beats, and their cycle checks.
+
+    The second beat is accepted in the commit cycle. ``after`` names the write
+    whose last beat this one follows on the stream, with no gap. A write that
+    waits for something (``waits``) has no check of its commit cycle.
+    """
+    build = case.build
+    beats = link.beats(ctx, gen_)
+    case.chan_beats(ctx, gen_, beats[:1], tlast=False)
+    case.chan_post(f"{mark}_first")
+    case.chan_beats(ctx, gen_, beats[1:2], tlast=False)
+    case.chan_post(f"{mark}_commit")
+    case.chan_beats(ctx, gen_, beats[2:])
+    case.chan_post(f"{mark}_last")
+    if not waits:
+        case.cycles(f"{mark}_first", f"{mark}_commit", COMMIT_DELAY, COMMIT_DELAY)
+    case.cycles(f"{mark}_commit", f"{mark}_last", *write_span(build, link.length))
+    if after is not None:
+        # no bubble between writes in the default build, and at most a tone's
+        # frame in a build with fewer beats per tone
+        case.cycles(f"{after}_last", f"{mark}_first", 1, 1 if build.nss_max == 4 else 4)
+
+
+def ready_check(case, mark, event, length, shift=0):
+    """Barrier ``event`` is posted in the first READY cycle of write ``mark``, or up to ``shift`` later.
+
+    A vector that waits at the head of the stream is admitted in the first
+    READY cycle, so the barrier after it times READY.
+    """
+    from_last, from_commit = ready_bounds(case.build, length)
+    span_low = write_span(case.build, length)[0]
+    case.cycles(f"{mark}_last", event, from_last, from_commit - span_low + shift)
+    case.cycles(f"{mark}_commit", event, span_low + from_last, from_commit + shift)
+
+
+def every_tone(case, ctx, gen_, link, vec_mark=None, last=False):
+    """One vector per tone of a link, in tone order."""
+    tones, y = link.draw(link.length, np.arange(link.length))
+    for i in range(link.length):
+        case.vec_raw(ctx, int(tones[i]), gen_, y[i], last and i == link.length - 1)
+        if i == 0 and vec_mark is not None:
+            case.vec_post(vec_mark)
+
+
+def mixed_tail(case, links, count):
+    """Vectors spread over several ``(ctx, gen, link)`` at random, tlast on each one's last."""
+    choice = case.rng.integers(0, len(links), count)
+    for index in range(len(links)):
+        if not np.any(choice == index):
+            choice[index] = index
+    remaining = [int(np.sum(choice == index)) for index in range(len(links))]
+    draws = [link.draw(remaining[index]) for index, (_, _, link) in enumerate(links)]
+    used = [0] * len(links)
+    for index in choice:
+        index = int(index)
+        ctx, gen_, _ = links[index]
+        i = used[index]
+        used[index] += 1
+        case.vec_raw(ctx, int(draws[index][0][i]), gen_, draws[index][1][i], used[index] == remaining[index])
+
+
+def chan_full_store_rate(name, build=top.DEFAULT):
+    case = Case(name, build)
+    length = build.tones
+    link = Link(case, 4, [QAM16] * 4, 18.0, length)
+    case.program(0, link, k=6, m=2, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    timed_write(case, 0, 0, link, "full")
+
+    # every store entry read once, the first vector held at the head until READY
+    case.vec_wait("configured")
+    every_tone(case, 0, 0, link, "full_ready", last=True)
+    ready_check(case, "full", "full_ready", length)
+    from_last, from_commit = ready_bounds(build, length)
+    case.cycles("full_first", "full_ready", COMMIT_DELAY + write_span(build, length)[0] + from_last,
+                COMMIT_DELAY + from_commit)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    case.orders = 1
+    case.check_latency = True
+    return case
+
+
+def chan_four_ctx_back_to_back(name, build=top.DEFAULT):
+    case = Case(name, build)
+    specs = [
+        (4, [QAM16] * 4, 8, 2, 18.0, 16, 96),
+        (2, [QAM64, QPSK], 4, 1, 20.0, 24, 72),
+        (1, [QAM256], 2, 0, 26.0, 32, 40),
+        (3, [QPSK, QAM16, QPSK], 12, 3, 14.0, 40, 0),
+    ]
+    links = []
+    for ctx, (nss, mods, k, m, snr, length, base) in enumerate(specs):
+        link = Link(case, nss, mods, snr, length)
+        case.program(ctx, link, k=k, m=m, base=base, arm_gen=0)
+        links.append(link)
+    case.apb_post("configured")
+
+    # four writes with no gap, in context order
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        timed_write(case, ctx, 0, link, f"ctx{ctx}", after=f"ctx{ctx - 1}" if ctx else None)
+
+    # Each context's vectors wait at the head for its READY. A context's
+    # vectors are fewer than the cycles of the next write, so the next
+    # context's first vector reaches the head before its own READY.
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        every_tone(case, ctx, 0, link, f"ctx{ctx}_ready")
+        ready_check(case, f"ctx{ctx}", f"ctx{ctx}_ready", link.length)
+    mixed_tail(case, [(ctx, 0, link) for ctx, link in enumerate(links)], 160)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+def chan_rewrite_qr_wait(name, build=top.DEFAULT):
+    case = Case(name, build)
+    live = Link(case, 1, [QAM64], 20.0, 64)
+    first = Link(case, 2, [QAM16, QAM64], 20.0, 32)
+    second = Link(case, 2, [QAM16, QAM64], 20.0, 32)
+    case.program(1, live, k=4, m=0, base=64, arm_gen=0)
+    case.program(0, first, k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+
+    # Context 0 is written twice with one generation, the second write right
+    # behind the first. Its commit waits until the first write's last tone
+    # has left the QR unit, and keeps the active mode.
+    case.chan_wait("configured")
+    timed_write(case, 1, 0, live, "live")
+    timed_write(case, 0, 0, first, "first", after="live")
+    timed_write(case, 0, 0, second, "second", after="first", waits=True)
+    ready_check(case, "first", "second_commit", first.length, shift=1)
+
+    # context 1 streams through the wait and the commit
+    case.vec_wait("configured")
+    tones, y = live.draw(300)
+    for i in range(300):
+        case.vec_raw(1, int(tones[i]), 0, y[i])
+        if i == 0:
+            case.vec_post("live_ready")
+    ready_check(case, "live", "live_ready", live.length)
+    case.vec_wait("second_first")
+    every_tone(case, 0, 0, second, "second_ready")
+    ready_check(case, "second", "second_ready", second.length)
+    mixed_tail(case, [(0, 0, second), (1, 0, live)], 80)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE))
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+def chan_store_edges(name, build=top.DEFAULT):
+    case = Case(name, build)
+    upper = Link(case, 2, [QAM64, QAM16], 22.0, 48)
+    lower = Link(case, 3, [QPSK, QAM16, QAM64], 20.0, 40)
+    upper_base = build.tones - upper.length
+
+    # one entry past the end of the store: refused at the commit
+    case.program(2, upper, k=5, m=1, base=upper_base + 1, arm_gen=0)
+    case.program(3, lower, k=6, m=2, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.apb_wait("over_commit")
+    case.write(ctx_addr(2, top.R_STORE), upper_base | upper.length << 16)
+    case.arm(2, 1)
+    case.apb_post("rearmed")
+
+    case.chan_wait("configured")
+    beats = upper.beats(2, 0)
+    case.chan_beats(2, 0, beats[:1], tlast=False)
+    case.chan_post("over_first")
+    case.chan_beats(2, 0, beats[1:2], tlast=False)
+    case.chan_post("over_commit")
+    case.chan_beats(2, 0, beats[2:])
+    case.cycles("over_first", "over_commit", COMMIT_DELAY, COMMIT_DELAY)
+
+    # the range that ends at the last entry, then one from entry 0, with no gap
+    case.chan_wait("rearmed")
+    case.chan_wait("over_closed")
+    timed_write(case, 2, 1, upper, "upper")
+    timed_write(case, 3, 0, lower, "lower", after="upper")
+
+    case.vec_wait("over_commit")
+    _, y = upper.draw(1)
+    case.vec_raw(2, 0, 0, y[0], True)
+    case.vec_post("over_closed")
+    every_tone(case, 2, 1, upper, "upper_ready")
+    ready_check(case, "upper", "upper_ready", upper.length)
+    every_tone(case, 3, 0, lower, "lower_ready")
+    ready_check(case, "lower", "lower_ready", lower.length)
+    mixed_tail(case, [(2, 1, upper), (3, 0, lower)], 60)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_MODE)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+def chan_reset_mid_write(name, build=top.DEFAULT):
+    case = Case(name, build)
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    long_write = Link(case, 2, [QAM16, QAM16], 18.0, 64)
+
+    # phase 1: context 0 with its reset mode from the first cycle, then
+    # context 1 right behind it
+    case.program(1, long_write, k=4, m=1, base=64, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_write(0, 0, plain)
+    case.chan_wait("configured")
+    case.chan_write(1, 0, long_write)
+    case.vectors(0, 0, plain, 8)
+    case.apb_count("REC", case.vector_count())
+
+    # The reset falls halfway through context 0's last tone in the QR unit,
+    # while context 1 streams with its first tones in the unit
+    commit_high = write_span(build, plain.length)[1]
+    case.reset_at = FIRST_BEAT_CYCLE + COMMIT_DELAY + commit_high + qr_latency(build) // 2
+    case.next_phase()
+
+    # phase 2: the same writes from the first cycle after the reset, with no
+    # wait for tones of the first phase
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    long_write = Link(case, 2, [QAM16, QAM16], 18.0, 64)
+    case.apb_wait("plain_commit")
+    case.program(1, long_write, k=4, m=1, base=64, arm_gen=0)
+    case.apb_post("configured")
+    timed_write(case, 0, 0, plain, "plain")
+    case.chan_wait("configured")
+    timed_write(case, 1, 0, long_write, "long", after="plain")
+    every_tone(case, 0, 0, plain, "plain_ready")
+    ready_check(case, "plain", "plain_ready", plain.length)
+    every_tone(case, 1, 0, long_write, "long_ready")
+    ready_check(case, "long", "long_ready", long_write.length)
+    mixed_tail(case, [(0, 0, plain), (1, 0, long_write)], 40)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, 0)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
 SCENARIOS = {
     "qpsk_1ss_smoke": qpsk_1ss_smoke,
     "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
@@ -1572,6 +1863,11 @@ SCENARIOS = {
     "reduced_16qam_k4_m1": reduced_16qam_k4_m1,
     "reduced_throughput": reduced_throughput,
     "commit_offset_sweep": commit_offset_sweep,
+    "chan_full_store_rate": chan_full_store_rate,
+    "chan_four_ctx_back_to_back": chan_four_ctx_back_to_back,
+    "chan_rewrite_qr_wait": chan_rewrite_qr_wait,
+    "chan_store_edges": chan_store_edges,
+    "chan_reset_mid_write": chan_reset_mid_write,
 }
 
 
@@ -1594,6 +1890,11 @@ SCENARIOS.update(
             "stale_and_hold",
             "empty_ctx_hold",
             "commit_offset_sweep",
+            "chan_full_store_rate",
+            "chan_four_ctx_back_to_back",
+            "chan_rewrite_qr_wait",
+            "chan_store_edges",
+            "chan_reset_mid_write",
         ]
     }
 )
