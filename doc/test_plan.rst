@@ -68,53 +68,64 @@ Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep 
 
 The top-level cases are listed below with what each one shows.
 
-=========================  ================================================================
-Case                       Purpose
-=========================  ================================================================
-qpsk_1ss_smoke             One stream QPSK end to end through every unit
-paper_4ss_16qam_k6_m3      Reference setting: four streams, 16-QAM, K 6, M 3
-full_coverage_1ss          One stream with K at least the level count, exhaustive equality
-qpsk_2ss_k16               Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
-mixed_mod_2ss_swap         Two modulations whose sort order swaps from tone to tone
-m_full_depth               Every layer zero-forcing, the root keeps one child
-m_zero                     Every layer K-best
-m_odd_1ss                  One stream half K-best, half zero-forcing
-equal_peds                 Equal PEDs resolved by the tie rule
-fullscale_4096qam          Full-scale input at 4096-QAM, saturation without wrap
-near_singular_floor_n0     Near-singular channel at the N0 floor
-rank_deficient             Rank-deficient channels
-nss_below_max_unused_cols  NSS below NSS_MAX with nonzero unused columns
-four_ctx_throughput        10,000 back-to-back vectors over four contexts, rate and latency
-two_slot_throughput        K 9 to 16 at one vector every two cycles
-ctx_rewrite_drain          Context rewritten while its last vectors drain
-stale_and_hold             Stale records, hold expiry and the failed generation
-empty_ctx_hold             Vectors sent before the first commit are held
-missing_tlast_next_gen     A write without tlast followed by the next generation's write
-malformed_writes           Each malformed channel write with traffic after it
-arm_gen_mismatch           An armed mode is not taken by a commit of another generation
-arm_late_and_pending       ARM for a write pending behind a drain, late ARMs refused, clears
-arm_commit_race            ARM for the committing generation in the commit cycle (refused)
-                           and one cycle earlier, in the decision cycle (commit deferred,
-                           ARM taken), ARM for the next one in the commit cycle
-vec_in_commit_cycle        Old-generation vector in the first beat's handshake cycle (taken),
-                           in the cycle after it and in the commit cycle of a drained context
-                           (held, then stale)
-apb_errors                 Reset values, PSLVERR cases, N0 below the floor
-reset_mid_traffic          Reset between two phases of traffic, reset values read back
-hiqam_4ss_positions        256-, 1024- and 4096-QAM at every stream position
-zf_4096qam_outer_levels    4096-QAM zero-forcing layers with c at, inside and past the outer
-                           levels and at zero
-latency_every_mode         Latency of every record against LATENCY over every modulation,
-                           NSS 1 to 4, one- and two-slot K, M of 0 and full depth
-drain_commit_cross_ctx     Arrival in DRAIN and a commit beside another context's admission
-source_rule_cross_ctx      Writes of two contexts pass a write that waits for its tlast vector
-commit_offset_sweep        A rewrite's first beat swept across a burst of old vectors and
-                           another context's vectors, then a reset and a write from the first
-                           cycle after it
-reduced_qpsk_2ss           Reduced build, two-stream QPSK
-reduced_16qam_k4_m1        Reduced build, three contexts, K 4 and M 1
-reduced_throughput         Reduced build, rate and latency over four contexts
-=========================  ================================================================
+============================  ================================================================
+Case                          Purpose
+============================  ================================================================
+qpsk_1ss_smoke                One stream QPSK end to end through every unit
+paper_4ss_16qam_k6_m3         Reference setting: four streams, 16-QAM, K 6, M 3
+full_coverage_1ss             One stream with K at least the level count, exhaustive equality
+qpsk_2ss_k16                  Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
+mixed_mod_2ss_swap            Two modulations whose sort order swaps from tone to tone
+m_full_depth                  Every layer zero-forcing, the root keeps one child
+m_zero                        Every layer K-best
+m_odd_1ss                     One stream half K-best, half zero-forcing
+equal_peds                    Equal PEDs resolved by the tie rule
+fullscale_4096qam             Full-scale input at 4096-QAM, saturation without wrap
+near_singular_floor_n0        Near-singular channel at the N0 floor
+rank_deficient                Rank-deficient channels
+nss_below_max_unused_cols     NSS below NSS_MAX with nonzero unused columns
+four_ctx_throughput           10,000 back-to-back vectors over four contexts, rate and latency
+two_slot_throughput           K 9 to 16 at one vector every two cycles
+ctx_rewrite_drain             Context rewritten while its last vectors drain
+stale_and_hold                Stale records, hold expiry and the failed generation
+empty_ctx_hold                Vectors sent before the first commit are held
+missing_tlast_next_gen        A write without tlast followed by the next generation's write
+malformed_writes              Each malformed channel write with traffic after it
+arm_gen_mismatch              An armed mode is not taken by a commit of another generation
+arm_late_and_pending          ARM for a write pending behind a drain, late ARMs refused, clears
+arm_commit_race               ARM for the committing generation in the commit cycle (refused)
+                              and one cycle earlier, in the decision cycle (commit deferred,
+                              ARM taken), ARM for the next one in the commit cycle
+vec_in_commit_cycle           Old-generation vector in the first beat's handshake cycle (taken),
+                              in the cycle after it and in the commit cycle of a drained context
+                              (held, then stale)
+apb_errors                    Reset values, PSLVERR cases, N0 below the floor
+reset_mid_traffic             Reset between two phases of traffic, reset values read back
+hiqam_4ss_positions           256-, 1024- and 4096-QAM at every stream position
+zf_4096qam_outer_levels       4096-QAM zero-forcing layers with c at, inside and past the outer
+                              levels and at zero
+latency_every_mode            Latency of every record against LATENCY over every modulation,
+                              NSS 1 to 4, one- and two-slot K, M of 0 and full depth
+drain_commit_cross_ctx        Arrival in DRAIN and a commit beside another context's admission
+source_rule_cross_ctx         Writes of two contexts pass a write that waits for its tlast vector
+commit_offset_sweep           A rewrite's first beat swept across a burst of old vectors and
+                              another context's vectors, then a reset and a write from the first
+                              cycle after it
+chan_full_store_rate          A write of every store entry with no source gap: commit, one
+                              beat per cycle, READY within four cycles per tone plus the QR
+                              latency, and one vector per entry
+chan_four_ctx_back_to_back    Writes of four contexts with no gap between them, then one
+                              vector per tone of each
+chan_rewrite_qr_wait          A context written again right behind its own write, whose commit
+                              waits for the QR unit while another context streams
+chan_store_edges              A range one entry past the store (refused), then ranges ending
+                              at the last entry and starting at entry 0, written back to back
+chan_reset_mid_write          Reset while a write streams and another write's last tone is in
+                              the QR unit, then two writes from the first cycle after it
+reduced_qpsk_2ss              Reduced build, two-stream QPSK
+reduced_16qam_k4_m1           Reduced build, three contexts, K 4 and M 1
+reduced_throughput            Reduced build, rate and latency over four contexts
+============================  ================================================================
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -149,27 +160,61 @@ through the drain and the write under a hold limit of 16, which must not
 expire. The case ends with a reset and a second phase that writes context 0
 and offers its vectors from the first cycle after the reset.
 
+The cases named chan also time the events of the channel port, so they have
+no stress run. Each one sends its writes with no source gap and checks
+the cycles between handshakes and admissions, as the testbench's barriers
+record them. The rules are given in the table below, for a write of L tones
+whose first beat is accepted in cycle h and whose last beat is accepted in
+cycle t. N is NSS_MAX, and Q is the QR latency 70 + 39 N.
+
+==========================  ==================================================
+Event                       Cycle
+==========================  ==================================================
+Commit, nothing waits       h + 3, when the second beat is accepted
+Last beat, default build    h + 4L + 1, one beat per cycle after the commit
+Last beat, reduced build    At most h + 3 + N - 2 + 4 (L - 1)
+Next write's first beat     t + 1 in the default build, at most t + 4 in the
+                            reduced build
+READY                       At least t + Q + 2, and at most h + 3 + N - 2 +
+                            4 (L - 1) + Q + 6
+==========================  ==================================================
+
+READY is seen as the admission of a vector of the context that waits at the
+head of the vector stream. The interface gives the store write from the
+cycle in which a tone enters the QR unit, but not that cycle itself, so the
+READY bounds take it one or two cycles after the handshake of the tone's last
+beat, with a frame wait of up to three cycles. In chan_rewrite_qr_wait the
+second write of a context commits in the cycle in which the first write
+becomes READY or one cycle later. Every record of every case is compared with
+the model, and each case reads every entry that it writes at least once.
+
 The commit, ARM, admission and hold rules do not depend on the build, so the
 cases in the table below also run on the reduced build, under the same name
 with the prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for
 example). Their modes are fitted to that build, with NSS at most 2, K at most
-4 and M at most 2 NSS, and their store ranges fit in 128 tones. The three cases named
-reduced in the test list run on the reduced build only, and every other case
-on the default build only.
+4 and M at most 2 NSS, and their store ranges fit in 128 tones. The channel
+cases run on both builds too, and on the reduced build chan_full_store_rate
+writes all 128 entries. The three cases named reduced in the test list run
+on the reduced build only, and every other case on the default build only.
 
-======================  =============  =============
-Case                    Default build  Reduced build
-======================  =============  =============
-arm_gen_mismatch        yes            yes
-arm_late_and_pending    yes            yes
-arm_commit_race         yes            yes
-vec_in_commit_cycle     yes            yes
-source_rule_cross_ctx   yes            yes
-drain_commit_cross_ctx  yes            yes
-stale_and_hold          yes            yes
-empty_ctx_hold          yes            yes
-commit_offset_sweep     yes            yes
-======================  =============  =============
+==========================  =============  =============
+Case                        Default build  Reduced build
+==========================  =============  =============
+arm_gen_mismatch            yes            yes
+arm_late_and_pending        yes            yes
+arm_commit_race             yes            yes
+vec_in_commit_cycle         yes            yes
+source_rule_cross_ctx       yes            yes
+drain_commit_cross_ctx      yes            yes
+stale_and_hold              yes            yes
+empty_ctx_hold              yes            yes
+commit_offset_sweep         yes            yes
+chan_full_store_rate        yes            yes
+chan_four_ctx_back_to_back  yes            yes
+chan_rewrite_qr_wait        yes            yes
+chan_store_edges            yes            yes
+chan_reset_mid_write        yes            yes
+==========================  =============  =============
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
@@ -185,14 +230,21 @@ top-reset-commit_offset_sweep@2000   In a drain, with a commit pending and old v
                                      flight, then phase 2 from the first cycle after it
 top-case-reset_mid_traffic           Between phases, with a write left open, then phase 2
 top-case-commit_offset_sweep         Between phases, after the sweep, then phase 2
+top-case-chan_reset_mid_write        At the cycle given by the case, halfway through the
+                                     time in the QR unit of one write's last tone, while
+                                     the next write streams, then phase 2 from the first
+                                     cycle after it (also on the reduced build)
 top-random-1 to top-random-6         reset_mid_traffic from a random initial state
 ===================================  ======================================================
 
 In every phase of every case the testbench starts a read of ID in the first
 access cycle after the reset and checks its wait states. A phase whose channel
-stream begins with a beat (phase 2 of reset_mid_traffic and of
-commit_offset_sweep) checks that the beat is accepted on the third edge after
-the release. Vectors offered from the first cycle after a reset are held,
+stream begins with a beat (phase 2 of reset_mid_traffic, of
+commit_offset_sweep and of chan_reset_mid_write, and phase 1 of
+chan_reset_mid_write) checks that the beat is accepted on the third edge after
+the release. In chan_reset_mid_write that write then commits three cycles
+after its first beat, because no tone from before the reset is left in the QR
+unit. Vectors offered from the first cycle after a reset are held,
 because every context is EMPTY, and their records are checked once the write
 is stored.
 
