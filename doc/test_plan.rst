@@ -122,6 +122,11 @@ chan_store_edges              A range one entry past the store (refused), then r
                               at the last entry and starting at entry 0, written back to back
 chan_reset_mid_write          Reset while a write streams and another write's last tone is in
                               the QR unit, then two writes from the first cycle after it
+chan_error_cycles             Each malformed write, a write refused at a tlast first beat and
+                              a write cut by another context's beat, with the NOCHAN answer
+                              and the cut-in commit timed
+chan_first_beat_not_tone0     A write whose first beat is not tone 0, with nothing pending,
+                              behind a drain and behind tones in the QR unit
 reduced_qpsk_2ss              Reduced build, two-stream QPSK
 reduced_16qam_k4_m1           Reduced build, three contexts, K 4 and M 1
 reduced_throughput            Reduced build, rate and latency over four contexts
@@ -161,9 +166,9 @@ expire. The case ends with a reset and a second phase that writes context 0
 and offers its vectors from the first cycle after the reset.
 
 The cases named chan also time the events of the channel port, so they have
-no stress run. Each one sends its writes with no source gap and checks
-the cycles between handshakes and admissions, as the testbench's barriers
-record them. The rules are given in the table below, for a write of L tones
+no stress run. Each one sends every write with no gap between its beats and
+checks the cycles between handshakes and admissions, as the testbench's
+barriers record them. The rules are given in the table below, for a write of L tones
 whose first beat is accepted in cycle h and whose last beat is accepted in
 cycle t. N is NSS_MAX, and Q is the QR latency 70 + 39 N.
 
@@ -177,6 +182,11 @@ Next write's first beat     t + 1 in the default build, at most t + 4 in the
                             reduced build
 READY                       At least t + Q + 2, and at most h + 3 + N - 2 +
                             4 (L - 1) + Q + 6
+Write error at beat b       A waiting vector of the write answered NOCHAN in
+                            b + 2
+tlast on the first beat     NOCHAN answer in h + 5, after the commit in h + 3
+Commit after a cut          h + 4, where h is the beat that cuts the other
+                            context's write
 ==========================  ==================================================
 
 READY is seen as the admission of a vector of the context that waits at the
@@ -185,8 +195,10 @@ cycle in which a tone enters the QR unit, but not that cycle itself, so the
 READY bounds take it one or two cycles after the handshake of the tone's last
 beat, with a frame wait of up to three cycles. In chan_rewrite_qr_wait the
 second write of a context commits in the cycle in which the first write
-becomes READY or one cycle later. Every record of every case is compared with
-the model, and each case reads every entry that it writes at least once.
+becomes READY or one cycle later. The two error cases leave a source gap
+before each write that must not wait, so that no earlier tone or vector
+delays its commit. Every record of every case is compared with the model, and
+each case reads every entry of each complete write at least once.
 
 The commit, ARM, admission and hold rules do not depend on the build, so the
 cases in the table below also run on the reduced build, under the same name
@@ -214,6 +226,8 @@ chan_four_ctx_back_to_back  yes            yes
 chan_rewrite_qr_wait        yes            yes
 chan_store_edges            yes            yes
 chan_reset_mid_write        yes            yes
+chan_error_cycles           yes            yes
+chan_first_beat_not_tone0   yes            yes
 ==========================  =============  =============
 
 The detector has one clock domain and one reset, so every reset run tests

@@ -25,7 +25,8 @@ TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode
 TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle commit_offset_sweep
 # Cases that check the cycles of channel port events, also free of stalls and gaps
 TB_CASES_CHAN    ?= chan_full_store_rate chan_four_ctx_back_to_back chan_rewrite_qr_wait \
-                    chan_store_edges chan_reset_mid_write
+                    chan_store_edges chan_reset_mid_write chan_error_cycles \
+                    chan_first_beat_not_tone0
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

@@ -1827,6 +1827,160 @@ def chan_reset_mid_write(name, build=top.DEFAULT):
     return case
 
 
+def framed_beats(link, ctx, gen_):
+    """Beats ``(tone, tdata, tlast)`` of a link's write, tlast on the last."""
+    beats = link.beats(ctx, gen_)
+    return [(tone, data, i == len(beats) - 1) for i, (tone, _, data) in enumerate(beats)]
+
+
+def send_beats(case, ctx, gen_, beats, marks):
+    """Beats ``(tone, tdata, tlast)`` with a barrier after each index in ``marks``."""
+    for index, (tone, data, tlast) in enumerate(beats):
+        case.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), data))
+        if index in marks:
+            case.chan_post(marks[index])
+
+
+def settle_cycles(build):
+    """Source gap after which no earlier tone is in the QR unit and no vector in flight."""
+    return max(build.latency, qr_latency(build)) + 16
+
+
+def nochan_close(case, link, ctx, gen_, start, failing, cycles, mark, settle=True):
+    """A tlast vector of a failing write, offered after barrier ``start``.
+
+    A write error takes effect in the cycle after the failing beat's
+    handshake, so the vector, which waits at the head, is answered NOCHAN two
+    cycles after that handshake (``cycles`` after barrier ``failing``). The
+    next write waits for the vector and, when ``settle`` is set, for the
+    tones and vectors before it to leave.
+    """
+    _, y = link.draw(1)
+    case.vec_wait(start)
+    case.vec_raw(ctx, 1, gen_, y[0], True)
+    case.vec_post(f"{mark}_nochan")
+    case.chan_wait(f"{mark}_nochan")
+    if settle:
+        case.chan.append(("G", settle_cycles(case.build)))
+    case.cycles(failing, f"{mark}_nochan", cycles, cycles)
+
+
+def chan_error_cycles(name, build=top.DEFAULT):
+    case = Case(name, build)
+    per_tone = build.nss_max
+    good = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    bad = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    again = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    other = Link(case, 1, [QAM64], 20.0, 8)
+    case.program(0, good, k=4, m=1, base=0, arm_gen=0)
+    case.program(1, other, k=4, m=0, base=16, arm_gen=0)
+    case.apb_post("configured")
+
+    case.chan_wait("configured")
+    timed_write(case, 0, 0, good, "good")
+    case.vec_wait("configured")
+    every_tone(case, 0, 0, good, "good_ready", last=True)
+    ready_check(case, "good", "good_ready", good.length)
+    case.vec_post("good_done")
+    case.chan_wait("good_done")
+    case.chan.append(("G", settle_cycles(build)))
+
+    # tone 4 follows tone 2, and the rest is dropped up to tlast
+    beats = framed_beats(bad, 0, 1)
+    send_beats(case, 0, 1, beats[: 3 * per_tone] + beats[4 * per_tone :],
+               {0: "skip_first", 1: "skip_commit", 3 * per_tone: "skip_bad"})
+    case.cycles("skip_first", "skip_commit", COMMIT_DELAY, COMMIT_DELAY)
+    nochan_close(case, bad, 0, 1, "skip_commit", "skip_bad", 2, "skip")
+
+    # tlast on the last beat of tone 3, and the rest dropped up to the next tlast
+    beats = framed_beats(bad, 0, 2)
+    early = 4 * per_tone - 1
+    beats[early] = beats[early][:2] + (True,)
+    send_beats(case, 0, 2, beats, {0: "early_first", 1: "early_commit", early: "early_bad"})
+    case.cycles("early_first", "early_commit", COMMIT_DELAY, COMMIT_DELAY)
+    nochan_close(case, bad, 0, 2, "early_commit", "early_bad", 2, "early")
+
+    # no tlast on the last beat, and the next write's generation ends the drop
+    beats = framed_beats(bad, 0, 3)
+    beats[-1] = beats[-1][:2] + (False,)
+    send_beats(case, 0, 3, beats, {0: "missing_first", 1: "missing_commit", len(beats) - 1: "missing_bad"})
+    case.cycles("missing_first", "missing_commit", COMMIT_DELAY, COMMIT_DELAY)
+    nochan_close(case, bad, 0, 3, "missing_commit", "missing_bad", 2, "missing")
+
+    # tlast on the first beat: the write commits, then fails in the next cycle
+    send_beats(case, 0, 0, [framed_beats(bad, 0, 0)[0][:2] + (True,)], {0: "single_first"})
+    nochan_close(case, bad, 0, 0, "single_first", "single_first", COMMIT_DELAY + 2, "single")
+
+    # Context 1's first beat cuts context 0's write. That error takes effect
+    # in the cycle before context 1's earliest decision cycle, so context 1
+    # commits one cycle later than a write that waits for nothing.
+    beats = framed_beats(bad, 0, 1)[: 2 * per_tone]
+    send_beats(case, 0, 1, beats, {1: "cut_commit", len(beats) - 1: "cut_last"})
+    timed_write(case, 1, 0, other, "cutter", after="cut", waits=True)
+    case.cycles("cutter_first", "cutter_commit", COMMIT_DELAY + 1, COMMIT_DELAY + 1)
+    nochan_close(case, bad, 0, 1, "cut_commit", "cutter_first", 2, "cut")
+    every_tone(case, 1, 0, other, "cutter_ready")
+    ready_check(case, "cutter", "cutter_ready", other.length)
+
+    # context 0 written again with the mode it kept
+    timed_write(case, 0, 2, again, "again")
+    every_tone(case, 0, 2, again, "again_ready")
+    ready_check(case, "again", "again_ready", again.length)
+    mixed_tail(case, [(0, 2, again), (1, 0, other)], 40)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_CHAN)
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 2 << 4, 0x3FF)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+def chan_first_beat_not_tone0(name, build=top.DEFAULT):
+    case = Case(name, build)
+    per_tone = build.nss_max
+    good = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    bad = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    again = Link(case, 2, [QAM16, QAM16], 18.0, 8)
+    case.program(0, good, k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+
+    case.chan_wait("configured")
+    timed_write(case, 0, 0, good, "good")
+    case.vec_wait("configured")
+    every_tone(case, 0, 0, good, "good_ready", last=True)
+    case.vec_post("good_done")
+    case.chan_wait("good_done")
+
+    # A write whose first beat is tone 1 fails without a commit, at that beat,
+    # so its vector is answered two cycles after the beat. Here the earlier
+    # generation's vectors are still in flight.
+    send_beats(case, 0, 1, framed_beats(bad, 0, 1)[per_tone:], {0: "drain_bad"})
+    nochan_close(case, bad, 0, 1, "drain_bad", "drain_bad", 2, "drain")
+
+    # with nothing in flight and no tone in the QR unit
+    send_beats(case, 0, 2, framed_beats(bad, 0, 2)[per_tone:], {0: "idle_bad"})
+    nochan_close(case, bad, 0, 2, "idle_bad", "idle_bad", 2, "idle")
+
+    # right behind a write that failed at its last beat, whose tones are
+    # still in the QR unit
+    beats = framed_beats(bad, 0, 3)
+    beats[-1] = beats[-1][:2] + (False,)
+    send_beats(case, 0, 3, beats, {len(beats) - 1: "missing_bad"})
+    nochan_close(case, bad, 0, 3, "missing_bad", "missing_bad", 2, "missing", settle=False)
+    send_beats(case, 0, 0, framed_beats(bad, 0, 0)[per_tone:], {0: "busy_bad"})
+    nochan_close(case, bad, 0, 0, "busy_bad", "busy_bad", 2, "busy")
+
+    # the context is written again with the mode it kept
+    timed_write(case, 0, 1, again, "again")
+    every_tone(case, 0, 1, again, "again_ready", last=True)
+    ready_check(case, "again", "again_ready", again.length)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_CHAN)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
 SCENARIOS = {
     "qpsk_1ss_smoke": qpsk_1ss_smoke,
     "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
@@ -1868,6 +2022,8 @@ SCENARIOS = {
     "chan_rewrite_qr_wait": chan_rewrite_qr_wait,
     "chan_store_edges": chan_store_edges,
     "chan_reset_mid_write": chan_reset_mid_write,
+    "chan_error_cycles": chan_error_cycles,
+    "chan_first_beat_not_tone0": chan_first_beat_not_tone0,
 }
 
 
@@ -1895,6 +2051,8 @@ SCENARIOS.update(
             "chan_rewrite_qr_wait",
             "chan_store_edges",
             "chan_reset_mid_write",
+            "chan_error_cycles",
+            "chan_first_beat_not_tone0",
         ]
     }
 )
