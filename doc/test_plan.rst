@@ -123,6 +123,22 @@ reset_credits_holds            Reset with every credit taken, a held head vector
                                generation, then expiries at a new limit and every credit again
 gen_edges_ready_drain_write    Current, next and stale generations back to back to a context in
                                READY, DRAIN and WRITE, with each outcome and wait
+chan_full_store_rate           A write of every store entry with no source gap: commit, one
+                               beat per cycle, READY within four cycles per tone plus the QR
+                               latency, and one vector per entry
+chan_four_ctx_back_to_back     Writes of four contexts with no gap between them, then one
+                               vector per tone of each
+chan_rewrite_qr_wait           A context written again right behind its own write, whose commit
+                               waits for the QR unit while another context streams
+chan_store_edges               A range one entry past the store (refused), then ranges ending
+                               at the last entry and starting at entry 0, written back to back
+chan_reset_mid_write           Reset while a write streams and another write's last tone is in
+                               the QR unit, then two writes from the first cycle after it
+chan_error_cycles              Each malformed write, a write refused at a tlast first beat and
+                               a write cut by another context's beat, with the NOCHAN answer
+                               and the cut-in commit timed
+chan_first_beat_not_tone0      A write whose first beat is not tone 0, with nothing pending,
+                               behind a drain and behind tones in the QR unit
 reduced_qpsk_2ss               Reduced build, two-stream QPSK
 reduced_16qam_k4_m1            Reduced build, three contexts, K 4 and M 1
 reduced_throughput             Reduced build, rate and latency over four contexts
@@ -178,13 +194,49 @@ while the sink is stalled. The case gen_edges_ready_drain_write places the
 next write's first beat in a burst of context 0's vectors, so it has no stress
 run either.
 
+The cases named chan also time the events of the channel port, so they have
+no stress run. Each one sends every write with no gap between its beats and
+checks the cycles between handshakes and admissions, as the testbench's
+barriers record them. The rules are given in the table below, for a write of L tones
+whose first beat is accepted in cycle h and whose last beat is accepted in
+cycle t. N is NSS_MAX, and Q is the QR latency 70 + 39 N.
+
+==========================  ==================================================
+Event                       Cycle
+==========================  ==================================================
+Commit, nothing waits       h + 3, when the second beat is accepted
+Last beat, default build    h + 4L + 1, one beat per cycle after the commit
+Last beat, reduced build    At most h + 3 + N - 2 + 4 (L - 1)
+Next write's first beat     t + 1 in the default build, at most t + 4 in the
+                            reduced build
+READY                       At least t + Q + 2, and at most h + 3 + N - 2 +
+                            4 (L - 1) + Q + 6
+Write error at beat b       A waiting vector of the write answered NOCHAN in
+                            b + 2
+tlast on the first beat     NOCHAN answer in h + 5, after the commit in h + 3
+Commit after a cut          h + 4, where h is the beat that cuts the other
+                            context's write
+==========================  ==================================================
+
+READY is seen as the admission of a vector of the context that waits at the
+head of the vector stream. The interface gives the store write from the
+cycle in which a tone enters the QR unit, but not that cycle itself, so the
+READY bounds take it one or two cycles after the handshake of the tone's last
+beat, with a frame wait of up to three cycles. In chan_rewrite_qr_wait the
+second write of a context commits in the cycle in which the first write
+becomes READY or one cycle later. The two error cases leave a source gap
+before each write that must not wait, so that no earlier tone or vector
+delays its commit. Every record of every case is compared with the model, and
+each case reads every entry of each complete write at least once.
+
 The commit, ARM, admission and hold rules do not depend on the build, so the
 cases in the table below also run on the reduced build, under the same name
 with the prefix ``reduced_`` (``top-small-reduced_arm_commit_race``, for
 example). Their modes are fitted to that build, with NSS at most 2, K at most
-4 and M at most 2 NSS, and their store ranges fit in 128 tones. The three cases named
-reduced in the test list run on the reduced build only, and every other case
-on the default build only.
+4 and M at most 2 NSS, and their store ranges fit in 128 tones. The channel
+cases run on both builds too, and on the reduced build chan_full_store_rate
+writes all 128 entries. The three cases named reduced in the test list run
+on the reduced build only, and every other case on the default build only.
 
 ===========================  =============  =============
 Case                         Default build  Reduced build
@@ -202,6 +254,13 @@ latency_mixed_slots          yes            yes
 credit_stall_recovery        yes            yes
 reset_credits_holds          yes            yes
 gen_edges_ready_drain_write  yes            yes
+chan_full_store_rate         yes            yes
+chan_four_ctx_back_to_back   yes            yes
+chan_rewrite_qr_wait         yes            yes
+chan_store_edges             yes            yes
+chan_reset_mid_write         yes            yes
+chan_error_cycles            yes            yes
+chan_first_beat_not_tone0    yes            yes
 ===========================  =============  =============
 
 The detector has one clock domain and one reset, so every reset run tests
@@ -221,20 +280,27 @@ top-case-commit_offset_sweep         Between phases, after the sweep, then phase
 top-case-reset_credits_holds         In a sink stall, with every credit taken, a held head
                                      vector and a failed generation, then phase 2 from the
                                      first cycle after it
+top-case-chan_reset_mid_write        At the cycle given by the case, halfway through the
+                                     time in the QR unit of one write's last tone, while
+                                     the next write streams, then phase 2 from the first
+                                     cycle after it (also on the reduced build)
 top-random-1 to top-random-6         reset_mid_traffic from a random initial state
 ===================================  ======================================================
 
 In every phase of every case the testbench starts a read of ID in the first
 access cycle after the reset and checks its wait states. A phase whose channel
 stream begins with a beat (phase 2 of reset_mid_traffic, of
-commit_offset_sweep and of reset_credits_holds) checks that the beat is
-accepted on the third edge after the release. Vectors offered from the first
-cycle after a reset are held, because every context is EMPTY, and their
-records are checked once the write is stored. In reset_credits_holds the
-reset falls three D_OUT cycles into a sink stall. After it, a vector of the
-generation that failed before the reset, offered from the first cycle, and
-the head vectors of two other contexts each expire after exactly the new
-HOLD_LIMIT, and a second stall again takes exactly D_OUT vectors.
+commit_offset_sweep, of reset_credits_holds and of chan_reset_mid_write, and
+phase 1 of chan_reset_mid_write) checks that the beat is accepted on the third
+edge after the release. In chan_reset_mid_write that write then commits three
+cycles after its first beat, because no tone from before the reset is left in
+the QR unit. Vectors offered from the first cycle after a reset are held,
+because every context is EMPTY, and their records are checked once the write
+is stored. In reset_credits_holds the reset falls three D_OUT cycles into a
+sink stall. After it, a vector of the generation that failed before the
+reset, offered from the first cycle, and the head vectors of two other
+contexts each expire after exactly the new HOLD_LIMIT, and a second stall
+again takes exactly D_OUT vectors.
 
 5 Unit Tests
 ============

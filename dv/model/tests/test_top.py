@@ -407,3 +407,23 @@ def test_wait_lines_and_sink_stalls(tmp_path):
     config = (tmp_path / "config.txt").read_text().splitlines()
     assert "sink_stall hold_sink 300 4" in config and "reset_after hold_sink 200" in config
     assert (tmp_path / "apb.txt").read_text().count("\nP ") == 1
+
+
+def test_case_cycle_spans(tmp_path):
+    case = CASES.SCENARIOS["chan_store_edges"]("chan_store_edges")
+    make_case.write_case(case, tmp_path / "good")
+    lines = (tmp_path / "good" / "config.txt").read_text().splitlines()
+    spans = [line.split()[1:] for line in lines if line.startswith("cycles ")]
+    assert ["0", "upper_first", "upper_commit", "3", "3"] in spans
+    assert ["0", "upper_last", "lower_first", "1", "1"] in spans
+    assert ["0", "lower_commit", "lower_last", "158", "158"] in spans
+
+    # a span must name barriers that its phase posts
+    case.cycles("upper_first", "nowhere", 0, 1)
+    with pytest.raises(top.CaseError):
+        make_case.write_case(case, tmp_path / "bad")
+
+
+def test_qr_latency_of_the_builds():
+    assert CASES.qr_latency(top.DEFAULT) == 226
+    assert CASES.qr_latency(top.Build(2, 4, 128, 8)) == 148
