@@ -2004,6 +2004,7 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     case.read_counters()
     case.check_latency = True
     case.orders = 1
+    return case
 
 
 # ----------------------------------------------------------------------------
