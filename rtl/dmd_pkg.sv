@@ -259,6 +259,19 @@ package dmd_pkg;
     lmode_t lmode;
   } slot_meta_t;
 
+  // Slot mode and layer kinds along a detection stage
+  typedef struct packed {
+    logic            valid;
+    logic            two_slot;
+    logic            second;
+    logic [K_W-1:0]  k;
+    logic [SH_W-1:0] shift;
+    logic [2:0]      bits;
+    logic            re_zf;
+    logic            im_zf;
+    logic            bypass;
+  } stage_ctl_t;
+
   // Survivor record, [position][axis] with axis 0 the Re layer
   typedef struct packed {
     logic                      valid;

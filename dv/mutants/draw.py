@@ -33,7 +33,7 @@ UNIT_FILES = {
     "qrd": ["dmd_cordic.sv", "dmd_qrd_front.sv", "dmd_qrd_delay.sv", "dmd_qrd_pe.sv",
             "dmd_qrd_out.sv", "dmd_qrd.sv"],
     "stage": ["dmd_sqr.sv", "dmd_candgen.sv", "dmd_kmult.sv", "dmd_klevel.sv", "dmd_kenum.sv",
-              "dmd_zfl.sv", "dmd_ked.sv", "dmd_slot_pair.sv", "dmd_stage.sv"],
+              "dmd_zfl.sv", "dmd_ked.sv", "dmd_kupd.sv", "dmd_slot_pair.sv", "dmd_stage.sv"],
     "vec": ["dmd_rot.sv", "dmd_llr.sv", "dmd_vin.sv", "dmd_out.sv"],
 }
 

@@ -22,7 +22,7 @@ SystemVerilog for one 575 MHz clock in ASAP7.
                 +-------------------- credits, in-flight counts ---------------------+
 
  dmd_stage: dmd_ked (dmd_kmult, one dmd_kenum with its dmd_zfl per parent axis,
-            dmd_candgen for the couplings), two dmd_ksel
+            two dmd_ksel, dmd_kupd with dmd_candgen for the couplings)
 ```
 
 ## Features
