@@ -324,9 +324,10 @@ and of the first child of the Im list, and both are subtracted, one per cycle,
 during the Im selection. The Im level is a0 + 2 s, where a0 is that first
 child and s an integer of magnitude at most K_MAX - 1. The first update cycle
 selects 2 s r from multiples regenerated for it, and the second subtracts it
-and saturates. Between stages the slot fields and the lattice run one cycle
-ahead of the survivors, so a stage's diagonal multiples are formed during the
-last update cycle of the stage before.
+and saturates. Between stages the slot fields and the lattice run two cycles
+ahead of the survivors. A stage registers its diagonal during the first update
+cycle of the stage before and forms the diagonal multiples during the second,
+so its slice starts in the cycle its survivors arrive.
 
 The ingress registers the store address at admission, and the store returns the
 entry three cycles later: one cycle in the port copies of the RAM wrapper, one

@@ -34,11 +34,14 @@ module dmd_ked
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
+  // Stage 1 slices one cycle after the root. Later stages take the diagonal
+  // LAT_LEAD cycles ahead, register it and slice as the survivors arrive.
   localparam int LAT_RE = (STAGE == 1) ? 0 : LAT_SEL;
   localparam int LEAD_IN = (STAGE == 1) ? 0 : LAT_LEAD;
-  localparam int T_FATHER = LAT_ENUM - 7;
-  localparam int T_PARENT = LAT_ENUM - 2;
-  localparam int T_GATHER = LAT_ENUM + LAT_RE;
+  localparam int T_FATHER = (STAGE == 1) ? 1 : LEAD_IN;
+  localparam int T_PARENT = T_FATHER + 5;
+  localparam int T_ENUM = T_FATHER + LAT_ENUM - 1;
+  localparam int T_GATHER = T_ENUM + LAT_RE;
   localparam int T_IM = T_GATHER + LAT_GATHER;
   localparam int T_UPDATE = T_IM + LAT_SEL;
   localparam int LAT = T_UPDATE + LAT_UPDATE;
@@ -159,7 +162,7 @@ module dmd_ked
 
   dmd_delay #(
       .WIDTH($bits(carry_in)),
-      .DEPTH(LAT_ENUM - LEAD_IN)
+      .DEPTH(T_ENUM - LEAD_IN)
   ) u_carry_delay (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -168,7 +171,7 @@ module dmd_ked
   );
 
   // ---------------------------------------------------------------------------
-  // Diagonal multiples, one cycle ahead of the slice
+  // Diagonal multiples, ready for the slice
   // ---------------------------------------------------------------------------
   // Both axes of a parent share one copy of the multiples
   logic       [PAR-1:0][      6:0][ ODD_W-1:0] diag_thr;
@@ -176,6 +179,7 @@ module dmd_ked
   logic       [PAR-1:0][NSTEP-1:0][STEP_W-1:0] diag_step;
 
   dmd_kmult #(
+      .REG_IN(T_FATHER > 1),
       .COPIES(PAR),
       .NSTEP (NSTEP),
       .STEP_W(STEP_W)
@@ -201,7 +205,7 @@ module dmd_ked
   parent_t [PAR-1:0] parent_e7;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] re_key_e7;
 
-  assign enum_valid = ctl_d[LAT_ENUM].valid;
+  assign enum_valid = ctl_d[T_ENUM].valid;
 
   for (genvar j = 0; j < PAR; j++) begin : g_parent
     for (genvar axis = 0; axis < 2; axis++) begin : g_axis
@@ -280,11 +284,11 @@ module dmd_ked
     dmd_ksel u_ksel_re (
         .clk         (clk),
         .rst_n       (rst_n),
-        .in_valid    (ctl_d[LAT_ENUM].valid),
-        .in_two_slot (ctl_d[LAT_ENUM].two_slot),
-        .in_second   (ctl_d[LAT_ENUM].second),
-        .in_zf       (ctl_d[LAT_ENUM].re_zf || ctl_d[LAT_ENUM].bypass),
-        .in_k        (ctl_d[LAT_ENUM].k),
+        .in_valid    (ctl_d[T_ENUM].valid),
+        .in_two_slot (ctl_d[T_ENUM].two_slot),
+        .in_second   (ctl_d[T_ENUM].second),
+        .in_zf       (ctl_d[T_ENUM].re_zf || ctl_d[T_ENUM].bypass),
+        .in_k        (ctl_d[T_ENUM].k),
         .in_key      (re_key_e7),
         .out_valid   (sel_out_valid),
         .out_two_slot(sel_out_two_slot),

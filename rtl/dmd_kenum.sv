@@ -86,14 +86,12 @@ module dmd_kenum
   // Cycle 0: fold c, first slice step
   // ===========================================================================
   logic [FOLD_W-1:0] folded;
-  logic [   C_W-1:0] magnitude;
   logic [       6:0] levels_e0;
   logic [       6:0] coarse_hit;
   logic [       2:0] coarse;
 
   // The fold of a negative c is -c - 1, which slices like c and mirrors it
   assign folded    = enum_e0_c[C_W-1] ? ~enum_e0_c[FOLD_W-1:0] : enum_e0_c[FOLD_W-1:0];
-  assign magnitude = enum_e0_c[C_W-1] ? -enum_e0_c : enum_e0_c;
   assign levels_e0 = 7'd1 << enum_e0_bits;
 
   always_comb begin
@@ -106,7 +104,6 @@ module dmd_kenum
   assign coarse = thermometer_count(coarse_hit);
 
   logic [ FOLD_W-1:0] folded_e1_q;
-  logic [    C_W-1:0] magnitude_e1_q;
   logic               sign_e1_q;
   logic [        2:0] bits_e1_q;
   logic               zf_e1_q;
@@ -114,13 +111,12 @@ module dmd_kenum
   logic [RIGHT_W-1:0] right_e1_q;
 
   always_ff @(posedge clk) begin
-    folded_e1_q    <= folded;
-    magnitude_e1_q <= magnitude;
-    sign_e1_q      <= enum_e0_c[C_W-1];
-    bits_e1_q      <= enum_e0_bits;
-    zf_e1_q        <= enum_e0_zf;
-    odd_e1_q       <= enum_e0_shift[0];
-    right_e1_q     <= RIGHT_W'(enum_e0_shift >> 1);
+    folded_e1_q <= folded;
+    sign_e1_q   <= enum_e0_c[C_W-1];
+    bits_e1_q   <= enum_e0_bits;
+    zf_e1_q     <= enum_e0_zf;
+    odd_e1_q    <= enum_e0_shift[0];
+    right_e1_q  <= RIGHT_W'(enum_e0_shift >> 1);
   end
 
   // ===========================================================================
@@ -193,11 +189,14 @@ module dmd_kenum
   logic [RIGHT_W-1:0] right_e2_q;
   logic [RIGHT_W-1:0] right_e3_q;
 
+  // |c| is the fold plus one for a negative c. It is formed from the fold
+  // register, because the negation of c would follow the wire from the
+  // previous stage.
   always_ff @(posedge clk) begin
     count_e2_q      <= {coarse_copy[7], fine};
     first_e2_q      <= first_multiple[C_W-1:0];
     flip_first_e2_q <= zf_e1_q ? '0 : first_multiple[C_W-1:0];
-    magnitude_e2_q  <= magnitude_e1_q;
+    magnitude_e2_q  <= C_W'(folded_e1_q) + C_W'(sign_e1_q);
     sign_e2_q       <= sign_e1_q;
     bits_e2_q       <= bits_e1_q;
     zf_e2_q         <= zf_e1_q;

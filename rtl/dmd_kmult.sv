@@ -5,13 +5,14 @@
 module dmd_kmult
   import dmd_pkg::*;
 #(
+    parameter bit REG_IN = 1'b0,
     parameter int COPIES = 1,
     parameter int NSTEP  = 17,
     parameter int STEP_W = RD_W + 5
 ) (
     input logic clk,
 
-    // Slot diagonal, one cycle before the slice
+    // Slot diagonal, one cycle before the slice, or two with REG_IN
     input logic [RD_W-1:0] kmult_in_r,
 
     // Slice thresholds 8 i r, i = 1..7, and odd multiples (2 o + 1) r, per copy
@@ -29,14 +30,25 @@ module dmd_kmult
   // ---------------------------------------------------------------------------
   // Base multiples 1, 3, 5 and 7 r
   // ---------------------------------------------------------------------------
-  // The diagonal comes straight from the stage input, whose driver is a
-  // register, so the adds fit in front of the first registers here.
+  // Without REG_IN the diagonal comes straight from a register of the
+  // previous unit, and the adds share the cycle with the wire from it.
+  logic [RD_W-1:0] diag;
   logic [3:0][BASE_W-1:0] base;
 
-  assign base[0] = BASE_W'(kmult_in_r);
-  assign base[1] = BASE_W'(kmult_in_r) + (BASE_W'(kmult_in_r) << 1);
-  assign base[2] = BASE_W'(kmult_in_r) + (BASE_W'(kmult_in_r) << 2);
-  assign base[3] = (BASE_W'(kmult_in_r) << 3) - BASE_W'(kmult_in_r);
+  if (REG_IN) begin : g_reg_in
+    logic [RD_W-1:0] diag_q;
+
+    always_ff @(posedge clk) diag_q <= kmult_in_r;
+
+    assign diag = diag_q;
+  end else begin : g_direct
+    assign diag = kmult_in_r;
+  end
+
+  assign base[0] = BASE_W'(diag);
+  assign base[1] = BASE_W'(diag) + (BASE_W'(diag) << 1);
+  assign base[2] = BASE_W'(diag) + (BASE_W'(diag) << 2);
+  assign base[3] = (BASE_W'(diag) << 3) - BASE_W'(diag);
 
   // ---------------------------------------------------------------------------
   // Odd multiples, 8 h + l with one add

@@ -112,10 +112,11 @@ package dmd_pkg;
   localparam int LAT_GATHER = 2;
   localparam int LAT_UPDATE = 2;
   // Between stages the slot fields and lattice run this far ahead of the
-  // survivors, so the next diagonal multiples start during the update
-  localparam int LAT_LEAD = 1;
+  // survivors. The next stage registers its diagonal and forms the diagonal
+  // multiples during the update, so its first enumeration cycle is hidden.
+  localparam int LAT_LEAD = 2;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
-  localparam int LAT_STAGE = LAT_ENUM + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE - LAT_LEAD;
+  localparam int LAT_STAGE = LAT_ENUM - 1 + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_LLR = 9;
   localparam int LAT_OUT = 1;
   localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
