@@ -80,7 +80,6 @@ module dmd_chin
   wr_state_e                           state_d;
   logic      [  CTX_W-1:0]             wr_ctx_q;
   logic      [  GEN_W-1:0]             wr_gen_q;
-  logic      [ TONE_W-1:0]             first_tone_q;
   logic                                first_last_q;
   logic      [ TONE_W-1:0]             exp_tone_q;
   logic      [ BEAT_W-1:0]             exp_beat_q;
@@ -189,7 +188,6 @@ module dmd_chin
   logic commit_ready;
   logic first_done;
   logic commit;
-  logic pend_err_chan;
   logic pend_err_mode;
   logic fail_err;
   logic event_out;
@@ -220,12 +218,10 @@ module dmd_chin
   assign commit_ready = (state_q == WR_PEND) && check_valid_q && vin_chin_idle[wr_ctx_q] &&
       (qcnt_q[wr_ctx_q] == '0) && !regs_chin_busy;
 
-  // A first beat that is not tone 0 fails without a commit. A first beat
-  // with the wrong tlast fails in the cycle after its commit, as any later
-  // beat would.
-  assign pend_err_chan = commit_ready && (first_tone_q != '0);
-  assign pend_err_mode = commit_ready && (first_tone_q == '0) && !mode_ok_q;
-  assign commit = commit_ready && (first_tone_q == '0) && mode_ok_q;
+  // A first beat with the wrong tlast fails in the cycle after its commit,
+  // as any later beat would
+  assign pend_err_mode = commit_ready && !mode_ok_q;
+  assign commit = commit_ready && mode_ok_q;
   assign fail_err = (state_q == WR_FAIL);
 
   // ---------------------------------------------------------------------------
@@ -238,6 +234,9 @@ module dmd_chin
   logic beat_write_end;
   logic beat_bad;
   logic stream_err;
+  logic first_beat;
+  logic first_err;
+  logic first_err_now;
   logic new_write;
 
   // The synchronized reset gates ready directly, so the first beat can be
@@ -251,12 +250,21 @@ module dmd_chin
   assign beat_bad = (beat_tone != exp_tone_q) || (chan_tlast != beat_write_end);
 
   assign stream_err = beat && (state_q == WR_STREAM) && (beat_other || beat_bad);
-  assign new_write = beat && ((state_q == WR_IDLE) || beat_other);
+  assign first_beat = beat && ((state_q == WR_IDLE) || beat_other);
+
+  // A first beat that is not tone 0 fails at the beat, with no pending flag.
+  // When the same beat cuts an open write, that write's error takes the
+  // next cycle, and the new write fails a cycle later from WR_FAIL.
+  assign first_err = first_beat && (beat_tone != '0);
+  assign first_err_now = first_err && (state_q != WR_STREAM);
+  assign new_write = first_beat && (beat_tone == '0);
 
   always_comb begin
     state_d = state_q;
     if (new_write) begin
       state_d = WR_PEND;
+    end else if (first_err && stream_err) begin
+      state_d = WR_FAIL;
     end else if (commit) begin
       if (first_bad_q) begin
         state_d = WR_FAIL;
@@ -265,7 +273,7 @@ module dmd_chin
       end else begin
         state_d = WR_STREAM;
       end
-    end else if (pend_err_chan || pend_err_mode || stream_err || fail_err) begin
+    end else if (pend_err_mode || stream_err || fail_err || first_err) begin
       state_d = WR_DROP;
     end else if (beat && state_q == WR_STREAM && beat_write_end) begin
       state_d = WR_IDLE;
@@ -279,17 +287,17 @@ module dmd_chin
       state_q      <= WR_IDLE;
       wr_ctx_q     <= '0;
       wr_gen_q     <= '0;
-      first_tone_q <= '0;
       first_last_q <= 1'b0;
       exp_tone_q   <= '0;
       exp_beat_q   <= '0;
       pending_q    <= '0;
     end else begin
       state_q <= state_d;
+      if (first_beat) begin
+        wr_ctx_q <= beat_ctx;
+        wr_gen_q <= beat_gen;
+      end
       if (new_write) begin
-        wr_ctx_q            <= beat_ctx;
-        wr_gen_q            <= beat_gen;
-        first_tone_q        <= beat_tone;
         first_last_q        <= chan_tlast;
         pending_q           <= '0;
         pending_q[beat_ctx] <= 1'b1;
@@ -302,7 +310,7 @@ module dmd_chin
           exp_tone_q <= '0;
           exp_beat_q <= BEAT_W'(1);
         end
-      end else if (commit || pend_err_chan || pend_err_mode) begin
+      end else if (commit || pend_err_mode) begin
         pending_q <= '0;
       end else if (beat && state_q == WR_STREAM && !stream_err) begin
         if (beat_tone_end) begin
@@ -345,7 +353,7 @@ module dmd_chin
   always_comb begin
     if (new_write) begin
       asm_full_d = (NSS_MAX == 1);
-    end else if (stream_err || fail_err || (state_q == WR_DROP)) begin
+    end else if (stream_err || fail_err || first_err || (state_q == WR_DROP)) begin
       asm_full_d = 1'b0;
     end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
       asm_full_d = 1'b1;
@@ -380,7 +388,7 @@ module dmd_chin
   end
 
   always_ff @(posedge clk) begin
-    if (new_write) begin
+    if (first_beat) begin
       asm_h_q[0] <= chan_tdata;
     end else if (beat && state_q == WR_STREAM && !beat_other) begin
       asm_h_q[exp_beat_q] <= chan_tdata;
@@ -446,7 +454,7 @@ module dmd_chin
     decide_ctx[wr_ctx_q] = commit_ready;
   end
 
-  assign event_any = commit_ready || stream_err || fail_err;
+  assign event_any = commit_ready || stream_err || fail_err || first_err_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,8 +467,8 @@ module dmd_chin
       chin_commit_gen    <= '0;
     end else begin
       chin_commit_valid  <= commit;
-      chin_error_valid   <= pend_err_chan || pend_err_mode || stream_err || fail_err;
-      chin_regs_err_chan <= pend_err_chan || stream_err || fail_err;
+      chin_error_valid   <= pend_err_mode || stream_err || fail_err || first_err_now;
+      chin_regs_err_chan <= stream_err || fail_err || first_err_now;
       chin_regs_err_mode <= pend_err_mode;
       if (new_write) begin
         chin_pending           <= '0;
@@ -470,7 +478,10 @@ module dmd_chin
       end else begin
         chin_pending <= pending_q;
       end
-      if (event_any) begin
+      if (first_err_now) begin
+        chin_commit_ctx <= beat_ctx;
+        chin_commit_gen <= beat_gen;
+      end else if (event_any) begin
         chin_commit_ctx <= wr_ctx_q;
         chin_commit_gen <= wr_gen_q;
       end

@@ -25,6 +25,7 @@ module chin_formal
   localparam int CNT_W = 8;
 
   // Write states of the channel input, by value
+  localparam logic [2:0] WR_IDLE = 3'd0;
   localparam logic [2:0] WR_PEND = 3'd1;
   localparam logic [2:0] WR_STREAM = 3'd2;
   localparam logic [2:0] WR_DROP = 3'd3;
@@ -103,6 +104,55 @@ module chin_formal
   logic                        pend_prev_q;
   logic                        pend_prev2_q;
   logic                        decided_q;
+
+  // First beats that are not tone 0, alone or cutting an open write
+  logic                        beat_now;
+  logic                        other_now;
+  logic                        bad_first;
+  logic                        bad_cut;
+  logic                        tone_prev_q;
+  logic                        bad_first_prev_q;
+  logic                        bad_cut_prev_q;
+  logic                        bad_cut_prev2_q;
+  logic [CTX_W-1:0]            bad_ctx_prev_q;
+  logic [GEN_W-1:0]            bad_gen_prev_q;
+  logic [CTX_W-1:0]            bad_ctx_prev2_q;
+  logic [GEN_W-1:0]            bad_gen_prev2_q;
+  logic [CTX_W-1:0]            cut_ctx_prev_q;
+  logic [GEN_W-1:0]            cut_gen_prev_q;
+
+  assign beat_now = chan_tvalid && chan_tready;
+  assign other_now = (chan_tuser[1:0] != u_dut.wr_ctx_q) || (chan_tuser[14:13] != u_dut.wr_gen_q);
+  assign bad_first = beat_now && (chan_tuser[12:2] != '0) &&
+      ((u_dut.state_q == WR_IDLE) || (u_dut.state_q == WR_DROP && other_now));
+  assign bad_cut   = beat_now && (chan_tuser[12:2] != '0) &&
+      (u_dut.state_q == WR_STREAM) && other_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_prev_q      <= 1'b0;
+      bad_first_prev_q <= 1'b0;
+      bad_cut_prev_q   <= 1'b0;
+      bad_cut_prev2_q  <= 1'b0;
+      bad_ctx_prev_q   <= '0;
+      bad_gen_prev_q   <= '0;
+      bad_ctx_prev2_q  <= '0;
+      bad_gen_prev2_q  <= '0;
+      cut_ctx_prev_q   <= '0;
+      cut_gen_prev_q   <= '0;
+    end else begin
+      tone_prev_q      <= beat_now && (chan_tuser[12:2] != '0);
+      bad_first_prev_q <= bad_first;
+      bad_cut_prev_q   <= bad_cut;
+      bad_cut_prev2_q  <= bad_cut_prev_q;
+      bad_ctx_prev_q   <= chan_tuser[1:0];
+      bad_gen_prev_q   <= chan_tuser[14:13];
+      bad_ctx_prev2_q  <= bad_ctx_prev_q;
+      bad_gen_prev2_q  <= bad_gen_prev_q;
+      cut_ctx_prev_q   <= u_dut.wr_ctx_q;
+      cut_gen_prev_q   <= u_dut.wr_gen_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +267,26 @@ module chin_formal
       end
       if (decided_q) begin
         assert (chin_commit_valid || chin_error_valid);
+      end
+
+      // A beat that is not tone 0 never opens a pending write. As a first
+      // beat it fails in the next cycle, and one that cuts an open write
+      // fails a cycle after that write's error.
+      if (tone_prev_q) begin
+        assert (chin_pending == '0);
+        assert (u_dut.state_q != WR_PEND);
+      end
+      if (bad_first_prev_q) begin
+        assert (chin_error_valid && chin_regs_err_chan);
+        assert (chin_error_ctx == bad_ctx_prev_q && chin_error_gen == bad_gen_prev_q);
+      end
+      if (bad_cut_prev_q) begin
+        assert (chin_error_valid && chin_regs_err_chan);
+        assert (chin_error_ctx == cut_ctx_prev_q && chin_error_gen == cut_gen_prev_q);
+      end
+      if (bad_cut_prev2_q) begin
+        assert (chin_error_valid && chin_regs_err_chan);
+        assert (chin_error_ctx == bad_ctx_prev2_q && chin_error_gen == bad_gen_prev2_q);
       end
 
       // Internal invariants that close the induction

@@ -454,7 +454,6 @@ module tb_chan;
   mstate_e m_st;
   int m_ctx;
   int m_wgen;
-  int m_first_tone;
   bit m_first_last;
   int m_exp_tone;
   int m_exp_beat;
@@ -751,7 +750,9 @@ module tb_chan;
       chk(regs_chin_busy == busy, "register write flag to the channel input");
       check_next = (m_st == M_PEND) && !busy && !(m_ev_commit || m_ev_err_chan || m_ev_err_mode);
 
-      // A first beat with the wrong tlast fails the write after its commit
+      // A first beat with the wrong tlast fails the write after its commit,
+      // and a first beat not at tone 0 that cuts an open write fails a cycle
+      // after that write's error
       if (m_st == M_FAIL) begin
         exp_err = 1;
         exp_err_chan = 1;
@@ -772,10 +773,7 @@ module tb_chan;
         err_gen = m_wgen;
         decide = 1;
         m_sel_q = sel;
-        if (m_first_tone != 0) begin
-          exp_err = 1;
-          exp_err_chan = 1;
-        end else if (!mode_valid(sel, m_ctx)) begin
+        if (!mode_valid(sel, m_ctx)) begin
           exp_err = 1;
           exp_err_mode = 1;
         end else begin
@@ -848,11 +846,23 @@ module tb_chan;
             else if (chan_tlast) m_st = M_IDLE;
           end
         endcase
-        if (pend_new) begin
+        if (pend_new && btone != 0) begin
+          // a first beat not at tone 0 fails at the beat, without a commit
+          if (!exp_err) begin
+            exp_err = 1;
+            exp_err_chan = 1;
+            err_ctx = bctx;
+            err_gen = bgen;
+            m_st = M_DROP;
+          end else begin
+            m_st = M_FAIL;
+          end
+          m_ctx  = bctx;
+          m_wgen = bgen;
+        end else if (pend_new) begin
           m_st = M_PEND;
           m_ctx = bctx;
           m_wgen = bgen;
-          m_first_tone = btone;
           m_first_last = chan_tlast;
           m_cols[0] = chan_tdata;
         end
@@ -1765,6 +1775,20 @@ module tb_chan;
         for (int t = 0; t < 3; t++)
         for (int j = 0; j < NSS_MAX; j++) push_beat(1, gen, t, j, 0, seed);
       end
+      10: begin  // a write not at tone 0 cuts the open write
+        for (int t = 0; t < 3; t++)
+        for (int j = 0; j < NSS_MAX; j++) push_beat(1, gen, t, j, 0, seed);
+        for (int t = 1; t < WLEN; t++)
+        for (int j = 0; j < NSS_MAX; j++)
+        push_beat(1, (gen + 2) % 4, t, j, t == WLEN - 1 && j == NSS_MAX - 1, seed);
+      end
+      11: begin  // a write not at tone 0 behind a failed write still in the QR unit
+        for (int t = 0; t < WLEN; t++)
+        for (int j = 0; j < NSS_MAX; j++) push_beat(1, gen, t, j, 0, seed);
+        for (int t = 1; t < WLEN; t++)
+        for (int j = 0; j < NSS_MAX; j++)
+        push_beat(1, (gen + 2) % 4, t, j, t == WLEN - 1 && j == NSS_MAX - 1, seed);
+      end
       default: begin  // tlast on the first beat of the write
         push_beat(1, gen, 0, 0, 1, seed);
         for (int t = 1; t < WLEN; t++)
@@ -1792,10 +1816,12 @@ module tb_chan;
     malformed("missing tlast with trailing beats", 6, 1);
     malformed("context change", 7, 2);
     malformed("generation change", 8, 3);
+    malformed("cut by a write not at tone 0", 10, 0);
+    malformed("not at tone 0 behind a failed write", 11, 1);
     if (NSS_MAX > 1 || WLEN > 1) malformed("tlast on the first beat", 9, 0);
     test_name = "malformed counters";
     apb_read(A_CNT0 + 12'h1C, cnt_after);
-    chk(cnt_after - cnt_before == 32'(8 + ((NSS_MAX > 1) ? 2 : 0)), $sformatf(
+    chk(cnt_after - cnt_before == 32'(12 + ((NSS_MAX > 1) ? 2 : 0)), $sformatf(
         "CNT_CHAN grew by %0d", cnt_after - cnt_before));
     apb_read(A_STATUS, cnt_after);
     chk(cnt_after[ST_CHAN], "STATUS.CHAN");
