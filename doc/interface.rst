@@ -202,6 +202,13 @@ A first beat that carries ``tlast`` where the write needs more beats is found
 only once the committed LENGTH is known, so that write commits (the shadow is
 copied if ARM matches) and fails in the next cycle.
 
+The channel input reports one write error per cycle. A beat that cuts an open
+write and is itself a first beat that is not beat 0 of tone 0 ends two writes.
+The open write's error takes effect in the cycle after the beat's handshake
+and the new write's error one cycle later, and ``chan_tready`` is low in the
+cycle between them. A vector of the new write's generation that waits at the
+head of the stream is therefore answered three cycles after the beat.
+
 After an error the beats that follow the failing beat are accepted and
 dropped up to and including the next beat with ``tlast``, or up to the next
 beat whose context or generation differs from the failed write's, which starts
