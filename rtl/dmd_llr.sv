@@ -9,10 +9,7 @@ module dmd_llr
     input logic rst_n,
 
     input slot_meta_t           stage_llr_meta,
-    // Only the permutation and the modulations are needed after detection
-    /* verilator lint_off UNUSEDSIGNAL */
     input lattice_t             stage_llr_lat,
-    /* verilator lint_on UNUSEDSIGNAL */
     input surv_t      [PAR-1:0] stage_llr_surv,
     input zfpen_t     [PAR-1:0] stage_llr_pen,
 
@@ -23,15 +20,12 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
-  localparam int LEVELS = $clog2(PAR);
-  localparam int CAND_POW = 1 << LEVELS;
-  localparam int EARLY_LEVELS = (LEVELS < 2) ? LEVELS : 2;
-  localparam int EARLY_OUT = CAND_POW >> EARLY_LEVELS;
-  localparam int GROUP = 1 << EARLY_LEVELS;
   localparam int MAG_W = LLR_W - 1;
   localparam int COUNT_W = 6;
   localparam int NAT_BITS = NSS_MAX * 2 * BITS_MAX;
   localparam int SEL_J_W = $clog2(BITS_MAX);
+  localparam int FIRST_SHIFT = 5;
+  localparam int LAST_SHIFT = 9;
 
   // Scale product: the difference splits into two halves of one multiply
   localparam int ROUND_SH = 24;
@@ -52,43 +46,11 @@ module dmd_llr
   localparam logic [KEEP_W:0] ROUND_HALF = (KEEP_W + 1)'(1) << (QUOT_SH - 1);
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
-  typedef logic [KEY_W-1:0] key_t;
-  localparam key_t KEY_NONE = '1;
-
-  // One entry per natural bit: [position][axis][label bit, MSB first]
-  typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_bits_t;
-  typedef key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_keys_t;
-
-  typedef struct packed {
-    nat_keys_t l0;
-    nat_keys_t l1;
-  } hyp_t;
-
-  typedef struct packed {
-    key_t      key;
-    nat_bits_t bits;
-  } best_t;
-
-  // Flipped sum of one natural bit: the key's top bit, the saturation flag
-  // and the low bits of the sum
-  typedef struct packed {
-    logic             none;
-    logic             sat;
-    logic [PED_W-1:0] sum;
-  } flip_t;
-
-  typedef flip_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_flips_t;
-
   typedef enum logic [1:0] {
     CLS_NONE = 2'd0,
     CLS_BOTH = 2'd1,
     CLS_CLIP = 2'd2
   } llr_class_e;
-
-  typedef struct packed {
-    logic [NSS_MAX-1:0][1:0]       perm;
-    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
-  } lat_part_t;
 
   // Selection of one output bit from the natural bits of a position
   typedef struct packed {
@@ -100,8 +62,8 @@ module dmd_llr
   typedef struct packed {
     slot_meta_t                                  meta;
     llr_class_e [NSS_MAX-1:0][1:0][BITS_MAX-1:0] cls;
-    nat_bits_t                                   neg;
-    nat_bits_t                                   hard;
+    llr_bits_t                                   neg;
+    llr_bits_t                                   hard;
     logic [COUNT_W-1:0]                          clip_count;
     out_sel_t [NSS_MAX-1:0][LABEL_BITS-1:0]      sel;
     logic [NSS_MAX-1:0][NSS_MAX-1:0]             match;
@@ -110,49 +72,6 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic int unsigned axis_bits(logic [MOD_W-1:0] mod);
-    return (mod > MOD_W'(BITS_MAX - 1)) ? BITS_MAX : int'(mod) + 1;
-  endfunction
-
-  // Gray label bits of a level in range, MSB first. With x = level >>> 1,
-  // bit 0 is the inverted sign and bit j is x[B-1-j] ^ x[B-j], inverted for
-  // j = 1.
-  function automatic logic [BITS_MAX-1:0] gray_label(level_t level, logic [MOD_W-1:0] mod);
-    logic [BITS_MAX-1:0] half;
-    logic [BITS_MAX-1:0] label;
-    int                  bits;
-    bits     = int'(axis_bits(mod));
-    half     = BITS_MAX'(level >>> 1);
-    label    = '0;
-    label[0] = !half[BITS_MAX-1];
-    for (int j = 1; j < BITS_MAX; j++) begin
-      if (j < bits) begin
-        label[j] = half[bits-1-j] ^ half[bits-j] ^ (j == 1);
-      end
-    end
-    return label;
-  endfunction
-
-  function automatic hyp_t hyp_min(hyp_t a, hyp_t b);
-    hyp_t result;
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int a_x = 0; a_x < 2; a_x++) begin
-        for (int j = 0; j < BITS_MAX; j++) begin
-          result.l0[p][a_x][j] = (b.l0[p][a_x][j] < a.l0[p][a_x][j]) ? b.l0[p][a_x][j] :
-              a.l0[p][a_x][j];
-          result.l1[p][a_x][j] = (b.l1[p][a_x][j] < a.l1[p][a_x][j]) ? b.l1[p][a_x][j] :
-              a.l1[p][a_x][j];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // The left entry holds the lower rank and wins a tie
-  function automatic best_t best_min(best_t a, best_t b);
-    return (b.key < a.key) ? b : a;
-  endfunction
-
   // Count per axis first, then add the axis counts
   function automatic logic [COUNT_W-1:0] popcount(logic [NAT_BITS-1:0] flags);
     logic [COUNT_W-1:0] group [2*NSS_MAX];
@@ -171,292 +90,47 @@ module dmd_llr
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stage 1: labels and flipped sums of every candidate
+  // Stages 1 to 4: minimum search
   // ---------------------------------------------------------------------------
-  logic       [NSS_MAX-1:0][1:0] s1_zf_layer;
-  key_t                          s1_own      [CAND_POW];
-  nat_bits_t                     s1_label    [CAND_POW];
-  nat_flips_t                    s1_flip     [CAND_POW];
-  logic                          s1_valid_q;
-  slot_meta_t                    s1_meta_q;
-  lat_part_t                     s1_lat_q;
-  nat_flips_t                    s1_flip_q   [CAND_POW];
-  // Every position reads its own copy of a candidate's PED, and the two
-  // hypotheses read separate copies of the labels, because each would
-  // otherwise load dozens of selects. The copies are kept so that synthesis
-  // does not join them again.
-  (* keep *)
-  key_t                          s1_own_q    [CAND_POW] [NSS_MAX];
-  (* keep *)
-  nat_bits_t                     s1_label_q  [CAND_POW] [      2];
+  logic     min_valid;
+  llr_min_t min_result;
 
-  always_comb begin
-    for (int p = 0; p < NSS_MAX; p++) begin
-      for (int a_x = 0; a_x < 2; a_x++) begin
-        int layer;
-        int nss;
-        int m;
-        layer = 2 * (NSS_MAX - 1 - p) + a_x;
-        nss = int'(stage_llr_meta.dmode.nss);
-        m = int'(stage_llr_meta.dmode.m);
-        s1_zf_layer[p][a_x] = (layer < 2 * nss) && (layer >= 2 * nss - m);
-      end
-    end
-  end
+  dmd_llr_min u_min (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .stage_llr_meta(stage_llr_meta),
+      .stage_llr_lat (stage_llr_lat),
+      .stage_llr_surv(stage_llr_surv),
+      .stage_llr_pen (stage_llr_pen),
+      .min_valid     (min_valid),
+      .min_result    (min_result)
+  );
 
-  // Only a zero-forcing layer offers the flipped sum, and a sum past the PED
-  // range becomes the largest PED
-  always_comb begin
-    for (int c = 0; c < CAND_POW; c++) begin
-      s1_own[c]   = KEY_NONE;
-      s1_label[c] = '0;
-      for (int p = 0; p < NSS_MAX; p++) begin
-        for (int a_x = 0; a_x < 2; a_x++) begin
-          for (int j = 0; j < BITS_MAX; j++) begin
-            s1_flip[c][p][a_x][j].none = 1'b1;
-            s1_flip[c][p][a_x][j].sat  = 1'b1;
-            s1_flip[c][p][a_x][j].sum  = '0;
-          end
-        end
-      end
-    end
-    for (int c = 0; c < PAR; c++) begin
-      s1_own[c] = stage_llr_surv[c].valid ? {1'b0, stage_llr_surv[c].ped} : KEY_NONE;
-      for (int p = 0; p < NSS_MAX; p++) begin
-        for (int a_x = 0; a_x < 2; a_x++) begin
-          logic offer;
-          offer = stage_llr_surv[c].valid && s1_zf_layer[p][a_x];
-          s1_label[c][p][a_x] = gray_label(stage_llr_surv[c].sym[p][a_x], stage_llr_lat.mods[p]);
-          for (int j = 0; j < BITS_MAX; j++) begin
-            logic [PED_W:0] total;
-            total = {1'b0, stage_llr_surv[c].ped} + {1'b0, stage_llr_pen[c][p][a_x][j]};
-            s1_flip[c][p][a_x][j].none = !offer;
-            s1_flip[c][p][a_x][j].sat = total[PED_W] || !offer;
-            s1_flip[c][p][a_x][j].sum = total[PED_W-1:0];
-          end
-        end
-      end
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Valid of stages 5 to 9
+  // ---------------------------------------------------------------------------
+  logic [LAST_SHIFT:FIRST_SHIFT] scale_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      scale_valid_q <= '0;
     end else begin
-      s1_valid_q <= stage_llr_meta.valid;
+      scale_valid_q <= {scale_valid_q[LAST_SHIFT-1:FIRST_SHIFT], min_valid};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_llr_meta.valid) begin
-      s1_meta_q     <= stage_llr_meta;
-      s1_lat_q.perm <= stage_llr_lat.perm;
-      s1_lat_q.mods <= stage_llr_lat.mods;
-      s1_flip_q     <= s1_flip;
-      for (int c = 0; c < CAND_POW; c++) begin
-        s1_label_q[c][0] <= s1_label[c];
-        s1_label_q[c][1] <= s1_label[c];
-        for (int p = 0; p < NSS_MAX; p++) begin
-          s1_own_q[c][p] <= s1_own[c];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: hypothesis keys, minimum of each group of candidates
-  // ---------------------------------------------------------------------------
-  hyp_t       s2_hyp     [ CAND_POW];
-  best_t      s2_best    [ CAND_POW];
-  hyp_t       s2_group   [EARLY_OUT];
-  logic       s2_valid_q;
-  slot_meta_t s2_meta_q;
-  lat_part_t  s2_lat_q;
-  hyp_t       s2_hyp_q   [EARLY_OUT];
-  best_t      s2_best_q  [EARLY_OUT];
-
-  // A candidate offers its own PED to the value of its label bit and its
-  // flipped sum to the other value
-  always_comb begin
-    for (int c = 0; c < CAND_POW; c++) begin
-      s2_best[c].key  = s1_own_q[c][0];
-      s2_best[c].bits = s1_label_q[c][0];
-      for (int p = 0; p < NSS_MAX; p++) begin
-        for (int a_x = 0; a_x < 2; a_x++) begin
-          for (int j = 0; j < BITS_MAX; j++) begin
-            flip_t flip;
-            key_t  flip_key;
-            flip = s1_flip_q[c][p][a_x][j];
-            flip_key = {flip.none, flip.sum | {PED_W{flip.sat}}};
-            s2_hyp[c].l0[p][a_x][j] = s1_label_q[c][0][p][a_x][j] ? flip_key : s1_own_q[c][p];
-            s2_hyp[c].l1[p][a_x][j] = s1_label_q[c][1][p][a_x][j] ? s1_own_q[c][p] : flip_key;
-          end
-        end
-      end
-    end
-
-    for (int level = 0; level < EARLY_LEVELS; level++) begin
-      for (int i = 0; i < (CAND_POW >> (level + 1)); i++) begin
-        s2_best[i] = best_min(s2_best[2*i], s2_best[2*i+1]);
-      end
-    end
-  end
-
-  // Every pair of a group is compared at once, and the lower index wins a
-  // tie, so the group's minimum takes one compare and one select
-  always_comb begin
-    for (int g = 0; g < EARLY_OUT; g++) begin
-      for (int p = 0; p < NSS_MAX; p++) begin
-        for (int a_x = 0; a_x < 2; a_x++) begin
-          for (int j = 0; j < BITS_MAX; j++) begin
-            key_t             keys0[GROUP];
-            key_t             keys1[GROUP];
-            logic [GROUP-1:0] win0;
-            logic [GROUP-1:0] win1;
-            for (int m = 0; m < GROUP; m++) begin
-              keys0[m] = s2_hyp[g*GROUP+m].l0[p][a_x][j];
-              keys1[m] = s2_hyp[g*GROUP+m].l1[p][a_x][j];
-            end
-            win0 = '1;
-            win1 = '1;
-            for (int m = 0; m < GROUP; m++) begin
-              for (int n = 0; n < m; n++) begin
-                win0[m] = win0[m] && (keys0[m] < keys0[n]);
-                win0[n] = win0[n] && !(keys0[m] < keys0[n]);
-                win1[m] = win1[m] && (keys1[m] < keys1[n]);
-                win1[n] = win1[n] && !(keys1[m] < keys1[n]);
-              end
-            end
-            s2_group[g].l0[p][a_x][j] = '0;
-            s2_group[g].l1[p][a_x][j] = '0;
-            for (int m = 0; m < GROUP; m++) begin
-              s2_group[g].l0[p][a_x][j] = s2_group[g].l0[p][a_x][j] | (keys0[m] & {KEY_W{win0[m]}});
-              s2_group[g].l1[p][a_x][j] = s2_group[g].l1[p][a_x][j] | (keys1[m] & {KEY_W{win1[m]}});
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_meta_q <= s1_meta_q;
-      s2_lat_q  <= s1_lat_q;
-      for (int i = 0; i < EARLY_OUT; i++) begin
-        s2_hyp_q[i]  <= s2_group[i];
-        s2_best_q[i] <= s2_best[i];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: last minimum level of the slot
-  // ---------------------------------------------------------------------------
-  hyp_t       slot_hyp   [EARLY_OUT];
-  best_t      slot_best  [EARLY_OUT];
-  logic       s3_valid_q;
-  slot_meta_t s3_meta_q;
-  lat_part_t  s3_lat_q;
-  hyp_t       s3_hyp_q;
-  best_t      s3_best_q;
-
-  always_comb begin
-    slot_hyp  = s2_hyp_q;
-    slot_best = s2_best_q;
-    for (int width = EARLY_OUT; width > 1; width = width / 2) begin
-      for (int i = 0; i < width / 2; i++) begin
-        slot_hyp[i]  = hyp_min(slot_hyp[2*i], slot_hyp[2*i+1]);
-        slot_best[i] = best_min(slot_best[2*i], slot_best[2*i+1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_meta_q <= s2_meta_q;
-      s3_lat_q  <= s2_lat_q;
-      s3_hyp_q  <= slot_hyp[0];
-      s3_best_q <= slot_best[0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 4: slot merge
-  // ---------------------------------------------------------------------------
-  logic       s4_second;
-  logic       s4_merge_valid;
-  hyp_t       s4_partner_hyp;
-  best_t      s4_partner_best;
-  nat_bits_t  s4_best_bits;
-  logic       s4_valid_q;
-  slot_meta_t s4_meta_q;
-  lat_part_t  s4_lat_q;
-  hyp_t       s4_hyp_q;
-  nat_bits_t  s4_best_bits_q;
-
-  // The first slot of a two-slot vector waits in the stage 3 registers while
-  // its second slot takes the last level, so both meet here
-  assign s4_second = (SLOTS_MAX > 1) && s2_valid_q && s2_meta_q.second;
-  assign s4_merge_valid = (s3_valid_q && !s3_meta_q.two_slot) || s4_second;
-
-  always_comb begin
-    if (s4_second) begin
-      s4_partner_hyp  = slot_hyp[0];
-      s4_partner_best = slot_best[0];
-    end else begin
-      s4_partner_hyp.l0    = {NAT_BITS{KEY_NONE}};
-      s4_partner_hyp.l1    = {NAT_BITS{KEY_NONE}};
-      s4_partner_best.key  = KEY_NONE;
-      s4_partner_best.bits = '0;
-    end
-    s4_best_bits = (s4_partner_best.key < s3_best_q.key) ? s4_partner_best.bits : s3_best_q.bits;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s4_merge_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s4_merge_valid) begin
-      s4_meta_q      <= s3_meta_q;
-      s4_lat_q       <= s3_lat_q;
-      s4_hyp_q       <= hyp_min(s3_hyp_q, s4_partner_hyp);
-      s4_best_bits_q <= s4_best_bits;
-    end
-  end
+  assign llr_out_valid = scale_valid_q[LAST_SHIFT];
 
   // ---------------------------------------------------------------------------
   // Stage 5: differences, classes and output selections
   // ---------------------------------------------------------------------------
   ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_diff;
   llr_class_e [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_class;
-  nat_bits_t                                                             s5_neg;
-  nat_bits_t                                                             s5_used;
+  llr_bits_t                                                             s5_neg;
+  llr_bits_t                                                             s5_used;
   logic       [NAT_BITS-1:0]                                             s5_clip_flags;
   out_sel_t   [ NSS_MAX-1:0][LABEL_BITS-1:0]                             s5_sel;
   logic       [ NSS_MAX-1:0][   NSS_MAX-1:0]                             s5_match;
-  logic                                                                  s5_valid_q;
   side_t                                                                 s5_q;
   ped_t       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0]               s5_diff_q;
   // The factor is registered once per natural bit, so each copy feeds only
@@ -470,17 +144,17 @@ module dmd_llr
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          key_t             l0;
-          key_t             l1;
-          logic [  PED_W:0] up;
-          logic [PED_W-1:0] down;
-          l0 = s4_hyp_q.l0[p][a_x][j];
-          l1 = s4_hyp_q.l1[p][a_x][j];
+          llr_key_t             l0;
+          llr_key_t             l1;
+          logic     [  PED_W:0] up;
+          logic     [PED_W-1:0] down;
+          l0 = min_result.hyp.l0[p][a_x][j];
+          l1 = min_result.hyp.l1[p][a_x][j];
           up = {1'b0, l1[PED_W-1:0]} - {1'b0, l0[PED_W-1:0]};
           down = l0[PED_W-1:0] - l1[PED_W-1:0];
           s5_diff[p][a_x][j] = up[PED_W] ? down : up[PED_W-1:0];
-          s5_used[p][a_x][j] = (p >= NSS_MAX - int'(s4_meta_q.dmode.nss)) &&
-              (j < int'(axis_bits(s4_lat_q.mods[p])));
+          s5_used[p][a_x][j] = (p >= NSS_MAX - int'(min_result.meta.dmode.nss)) &&
+              (j < int'(axis_bits(min_result.lat.mods[p])));
           if (!s5_used[p][a_x][j]) begin
             s5_class[p][a_x][j] = CLS_NONE;
             s5_neg[p][a_x][j]   = 1'b0;
@@ -503,39 +177,32 @@ module dmd_llr
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       int unsigned bits;
-      bits = axis_bits(s4_lat_q.mods[p]);
+      bits = axis_bits(min_result.lat.mods[p]);
       for (int k = 0; k < LABEL_BITS; k++) begin
         int unsigned source;
-        source = int'(s4_meta_q.lmode.label_map[k]);
+        source = int'(min_result.meta.lmode.label_map[k]);
         s5_sel[p][k].ok = (source < 2 * bits);
         s5_sel[p][k].axis = (source >= bits);
         s5_sel[p][k].j = SEL_J_W'((source >= bits) ? source - bits : source);
       end
       for (int s = 0; s < NSS_MAX; s++) begin
-        s5_match[s][p] = (int'(s4_lat_q.perm[p]) == s) && (s < int'(s4_meta_q.dmode.nss));
+        s5_match[s][p] = (int'(min_result.lat.perm[p]) == s) &&
+            (s < int'(min_result.meta.dmode.nss));
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s4_valid_q) begin
-      s5_q.meta <= s4_meta_q;
+    if (min_valid) begin
+      s5_q.meta <= min_result.meta;
       s5_q.cls <= s5_class;
       s5_q.neg <= s5_neg;
-      s5_q.hard <= s4_best_bits_q & s5_used;
+      s5_q.hard <= min_result.best & s5_used;
       s5_q.clip_count <= popcount(s5_clip_flags);
       s5_q.sel <= s5_sel;
       s5_q.match <= s5_match;
       s5_diff_q <= s5_diff;
-      s5_factor_q <= {NAT_BITS{s4_meta_q.lmode.llr_factor}};
+      s5_factor_q <= {NAT_BITS{min_result.meta.lmode.llr_factor}};
     end
   end
 
@@ -551,7 +218,6 @@ module dmd_llr
   } quarter_t;
 
   quarter_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] s6_quarter;
-  logic                                      s6_valid_q;
   side_t                                     s6_q;
   quarter_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] s6_quarter_q;
 
@@ -576,16 +242,8 @@ module dmd_llr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_valid_q <= 1'b0;
-    end else begin
-      s6_valid_q <= s5_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s5_valid_q) begin
+    if (scale_valid_q[5]) begin
       s6_q         <= s5_q;
       s6_quarter_q <= s6_quarter;
     end
@@ -598,7 +256,6 @@ module dmd_llr
   // are dropped here
   logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][LO_KEEP_W-1:0] s7_lo;
   logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][HI_PROD_W-1:0] s7_hi;
-  logic                                                  s7_valid_q;
   side_t                                                 s7_q;
   logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][LO_KEEP_W-1:0] s7_lo_q;
   logic  [NSS_MAX-1:0][1:0][BITS_MAX-1:0][HI_PROD_W-1:0] s7_hi_q;
@@ -620,16 +277,8 @@ module dmd_llr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s7_valid_q <= 1'b0;
-    end else begin
-      s7_valid_q <= s6_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s6_valid_q) begin
+    if (scale_valid_q[6]) begin
       s7_q    <= s6_q;
       s7_lo_q <= s7_lo;
       s7_hi_q <= s7_hi;
@@ -643,11 +292,10 @@ module dmd_llr
   logic      [   NSS_MAX-1:0][           1:0][BITS_MAX-1:0][MAG_W-1:0] s8_mag;
   logic      [  NAT_BITS-1:0]                                          s8_sat_flags;
   logic      [     MAG_W-1:0]                                          s8_clip_mag;
-  logic                                                                s8_valid_q;
   vtag_t                                                               s8_tag_q;
   logic      [LABEL_BITS-1:0]                                          s8_inv_q;
-  nat_bits_t                                                           s8_neg_q;
-  nat_bits_t                                                           s8_hard_q;
+  llr_bits_t                                                           s8_neg_q;
+  llr_bits_t                                                           s8_hard_q;
   logic      [   COUNT_W-1:0]                                          s8_clip_count_q;
   out_sel_t  [   NSS_MAX-1:0][LABEL_BITS-1:0]                          s8_sel_q;
   logic      [   NSS_MAX-1:0][   NSS_MAX-1:0]                          s8_match_q;
@@ -686,16 +334,8 @@ module dmd_llr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s8_valid_q <= 1'b0;
-    end else begin
-      s8_valid_q <= s7_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s7_valid_q) begin
+    if (scale_valid_q[7]) begin
       s8_tag_q        <= s7_q.meta.tag;
       s8_inv_q        <= s7_q.meta.lmode.label_inv;
       s8_neg_q        <= s7_q.neg;
@@ -747,16 +387,8 @@ module dmd_llr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      llr_out_valid <= 1'b0;
-    end else begin
-      llr_out_valid <= s8_valid_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (s8_valid_q) begin
+    if (scale_valid_q[8]) begin
       llr_out_rec.tag        <= s8_tag_q;
       llr_out_rec.data       <= s9_data;
       llr_out_rec.sat_count  <= s9_ok ? popcount(s8_sat_flags_q) : '0;

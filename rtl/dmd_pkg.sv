@@ -273,6 +273,39 @@ package dmd_pkg;
   // Zero-forcing penalties of one stage, [survivor][axis][label bit]
   typedef ped_t [PAR-1:0][1:0][BITS_MAX-1:0] pen_band_t;
 
+  // ---------------------------------------------------------------------------
+  // LLR minimum search
+  // ---------------------------------------------------------------------------
+  typedef logic [KEY_W-1:0] llr_key_t;
+
+  // One entry per natural bit: [position][axis][label bit, MSB first]
+  typedef logic [NSS_MAX-1:0][1:0][BITS_MAX-1:0] llr_bits_t;
+  typedef llr_key_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] llr_keys_t;
+
+  // Smallest key of each natural bit at 0 and at 1
+  typedef struct packed {
+    llr_keys_t l0;
+    llr_keys_t l1;
+  } llr_hyp_t;
+
+  typedef struct packed {
+    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+  } llr_lat_t;
+
+  // Result of one vector, with the label bits of its best candidate
+  typedef struct packed {
+    slot_meta_t meta;
+    llr_lat_t   lat;
+    llr_hyp_t   hyp;
+    llr_bits_t  best;
+  } llr_min_t;
+
+  // Label bits per axis of a modulation code
+  function automatic int unsigned axis_bits(logic [MOD_W-1:0] mod);
+    return (mod > MOD_W'(BITS_MAX - 1)) ? BITS_MAX : int'(mod) + 1;
+  endfunction
+
   typedef struct packed {
     logic [NSS_MAX-1:0][LABEL_BITS-1:0]            hard;
     logic [NSS_MAX-1:0][LABEL_BITS-1:0][LLR_W-1:0] llr;

@@ -27,6 +27,7 @@ rtl/dmd_zfl.sv
 rtl/dmd_kenum.sv
 rtl/dmd_ked.sv
 rtl/dmd_stage.sv
+rtl/dmd_llr_min.sv
 rtl/dmd_llr.sv
 rtl/dmd_out.sv
 rtl/dmd_top.sv

@@ -34,7 +34,7 @@ UNIT_FILES = {
             "dmd_qrd_out.sv", "dmd_qrd.sv"],
     "stage": ["dmd_sqr.sv", "dmd_candgen.sv", "dmd_kmult.sv", "dmd_klevel.sv", "dmd_kenum.sv",
               "dmd_zfl.sv", "dmd_ked.sv", "dmd_slot_pair.sv", "dmd_stage.sv"],
-    "vec": ["dmd_rot.sv", "dmd_llr.sv", "dmd_vin.sv", "dmd_out.sv"],
+    "vec": ["dmd_rot.sv", "dmd_llr_min.sv", "dmd_llr.sv", "dmd_vin.sv", "dmd_out.sv"],
 }
 
 # Packages, the top level and the shared wrappers are not drawn from
