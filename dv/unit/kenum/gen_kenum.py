@@ -61,7 +61,8 @@ def draw(rng, count, k_max):
 
 
 def directed(k_max):
-    """Edges: outer levels and zero at 4096-QAM, extreme c, tiny and huge r."""
+    """Edges: outer levels and zero at 4096-QAM, extreme c, tiny and huge r,
+    and c at the slice thresholds."""
     cases = []
     for bits in range(1, 7):
         top = (1 << bits) - 1
@@ -70,6 +71,13 @@ def directed(k_max):
                 for zf in (0, 1):
                     cases.append((r, int(np.clip(c, C_MIN, C_MAX)), bits, 27 if r > 10**6 else 0,
                                   zf, k_max, 0, 1, 0))
+    # c on and just below every multiple of r up to the outer level, either sign,
+    # so that each slice compare meets its own threshold exactly
+    for bits in range(1, 7):
+        for r in (64, 4001, 65535):
+            for m in range(1, (1 << bits) + 1):
+                for c in (m * r, m * r - 1, -m * r, -m * r - 1):
+                    cases.append((r, c, bits, 0, 0, k_max, 0, 1, 0))
     return cases
 
 
