@@ -184,9 +184,13 @@ module dmd_vin
   assign credit_take = credit_keep - D_OUT_W'(1);
 
   // Ready is gated by the synchronized reset so that the first transfer can
-  // happen on the edge that ends reset, as the port timing requires.
+  // happen on the edge that ends reset, as the port timing requires. The
+  // admission leaves that gate out, so that it does not load the port's net,
+  // whose wire to the block edge would slow every count behind it. Every
+  // control register that it drives is held in reset while the gate is
+  // closed, and the data it loads then is marked by no valid flag.
   assign vec_tready = rst_n && open_q && !head_held;
-  assign admit = vec_tvalid && vec_tready;
+  assign admit = vec_tvalid && open_q && !head_held;
 
   // Open means a credit is free and no second slot is due
   always_ff @(posedge clk or negedge rst_n) begin

@@ -69,8 +69,8 @@ module dmd_vin_chk
 
   assign handshake = vec_tvalid && vec_tready;
 
-  // Admission in its own cycle, inside the unit
-  assign adm_valid  = admit;
+  // Admission in its own cycle, at the port
+  assign adm_valid  = handshake;
   assign adm_ctx    = vec_tuser[CTX_W-1:0];
   assign adm_status = head_status;
 
@@ -129,7 +129,7 @@ module dmd_vin_chk
   assert property (@(posedge clk) !rst_n |-> !vec_tready);
 
   a_accept_is_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid == handshake);
+  assert property (@(posedge clk) disable iff (!rst_n) admit == handshake);
 
   a_second_slot_gap :
   assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q |-> !vec_tready);
