@@ -180,7 +180,8 @@ pnr-equiv: pnr-check
 # first job pairs registers with the word-level reference under the control
 # rule; the second proves against the independent reference, which has no
 # flip-flop cells for the rule to pair. Each job's exit code goes to
-# verdicts.txt, and only 0 passes.
+# verdicts.txt, and only 0 passes. For the units in DSEC_UNITS the second job
+# is the dsec proof below in place of eqcheck.
 EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
 
 pnr-prove:
@@ -191,6 +192,12 @@ pnr-prove:
 	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
 	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
 	@failed=0; for job in words reference; do \
+	  if [ $$job = reference ] && [ -n "$(filter $(PNR_TOP),$(DSEC_UNITS))" ]; then \
+	    $(SUBMAKE) pnr-dsec; rc=$$(cat $(DSEC_DIR)/rc 2>/dev/null || echo 2); \
+	    echo "$$job $$rc" >> $(PNR_EQUIV)/verdicts.txt; \
+	    [ $$rc -eq 0 ] || { echo "equivalence: $$job job (dsec) ended with exit $$rc"; failed=1; }; \
+	    continue; \
+	  fi; \
 	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
 	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
 	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
@@ -198,6 +205,54 @@ pnr-prove:
 	  echo "$$job $$rc" >> $(PNR_EQUIV)/verdicts.txt; \
 	  [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; failed=1; }; \
 	done; exit $$failed
+
+# ------------------------------------------------------------------------------
+# Sequential proof by yosys-abc's dsec, for the units in DSEC_UNITS
+# ------------------------------------------------------------------------------
+# eqcheck 0.14.0 never decided the LLR unit against the independent reference
+# (exit 2, INCONCLUSIVE, in three layouts, once with a 25-minute budget), so
+# dsec proves that unit instead. Yosys reads the RTL with read_slang and the
+# routed netlist with the ASAP7 cell functions from the Liberty files, and
+# writes each side as AIGER, which dsec pairs by port name. Only "Networks are
+# equivalent" passes (rc 0); "NOT EQUIVALENT" is rc 1, and anything else (no
+# AIGER, a crash, the time limit, UNDECIDED) is rc 2. DSEC_NETLIST can name a
+# changed copy of the netlist, with DSEC_DIR a folder of its own.
+DSEC_UNITS   ?= dmd_llr
+DSEC_NETLIST ?= $(PNR_EQUIV)/in/net.v
+DSEC_DIR     ?= $(PNR_EQUIV)/dsec
+DSEC_WALL_S  ?= 1800
+YOSYS        ?= yosys
+YOSYS_ABC    ?= yosys-abc
+DSEC_ENV      = DSEC_TOP=$(PNR_TOP) DSEC_DEFINES="$(BUILD_$(PNR_CONFIG))" \
+                DSEC_FILES="$(abspath $(RTL_FILES))" DSEC_LIBS="$(WC_CELL_LIBS)" \
+                DSEC_NETLIST=$(abspath $(DSEC_NETLIST))
+
+.PHONY: pnr-dsec
+
+pnr-dsec:
+	@rm -rf $(DSEC_DIR) && mkdir -p $(DSEC_DIR)
+	@test -f $(DSEC_NETLIST) || { echo "dsec: no netlist $(DSEC_NETLIST)"; echo 2 > $(DSEC_DIR)/rc; exit 1; }
+	@start=$$(date +%s); \
+	env $(DSEC_ENV) DSEC_SIDE=rtl DSEC_OUT=$(DSEC_DIR)/rtl.aig TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(DSEC_DIR)/rtl.log -c tools/dsec_side.tcl > /dev/null 2>&1 & rtl=$$!; \
+	env $(DSEC_ENV) DSEC_SIDE=netlist DSEC_OUT=$(DSEC_DIR)/netlist.aig TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(DSEC_DIR)/netlist.log -c tools/dsec_side.tcl > /dev/null 2>&1 & net=$$!; \
+	wait $$rtl; rtl_rc=$$?; wait $$net; net_rc=$$?; \
+	if [ $$rtl_rc -ne 0 ] || [ $$net_rc -ne 0 ] || [ ! -s $(DSEC_DIR)/rtl.aig ] || [ ! -s $(DSEC_DIR)/netlist.aig ]; then \
+	  verdict="UNDECIDED (exit 2): no AIGER, yosys exit $$rtl_rc (rtl) and $$net_rc (netlist)"; rc=2; \
+	else \
+	  (cd $(DSEC_DIR) && timeout $(DSEC_WALL_S) $(YOSYS_ABC) -c "dsec -T $(DSEC_WALL_S) rtl.aig netlist.aig" \
+	    > dsec.log 2>&1); abc_rc=$$?; \
+	  if [ $$abc_rc -eq 0 ] && grep -q "^Networks are equivalent" $(DSEC_DIR)/dsec.log; then \
+	    verdict="EQUIVALENT (exit 0)"; rc=0; \
+	  elif [ $$abc_rc -eq 0 ] && grep -q "^Networks are NOT EQUIVALENT" $(DSEC_DIR)/dsec.log; then \
+	    verdict="NOT EQUIVALENT (exit 1)"; rc=1; \
+	  else \
+	    verdict="UNDECIDED (exit 2): dsec exit $$abc_rc, $$(grep -h "^Networks are" $(DSEC_DIR)/dsec.log || echo no verdict)"; rc=2; \
+	  fi; \
+	fi; \
+	echo "Verdict: $$verdict, dsec against the RTL, $$(( $$(date +%s) - start )) s" | tee $(DSEC_DIR)/verdict.txt; \
+	echo $$rc > $(DSEC_DIR)/rc; exit $$rc
 
 # ------------------------------------------------------------------------------
 # Gate-level runs of the reduced netlist, outside CI
