@@ -94,9 +94,10 @@ completes after the wait states of section 7.1.
 
 Reset returns every context to EMPTY with no failed generation, clears every
 shadow and active mode to the values in section 7, clears ARM, the status,
-the interrupt enables, the hold limit and every counter, and empties every
-queue. Records that were in flight are lost. There is one clock domain, so
-this is the only reset.
+the interrupt enables, the hold limit and every counter, restarts the hold
+count of the vector at the head of the stream, returns every credit and
+empties every queue. Records that were in flight are lost. There is one
+clock domain, so this is the only reset.
 
 5 Stream Formats
 ================
@@ -280,11 +281,12 @@ waits inside the detector. Within a cycle ``vec_tready`` depends only on the
 context and generation fields of ``vec_tuser`` and on registers (the credits,
 the slot, the hold count, and the states and flags of the contexts), not on
 ``vec_tvalid``, the tone, ``vec_tdata`` or ``vec_tlast``. Admission needs a
-free credit (section 6). A vector of K 9 to 16 takes two consecutive slots, so
-``vec_tready`` is low in the cycle after it is accepted. Every admitted
-vector, error or not, yields exactly one record. Only vectors admitted with
-status OK count as in flight, because error records read neither the store
-nor the mode, so error records never delay a commit.
+free credit (section 6). A vector of K 9 to 16 admitted with status OK takes
+two consecutive slots, so ``vec_tready`` is low in the cycle after it is
+accepted. An error record takes one slot whatever the K of its context.
+Every admitted vector, error or not, yields exactly one record. Only vectors
+admitted with status OK count as in flight, because error records read
+neither the store nor the mode, so error records never delay a commit.
 
 5.3 Record Stream
 -----------------
