@@ -67,11 +67,11 @@ make check
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
 of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 19.5 minutes on an otherwise idle 8-core machine
-(lint 2.7, elab 0.1, test 5.7, coverage 6.3, formal 1.7 and mutants 2.9
-minutes). Its CPU time was not measured. An earlier run of the same checks
-used about five minutes of CPU time per minute of wall time, which puts a
-2-core machine at about an hour.
+an empty home folder, took 21.9 minutes on an 8-core machine that four layout
+jobs and, at the end, a synthesis run shared (lint 2.1, elab 0.1, test 4.2, coverage 8.8, formal 2.4 and
+mutants 4.4 minutes). Its CPU time was not measured. An earlier run of the
+same checks used about five minutes of CPU time per minute of wall time,
+which puts a 2-core machine at about an hour.
 
 | Target | What it runs |
 |---|---|
@@ -102,23 +102,23 @@ that produced it.
 |---|---|---|---|
 | Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts, every cycle counted) | `make top-test` (four_ctx_throughput) |
 | Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5001 (3,000 vectors) | `make top-test` (two_slot_throughput) |
-| Latency | at most 100, constant | 98 on every record (18 modes in latency_every_mode, 10,000 records in four_ctx_throughput); 47 in the reduced build | `make top-test` |
+| Latency | at most 100, constant | 98 on every record (18 modes in latency_every_mode, 10,000 records in four_ctx_throughput, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 47 in the reduced build | `make top-test` |
 | Records against the fixed-point model | bit-exact | every record of every case | `make top-test` |
 | 64-QAM, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
-| QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles | `make unit-chan`, `make unit-qrd` |
-| RTL line and branch coverage | 90% each | 97.3% lines, 96.2% branches, 49 of 49 cover points | `make coverage` |
+| QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles; at the top, first beat of a 2,048-tone write to READY in 8,422 cycles against 8,425 | `make unit-chan`, `make unit-qrd`, `make top-test` (chan_full_store_rate) |
+| RTL line and branch coverage | 90% each | 97.2% lines, 96.5% branches, 49 of 49 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part but two: stage 1 +25.0 ps, stage 2 +3.1 ps, QR unit +209.9 ps, LLR unit +188.6 ps, rotation +306.9 ps, store +611.6 ps, ingress +225.3 ps, channel ingest +264.8 ps, registers +353.2 ps, output +220.0 ps; stage 3 -36.6 ps and stage 4 -26.0 ps, see Known Issues | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | not met: -265.4 ps, from the channel ingest into the QR unit's input registers, see Known Issues (the store macro fan-out, -9,842 ps before, is gone) | `make synth` |
-| Cells, one detection stage, default build | at most 700,000 (plan) | 593,076, 736,996, 655,335 and 577,925 (STAGE 1 to 4) | `make synth` |
-| Flops, one detection stage | at most a fifth of its cells (plan) | 20.5%, 20.3%, 20.3% and 20.3% (STAGE 1 to 4) | `make synth` |
-| Cells outside the stages, default build | at most 500,000 (plan) | 924,469: QR unit 529,280, LLR unit 228,871, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,366, channel ingest 3,480, other delay lines 1,990 | `make synth` |
-| Cells, default build | at most 3.3 million (plan) | 3,487,801, of them 712,637 flops | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit +199.1 ps, LLR unit +239.7 ps, rotation +306.9 ps, store +611.6 ps, ingress +269.9 ps, channel ingest +258.4 ps, registers +353.2 ps, output +220.0 ps, delay lines +859.2 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal (was -265.4 ps) | `make synth` |
+| Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
+| Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
+| Cells outside the stages, default build | at most 500,000 (plan) | 931,165: QR unit 532,500, LLR unit 231,940, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,525, channel ingest 3,464, other delay lines and the top level 2,262 | `make synth` |
+| Cells, default build | at most 3.3 million (plan) | 3,479,684, of them 711,200 flops | `make synth` |
 | Cells, reduced build | above 40,000 (so laid out unit by unit) | 592,521 flat | `make pnr-synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | every unit met it (table below) | `make pnr` |
-| Equivalence of each routed unit | proved | proved for 12 of 13 laid-out units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one | `make pnr` |
+| Equivalence of each routed unit | proved | proved for 12 of 13 laid-out units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one, see Known Issues | `make pnr` |
 | Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
 | Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
 
@@ -128,28 +128,27 @@ reaches 16 or more data pins, and every part and the whole design are timed
 against the full period (`tools/README.rst`).
 
 `make pnr` lays out every distinct unit instance of the reduced build with its
-own parameters, two at a time, from `syn/config.mk` and the one SDC with the
-unit port budgets. The units of the final RTL were run by the per-unit rule
-of `make pnr` (`pnr-one`), two at a time and smaller units first, and the
-table below lists them. Setup and
-hold are the worst slacks at the slow (WC) and fast (BC) corners, and every
-unit has no unrouted net and no router DRC violation.
+own parameters, from `syn/config.mk` and the one SDC with the unit port
+budgets. The table below is one run of `make pnr` over the final RTL, four
+units at a time. Setup and hold are the worst slacks at the slow (WC) and
+fast (BC) corners, and every unit has no unrouted net and no router DRC
+violation.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Equivalence |
 |---|---|---|---|---|---|
-| Stage 1 | 154,638 | 21,885.4 | +128.9 / +877.5 | +39.3 / +15.8 | proved (both jobs) |
-| Stage 2 | 122,352 | 17,499.3 | +78.4 / +836.5 | +35.9 / +10.7 | proved (both jobs) |
-| QR unit (dmd_qrd) | 199,095 | 29,878.5 | +328.5 / +1026.2 | +46.6 / +18.8 | proved (both jobs) |
-| LLR unit (dmd_llr) | 102,177 | 12,817.1 | +149.4 / +855.4 | +55.8 / +22.6 | proved against the word-level reference, undecided against the independent one |
+| Stage 1 | 149,394 | 21,357.1 | +120.2 / +855.0 | +30.7 / +11.1 | proved (both jobs) |
+| Stage 2 | 121,755 | 17,441.8 | +428.1 / +1013.3 | +39.9 / +13.9 | proved (both jobs) |
+| QR unit (dmd_qrd) | 199,728 | 29,906.1 | +328.4 / +1049.6 | +49.2 / +18.9 | proved (both jobs) |
+| LLR unit (dmd_llr) | LLR_ROW |
 | Rotation (dmd_rot) | 34,585 | 4,410.7 | +382.6 / +1079.6 | +47.0 / +20.4 | proved (both jobs) |
 | Store (dmd_chst) | 6,425 | 2,667.9 | +1137.4 / +1330.0 | +22.4 / +11.6 | proved (both jobs) |
 | Registers (dmd_regs) | 13,307 | 1,863.6 | +485.2 / +1056.7 | +77.3 / +35.5 | proved (both jobs) |
-| Channel ingest (dmd_chin) | 4,199 | 476.4 | +590.5 / +1058.2 | +29.1 / +23.1 | proved (both jobs) |
-| Ingress (dmd_vin) | 8,640 | 1,053.2 | +424.1 / +936.0 | +28.3 / +16.0 | proved (both jobs) |
+| Channel ingest (dmd_chin) | 4,152 | 472.8 | +591.2 / +1066.7 | +28.0 / +23.5 | proved (both jobs) |
+| Ingress (dmd_vin) | 8,842 | 1,084.2 | +451.7 / +1004.0 | +29.1 / +17.4 | proved (both jobs) |
 | Output (dmd_out) | 13,470 | 3,183.1 | +523.9 / +1040.7 | +37.1 / +5.0 | proved (both jobs) |
 | Penalty line of stage 1 (dmd_delay, 864 x 15) | 35,023 | 5,246.5 | +1202.2 / +1356.2 | +40.9 / +15.5 | proved (both jobs) |
 | LLR side line (dmd_delay, 121 x 29) | 8,016 | 1,277.6 | +1280.1 / +1402.7 | +46.7 / +17.7 | proved (both jobs) |
-| Last slot fields (dmd_delay, 131 x 1) | 791 | 83.7 | +1342.8 / +1448.2 | +23.8 / +24.8 | proved (both jobs) |
+| Last slot fields (dmd_delay, 131 x 2) | 1,069 | 129.0 | +1341.2 / +1446.6 | +21.1 / +22.6 | proved (both jobs) |
 | Penalty line of the last stage (dmd_delay, 864 x 0) | wires only, not laid out | | | | |
 
 ## Known Issues
@@ -157,42 +156,50 @@ unit has no unrouted net and no router DRC violation.
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- Clock, parts: stages 3 and 4 miss 575 MHz by 36.6 and 26.0 ps in `make
-  synth`, on the path from the stage's lattice input into the base multiples
-  of the diagonal (`u_kmult.low_q`, `high_q`, `thr_e0_q`), timed against the
-  unit port budget of a register in the previous stage plus 150 ps of wire.
-  The adds were moved to the first stage cycle to give the lane sum a second
-  cycle inside the same latency. Stages 1 and 2, built the same way, meet
-  with 25.0 and 3.1 ps. Two attempts were made on each side of the stage.
-- Clock, whole design: the timing run of all unit netlists gives -265.4 ps.
-  The channel ingest's tone-issue valid leaves the unit through logic (an AND
-  of three register decodes), and in the whole design it drives the QR unit's
-  input enables and the ingest's own assembly registers (-265.4, -194.8 and
-  -132.7 ps). Registering it needs a second copy of the 540-bit tone. The
-  ingress's credit and in-flight counts miss by up to 65.4 ps from the vector
-  port's tuser, which the top's budget gives 350 ps, and one stage-to-stage
-  path into the enumeration's magnitude register by 15.0 ps. The channel and
-  vector ready ports (`chan_tready`, `vec_tready`) and the tone-issue valid
-  are the unit outputs that stay unregistered.
-- Cells: stage 2 is 736,996 cells against the plan's 700,000, every stage has
-  just over a fifth of its cells in flops (20.3% to 20.5%), the parts outside
-  the stages are 924,469 cells against 500,000 and the default build is
-  3,487,801 against 3.3 million (`make synth`). The closure work added cells:
-  the RAM wrapper's port copies and the output buffer's prefetch queue, the
-  split adds of the coupling generator and the enumeration, and the 80% aim
-  of synthesis.
-- The routed LLR unit is proved against the word-level reference under the
-  control rule. The job against the independent reference ends with no
-  answer (no relation found between the registers) after about five minutes.
-  A job run by hand with the reset named (rst_n low for two cycles) ran out
-  of its 25-minute budget with no answer as well.
+- The routed LLR unit has no decided proof against an independent reference,
+  so no release is named. It is proved equal to the word-level netlist of its
+  own synthesis under the control rule. The equivalence checker's job against
+  the independent reference ended with no answer (no relation found between
+  the registers) in every layout of the unit, the last after the split, and
+  once with a 25-minute budget. The open
+  sequential check that stands in for it (`tools/README.rst`) also ended
+  undecided at its 30-minute limit, on a miter of about 584,000 AND nodes and
+  21,800 registers. It does report a planted fault at the output valid as not
+  equal, but a planted fault deep in the data path ended undecided as well.
+  Proving the word-level netlist against the RTL instead, so that the proof
+  would chain through it, did not decide either: the same sequential check
+  ended undecided at a 25-minute limit, and a check by matched register names
+  was stopped after 12 minutes with the quarter products of the scale
+  unproved. These two runs were made by hand and are not part of the flow.
+- Cells: stage 2 is 733,396 cells against the plan's 700,000, every stage
+  has just over a fifth of its cells in flops (20.3% to 20.7%), the parts outside
+  the stages are 931,165 cells against 500,000 and the default build is
+  3,479,684 against 3.3 million (`make synth`).
+- The whole design meets 575 MHz before layout by 1.1 ps, on the path from the
+  rotation unit's lattice register into stage 1's base multiples of the
+  diagonal, and stage 1 alone by 4.7 ps on the same multiples. Stage 1 takes
+  its lattice in the cycle of its first enumeration step, because a lead there
+  would add to the latency.
+- The ingress decodes its admission table (every context and generation) from
+  the state, generation, failed-generation and pending registers of the store
+  and the channel input, about three gate levels beside the port's select, and
+  does not hold those terms in registers of its own. Registering them in the
+  ingress would see each change a cycle late and alter the admission rules,
+  and the store does not export a registered table.
 - The delay line of depth zero (the penalty band of the last stage) is only
   wires with port buffers, so `make pnr` reports it as not laid out.
-- Of the layouts, stage 1 and the QR unit were synthesized with the
-  buffer-tree setting of the synthesis script and the other units before it
-  was added. All are of the final RTL.
 - A failed channel write resent with the same generation is dropped whole. The
   source must resend with the next generation.
+- The two write errors of a beat that cuts a write and is not tone 0 are
+  checked by the channel unit testbench and its proof, and no top-level case
+  times them.
+- The Interface Specification does not give the cycle in which a tone enters
+  the QR unit after its last beat, so the channel port cases accept one or two
+  cycles there and a frame wait of up to three. The credit return after a
+  sink stall is checked to the rate rule, not to the cycle.
+- The vector port cases accept a wait of zero or one cycle after an error
+  record of a context of K 9 to 16. The specification now states that such a
+  record takes one slot, and the cases were not tightened to it.
 - The selection network at two slots is proved in two parts, the fold with
   the merge tree's root cut (K_MAX 10 and 16) and the merge cell alone (8, 10
   and 16 entries), with keys narrowed to five bits. The whole network is
@@ -207,9 +214,20 @@ by review, with its reason.
 - `commit_offset_sweep` sweeps the first beat of a rewrite across a burst of
   old vectors. The commit at the end of a drain is checked against the model
   by the drain cases, not swept cycle by cycle.
-- One run of the channel unit testbench at the reduced build reported 116
-  failed-flag mismatches during the event rework and could not be repeated.
-  Three reruns and every later run passed. A stale compiled image is the
-  suspected cause, but this was not shown.
-- No release is named, because the whole-design timing at 575 MHz is not met
-  and the LLR unit's proof against the independent reference is undecided.
+- One run of the channel unit testbench at the reduced build once reported
+  116 failed-flag mismatches and could not be repeated. On the final RTL,
+  `make unit-chan-small` was run twenty times, each from a deleted build
+  folder, on seed 1 (the only case seed it uses) with the simulator's default
+  seed, and all twenty passed with the same 1,135,334 checks. On the RTL
+  before the last change of the channel input, 20 such runs and 239 more with
+  both seeds varied from 1 to 200 passed, and so did 100 runs of the RTL
+  before the registered tone issue. No cause was found. The random idle gaps,
+  hold-expiry pulses and source gaps of that testbench follow the simulator's
+  seed, not `+chan_seed`, so the case seed alone does not vary them.
+- No release is named, because the routed LLR unit has no decided proof
+  against an independent reference. Every other check of the release rule
+  passed on the final RTL: every CI target, the throughput, latency, QR-rate
+  and accuracy targets, non-negative slack in every part and in the whole
+  design (`make synth`), layout with no DRC violation and no negative setup
+  or hold slack at both corners for every unit (`make pnr`), and
+  GATES_SENTENCE
