@@ -184,13 +184,12 @@ dv/tb/README.rst). A vector behind a one-slot vector waits no cycle, and one
 behind a two-slot vector waits one. A head vector of a context with no write
 expires after exactly HOLD_LIMIT cycles, and a vector of the same generation
 right behind it waits one cycle, because the failed generation holds only from
-the second cycle after the expiry. The Interface Specification does not say
-whether an error record of a context of K 9 to 16 takes a second slot, so the
-vector after one may wait zero or one cycle. With the sink stalled, exactly
-D_OUT = LATENCY + 4 vectors are accepted, whatever their slots. A vector stops
-being in flight once its record is in the output buffer, so in
-credit_stall_recovery a context also commits and admits its next generation
-while the sink is stalled. The case gen_edges_ready_drain_write places the
+the second cycle after the expiry. An error record takes one slot whatever
+the K of its context, so the vector after one waits no cycle. With the sink
+stalled, exactly D_OUT = LATENCY + 4 vectors are accepted, whatever their
+slots. A vector stops being in flight once its record is in the output
+buffer, so in credit_stall_recovery a context also commits and admits its
+next generation while the sink is stalled. The case gen_edges_ready_drain_write places the
 next write's first beat in a burst of context 0's vectors, so it has no stress
 run either.
 

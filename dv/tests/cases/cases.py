@@ -1560,9 +1560,8 @@ class Paced:
     """Vector source that gives the wait of each vector it sends.
 
     A vector offered in the cycle after the one before it was accepted waits
-    one cycle behind a two-slot vector and none behind a one-slot one. Whether
-    an error record of a context of K 9 to 16 takes the second slot is left
-    open, so the vector after one may wait either way.
+    one cycle behind a two-slot vector and none behind a one-slot one. An
+    error record takes one slot whatever the K of its context.
     """
 
     def __init__(self, case):
@@ -1589,7 +1588,7 @@ class Paced:
             case.vec_pace(low, high)
         case.vec_raw(ctx, tone, gen_, y, tlast)
         if self.two_slot(ctx):
-            self.next_wait = 1 if ok else (0, 1)
+            self.next_wait = 1 if ok else 0
         else:
             self.next_wait = 0
 
