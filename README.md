@@ -116,7 +116,7 @@ that produced it.
 | Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
 | Cells outside the stages, default build | at most 500,000 (plan) | 931,165: QR unit 532,500, LLR unit 231,940, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,525, channel ingest 3,464, other delay lines and the top level 2,262 | `make synth` |
 | Cells, default build | at most 3.3 million (plan) | 3,479,684, of them 711,200 flops | `make synth` |
-| Cells, reduced build | above 40,000 (so laid out unit by unit) | 592,521 flat | `make pnr-synth` |
+| Cells, reduced build | above 40,000 (so laid out unit by unit) | 593,413 flat | `make pnr-synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | every unit met it (table below) | `make pnr` |
 | Equivalence of each routed unit | proved | proved for 12 of 13 laid-out units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one, see Known Issues | `make pnr` |
 | Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
@@ -130,7 +130,8 @@ against the full period (`tools/README.rst`).
 `make pnr` lays out every distinct unit instance of the reduced build with its
 own parameters, from `syn/config.mk` and the one SDC with the unit port
 budgets. The table below is one run of `make pnr` over the final RTL, four
-units at a time. Setup and hold are the worst slacks at the slow (WC) and
+units at a time, which took 47 minutes and failed on the LLR unit's proof
+alone. Setup and hold are the worst slacks at the slow (WC) and
 fast (BC) corners, and every unit has no unrouted net and no router DRC
 violation.
 
@@ -139,7 +140,7 @@ violation.
 | Stage 1 | 149,394 | 21,357.1 | +120.2 / +855.0 | +30.7 / +11.1 | proved (both jobs) |
 | Stage 2 | 121,755 | 17,441.8 | +428.1 / +1013.3 | +39.9 / +13.9 | proved (both jobs) |
 | QR unit (dmd_qrd) | 199,728 | 29,906.1 | +328.4 / +1049.6 | +49.2 / +18.9 | proved (both jobs) |
-| LLR unit (dmd_llr) | LLR_ROW |
+| LLR unit (dmd_llr) | 103,830 | 12,963.5 | +147.7 / +858.6 | +61.9 / +24.8 | proved against the word-level reference, undecided against the independent one (the sequential check stands in, 30-minute limit) |
 | Rotation (dmd_rot) | 34,585 | 4,410.7 | +382.6 / +1079.6 | +47.0 / +20.4 | proved (both jobs) |
 | Store (dmd_chst) | 6,425 | 2,667.9 | +1137.4 / +1330.0 | +22.4 / +11.6 | proved (both jobs) |
 | Registers (dmd_regs) | 13,307 | 1,863.6 | +485.2 / +1056.7 | +77.3 / +35.5 | proved (both jobs) |
@@ -197,9 +198,6 @@ by review, with its reason.
   the QR unit after its last beat, so the channel port cases accept one or two
   cycles there and a frame wait of up to three. The credit return after a
   sink stall is checked to the rate rule, not to the cycle.
-- The vector port cases accept a wait of zero or one cycle after an error
-  record of a context of K 9 to 16. The specification now states that such a
-  record takes one slot, and the cases were not tightened to it.
 - The selection network at two slots is proved in two parts, the fold with
   the merge tree's root cut (K_MAX 10 and 16) and the merge cell alone (8, 10
   and 16 entries), with keys narrowed to five bits. The whole network is
@@ -229,5 +227,5 @@ by review, with its reason.
   passed on the final RTL: every CI target, the throughput, latency, QR-rate
   and accuracy targets, non-negative slack in every part and in the whole
   design (`make synth`), layout with no DRC violation and no negative setup
-  or hold slack at both corners for every unit (`make pnr`), and
-  GATES_SENTENCE
+  or hold slack at both corners for every unit (`make pnr`), and the gate
+  level case and reset check of the reduced netlist (`make pnr-gates`).
