@@ -67,11 +67,11 @@ make check
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
 of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 21.9 minutes on an 8-core machine that four layout
-jobs and, at the end, a synthesis run shared (lint 2.1, elab 0.1, test 4.2, coverage 8.8, formal 2.4 and
-mutants 4.4 minutes). Its CPU time was not measured. An earlier run of the
-same checks used about five minutes of CPU time per minute of wall time,
-which puts a 2-core machine at about an hour.
+an empty home folder, took 16.2 minutes on an otherwise idle 8-core machine
+(lint 2.2, elab 0.1, test 3.8, coverage 6.2, formal 1.4 and mutants 2.5
+minutes). Its CPU time was not measured. An earlier run of the same checks
+used about five minutes of CPU time per minute of wall time, which puts a
+2-core machine at about an hour.
 
 | Target | What it runs |
 |---|---|
