@@ -162,9 +162,8 @@ by review, with its reason.
   own synthesis under the control rule. The equivalence checker's job against
   the independent reference ended with no answer (no relation found between
   the registers) in every layout of the unit, the last after the split, and
-  once with a 25-minute budget. The open
-  sequential check that stands in for it (`tools/README.rst`) also ended
-  undecided at its 30-minute limit, on a miter of about 584,000 AND nodes and
+  once with a 25-minute budget. The open sequential check that stands in for
+  it (`tools/README.rst`) also ended undecided at its 30-minute limit, on a miter of about 584,000 AND nodes and
   21,800 registers. It does report a planted fault at the output valid as not
   equal, but a planted fault deep in the data path ended undecided as well.
   Proving the word-level netlist against the RTL instead, so that the proof
