@@ -10,7 +10,7 @@ Datca-MLD Interface Specification
 ==========
 
 Datca-MLD is a soft-output K-best MIMO detector for one to four spatial streams
-on four receive antennas. It has one clock and one active-low reset. Channel
+on one to eight receive antennas. It has one clock and one active-low reset. Channel
 estimates enter on the channel stream, are decomposed once per tone and kept in
 the channel store. Received vectors enter on the vector stream, are detected
 against their tone's store entry and leave as one record each on the record
@@ -24,7 +24,8 @@ Specification. This document defines what is seen at the ports.
 ==================
 
 The build parameters are set by the macros ``DMD_NSS_MAX``, ``DMD_K_MAX``,
-``DMD_TONES`` and ``DMD_LLR_W`` and are readable in the ``BUILD`` register. The
+``DMD_TONES``, ``DMD_LLR_W`` and ``DMD_NRX_MAX`` and are readable in the
+``BUILD`` register. The
 supported range and the two shipped builds are given in the table below.
 
 =========  ==========  =======  =============  =====================================
@@ -34,10 +35,13 @@ NSS_MAX    1 to 4      4        2              Stream positions and detection st
 K_MAX      2 to 16     16       4              Largest K
 TONES      64 to 2048  2048     128            Channel store entries
 LLR_W      5 to 8      8        8              LLR width in bits
+NRX_MAX    NSS_MAX     8        8              Receive antennas
+           to 8
 =========  ==========  =======  =============  =====================================
 
 There are four contexts. ``PAR`` is min(K_MAX, 8), the number of survivors that
-one slot carries.
+one slot carries. A build with NRX_MAX of 4 has the ports and registers of the
+four-antenna design, apart from the NRX fields of section 7.
 
 3 Ports
 =======
@@ -62,12 +66,12 @@ apb_prdata   out  32          APB4 read data
 apb_pslverr  out  1           APB4 error
 chan_tvalid  in   1           Channel stream valid
 chan_tready  out  1           Channel stream ready
-chan_tdata   in   128         One column of H (section 5.1)
+chan_tdata   in   32 NRX_MAX  One column of H (section 5.1)
 chan_tlast   in   1           Last beat of a channel write
 chan_tuser   in   15          Context, tone, generation (section 5.1)
 vec_tvalid   in   1           Vector stream valid
 vec_tready   out  1           Vector stream ready
-vec_tdata    in   128         Received vector y (section 5.2)
+vec_tdata    in   32 NRX_MAX  Received vector y (section 5.2)
 vec_tlast    in   1           Last vector of a packet of its context
 vec_tuser    in   15          Context, tone, generation (section 5.2)
 rec_tvalid   out  1           Record stream valid
@@ -79,7 +83,8 @@ irq          out  1           Interrupt, active high, level
 ===========  ===  ==========  =========================================
 
 REC_DATA_W is NSS_MAX x 12 x (LLR_W + 1) rounded up to a multiple of 8 (432 in
-the default build).
+the default build). The channel and vector data are 256 bits wide in the
+default build.
 
 4 Reset
 =======
@@ -111,6 +116,10 @@ and ``tlast`` stable while ``tvalid`` is high and ``tready`` low.
 
 One beat carries one column of H. A tone is NSS_MAX beats, column 0 first.
 Columns at or above the context's NSS must still be sent and are ignored.
+Lanes r at or above the NRX of the write (section 7.3) are ignored: no record
+depends on their content. The NRX of a write is the one made active by its
+commit, so a write that changes NRX is decomposed with the new count from its
+first beat on.
 
 =====  =============  ===========================================
 Field  Bits           Meaning
@@ -244,6 +253,9 @@ tuser  12:2           Tone index within the context's range
 tuser  14:13          Generation of the packet
 tlast                 Last vector of a packet of this context
 =====  =============  ========================================
+
+Lanes r at or above the NRX of the channel write that the vector is detected
+against are ignored: no record depends on their content.
 
 The generation of a context is G_c, set at each commit. A vector's generation
 is G_v. The vector at the head of the stream is handled by the first rule of
@@ -385,7 +397,7 @@ The global registers are listed below.
 Offset  Name           Acc  Fields
 ======  =============  ===  ==============================================================
 0x000   ID             RO   0x444D4401
-0x004   BUILD          RO   [2:0] NSS_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
+0x004   BUILD          RO   [2:0] NSS_MAX, [7:4] NRX_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
 0x008   LATENCY        RO   [7:0] LATENCY
 0x00C   CTRL           WO   [0] CNT_CLEAR, write 1 to clear every counter
 0x010   STATUS         W1C  [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE
@@ -435,13 +447,17 @@ Offset  Name         Acc  Fields (shadow unless noted)
 0x28    ACTIVE_MODE  RO   Active copy of MODE
 0x2C    ACTIVE_N0    RO   Active copy of N0
 0x30    CNT_CTX      RO   Vectors accepted for this context
+0x34    NRX          RW   [3:0] NRX, receive antennas
+0x38    ACTIVE_NRX   RO   Active copy of NRX
 ======  ===========  ===  ======================================================================================
 
 MOD codes are 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM and 5
 4096-QAM. MODn is the modulation of original stream n. The reset values are
 MODE 0x0010_0001 (one stream, QPSK, K 1, M 0), N0 0x0000_0100, LLR 0x0000_7F10
 (scale 1.0, clip 127), LABEL0 0x7654_3210, LABEL1 0x0000_BA98 (identity map,
-no inversion), STORE 0x0040_0000 (base 0, length 64), ARM 0. The derived fields
+no inversion), STORE 0x0040_0000 (base 0, length 64), ARM 0 and NRX equal to
+NRX_MAX. Software that never writes NRX therefore uses every antenna. NRX is
+shadowed, armed and committed with the other mode fields. The derived fields
 of the reset N0 are valid from reset.
 
 A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
@@ -493,6 +509,7 @@ The mode that a commit would make active is checked. It is invalid, and the
 write fails with ``STATUS.MODE``, if any of these hold:
 
 * NSS is 0 or above NSS_MAX,
+* NRX is 0, above NRX_MAX or below NSS,
 * MODn is above 5 for some n below NSS,
 * K is 0 or above K_MAX,
 * M is above 2 NSS,

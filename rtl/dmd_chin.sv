@@ -11,7 +11,7 @@ module dmd_chin
     // Channel stream
     input  logic                   chan_tvalid,
     output logic                   chan_tready,
-    input  logic [          127:0] chan_tdata,
+    input  logic [CHAN_DATA_W-1:0] chan_tdata,
     input  logic                   chan_tlast,
     input  logic [CHAN_USER_W-1:0] chan_tuser,
 
@@ -99,7 +99,7 @@ module dmd_chin
   logic                                asm_full_d;
   logic      [ ADDR_W-1:0]             asm_addr_q;
   logic                                asm_last_q;
-  cpx16_t    [NSS_MAX-1:0][   NRX-1:0] asm_h_q;
+  cpx16_t    [NSS_MAX-1:0][   NRX_MAX-1:0] asm_h_q;
 
   // ---------------------------------------------------------------------------
   // Mode that the pending write would make active

@@ -14,6 +14,9 @@
 `ifndef DMD_LLR_W
 `define DMD_LLR_W 8
 `endif
+`ifndef DMD_NRX_MAX
+`define DMD_NRX_MAX 8
+`endif
 
 package dmd_pkg;
 
@@ -24,9 +27,9 @@ package dmd_pkg;
   localparam int K_MAX = `DMD_K_MAX;
   localparam int TONES = `DMD_TONES;
   localparam int LLR_W = `DMD_LLR_W;
+  localparam int NRX_MAX = `DMD_NRX_MAX;
 
   localparam int NCTX = 4;
-  localparam int NRX = 4;
   localparam int PAR = (K_MAX < 8) ? K_MAX : 8;
   localparam int SLOTS_MAX = (K_MAX > 8) ? 2 : 1;
   localparam int NOFF = (NSS_MAX * (NSS_MAX - 1)) / 2;
@@ -49,6 +52,7 @@ package dmd_pkg;
   localparam int MAP_W = 4;
   localparam int LVL_W = 7;
   localparam int H_W = 16;
+  localparam int NRX_W = 4;
   localparam int C_F = 6;
   localparam int C_W = 26;
   localparam int RD_W = 23;
@@ -65,6 +69,8 @@ package dmd_pkg;
   localparam int PED_W = 18;
   localparam int STATUS_W = 3;
   localparam int HOLD_W = 24;
+  localparam int CHAN_DATA_W = NRX_MAX * 2 * H_W;
+  localparam int VEC_DATA_W = NRX_MAX * 2 * H_W;
   localparam int CHAN_USER_W = CTX_W + TONE_W + GEN_W;
   localparam int VEC_USER_W = CTX_W + TONE_W + GEN_W;
   localparam int STAT_W = 16;
@@ -183,6 +189,7 @@ package dmd_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [NSS_W-1:0]                 nss;
+    logic [NRX_W-1:0]                 nrx;
     logic [3:0][MOD_W-1:0]            mods;
     logic [K_W-1:0]                   k;
     logic [M_W-1:0]                   m;
@@ -202,13 +209,14 @@ package dmd_pkg;
   // Channel path
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [CTX_W-1:0]              ctx;
-    logic [ADDR_W-1:0]             addr;
-    logic                          last;
-    logic [NSS_W-1:0]              nss;
-    logic [3:0][MOD_W-1:0]         mods;
-    logic [SIGMA_W-1:0]            sigma;
-    cpx16_t [NSS_MAX-1:0][NRX-1:0] h;
+    logic [CTX_W-1:0]                  ctx;
+    logic [ADDR_W-1:0]                 addr;
+    logic                              last;
+    logic [NSS_W-1:0]                  nss;
+    logic [NRX_W-1:0]                  nrx;
+    logic [3:0][MOD_W-1:0]             mods;
+    logic [SIGMA_W-1:0]                sigma;
+    cpx16_t [NSS_MAX-1:0][NRX_MAX-1:0] h;
   } qrd_tone_t;
 
   // Lattice terms of one tone, as detection needs them
@@ -220,8 +228,8 @@ package dmd_pkg;
   } lattice_t;
 
   typedef struct packed {
-    lattice_t                   lat;
-    qh_t [NSS_MAX-1:0][NRX-1:0] qh;
+    lattice_t                       lat;
+    qh_t [NSS_MAX-1:0][NRX_MAX-1:0] qh;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);

@@ -82,17 +82,17 @@ module dmd_qrd
   // due, so a register can apply it
   localparam int H_PHASE = (PHASE_T0 + FRAME - (FRONT_LAT - 1) % FRAME) % FRAME;
 
-  logic   [NRX-1:0]                   row_valid;
+  logic   [NRX_MAX-1:0]                   row_valid;
   hrows_t                             row_data;
-  logic   [NRX-1:0]                   perm_tap_valid;
-  logic   [NRX-1:0][NSS_MAX-1:0][1:0] perm_tap;
+  logic   [NRX_MAX-1:0]                   perm_tap_valid;
+  logic   [NRX_MAX-1:0][NSS_MAX-1:0][1:0] perm_tap;
 
   assign row_valid[0]      = front_valid;
   assign row_data[0]       = front_row;
   assign perm_tap_valid[0] = front_valid;
   assign perm_tap[0]       = front_tag.perm;
 
-  for (genvar r = 1; r < NRX; r++) begin : g_row_delay
+  for (genvar r = 1; r < NRX_MAX; r++) begin : g_row_delay
     localparam int TAP = (r * STEP_LAT - 2) / FRAME;
     localparam int TAP_PREV = (r == 1) ? -1 : ((r - 1) * STEP_LAT - 2) / FRAME;
 
@@ -170,7 +170,7 @@ module dmd_qrd
       in_u[k].re = RW_W'(row_data[in_row][k].re) <<< RW_F;
       in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
     end
-    for (int c = 0; c < NRX; c++) begin
+    for (int c = 0; c < NRX_MAX; c++) begin
       in_v[c].re = (2'(c) == in_row) ? ZW_W'(1) <<< ZW_F : '0;
       in_v[c].im = '0;
     end
@@ -281,7 +281,7 @@ module dmd_qrd
       logic signed [   QSUM_W-1:0] sum;
       // verilator lint_on UNUSEDSIGNAL
       logic signed [QSCALED_W-1:0] level;
-      for (int c = 0; c < NRX; c++) begin
+      for (int c = 0; c < NRX_MAX; c++) begin
         for (int a = 0; a < 2; a++) begin
           sum   = QSUM_W'(a == 0 ? pe_z[p][c].re : pe_z[p][c].im) + QSUM_W'(1 << (QSHIFT - 1));
           level = sum[QSUM_W-1:QSHIFT];

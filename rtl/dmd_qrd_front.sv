@@ -27,7 +27,7 @@ module dmd_qrd_front
   localparam int PAIR_W = SQ_W + 1;
   localparam int FOUR_W = SQ_W + 2;
   localparam int POS_W = 2;
-  localparam int NTERM = 2 * NRX;
+  localparam int NTERM = 2 * NRX_MAX;
 
   typedef logic [NSS_MAX-1:0][NTERM-1:0][MAG_W-1:0] mags_t;
   typedef logic [NSS_MAX-1:0][NTERM-1:0][PART_W-1:0] parts_t;
@@ -102,7 +102,7 @@ module dmd_qrd_front
       s1_carry_q.mods  <= in_tone_q.mods;
       s1_carry_q.sigma <= in_tone_q.sigma;
       for (int j = 0; j < NSS_MAX; j++) begin
-        for (int r = 0; r < NRX; r++) begin
+        for (int r = 0; r < NRX_MAX; r++) begin
           if (NSS_W'(j) < in_tone_q.nss) begin
             s1_h_q[r][j] <= in_tone_q.h[j][r];
             s1_mag_q[j][2*r]   <= MAG_W'(in_tone_q.h[j][r].re[H_W-1] ? -in_tone_q.h[j][r].re

@@ -66,7 +66,7 @@ module dmd_qrd_pe
         ph_u_in[k] = u_trail_q[k];
       end
     end
-    for (int c = 0; c < NRX; c++) begin
+    for (int c = 0; c < NRX_MAX; c++) begin
       if (ph_negate_q) begin
         ph_v_in[c].re = -v_trail_q[c].re;
         ph_v_in[c].im = -v_trail_q[c].im;
@@ -127,7 +127,7 @@ module dmd_qrd_pe
     );
   end
 
-  for (genvar c = 0; c < NRX; c++) begin : g_ph_v
+  for (genvar c = 0; c < NRX_MAX; c++) begin : g_ph_v
     dmd_cordic #(
         .WIDTH (ZW_W),
         .VECTOR(1'b0)
@@ -284,7 +284,7 @@ module dmd_qrd_pe
     );
   end
 
-  for (genvar c = 0; c < NRX; c++) begin : g_re_v
+  for (genvar c = 0; c < NRX_MAX; c++) begin : g_re_v
     dmd_cordic #(
         .WIDTH (ZW_W),
         .VECTOR(1'b0)

@@ -51,7 +51,7 @@ package dmd_qrd_pkg;
   // The words after the pivot trail it by one cycle through both steps, and
   // the next element's pivot is one of them
   localparam int PE_LAT = 2 * STEP_LAT + 1;
-  localparam int ROW_LAST = NRX - 1;
+  localparam int ROW_LAST = NRX_MAX - 1;
 
   // Frame phase of a tone's row 0 at the array input
   localparam int PHASE_T0 = FRONT_LAT % FRAME;
@@ -70,10 +70,10 @@ package dmd_qrd_pkg;
   } zcpx_t;
 
   typedef rcpx_t [NSS_MAX-1:0] rrow_t;
-  typedef zcpx_t [NRX-1:0] zrow_t;
-  typedef qh_t [NRX-1:0] qrow_t;
+  typedef zcpx_t [NRX_MAX-1:0] zrow_t;
+  typedef qh_t [NRX_MAX-1:0] qrow_t;
   typedef cpx16_t [NSS_MAX-1:0] hrow_t;
-  typedef hrow_t [NRX-1:0] hrows_t;
+  typedef hrow_t [NRX_MAX-1:0] hrows_t;
 
   typedef struct packed {logic [1:0] row;} qrd_meta_t;
 

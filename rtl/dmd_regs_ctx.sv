@@ -61,6 +61,7 @@ module dmd_regs_ctx
   // The derived terms of N0 = 256 are SIGMA = 256, E = 8 and N0_INV = 2^16.
   localparam ctx_mode_t MODE_RESET = '{
       nss: NSS_W'(1),
+      nrx: NRX_W'(NRX_MAX),
       mods: '0,
       k: K_W'(1),
       m: '0,

@@ -9,7 +9,7 @@ module dmd_rot
     input logic rst_n,
 
     input slot_meta_t           vin_rot_meta,
-    input cpx16_t     [NRX-1:0] vin_rot_y,
+    input cpx16_t     [NRX_MAX-1:0] vin_rot_y,
     input entry_t               vin_rot_entry,
 
     output slot_meta_t           rot_stage_meta,
@@ -57,12 +57,12 @@ module dmd_rot
   logic                                       s1_valid_q;
   slot_meta_t                                 s1_meta_q;
   lattice_t                                   s1_lat_q;
-  qh_t        [NSS_MAX-1:0][NRX-1:0]          s1_qh_q;
+  qh_t        [NSS_MAX-1:0][NRX_MAX-1:0]          s1_qh_q;
   // y is registered once per position and axis, so each copy feeds only its
   // own products. The copies are kept because synthesis would join them into
   // one net of over a hundred loads, which it leaves unbuffered.
   (* keep *)
-  cpx16_t     [NSS_MAX-1:0][    1:0][NRX-1:0] s1_y_q;
+  cpx16_t     [NSS_MAX-1:0][    1:0][NRX_MAX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,18 +84,18 @@ module dmd_rot
   // ---------------------------------------------------------------------------
   // Stage 2: half products, one sum per antenna
   // ---------------------------------------------------------------------------
-  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_lo;
-  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_hi;
+  part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_lo;
+  part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_hi;
   logic                                   s2_valid_q;
   slot_meta_t                             s2_meta_q;
   lattice_t                               s2_lat_q;
-  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_lo_q;
-  part_t      [NSS_MAX-1:0][1:0][NRX-1:0] s2_hi_q;
+  part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_lo_q;
+  part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_hi_q;
 
   // Re: q.re y.re - q.im y.im, Im: q.re y.im + q.im y.re
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
-      for (int r = 0; r < NRX; r++) begin
+      for (int r = 0; r < NRX_MAX; r++) begin
         qh_t     q;
         y_half_t y_re[2];
         y_half_t y_im[2];

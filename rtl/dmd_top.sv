@@ -23,14 +23,14 @@ module dmd_top
     // Channel stream
     input  logic                   chan_tvalid,
     output logic                   chan_tready,
-    input  logic [          127:0] chan_tdata,
+    input  logic [CHAN_DATA_W-1:0] chan_tdata,
     input  logic                   chan_tlast,
     input  logic [CHAN_USER_W-1:0] chan_tuser,
 
     // Vector stream
     input  logic                  vec_tvalid,
     output logic                  vec_tready,
-    input  logic [         127:0] vec_tdata,
+    input  logic [VEC_DATA_W-1:0] vec_tdata,
     input  logic                  vec_tlast,
     input  logic [VEC_USER_W-1:0] vec_tuser,
 
@@ -102,7 +102,7 @@ module dmd_top
   rec_status_e                           vin_regs_accept_status;
   logic        [  NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
   slot_meta_t                            vin_rot_meta;
-  cpx16_t      [   NRX-1:0]              vin_rot_y;
+  cpx16_t      [   NRX_MAX-1:0]              vin_rot_y;
   entry_t                                vin_rot_entry;
 
   slot_meta_t  [ NSS_MAX:0]              stage_meta;

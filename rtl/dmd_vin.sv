@@ -11,7 +11,7 @@ module dmd_vin
     // Vector stream
     input  logic                  vec_tvalid,
     output logic                  vec_tready,
-    input  logic [         127:0] vec_tdata,
+    input  logic [VEC_DATA_W-1:0] vec_tdata,
     input  logic                  vec_tlast,
     input  logic [VEC_USER_W-1:0] vec_tuser,
 
@@ -47,7 +47,7 @@ module dmd_vin
 
     // Slot to the rotation
     output slot_meta_t           vin_rot_meta,
-    output cpx16_t     [NRX-1:0] vin_rot_y,
+    output cpx16_t     [NRX_MAX-1:0] vin_rot_y,
     output entry_t               vin_rot_entry
 );
 
@@ -354,7 +354,7 @@ module dmd_vin
   logic             s1_two_slot_q;
   logic             s1_read_q;
   vtag_t            s1_tag_q;
-  cpx16_t [NRX-1:0] s1_y_q;
+  cpx16_t [NRX_MAX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,7 +391,7 @@ module dmd_vin
   logic                 s2_valid_q;
   logic                 s2_read_q;
   slot_meta_t           s2_meta_q;
-  cpx16_t     [NRX-1:0] s2_y_q;
+  cpx16_t     [NRX_MAX-1:0] s2_y_q;
   // Only the detection and LLR fields of the mode are read here
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_mode_t            s2_mode;
@@ -444,7 +444,7 @@ module dmd_vin
   logic                 align_valid_q[ALIGN];
   logic                 align_read_q [ALIGN];
   slot_meta_t           align_meta_q [ALIGN];
-  cpx16_t     [NRX-1:0] align_y_q    [ALIGN];
+  cpx16_t     [NRX_MAX-1:0] align_y_q    [ALIGN];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
