@@ -346,8 +346,11 @@ Code  Name    Cause
 
 The latency from the cycle in which a vector is accepted to the first cycle in
 which its record is valid is the constant ``LATENCY`` of the build, readable in
-the ``LATENCY`` register, when the record stream is idle and ready. It is 98
-cycles in the default build and is the same for every mode.
+the ``LATENCY`` register, when the record stream is idle and ready. It is 99
+cycles in the default build and 48 in the reduced build, and is the same for
+every mode and every NRX. The rotation sums over NRX_MAX antennas and takes one
+cycle more when NRX_MAX is above 4, so a build with NRX_MAX of 4 keeps the
+latency of the four-antenna design (98 at the default build).
 
 A vector admitted with status OK is in flight from its admission until the
 cycle after its record is written into the output buffer, at the end of which
