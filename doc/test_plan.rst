@@ -26,18 +26,21 @@ binary by plusarg. Parameter corners run on small builds.
 2 Accuracy Settings
 ===================
 
-The accuracy runs use four streams on i.i.d. Rayleigh 4x4 channels with CN(0,1)
-entries and unit-energy symbols, with SNR = 10 log10(1 / N0). The settings and
-the SNR at which the floating-point K-best gives a hard-decision BER nearest
-1e-2 are fixed below. They were measured with ``make snr`` (40,000 vectors per
-point on a 0.5 dB grid) before any RTL was compared against them.
+The accuracy runs use four streams on i.i.d. Rayleigh channels with CN(0,1)
+entries and unit-energy symbols, with SNR = 10 log10(1 / N0), on four receive
+antennas (4x4) and on eight (8x4). The settings and the SNR at which the
+floating-point K-best gives a hard-decision BER nearest 1e-2 are fixed below.
+They were measured with ``make snr`` (40,000 vectors per point on a 0.5 dB
+grid) before any RTL was compared against them.
 
-==========  ==  =  ========  ==============================
-Modulation  K   M  SNR (dB)  Floating-point BER at that SNR
-==========  ==  =  ========  ==============================
-64-QAM      8   2  20.0      9.62e-3
-256-QAM     16  2  26.0      1.08e-2
-==========  ==  =  ========  ==============================
+========  ==========  ==  =  ========  ==============================
+Antennas  Modulation  K   M  SNR (dB)  Floating-point BER at that SNR
+========  ==========  ==  =  ========  ==============================
+4         64-QAM      8   2  20.0      9.62e-3
+4         256-QAM     16  2  26.0      1.08e-2
+8         64-QAM      8   2  12.5      1.14e-2
+8         256-QAM     16  2  18.5      9.91e-3
+========  ==========  ==  =  ========  ==============================
 
 Each run uses 20,000 vectors. The fixed-point model passes when its BER is at
 most 1.10 times the floating-point BER and the LLR signs agree on at least 99%

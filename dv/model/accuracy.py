@@ -34,15 +34,18 @@ CLIP = 127
 LLR_W = 8
 MARGIN_LSB = 2.0
 TEST_PLAN = Path(__file__).resolve().parents[2] / "doc" / "test_plan.rst"
-ROW = re.compile(r"^(?P<mod>\d+)-QAM\s+(?P<k>\d+)\s+(?P<m>\d+)\s+(?P<snr>[\d.]+)\s+(?P<ber>[\d.eE+-]+)\s*$")
+ROW = re.compile(r"^(?P<nrx>\d)\s+(?P<mod>\d+)-QAM\s+(?P<k>\d+)\s+(?P<m>\d+)\s+(?P<snr>[\d.]+)\s+(?P<ber>[\d.eE+-]+)\s*$")
 
 
-def settings(path=TEST_PLAN):
-    """Rows ``(modulation, k, m, snr_db, float_ber)`` of the accuracy table."""
+def settings(path=TEST_PLAN, nrx=None):
+    """Rows ``(modulation, k, m, snr_db, float_ber)`` of the accuracy table.
+
+    ``nrx`` keeps the rows of one receive antenna count.
+    """
     rows = []
     for line in Path(path).read_text().splitlines():
         match = ROW.match(line.strip())
-        if match:
+        if match and (nrx is None or int(match["nrx"]) == nrx):
             name = f"{match['mod']}qam"
             rows.append((name, int(match["k"]), int(match["m"]), float(match["snr"]), float(match["ber"])))
     if not rows:
@@ -92,7 +95,7 @@ def main():
     parser.add_argument("--vectors", type=int, default=VECTORS)
     args = parser.parse_args()
     ok = True
-    for modulation, k, m, snr_db, _ in settings():
+    for modulation, k, m, snr_db, _ in settings(nrx=4):
         result = measure(modulation, k, m, snr_db, args.vectors)
         ok &= passed(result)
         print(

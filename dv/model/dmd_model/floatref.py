@@ -4,7 +4,8 @@
 """Floating-point references for the detector.
 
 Every function works on a batch of ``n`` vectors. ``h`` has shape
-``(n, 4, NSS_MAX)`` and ``y`` shape ``(n, 4)``. ``n0`` is a scalar or one
+``(n, nrx, NSS_MAX)`` and ``y`` shape ``(n, nrx)`` for any antenna count
+``nrx`` up to ``NRX_MAX``. ``n0`` is a scalar or one
 value per vector. ``mod_bits`` gives the bits per axis of each original
 stream (an int for all streams, or a sequence of ``nss`` values).
 
@@ -20,6 +21,7 @@ import numpy as np
 from . import constellation as cst
 
 N_RX = 4
+NRX_MAX = 8
 NSS_MAX = 4
 BITS_MAX = 2 * cst.B_MAX
 
@@ -87,9 +89,9 @@ class QrResult:
     """Sorted MMSE QR of a batch.
 
     ``perm[:, p]`` is the original column placed at position ``p``.
-    ``extended`` is ``[H_perm; sqrt(N0) I]`` (8 x NSS_MAX) with inactive
-    columns zeroed, ``q`` its thin Q and ``r`` its R (real positive
-    diagonal). ``q1h`` is the conjugate transpose of the upper 4 rows of
+    ``extended`` is ``[H_perm; sqrt(N0) I]`` (nrx + NSS_MAX rows) with
+    inactive columns zeroed, ``q`` its thin Q and ``r`` its R (real positive
+    diagonal). ``q1h`` is the conjugate transpose of the upper nrx rows of
     ``q``. ``rt`` is ``r`` in level units (column scaled by the step of its
     position, 1 for inactive positions). ``pos_bits`` gives the bits per
     axis at each position, 0 when inactive.
@@ -140,7 +142,7 @@ def sorted_mmse_qr(h, n0, nss, mod_bits=1):
     pos_bits[:, :first] = 0
     d_pos = np.where(pos_bits > 0, cst.step(np.maximum(pos_bits, 1)), 1.0)
     rt = r * d_pos[:, None, :]
-    q1h = np.conj(np.swapaxes(q[:, :N_RX, :], 1, 2))
+    q1h = np.conj(np.swapaxes(q[:, : h.shape[1], :], 1, 2))
     return QrResult(perm, extended, q, r, q1h, rt, pos_bits)
 
 
@@ -502,7 +504,7 @@ def exhaustive_search(h, y, n0, nss, mod_bits, block=1 << 22):
 
     h_act = h[:, :, :nss]
     energy = np.sum(np.abs(x_all) ** 2, axis=1)
-    chunk = max(1, block // (total * N_RX))
+    chunk = max(1, block // (total * h.shape[1]))
     best = np.empty(n, dtype=np.int64)
     metric = np.empty(n)
     for start in range(0, n, chunk):

@@ -7,8 +7,10 @@ SNR is defined as ``SNR_dB = 10 * log10(1 / N0)`` with CN(0, 1) channel
 entries and unit average energy symbols on every stream, so ``N0`` is the
 noise variance per complex receive sample (``n ~ CN(0, N0)``).
 
-A scenario name reads ``<channel>_<modulation>_<nss>ss[_<snr>db]``, for
-example ``iid_64qam_4ss`` or ``corr0p7_16qam_3ss_20db``. The channel part
+A scenario name reads ``<channel>_<modulation>_<nss>ss[_<nrx>rx][_<snr>db]``,
+for example ``iid_64qam_4ss``, ``corr0p7_16qam_3ss_20db`` or
+``rank1_64qam_4ss_8rx``. Without an antenna field the channel has four
+receive antennas, the count of the first release. The channel part
 is ``iid``, ``corr<rho>`` (Kronecker exponential correlation, ``p`` for the
 decimal point), ``rank<r>`` (rank ``r`` by construction) or ``nearsing``
 (one singular value 1e-3 of the smallest other one). The seed is the CRC-32
@@ -22,7 +24,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import constellation as cst
-from .floatref import BITS_MAX, N_RX, NSS_MAX, levels_to_bits
+from .floatref import BITS_MAX, N_RX, NRX_MAX, NSS_MAX, levels_to_bits
 
 FRAC_BITS = 12
 WORD_BITS = 16
@@ -34,7 +36,7 @@ DEFAULT_SNR_DB = {1: 12.0, 2: 18.0, 3: 24.0, 4: 30.0, 5: 36.0, 6: 42.0}
 
 NAME_PATTERN = re.compile(
     r"^(?P<channel>iid|corr(?P<rho>\d+(?:p\d+)?)|rank(?P<rank>\d)|nearsing)"
-    r"_(?P<mod>qpsk|\d+qam)_(?P<nss>\d)ss(?:_(?P<snr>m?\d+(?:p\d+)?)db)?$"
+    r"_(?P<mod>qpsk|\d+qam)_(?P<nss>\d)ss(?:_(?P<nrx>\d)rx)?(?:_(?P<snr>m?\d+(?:p\d+)?)db)?$"
 )
 
 
@@ -47,9 +49,9 @@ def complex_normal(rng, shape, variance=1.0):
     return scale * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape))
 
 
-def iid_channel(rng, n):
-    """I.i.d. Rayleigh channels ``(n, 4, NSS_MAX)`` with CN(0, 1) entries."""
-    return complex_normal(rng, (n, N_RX, NSS_MAX))
+def iid_channel(rng, n, nrx=N_RX):
+    """I.i.d. Rayleigh channels ``(n, nrx, NSS_MAX)`` with CN(0, 1) entries."""
+    return complex_normal(rng, (n, nrx, NSS_MAX))
 
 
 def exponential_correlation(size, rho):
@@ -63,32 +65,32 @@ def _psd_sqrt(matrix):
     return (vectors * np.sqrt(np.clip(values, 0.0, None))) @ vectors.T
 
 
-def correlated_channel(rng, n, rho):
+def correlated_channel(rng, n, rho, nrx=N_RX):
     """Kronecker channels ``R_rx^1/2 H_w R_tx^1/2`` with exponential ``rho``.
 
     Both ends use the same ``rho``. Entries stay CN(0, 1) on average.
     """
-    rx = _psd_sqrt(exponential_correlation(N_RX, rho))
+    rx = _psd_sqrt(exponential_correlation(nrx, rho))
     tx = _psd_sqrt(exponential_correlation(NSS_MAX, rho))
-    return rx @ iid_channel(rng, n) @ tx
+    return rx @ iid_channel(rng, n, nrx) @ tx
 
 
-def rank_deficient_channel(rng, n, nss, rank):
-    """Channels whose active ``4 x nss`` part has rank ``rank`` exactly.
+def rank_deficient_channel(rng, n, nss, rank, nrx=N_RX):
+    """Channels whose active ``nrx x nss`` part has rank ``rank`` exactly.
 
-    The active part is ``A B / sqrt(rank)`` with ``A`` 4 x rank and ``B``
+    The active part is ``A B / sqrt(rank)`` with ``A`` nrx x rank and ``B``
     rank x nss, both CN(0, 1). Inactive columns are i.i.d.
     """
     if not 1 <= rank < nss:
         raise ValueError("rank must lie in 1..nss-1")
-    h = iid_channel(rng, n)
-    left = complex_normal(rng, (n, N_RX, rank))
+    h = iid_channel(rng, n, nrx)
+    left = complex_normal(rng, (n, nrx, rank))
     right = complex_normal(rng, (n, rank, nss))
     h[:, :, :nss] = left @ right / np.sqrt(rank)
     return h
 
 
-def near_singular_channel(rng, n, nss, ratio=NEAR_SINGULAR_RATIO):
+def near_singular_channel(rng, n, nss, ratio=NEAR_SINGULAR_RATIO, nrx=N_RX):
     """Channels whose active part has one singular value ``ratio`` of the rest.
 
     An i.i.d. draw is decomposed and its smallest singular value is set to
@@ -96,7 +98,7 @@ def near_singular_channel(rng, n, nss, ratio=NEAR_SINGULAR_RATIO):
     """
     if nss < 2:
         raise ValueError("a near-singular channel needs at least two streams")
-    h = iid_channel(rng, n)
+    h = iid_channel(rng, n, nrx)
     u, s, vh = np.linalg.svd(h[:, :, :nss], full_matrices=False)
     s = s.copy()
     s[:, -1] = ratio * s[:, -2]
@@ -175,16 +177,17 @@ class Scenario:
     snr_db: float
     rho: float = 0.0
     rank: int = 0
+    nrx: int = N_RX
 
 
 @dataclass
 class Stimulus:
     """Stimulus of one scenario.
 
-    Float fields: ``h`` ``(n, 4, NSS_MAX)``, ``y`` ``(n, 4)``, ``x``
+    Float fields: ``h`` ``(n, nrx, NSS_MAX)``, ``y`` ``(n, nrx)``, ``x``
     ``(n, NSS_MAX)``, ``n0``. Transmitted ``levels`` ``(n, NSS_MAX, 2)`` and
     natural-order ``bits`` ``(n, NSS_MAX, BITS_MAX)``. Integer fields:
-    ``h_int`` ``(n, 4, NSS_MAX, 2)``, ``y_int`` ``(n, 4, 2)`` and ``n0_int``.
+    ``h_int`` ``(n, nrx, NSS_MAX, 2)``, ``y_int`` ``(n, nrx, 2)`` and ``n0_int``.
     """
 
     scenario: Scenario
@@ -222,20 +225,24 @@ def parse(name):
     channel = match["channel"]
     rho = _number(match["rho"]) if match["rho"] else 0.0
     rank = int(match["rank"]) if match["rank"] else 0
+    nrx = int(match["nrx"]) if match["nrx"] else N_RX
+    if not 1 <= nrx <= NRX_MAX:
+        raise ValueError(f"receive antennas must be 1..{NRX_MAX}")
     kind = "corr" if channel.startswith("corr") else "rank" if channel.startswith("rank") else channel
-    return Scenario(name, kind, nss, mod_bits, snr, rho, rank)
+    return Scenario(name, kind, nss, mod_bits, snr, rho, rank, nrx)
 
 
 def make_channel(rng, scenario, n):
     """Channel batch of a parsed scenario."""
+    nrx = scenario.nrx
     if scenario.channel == "iid":
-        return iid_channel(rng, n)
+        return iid_channel(rng, n, nrx)
     if scenario.channel == "corr":
-        return correlated_channel(rng, n, scenario.rho)
+        return correlated_channel(rng, n, scenario.rho, nrx)
     if scenario.channel == "rank":
-        return rank_deficient_channel(rng, n, scenario.nss, scenario.rank)
+        return rank_deficient_channel(rng, n, scenario.nss, scenario.rank, nrx)
     if scenario.channel == "nearsing":
-        return near_singular_channel(rng, n, scenario.nss)
+        return near_singular_channel(rng, n, scenario.nss, nrx=nrx)
     raise ValueError(f"unknown channel kind {scenario.channel!r}")
 
 
@@ -255,7 +262,7 @@ def generate(name, n, snr_db=None, seed=None):
     levels = random_levels(rng, n, scenario.nss, scenario.mod_bits)
     x = symbols_of(levels, scenario.nss, scenario.mod_bits)
     n0 = n0_of_snr(scenario.snr_db)
-    y = np.einsum("nrs,ns->nr", h, x) + complex_normal(rng, (n, N_RX), n0)
+    y = np.einsum("nrs,ns->nr", h, x) + complex_normal(rng, (n, scenario.nrx), n0)
 
     pos_bits = np.zeros((n, NSS_MAX), dtype=np.int64)
     pos_bits[:, : scenario.nss] = scenario.mod_bits

@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import accuracy  # noqa: E402
 
-SETTINGS = accuracy.settings()
+SETTINGS = accuracy.settings(nrx=4)
 
 
 @pytest.mark.parametrize("modulation,k,m,snr_db,plan_ber", SETTINGS, ids=[f"{s[0]}_k{s[1]}_m{s[2]}" for s in SETTINGS])
