@@ -4,8 +4,8 @@
 # ----------------------------------------------------------------------------
 """Compare the fixed-point model with the floating-point K-best.
 
-Four streams on i.i.d. Rayleigh 4x4 channels at the settings and SNRs of the
-test plan's accuracy table. The fixed-point hard BER must be at most 1.10
+Four streams on i.i.d. Rayleigh 4x4 and 8x4 channels at the settings and
+SNRs of the test plan's accuracy table. The fixed-point hard BER must be at most 1.10
 times the floating-point BER, and the LLR signs must agree on at least 99%
 of the bits whose floating-point LLR exceeds two LLR LSBs.
 """
@@ -37,29 +37,42 @@ TEST_PLAN = Path(__file__).resolve().parents[2] / "doc" / "test_plan.rst"
 ROW = re.compile(r"^(?P<nrx>\d)\s+(?P<mod>\d+)-QAM\s+(?P<k>\d+)\s+(?P<m>\d+)\s+(?P<snr>[\d.]+)\s+(?P<ber>[\d.eE+-]+)\s*$")
 
 
-def settings(path=TEST_PLAN, nrx=None):
-    """Rows ``(modulation, k, m, snr_db, float_ber)`` of the accuracy table.
-
-    ``nrx`` keeps the rows of one receive antenna count.
-    """
+def table(path=TEST_PLAN):
+    """Rows ``(nrx, modulation, k, m, snr_db, float_ber)`` of the accuracy table."""
     rows = []
     for line in Path(path).read_text().splitlines():
         match = ROW.match(line.strip())
-        if match and (nrx is None or int(match["nrx"]) == nrx):
+        if match:
             name = f"{match['mod']}qam"
-            rows.append((name, int(match["k"]), int(match["m"]), float(match["snr"]), float(match["ber"])))
+            rows.append(
+                (int(match["nrx"]), name, int(match["k"]), int(match["m"]), float(match["snr"]), float(match["ber"]))
+            )
     if not rows:
         raise RuntimeError("no accuracy settings found in the test plan")
     return rows
 
 
-def measure(modulation, k, m, snr_db, vectors=VECTORS):
-    """Fixed and floating-point figures of one setting, as a dict."""
+def settings(path=TEST_PLAN, nrx=None):
+    """Rows ``(modulation, k, m, snr_db, float_ber)`` of the accuracy table.
+
+    ``nrx`` keeps the rows of one receive antenna count.
+    """
+    return [row[1:] for row in table(path) if nrx is None or row[0] == nrx]
+
+
+def scenario_name(modulation, snr_db, nrx=4):
+    """Accuracy scenario name, with no antenna field at four antennas."""
     text = f"{snr_db:g}".replace(".", "p")
-    stim = gen.generate(f"iid_{modulation}_{NSS}ss_{text}db", vectors)
+    antennas = "" if nrx == 4 else f"_{nrx}rx"
+    return f"iid_{modulation}_{NSS}ss{antennas}_{text}db"
+
+
+def measure(modulation, k, m, snr_db, vectors=VECTORS, nrx=4):
+    """Fixed and floating-point figures of one setting, as a dict."""
+    stim = gen.generate(scenario_name(modulation, snr_db, nrx), vectors)
     bits = stim.scenario.mod_bits
     sigma, _, _ = fd.noise_terms(stim.n0_int)
-    entry = fq.qr_entry(stim.h_int, NSS, [bits - 1] * 4, sigma)
+    entry = fq.qr_entry(stim.h_int, NSS, [bits - 1] * 4, sigma, nrx=nrx)
     meta = fd.uniform_meta(vectors, NSS, k, m, stim.n0_int, llr_scale=LLR_SCALE, clip=CLIP)
     fixed = fd.detect(meta, entry, entry["qh"], stim.y_int, LLR_W)
 
@@ -74,6 +87,7 @@ def measure(modulation, k, m, snr_db, vectors=VECTORS):
     strong = np.abs(float_llr) > MARGIN_LSB
     agree = float(np.mean(np.sign(fixed_llr[strong]) == np.sign(float_llr[strong])))
     return {
+        "nrx": nrx,
         "modulation": modulation,
         "k": k,
         "m": m,
@@ -95,11 +109,11 @@ def main():
     parser.add_argument("--vectors", type=int, default=VECTORS)
     args = parser.parse_args()
     ok = True
-    for modulation, k, m, snr_db, _ in settings(nrx=4):
-        result = measure(modulation, k, m, snr_db, args.vectors)
+    for nrx, modulation, k, m, snr_db, _ in table():
+        result = measure(modulation, k, m, snr_db, args.vectors, nrx)
         ok &= passed(result)
         print(
-            f"{modulation:7s} K={k:<2d} M={m} {snr_db:4.1f} dB  fixed BER {result['fixed_ber']:.3e}  "
+            f"{nrx}x{NSS} {modulation:7s} K={k:<2d} M={m} {snr_db:4.1f} dB  fixed BER {result['fixed_ber']:.3e}  "
             f"float BER {result['float_ber']:.3e}  ratio {result['ratio']:.3f}  "
             f"sign agreement {100 * result['sign_agreement']:.3f}% of {result['strong_bits']}  "
             f"{'pass' if passed(result) else 'FAIL'}"

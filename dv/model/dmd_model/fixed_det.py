@@ -89,8 +89,9 @@ def _col(values):
 def rotate(qh, y):
     """Father terms of the root, ``c = Q1^H y``.
 
-    ``qh`` is ``(n, P, 4, 2)`` s18.16 (row p of Q1^H, column r, Re/Im) and
-    ``y`` ``(n, 4, 2)`` s16.0. Returns ``c`` ``(n, P, 2)`` s26.6.
+    ``qh`` is ``(n, P, M, 2)`` s18.16 (row p of Q1^H, column r, Re/Im) and
+    ``y`` ``(n, M, 2)`` s16.0, with M the NRX_MAX lanes. The sum runs over
+    every lane and is exact. Returns ``c`` ``(n, P, 2)`` s26.6, saturated.
     """
     qh = np.asarray(qh, dtype=np.int64)
     y = np.asarray(y, dtype=np.int64)[:, None, :, :]

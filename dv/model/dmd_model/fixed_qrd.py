@@ -3,14 +3,16 @@
 # ----------------------------------------------------------------------------
 """Store entries of the QR unit.
 
-``h`` is ``(n, 4, P, 2)`` s16.0 (receive antenna, original column, Re/Im).
+``h`` is ``(n, M, P, 2)`` s16.0 (receive antenna, original column, Re/Im)
+with M lanes, NRX_MAX of the build. Only the rows below a tone's NRX enter.
 An entry is a dict of int64 arrays:
 
 * ``perm`` ``(n, P)`` original column at each position,
 * ``mods`` ``(n, P)`` modulation code at each position (0 if inactive),
 * ``rdiag`` ``(n, P)`` u23.6,
 * ``roff`` ``(n, NOFF, 2)`` s24.6 (Re, Im) of r~_ij at index j (j-1)/2 + i,
-* ``qh`` ``(n, P, 4, 2)`` s18.16, row p of Q1^H.
+* ``qh`` ``(n, P, M, 2)`` s18.16, row p of Q1^H, zero in columns at or
+  above NRX.
 """
 
 import numpy as np
@@ -31,25 +33,41 @@ STEP = (46341, 20724, 10112, 5026, 2510, 1254)
 # ----------------------------------------------------------------------------
 # Ordering
 # ----------------------------------------------------------------------------
-def column_norms(h, nss):
-    """Exact column norms ``(n, P)`` with columns at or above NSS zeroed."""
+def _per_tone(value, n):
+    return np.broadcast_to(np.asarray(value, dtype=np.int64), (n,))
+
+
+def zero_rows(h, nrx):
+    """``h`` with the rows of antennas at or above NRX set to zero."""
     h = np.asarray(h, dtype=np.int64)
+    if nrx is None:
+        return h
+    nrx = _per_tone(nrx, h.shape[0])
+    mask = np.arange(h.shape[1])[None, :, None, None] >= nrx[:, None, None, None]
+    return np.where(mask, 0, h)
+
+
+def column_norms(h, nss, nrx=None):
+    """Exact column norms ``(n, P)`` over the rows below NRX, columns at or
+    above NSS zeroed."""
+    h = zero_rows(h, nrx)
     norms = np.sum(h[..., 0] ** 2 + h[..., 1] ** 2, axis=1)
     nss = np.asarray(nss, dtype=np.int64).reshape(-1, 1)
     return np.where(np.arange(h.shape[2])[None, :] < nss, norms, 0)
 
 
-def ordering(h, nss, mods):
+def ordering(h, nss, mods, nrx=None):
     """``(perm, pos_mods)`` of section 4.1 of the Algorithm Specification.
 
     ``nss`` is ``(n,)`` or a scalar and ``mods`` ``(n, 4)`` or ``(4,)``, the
-    modulation code of each original stream.
+    modulation code of each original stream. ``nrx`` (default every row)
+    limits the norms to the rows below it.
     """
     h = np.asarray(h, dtype=np.int64)
     n, _, nss_max, _ = h.shape
     nss = np.broadcast_to(np.asarray(nss, dtype=np.int64), (n,))
     mods = np.broadcast_to(np.asarray(mods, dtype=np.int64), (n, 4))
-    norms = column_norms(h, nss)
+    norms = column_norms(h, nss, nrx)
     column = np.arange(nss_max)[None, :]
     active = column < nss[:, None]
     # inactive columns sort first by index, active ones by norm then index
@@ -105,46 +123,51 @@ def _rotate_pair(x, y, directions, apply):
     return np.where(apply, compensate(a), x), np.where(apply, compensate(b), y)
 
 
-def triangularize(h_perm, sigma):
-    """State rows after the four rows of ``h_perm`` (n, 4, N, 2) have entered.
+def triangularize(h_perm, sigma, nrx=None):
+    """State rows after the rows of ``h_perm`` (n, M, N, 2) below NRX have entered.
 
-    Returns ``(r_re, r_im, z_re, z_im)`` with R words ``(n, N, N)`` and Z
-    words ``(n, N, 4)``.
+    ``nrx`` is a scalar or ``(n,)``, every row by default. A row at or above
+    NRX takes no step, whatever it holds. Returns ``(r_re, r_im, z_re,
+    z_im)`` with R words ``(n, N, N)`` and Z words ``(n, N, M)``.
     """
-    n, _, nss_max, _ = h_perm.shape
+    n, rows, nss_max, _ = h_perm.shape
+    nrx = _per_tone(rows if nrx is None else nrx, n)
     r_re = np.zeros((n, nss_max, nss_max), dtype=np.int64)
     r_im = np.zeros((n, nss_max, nss_max), dtype=np.int64)
-    z_re = np.zeros((n, nss_max, N_RX), dtype=np.int64)
-    z_im = np.zeros((n, nss_max, N_RX), dtype=np.int64)
+    z_re = np.zeros((n, nss_max, rows), dtype=np.int64)
+    z_im = np.zeros((n, nss_max, rows), dtype=np.int64)
     for p in range(nss_max):
         r_re[:, p, p] = sigma << SIGMA_SHIFT
 
-    for row in range(N_RX):
+    for row in range(rows):
+        enter = row < nrx
+        if not np.any(enter):
+            continue
         u_re = h_perm[:, row, :, 0] << R_SHIFT
         u_im = h_perm[:, row, :, 1] << R_SHIFT
-        v_re = np.zeros((n, N_RX), dtype=np.int64)
+        v_re = np.zeros((n, rows), dtype=np.int64)
         v_re[:, row] = Z_ONE
-        v_im = np.zeros((n, N_RX), dtype=np.int64)
+        v_im = np.zeros((n, rows), dtype=np.int64)
         for p in range(nss_max):
             # phase step
-            phase = ~((u_im[:, p] == 0) & (u_re[:, p] >= 0))
+            phase = enter & ~((u_im[:, p] == 0) & (u_re[:, p] >= 0))
             sign = np.where(phase & (u_re[:, p] < 0), -1, 1)[:, None]
             u_re, u_im, v_re, v_im = u_re * sign, u_im * sign, v_re * sign, v_im * sign
             x, directions = vectoring(u_re[:, p], u_im[:, p])
             for k in range(p + 1, nss_max):
                 u_re[:, k], u_im[:, k] = _rotate_pair(u_re[:, k], u_im[:, k], directions, phase)
-            for c in range(N_RX):
+            for c in range(row + 1):
                 v_re[:, c], v_im[:, c] = _rotate_pair(v_re[:, c], v_im[:, c], directions, phase)
             u_re[:, p] = np.where(phase, compensate(x), u_re[:, p])
             u_im[:, p] = np.where(phase, 0, u_im[:, p])
 
             # real step
-            real = u_re[:, p] != 0
+            real = enter & (u_re[:, p] != 0)
             x, directions = vectoring(r_re[:, p, p], u_re[:, p])
             for k in range(p + 1, nss_max):
                 r_re[:, p, k], u_re[:, k] = _rotate_pair(r_re[:, p, k], u_re[:, k], directions, real)
                 r_im[:, p, k], u_im[:, k] = _rotate_pair(r_im[:, p, k], u_im[:, k], directions, real)
-            for c in range(N_RX):
+            for c in range(row + 1):
                 z_re[:, p, c], v_re[:, c] = _rotate_pair(z_re[:, p, c], v_re[:, c], directions, real)
                 z_im[:, p, c], v_im[:, c] = _rotate_pair(z_im[:, p, c], v_im[:, c], directions, real)
             r_re[:, p, p] = np.where(real, compensate(x), r_re[:, p, p])
@@ -153,21 +176,25 @@ def triangularize(h_perm, sigma):
     return r_re, r_im, z_re, z_im
 
 
-def qr_entry(h, nss, mods, sigma):
+def qr_entry(h, nss, mods, sigma, nrx=None):
     """Store entries of the QR unit for a batch of tones.
 
-    ``h`` is ``(n, 4, N, 2)``, ``nss`` and ``sigma`` (u20.4) are scalars or
-    ``(n,)``, ``mods`` the modulation code of each original stream, ``(4,)``
-    or ``(n, 4)``.
+    ``h`` is ``(n, M, N, 2)`` with M the lanes of the build, ``nss``,
+    ``sigma`` (u20.4) and ``nrx`` are scalars or ``(n,)``, ``mods`` the
+    modulation code of each original stream, ``(4,)`` or ``(n, 4)``. ``nrx``
+    defaults to M, every row entering.
     """
     h = np.asarray(h, dtype=np.int64)
-    n, _, nss_max, _ = h.shape
-    nss = np.broadcast_to(np.asarray(nss, dtype=np.int64), (n,))
-    sigma = np.broadcast_to(np.asarray(sigma, dtype=np.int64), (n,))
-    perm, pos_mods = ordering(h, nss, mods)
-    hz = _zero_columns(h, nss)
+    n, rows, nss_max, _ = h.shape
+    nss = _per_tone(nss, n)
+    sigma = _per_tone(sigma, n)
+    nrx = _per_tone(rows if nrx is None else nrx, n)
+    if np.any(nrx < 1) or np.any(nrx > rows):
+        raise ValueError(f"NRX must lie in 1..{rows}")
+    hz = _zero_columns(zero_rows(h, nrx), nss)
+    perm, pos_mods = ordering(hz, nss, mods)
     h_perm = np.take_along_axis(hz, perm[:, None, :, None], axis=2)
-    r_re, r_im, z_re, z_im = triangularize(h_perm, sigma)
+    r_re, r_im, z_re, z_im = triangularize(h_perm, sigma, nrx)
 
     pos_active = np.arange(nss_max)[None, :] >= (nss_max - nss)[:, None]
     step = np.where(pos_active, np.asarray(STEP, dtype=np.int64)[pos_mods], 1 << 16)
@@ -193,10 +220,10 @@ def _field(value, width):
     return int(value) & ((1 << width) - 1)
 
 
-def entry_width(nss_max):
+def entry_width(nss_max, nrx_max=N_RX):
     """Bits of ``entry_t`` for a build."""
     noff = max(1, nss_max * (nss_max - 1) // 2)
-    return nss_max * (PERM_W + MOD_W + RD_W) + noff * 2 * RO_W + nss_max * N_RX * 2 * Q_W
+    return nss_max * (PERM_W + MOD_W + RD_W) + noff * 2 * RO_W + nss_max * nrx_max * 2 * Q_W
 
 
 def pack_entry(entry, index=0):
@@ -212,7 +239,7 @@ def pack_entry(entry, index=0):
         shift += width
 
     for p in range(nss_max):
-        for r in range(N_RX):
+        for r in range(entry["qh"].shape[2]):
             put(entry["qh"][index, p, r, 0], Q_W)
             put(entry["qh"][index, p, r, 1], Q_W)
     for k in range(noff):

@@ -164,6 +164,62 @@ def dequantize(values, frac_bits=FRAC_BITS):
 
 
 # ----------------------------------------------------------------------------
+# Beats of NRX_MAX lanes
+# ----------------------------------------------------------------------------
+LANE_FILLS = ("zero", "random")
+
+
+def fill_lanes(values, nrx_max=NRX_MAX, fill="zero", rng=None):
+    """Integer samples ``(..., nrx, 2)`` widened to ``(..., nrx_max, 2)``.
+
+    Lanes at or above ``nrx`` hold zero, or uniform s16 values drawn from
+    ``rng`` when ``fill`` is ``"random"``.
+    """
+    values = np.asarray(values, dtype=np.int64)
+    nrx = values.shape[-2]
+    if not 1 <= nrx <= nrx_max:
+        raise ValueError(f"{nrx} lanes do not fit in {nrx_max}")
+    shape = values.shape[:-2] + (nrx_max - nrx, 2)
+    if fill == "zero":
+        extra = np.zeros(shape, dtype=np.int64)
+    elif fill == "random":
+        if rng is None:
+            raise ValueError("a random fill needs a generator")
+        extra = rng.integers(-(1 << (WORD_BITS - 1)), 1 << (WORD_BITS - 1), size=shape)
+    else:
+        raise ValueError(f"fill must be one of {LANE_FILLS}")
+    return np.concatenate([values, extra], axis=-2)
+
+
+def fill_channel(h_int, nrx_max=NRX_MAX, fill="zero", rng=None):
+    """Integer channels ``(n, nrx, P, 2)`` widened to ``(n, nrx_max, P, 2)`` as ``fill_lanes`` does."""
+    return np.swapaxes(fill_lanes(np.swapaxes(np.asarray(h_int), 1, 2), nrx_max, fill, rng), 1, 2)
+
+
+def pack_lanes(samples):
+    """One beat of samples ``(lanes, 2)``: lane r in bits 32r+31:32r, Re low."""
+    word = 0
+    for r, (re, im) in enumerate(np.asarray(samples, dtype=np.int64).tolist()):
+        word |= (re & 0xFFFF) << (32 * r) | (im & 0xFFFF) << (32 * r + 16)
+    return word
+
+
+def channel_beats(h_int, nrx_max=NRX_MAX, fill="zero", rng=None):
+    """Channel beats ``[tone][column]`` of ``h_int`` ``(n, nrx, P, 2)``.
+
+    A beat is one column of H over ``nrx_max`` lanes, filled as
+    ``fill_lanes`` does at and above ``nrx``.
+    """
+    wide = fill_channel(h_int, nrx_max, fill, rng)
+    return [[pack_lanes(wide[tone, :, column]) for column in range(wide.shape[2])] for tone in range(len(wide))]
+
+
+def vector_beats(y_int, nrx_max=NRX_MAX, fill="zero", rng=None):
+    """Vector beats of ``y_int`` ``(n, nrx, 2)`` over ``nrx_max`` lanes."""
+    return [pack_lanes(y) for y in fill_lanes(y_int, nrx_max, fill, rng)]
+
+
+# ----------------------------------------------------------------------------
 # Scenarios
 # ----------------------------------------------------------------------------
 @dataclass(frozen=True)

@@ -39,7 +39,8 @@ from . import fixed_qrd as fq
 # Constants
 # ----------------------------------------------------------------------------
 NCTX = 4
-NRX = 4
+NRX_MAX = 8
+NRX_LIMIT = 8
 LABEL_BITS = 12
 STAT_MAX = 0xFFFF
 MASK32 = 0xFFFFFFFF
@@ -71,6 +72,7 @@ ID_VALUE = 0x444D4401
 CTX_BASE, CTX_STRIDE = 0x100, 0x40
 R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_ARM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 R_STATE, R_SIGMA, R_DERIVED, R_ACTIVE_MODE, R_ACTIVE_N0, R_CNT_CTX = 0x1C, 0x20, 0x24, 0x28, 0x2C, 0x30
+R_NRX, R_ACTIVE_NRX = 0x34, 0x38
 SHADOW_MASK = {
     R_MODE: 0x1FF77777,
     R_N0: MASK32,
@@ -79,6 +81,7 @@ SHADOW_MASK = {
     R_LABEL1: 0x0FFFFFFF,
     R_STORE: 0x0FFF07FF,
     R_ARM: 0x00000031,
+    R_NRX: 0x0000000F,
 }
 SHADOW_RESET = {
     R_MODE: 0x00100001,
@@ -88,14 +91,16 @@ SHADOW_RESET = {
     R_LABEL1: 0x0000BA98,
     R_STORE: 0x00400000,
 }
-ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE)
+ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_NRX)
 N0_MIN = 16
 
 # latency budget in cycles
 # ingress: store address register, then the RAM read
 LAT_STORE_READ = 3
 LAT_INGRESS = 1 + LAT_STORE_READ
+# the rotation takes one more cycle above four antennas
 LAT_ROTATION = 4
+LAT_ROTATION_WIDE = 5
 LAT_ENUMERATE = 8
 LAT_GATHER = 2
 LAT_UPDATE = 2
@@ -120,6 +125,11 @@ class Build:
     k_max: int = 16
     tones: int = 2048
     llr_w: int = 8
+    nrx_max: int = NRX_MAX
+
+    def __post_init__(self):
+        if not self.nss_max <= self.nrx_max <= NRX_LIMIT:
+            raise ValueError(f"NRX_MAX must lie in NSS_MAX..{NRX_LIMIT}")
 
     @property
     def par(self):
@@ -130,7 +140,17 @@ class Build:
         select = (self.par - 1).bit_length() + (2 if self.k_max > 8 else 0)
         stage1 = LAT_ENUMERATE + LAT_GATHER + select + LAT_UPDATE
         stage = LAT_ENUMERATE - LAT_OVERLAP + select + LAT_GATHER + select + LAT_UPDATE
-        return LAT_INGRESS + LAT_ROTATION + stage1 + (self.nss_max - 1) * stage + LAT_LLR + LAT_OUTPUT
+        rotation = LAT_ROTATION_WIDE if self.nrx_max > 4 else LAT_ROTATION
+        return LAT_INGRESS + rotation + stage1 + (self.nss_max - 1) * stage + LAT_LLR + LAT_OUTPUT
+
+    @property
+    def qr_elements(self):
+        return -(-self.nrx_max // 4)
+
+    @property
+    def qr_latency(self):
+        """Cycles from a tone's entry into the QR unit to its store write, without the frame wait."""
+        return 19 * self.nrx_max + 2 * self.qr_elements + 40 * self.nss_max - 7
 
     @property
     def rec_data_w(self):
@@ -145,15 +165,31 @@ class Build:
     def config_name(self):
         if self == Build():
             return "default"
-        if self == Build(2, 4, 128, 8):
+        if self == REDUCED:
             return "reduced"
-        return f"custom {self.nss_max} {self.k_max} {self.tones} {self.llr_w}"
+        return f"custom {self.nss_max} {self.k_max} {self.tones} {self.llr_w} {self.nrx_max}"
 
     def build_register(self):
-        return (self.nss_max & 7) | (self.k_max & 0x1F) << 8 | (self.tones & 0xFFF) << 16 | (self.llr_w & 0xF) << 28
+        return (
+            (self.nss_max & 7)
+            | (self.nrx_max & 0xF) << 4
+            | (self.k_max & 0x1F) << 8
+            | (self.tones & 0xFFF) << 16
+            | (self.llr_w & 0xF) << 28
+        )
+
+    def shadow_reset(self):
+        """Reset value of every shadow register, NRX being NRX_MAX."""
+        return {**SHADOW_RESET, R_NRX: self.nrx_max}
 
 
 DEFAULT = Build()
+REDUCED = Build(2, 4, 128, 8)
+
+# the named builds of streams and antennas run on the reduced build's other parameters
+ANTENNA_BUILDS = {
+    f"ss{nss}_rx{nrx}": Build(nss, 4, 128, 8, nrx) for nss, nrx in ((1, 1), (2, 3), (4, 5), (4, 4), (1, 8))
+}
 
 
 # ----------------------------------------------------------------------------
@@ -172,10 +208,10 @@ def make_tuser(ctx, tone, gen):
     return (ctx & 3) | (tone & 0x7FF) << 2 | (gen & 3) << 13
 
 
-def samples_of(tdata):
-    """Four complex samples of a 128-bit beat as ``(4, 2)`` ints."""
-    out = np.zeros((NRX, 2), dtype=np.int64)
-    for r in range(NRX):
+def samples_of(tdata, lanes=NRX_MAX):
+    """Complex samples of the ``lanes`` lanes of a beat as ``(lanes, 2)`` ints."""
+    out = np.zeros((lanes, 2), dtype=np.int64)
+    for r in range(lanes):
         for part in (0, 1):
             raw = field(tdata, 32 * r + 16 * part, 16)
             out[r, part] = raw - (1 << 16) if raw & 0x8000 else raw
@@ -183,9 +219,9 @@ def samples_of(tdata):
 
 
 def beat_of(samples):
-    """128-bit beat of four complex samples ``(4, 2)``."""
+    """Beat of complex samples ``(lanes, 2)``, lane 0 in the low bits."""
     word = 0
-    for r in range(NRX):
+    for r in range(len(samples)):
         for part in (0, 1):
             word |= (int(samples[r][part]) & 0xFFFF) << (32 * r + 16 * part)
     return word
@@ -206,6 +242,7 @@ class Mode:
     label_inv: tuple
     base: int
     length: int
+    nrx: int = 4
 
     @classmethod
     def of(cls, regs):
@@ -223,6 +260,7 @@ class Mode:
             label_inv=tuple(field(regs[R_LABEL1], 16 + k, 1) for k in range(LABEL_BITS)),
             base=field(regs[R_STORE], 0, 11),
             length=field(regs[R_STORE], 16, 12),
+            nrx=field(regs.get(R_NRX, 4), 0, 4),
         )
 
 
@@ -275,7 +313,8 @@ class Model:
         self.reset()
 
     def reset(self):
-        self.contexts = [Context(dict(SHADOW_RESET), dict(SHADOW_RESET)) for _ in range(NCTX)]
+        reset = self.build.shadow_reset()
+        self.contexts = [Context(dict(reset), dict(reset)) for _ in range(NCTX)]
         self.status = 0
         self.irq_enable = 0
         self.hold_limit = 0
@@ -291,7 +330,7 @@ class Model:
             "mods": np.zeros((n, p), dtype=np.int64),
             "rdiag": np.zeros((n, p), dtype=np.int64),
             "roff": np.zeros((n, p * (p - 1) // 2, 2), dtype=np.int64),
-            "qh": np.zeros((n, p, NRX, 2), dtype=np.int64),
+            "qh": np.zeros((n, p, self.build.nrx_max, 2), dtype=np.int64),
         }
         self.version = np.zeros(n, dtype=np.int64)
         self.writes = 0
@@ -355,6 +394,8 @@ class Model:
             return c.active[R_MODE], False
         if offset == R_ACTIVE_N0:
             return c.active[R_N0], False
+        if offset == R_ACTIVE_NRX:
+            return c.active[R_NRX], False
         if offset == R_CNT_CTX:
             return c.count, False
         return 0, True
@@ -434,6 +475,8 @@ class Model:
         b = self.build
         if mode.nss == 0 or mode.nss > b.nss_max:
             return False
+        if mode.nrx == 0 or mode.nrx > b.nrx_max or mode.nrx < mode.nss:
+            return False
         if any(mode.mods[n] > 5 for n in range(mode.nss)):
             return False
         if mode.k == 0 or mode.k > b.k_max:
@@ -470,7 +513,7 @@ class Model:
         mode = write["mode"]
         h = np.stack(write["tones"])
         sigma = fd.noise_terms(mode.n0)[0]
-        entry = fq.qr_entry(h, mode.nss, list(mode.mods), sigma)
+        entry = fq.qr_entry(h, mode.nss, list(mode.mods), sigma, nrx=mode.nrx)
         addr = mode.base + np.arange(write["stored"], write["stored"] + len(write["tones"]))
         for name, value in entry.items():
             self.store[name][addr] = value
@@ -532,7 +575,7 @@ class Model:
             self._fail_write(chin["ctx"], chin["gen"], ST_CHAN, "chan")
             self.chin = {"state": "drop", "ctx": chin["ctx"], "gen": chin["gen"]}
             return
-        chin["columns"].append(samples_of(tdata))
+        chin["columns"].append(samples_of(tdata, self.build.nrx_max))
         chin["beat"] += 1
         if chin["beat"] == nss_max:
             chin["tones"].append(np.stack(chin["columns"], axis=1))
@@ -583,7 +626,7 @@ class Model:
                 addr = mode.base + tone
                 record.mode = mode
                 record.entry = {name: value[addr].copy() for name, value in self.store.items()}
-                record.y = samples_of(tdata)
+                record.y = samples_of(tdata, self.build.nrx_max)
                 record.key = (tuple(vars(mode).values()), addr, int(self.version[addr]))
         if record.status != OK:
             self.flag(STATUS_OF_RECORD[record.status])

@@ -470,8 +470,8 @@ def test_pack_entry_layout():
 KINV = 10188014
 
 
-def scalar_qrd(h, sigma, nss, mods, n):
-    """One tone, ``h[j][r] = (re, im)``, plain Python integers."""
+def scalar_qrd(h, sigma, nss, mods, n, nrx=4, rows=4):
+    """One tone, ``h[j][r] = (re, im)`` for ``rows`` antennas, plain Python integers."""
 
     def comp(t):
         return (t * KINV + (1 << 23)) >> 24
@@ -485,7 +485,7 @@ def scalar_qrd(h, sigma, nss, mods, n):
         return x, y, out
 
     active = [j < nss for j in range(n)]
-    h = [[h[j][r] if active[j] else (0, 0) for r in range(4)] for j in range(n)]
+    h = [[h[j][r] if active[j] and r < nrx else (0, 0) for r in range(rows)] for j in range(n)]
     norm = [sum(a * a + b * b for a, b in h[j]) for j in range(n)]
     perm = [0] * n
     for j in range(n):
@@ -496,10 +496,10 @@ def scalar_qrd(h, sigma, nss, mods, n):
             perm[j - nss] = j
     mod = [mods[perm[p]] if p >= n - nss else 0 for p in range(n)]
     rr = [[[sigma << 6 if k == p else 0, 0] for k in range(n)] for p in range(n)]
-    zz = [[[0, 0] for _ in range(4)] for _ in range(n)]
-    for row in range(4):
+    zz = [[[0, 0] for _ in range(rows)] for _ in range(n)]
+    for row in range(nrx):
         u = [[h[perm[k]][row][0] << 10, h[perm[k]][row][1] << 10] for k in range(n)]
-        v = [[1 << 18 if c == row else 0, 0] for c in range(4)]
+        v = [[1 << 18 if c == row else 0, 0] for c in range(rows)]
         for p in range(n):
             if not (u[p][1] == 0 and u[p][0] >= 0):
                 if u[p][0] < 0:
@@ -512,7 +512,7 @@ def scalar_qrd(h, sigma, nss, mods, n):
                 u[p] = [comp(x), 0]
             if u[p][0] != 0:
                 x, _, dirs = cordic(rr[p][p][0], u[p][0])
-                pairs = [(rr[p][k], u[k]) for k in range(p + 1, n)] + [(zz[p][c], v[c]) for c in range(4)]
+                pairs = [(rr[p][k], u[k]) for k in range(p + 1, n)] + [(zz[p][c], v[c]) for c in range(rows)]
                 for state, incoming in pairs:
                     for part in (0, 1):
                         a, b, _ = cordic(state[part], incoming[part], dirs)
@@ -525,7 +525,7 @@ def scalar_qrd(h, sigma, nss, mods, n):
     for j in range(1, n):
         for i in range(j):
             roff.append([max(-(1 << 23), min((1 << 23) - 1, (rr[i][j][part] * step[j] + (1 << 19)) >> 20)) for part in (0, 1)])
-    qh = [[[max(-(1 << 17), min((1 << 17) - 1, (zz[p][c][part] + 2) >> 2)) for part in (0, 1)] for c in range(4)] for p in range(n)]
+    qh = [[[max(-(1 << 17), min((1 << 17) - 1, (zz[p][c][part] + 2) >> 2)) for part in (0, 1)] for c in range(rows)] for p in range(n)]
     return perm, mod, rdiag, roff, qh
 
 

@@ -25,8 +25,9 @@ def float_hard(link, records, vec_ops, k, m):
     """Floating-point K-best hard bits of the records' vectors."""
     beats = [op for op in vec_ops if op[0] == "T"]
     tones = np.array([top.tuser_fields(op[1])[1] for op in beats])
-    y = np.stack([top.samples_of(op[3]) for op in beats])
-    h = np.zeros((len(tones), 4, 4, 2), dtype=np.int64)
+    rows = link.h_int.shape[1]
+    y = np.stack([top.samples_of(op[3])[:rows] for op in beats])
+    h = np.zeros((len(tones), rows, 4, 2), dtype=np.int64)
     h[:, :, : link.h_int.shape[2]] = link.h_int[tones]
     det = fr.kbest_detect(
         (h[..., 0] + 1j * h[..., 1]) / 4096.0,
@@ -225,15 +226,21 @@ def test_latency_follows_the_specification():
     table = text[text.index("\n8 Latency") :]
     rows = {}
     for line in table.splitlines():
-        match = re.match(r"^(Default|Reduced) \(.*\)\s+(\d+)\s+(\d+)\s*$", line)
+        match = re.match(r"^(Default|Reduced|4 streams, 4 antennas)\b.*?\s(\d+)\s+(\d+)\s*$", line)
         if match:
             rows[match[1]] = int(match[3])
-    assert rows == {"Default": top.DEFAULT.latency, "Reduced": top.Build(2, 4, 128, 8).latency}
+    assert rows == {
+        "Default": top.DEFAULT.latency,
+        "Reduced": top.REDUCED.latency,
+        "4 streams, 4 antennas": top.Build(nrx_max=4).latency,
+    }
 
 
 def test_beat_round_trip():
-    samples = np.array([[1, -1], [-32768, 32767], [0, 5], [-7, 0]])
+    samples = np.array([[1, -1], [-32768, 32767], [0, 5], [-7, 0], [32767, -32768], [2, 3], [0, 0], [-1, -1]])
     assert np.array_equal(top.samples_of(top.beat_of(samples)), samples)
+    assert top.beat_of(samples) >> 255 == 1
+    assert np.array_equal(top.samples_of(top.beat_of(samples[:4]), 4), samples[:4])
     assert top.tuser_fields(top.make_tuser(2, 2047, 3)) == (2, 2047, 3)
 
 
