@@ -217,6 +217,18 @@ def test_full_coverage_equals_exhaustive_at_eight_lanes(name, nrx, k):
                 assert res["llr"][v, stream, bit] == (mag if d > 0 else -mag)
 
 
+@pytest.mark.parametrize("name,k", [("iid_qpsk_2ss_8rx_0db", 16), ("iid_16qam_1ss_5rx_2db", 16), ("iid_qpsk_1ss_8rx_m6db", 4)])
+def test_float_kbest_with_full_coverage_equals_exhaustive_search(name, k):
+    stim = gen.generate(name, 300)
+    scn = stim.scenario
+    det = fr.kbest_detect(stim.h, stim.y, stim.n0, scn.nss, scn.mod_bits, k, 0, 64.0)
+    hard, levels, metric = fr.exhaustive_search(stim.h, stim.y, stim.n0, scn.nss, scn.mod_bits)
+    assert np.array_equal(det.levels, levels) and np.array_equal(det.hard, hard)
+    x = gen.symbols_of(levels, scn.nss, scn.mod_bits)
+    assert np.allclose(fr.mmse_metric(stim.h, stim.y, stim.n0, x), metric)
+    assert np.mean(hard[:, : scn.nss] != stim.bits[:, : scn.nss]) > 0
+
+
 # ----------------------------------------------------------------------------
 # Top level
 # ----------------------------------------------------------------------------

@@ -432,5 +432,5 @@ def test_case_cycle_spans(tmp_path):
 
 
 def test_qr_latency_of_the_builds():
-    assert CASES.qr_latency(top.DEFAULT) == 226
-    assert CASES.qr_latency(top.Build(2, 4, 128, 8)) == 148
+    for build in [top.DEFAULT, top.REDUCED, top.Build(nrx_max=4), *top.ANTENNA_BUILDS.values()]:
+        assert CASES.qr_latency(build) == build.qr_latency
