@@ -260,7 +260,8 @@ def test_case_folder(name, tmp_path):
         for line in (tmp_path / stream).read_text().splitlines():
             words = line.split()
             if words[0] not in ("#", "A", "B", "G"):
-                assert len(words[0]) == 4 and len(words[2]) == 32
+                assert len(words[0]) == 4 and len(words[2]) == 8 * case.build.nrx_max
+                assert len(words) == 3 or 1 <= int(words[3]) <= case.build.nrx_max
     apb = (tmp_path / "apb.txt").read_text()
     assert "None" not in apb
 
@@ -275,7 +276,8 @@ def test_reset_phases_start_from_reset(tmp_path):
         files[name] = lines
     # the second phase opens with a channel beat for the reset mode
     first = files["chan"][files["chan"].index("reset") + 1].split()
-    assert len(first) == 3 and top.tuser_fields(int(first[0], 16)) == (0, 0, 0)
+    assert len(first) in (3, 4) and top.tuser_fields(int(first[0], 16)) == (0, 0, 0)
+    assert len(first[2]) == 8 * case.build.nrx_max
     split = files["expect"].index("reset")
     assert split == 91 and len(records) == 131
     # packet counts of context 0 restart in the second phase
