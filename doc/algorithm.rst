@@ -20,8 +20,9 @@ implements it bit for bit, and the RTL must match the model on every record.
 1.1 Signal Model and Metric
 ---------------------------
 
-A tone carries y = H x + n, where H is 4 x NSS_MAX, only the first NSS columns
-are active, and n has variance N0 per complex receive sample. The complex
+A tone carries y = H x + n, where H is NRX x NSS_MAX, only the first NSS
+columns are active, and n has variance N0 per complex receive sample. NRX is
+the context's receive antenna count, from 1 to NRX_MAX. The complex
 symbol of a stream with B bits per axis is x = d (a_re + j a_im), where a_re
 and a_im are odd integers from -(2^B - 1) to 2^B - 1 and
 d = sqrt(3 / (2 (4^B - 1))) gives unit average energy. The modulation code is
@@ -29,7 +30,7 @@ B - 1, from 0 (QPSK) to 5 (4096-QAM).
 
 The detector minimizes the MMSE-extended metric ||y - H x||^2 + N0 ||x||^2.
 With the QR decomposition of H stacked over sigma I, where sigma^2 = N0, this
-equals ||y' - R x||^2 up to a constant, with y' = Q1^H y and Q1 the upper four
+equals ||y' - R x||^2 up to a constant, with y' = Q1^H y and Q1 the upper NRX
 rows of the thin Q. Every reference of the project (floating-point K-best,
 exhaustive search, invariant checks) uses this metric.
 
@@ -61,7 +62,7 @@ N0                       u32.0     y LSB squared, 16 or more
 SIGMA                    u20.4     y LSB
 r~_pp                    u23.6     y LSB, real diagonal in level units
 r~_ij, i < j             s24.6     Re and Im, level units
-Q1^H                     s18.16    Re and Im
+Q1^H                     s18.16    Re and Im, NSS_MAX x NRX_MAX
 c                        s26.6     Father terms, y LSB
 level a                  s7.0      Odd, -63 to 63
 PED, increment, penalty  u18.0     PED units, saturate at PED_MAX = 262,143
@@ -148,11 +149,38 @@ index j (j - 1) / 2 + i, and Q1^H. No reciprocal or ratio is stored.
 5 Rotation
 ==========
 
-The father terms of the root are c_p = Q1^H y for every position p:
+The father terms of the root are c_p = Q1^H y for every position p, summed over
+all NRX_MAX antennas:
 
-  acc = sum over r of q_pr y_r (complex, exact)
+  acc = sum over r = 0 to NRX_MAX - 1 of q_pr y_r (complex, exact)
 
   c = saturate_s26((acc + 2^9) >> 10) for Re and Im separately.
+
+The lanes r at or above the tone's NRX contribute nothing, because their Q1^H
+columns are exactly zero (section 4.2), so the rotation takes no NRX of its
+own and y in those lanes may hold any value.
+
+The formats are listed in the table below for NRX_MAX of 8.
+
+========================  ======  ========================================
+Quantity                  Format  Note
+========================  ======  ========================================
+q_pr y_r, Re or Im        s34.16  Product of s18.16 and s16.0
+Complex term, Re or Im    s35.16  Sum of two products
+acc, Re or Im             s38.16  Sum of eight complex terms, exact
+(acc + 2^9) >> 10         s28.6   Before saturation
+c                         s26.6   Saturated
+========================  ======  ========================================
+
+A row of Q1^H produced by the QR decomposition is part of a row of a unitary
+matrix, so its norm is at most 1 apart from rounding. By the Cauchy-Schwarz
+inequality abs(Re c_p) and abs(Im c_p) are then at most ||y||, which is at most
+sqrt(8 x 2 x 2^30) = 2^17 y LSB for full-scale input on eight antennas. The
+range of c is 2^19 y LSB, so a decomposed entry never saturates, with a margin
+of four. Any other Q1^H (any s18.16 values) can bring abs(acc) close to 2^20 y
+LSB, and then c saturates to -2^25 or 2^25 - 1 after rounding, never wrapping.
+The rule is the same for every NRX_MAX, and at NRX_MAX of 4 the sum is that of
+the four-antenna design.
 
 The root is a single survivor with PED 0.
 
@@ -307,12 +335,18 @@ when K_MAX is above 8. The budget is given in the table below.
 Part                                                                                       Cycles
 =========================================================================================  ==========
 Vector ingress (store address at admission, store read 3)                                  4
-Rotation                                                                                   4
+Rotation (NRX_MAX of 4 or less, or above 4)                                                4 or 5
 Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
 Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
 LLR                                                                                        9
 Output                                                                                     1
 =========================================================================================  ==========
+
+The rotation takes one cycle to register its inputs and one for the products
+of Q1^H with the low and the high half of y, each with the Re or Im sum of its
+two products. The antenna sums follow at two add levels a cycle, so they take
+one cycle up to four antennas and two above. The last cycle joins the halves,
+rounds and saturates.
 
 Enumeration is one cycle of diagonal multiples, two slice cycles, the first
 distance, two lane-distance cycles (the low and the high half of the sum, the
@@ -346,6 +380,7 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, K_MAX 16)               5    98
-Reduced (2 streams, K_MAX 4)                2    47
+Default (4 streams, 8 antennas, K_MAX 16)   5    99
+Reduced (2 streams, 8 antennas, K_MAX 4)    2    48
+4 streams, 4 antennas, K_MAX 16             5    98
 ==========================================  ===  ===============
