@@ -113,7 +113,7 @@ package dmd_pkg;
   // Store read: address register, then the RAM wrapper's read
   localparam int RAM_RD_LAT = 3;
   localparam int LAT_VIN = 1 + RAM_RD_LAT;
-  localparam int LAT_ROT = 4;
+  localparam int LAT_ROT = (NRX_MAX > 4) ? 5 : 4;
   localparam int LAT_ENUM = 8;
   localparam int LAT_GATHER = 2;
   localparam int LAT_UPDATE = 2;
