@@ -20,7 +20,6 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 from dmd_model import fixed_det  # noqa: E402
 
-NRX = 4
 BITS_MAX = 6
 LABEL_BITS = 12
 PED_MAX = (1 << 18) - 1
@@ -31,9 +30,9 @@ Y_MAX = (1 << 15) - 1
 # -----------------------------------------------------------------------------
 # Rotation
 # -----------------------------------------------------------------------------
-def rot_vectors(rng, count, nss_max):
-    qh = rng.integers(-Q_MAX - 1, Q_MAX + 1, size=(count, nss_max, NRX, 2))
-    y = rng.integers(-Y_MAX - 1, Y_MAX + 1, size=(count, NRX, 2))
+def rot_vectors(rng, count, nss_max, nrx_max):
+    qh = rng.integers(-Q_MAX - 1, Q_MAX + 1, size=(count, nss_max, nrx_max, 2))
+    y = rng.integers(-Y_MAX - 1, Y_MAX + 1, size=(count, nrx_max, 2))
     # small values, and the full-scale corners that give the largest |c|
     small = rng.random(count) < 0.25
     qh[small] >>= 8
@@ -42,7 +41,35 @@ def rot_vectors(rng, count, nss_max):
         qh[row] = -(Q_MAX + 1)
         y[row, :, 0] = -(Y_MAX + 1) if row % 2 == 0 else Y_MAX
         y[row, :, 1] = Y_MAX if row % 2 == 0 else -(Y_MAX + 1)
-    c = fixed_det.rotate(qh, y)
+
+    # unitary rows, as the QR unit writes them, with full-scale y on every lane
+    nrx = np.full(count, nrx_max)
+    for row in range(8, min(count, 40)):
+        lanes = nrx_max if row % 2 == 0 else int(rng.integers(nss_max, nrx_max + 1))
+        shape = (lanes, nss_max)
+        q, _ = np.linalg.qr(rng.normal(size=shape) + 1j * rng.normal(size=shape))
+        q = np.round(q.conj().T * (1 << 16))
+        qh[row] = 0
+        qh[row, :, :lanes, 0] = q.real
+        qh[row, :, :lanes, 1] = q.imag
+        y[row] = rng.choice([-(Y_MAX + 1), Y_MAX], size=(nrx_max, 2))
+        nrx[row] = lanes
+
+    # fewer antennas than the build has: the Q1^H columns at or above NRX are
+    # zero, and y there is garbage, often full scale
+    fewer = rng.random(count) < 0.3
+    fewer[: min(count, 40)] = False
+    nrx[fewer] = rng.integers(1, nrx_max + 1, size=int(fewer.sum()))
+    for n in np.flatnonzero(fewer):
+        qh[n, :, nrx[n]:] = 0
+        if rng.random() < 0.5:
+            y[n, nrx[n]:] = rng.choice([-(Y_MAX + 1), Y_MAX], size=y[n, nrx[n]:].shape)
+
+    # expected values from the active lanes alone
+    c = np.zeros((count, nss_max, 2), dtype=np.int64)
+    for lanes in np.unique(nrx):
+        rows = nrx == lanes
+        c[rows] = fixed_det.rotate(qh[rows][:, :, :lanes], y[rows][:, :lanes])
     lines = []
     for n in range(count):
         values = list(y[n].reshape(-1)) + list(qh[n].reshape(-1)) + list(c[n].reshape(-1))
@@ -172,6 +199,7 @@ def main():
     parser.add_argument("--nss-max", type=int, default=4)
     parser.add_argument("--k-max", type=int, default=16)
     parser.add_argument("--llr-w", type=int, default=8)
+    parser.add_argument("--nrx-max", type=int, default=8)
     parser.add_argument("--count", type=int, default=2000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
@@ -180,7 +208,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "rot_vectors.txt"), "w") as f:
-        f.write("\n".join(rot_vectors(rng, args.count, args.nss_max)) + "\n")
+        f.write("\n".join(rot_vectors(rng, args.count, args.nss_max, args.nrx_max)) + "\n")
     with open(os.path.join(args.out, "llr_vectors.txt"), "w") as f:
         for _ in range(args.count):
             f.write(llr_vector(rng, args.nss_max, args.k_max, args.llr_w) + "\n")

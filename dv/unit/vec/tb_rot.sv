@@ -15,14 +15,14 @@ module tb_rot;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                 clk;
-  logic                 rst_n;
-  slot_meta_t           in_meta;
-  cpx16_t     [NRX-1:0] in_y;
-  entry_t               in_entry;
-  slot_meta_t           out_meta;
-  lattice_t             out_lat;
-  surv_t      [PAR-1:0] out_surv;
+  logic                     clk;
+  logic                     rst_n;
+  slot_meta_t               in_meta;
+  cpx16_t     [NRX_MAX-1:0] in_y;
+  entry_t                   in_entry;
+  slot_meta_t               out_meta;
+  lattice_t                 out_lat;
+  surv_t      [    PAR-1:0] out_surv;
 
   dmd_rot u_dut (
       .clk           (clk),
@@ -73,8 +73,7 @@ module tb_rot;
         expect_t expected;
         logic    bad;
         expected = expect_q.pop_front();
-        bad = (cycle != expected.cycle) || (out_meta != expected.meta) ||
-            (out_lat != expected.lat);
+        bad = (cycle != expected.cycle) || (out_meta != expected.meta) || (out_lat != expected.lat);
         for (int s = 0; s < PAR; s++) begin
           if ((s == 0) && !expected.meta.second) begin
             bad |= !out_surv[s].valid || (out_surv[s].ped != '0) ||
@@ -101,23 +100,23 @@ module tb_rot;
   // Driver
   // ---------------------------------------------------------------------------
   task automatic drive_vector(int index);
-    slot_meta_t           meta;
-    entry_t               entry;
-    cpx16_t     [NRX-1:0] y;
-    expect_t              expected;
-    int                   slots;
+    slot_meta_t               meta;
+    entry_t                   entry;
+    cpx16_t     [NRX_MAX-1:0] y;
+    expect_t                  expected;
+    int                       slots;
 
     meta = slot_meta_t'({8{random_word()}});
-    entry = entry_t'({64{random_word()}});
+    entry = entry_t'({((ENTRY_W + 31) / 32) {random_word()}});
     meta.valid = 1'b1;
     meta.second = 1'b0;
     meta.two_slot = (K_MAX > 8) && (index % 3 == 1);
-    for (int r = 0; r < NRX; r++) begin
+    for (int r = 0; r < NRX_MAX; r++) begin
       y[r].re = H_W'(next_int());
       y[r].im = H_W'(next_int());
     end
     for (int p = 0; p < NSS_MAX; p++) begin
-      for (int r = 0; r < NRX; r++) begin
+      for (int r = 0; r < NRX_MAX; r++) begin
         entry.qh[p][r].re = Q_W'(next_int());
         entry.qh[p][r].im = Q_W'(next_int());
       end
@@ -140,7 +139,9 @@ module tb_rot;
       @(negedge clk);
     end
     in_meta = '0;
-    in_y = cpx16_t'({4{random_word()}});
+    for (int r = 0; r < NRX_MAX; r++) begin
+      in_y[r] = cpx16_t'(random_word());
+    end
   endtask
 
   initial begin
