@@ -4,6 +4,7 @@
 # ==============================================================================
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
@@ -13,6 +14,10 @@ from pathlib import Path
 
 TOOLS = Path(__file__).resolve().parent
 TIMING_BYTES_PER_CELL = 4200
+
+# One instance: its variant, and the instance path of the glue that holds it
+# ("" under the top) or the modules of its own child parts if it is glue
+Part = collections.namedtuple("Part", "module variant parameters parent boxes")
 
 
 # ------------------------------------------------------------------------------
@@ -39,16 +44,17 @@ def parameter_value(text):
     return int(text)
 
 
-def discover(args, out):
-    files = args.files
-    modules = source_modules(files)
-    boxes = [module for module in modules if module != args.top]
-    elab = out / "top_elab.sv"
-    command = [args.synth, "elab", "--top", args.top, "-o", str(elab)]
+def discover(args, out, top, parameters=()):
+    modules = source_modules(args.files)
+    boxes = [module for module in modules if module != top]
+    out.mkdir(parents=True, exist_ok=True)
+    elab = out / "elab.sv"
+    command = [args.synth, "elab", "--top", top, "-o", str(elab)]
     for module in boxes:
         command += ["--blackbox", module]
     command += [f"-D{define}" for define in args.defines]
-    command += files
+    command += [f"-G{name}={value}" for name, value in parameters]
+    command += args.files
     run(command, out / "discover.log")
 
     instances = []
@@ -58,13 +64,41 @@ def discover(args, out):
         if not found or found.group(1) not in boxes:
             continue
         module, parameter_text, instance = found.groups()
-        parameters = []
+        found_parameters = []
         for name, value in re.findall(r"\.(\w+)\(([^()]*)\)", parameter_text or ""):
-            parameters.append((name, parameter_value(value)))
-        instances.append((instance.lstrip("\\"), module, tuple(parameters)))
+            found_parameters.append((name, parameter_value(value)))
+        instances.append((instance.lstrip("\\"), module, tuple(found_parameters)))
     if not instances:
-        fail(f"no instance found under {args.top}")
+        fail(f"no instance found under {top}")
     return instances
+
+
+# ------------------------------------------------------------------------------
+# Parts: the instances under the top, and under each unit named to descend
+# into. A unit that is descended into becomes glue, synthesized with its
+# child parts as black boxes, and each of its children is a part of its own.
+# Modules named as glue stay in the run of their parent.
+# ------------------------------------------------------------------------------
+def find_parts(args, out, glue, descend):
+    parts = {}
+    for instance, module, parameters in discover(args, out / "discover", args.top):
+        if module in glue:
+            continue
+        variant = variant_name(module, parameters)
+        if module not in descend:
+            parts[instance] = Part(module, variant, parameters, "", ())
+            continue
+        folder = out / "discover" / variant
+        children = [item for item in discover(args, folder, module, parameters) if item[1] not in glue]
+        boxes = tuple(sorted({child_module for _, child_module, _ in children}))
+        nested = sorted(set(boxes) & descend)
+        if nested:
+            fail(f"{module} holds {' '.join(nested)}, which is descended into as well")
+        parts[instance] = Part(module, variant, parameters, "", boxes)
+        for child, child_module, child_parameters in children:
+            parts[f"{instance}/{child}"] = Part(child_module, variant_name(child_module, child_parameters),
+                                                child_parameters, instance, ())
+    return parts
 
 
 def variant_name(module, parameters):
@@ -183,13 +217,22 @@ def rename_boxes(source, target, variants):
     target.write_text("".join(lines))
 
 
+def point_prefixes(path):
+    steps = path.split("/")
+    joined = [steps[0]]
+    for step in steps[1:]:
+        joined = [head + separator + step for head in joined for separator in "/."]
+    return [start + head + separator for head in joined for start in ("", "\\") for separator in "/."]
+
+
 def unit_of(point, instances):
     if "/" not in point and "." not in point:
         return "port"
-    for instance in sorted(instances, key=len, reverse=True):
-        for separator in (".", "/"):
-            if point.startswith(instance + separator) or point.startswith("\\" + instance + separator):
-                return instance
+    prefixes = sorted(((prefix, path) for path in instances for prefix in point_prefixes(path)),
+                      key=lambda item: len(item[0]), reverse=True)
+    for prefix, path in prefixes:
+        if point.startswith(prefix):
+            return path
     return "top"
 
 
@@ -219,7 +262,9 @@ def main():
     parser.add_argument("--top", default="dmd_top")
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--defines", default="")
-    parser.add_argument("--glue", default="", help="modules that stay in the top run")
+    parser.add_argument("--glue", default="", help="modules that stay in the run of their parent")
+    parser.add_argument("--descend", default="",
+                        help="units whose child instances are parts, the unit itself glue")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--endpoints", type=int, default=2000)
     parser.add_argument("--lock", default="", help="file locked around every run")
@@ -231,6 +276,7 @@ def main():
     args.defines = args.defines.split()
     args.files = Path(args.file_list).read_text().split()
     glue = set(args.glue.split())
+    descend = set(args.descend.split())
 
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -239,16 +285,16 @@ def main():
         summary.unlink()
 
     # Parts
-    instances = [item for item in discover(args, out) if item[1] not in glue]
-    variants = {}
-    for instance, module, parameters in instances:
-        variants[instance] = (module, variant_name(module, parameters), parameters)
+    parts = find_parts(args, out, glue, descend)
     distinct = {}
-    for module, variant, parameters in variants.values():
-        distinct[variant] = (module, parameters)
+    for part in parts.values():
+        distinct[part.variant] = (part.module, part.parameters, part.boxes)
     if args.list:
-        for variant, (module, parameters) in sorted(distinct.items()):
-            print(" ".join([variant, module] + [f"{name}={value}" for name, value in parameters]))
+        for variant, (module, parameters, boxes) in sorted(distinct.items()):
+            words = [variant, module] + [f"{name}={value}" for name, value in parameters]
+            if boxes:
+                words.append("boxes=" + ",".join(boxes))
+            print(" ".join(words))
         return
 
     # Units, largest memory first is not known, so in name order
@@ -256,38 +302,44 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {
             variant: pool.submit(synth_part, args, out / "units" / variant, module, parameters,
-                                 (), "unit")
-            for variant, (module, parameters) in sorted(distinct.items())
+                                 boxes, "unit")
+            for variant, (module, parameters, boxes) in sorted(distinct.items())
         }
         for variant, job in jobs.items():
             figures[variant] = job.result()
             print(f"synth: {variant} done, {figures[variant]['cells']} cells", flush=True)
 
     # Top with every unit as a black box
-    unit_modules = sorted({module for module, _ in distinct.values()})
+    unit_modules = sorted({part.module for part in parts.values() if not part.parent})
     figures["top"] = synth_part(args, out / "top", args.top, (), unit_modules, "top")
 
     # Whole design, timed with no optimisation. The run took about 4.2 kB a cell
     # (13 GB for the 3.14 million cells of the default build), so a run that
     # cannot fit is refused up front rather than left to the out-of-memory
     # killer on a shared machine.
-    copies = {}
-    for _, variant, _ in variants.values():
-        copies[variant] = copies.get(variant, 0) + 1
+    copies = collections.Counter(part.variant for part in parts.values())
     cells = sum(copies[variant] * int(figures[variant]["cells"]) for variant in copies)
     needed_gb = cells * TIMING_BYTES_PER_CELL / 1e9
     if needed_gb > args.timing_limit_gb:
         fail(f"the timing run of {cells} cells needs about {needed_gb:.0f} GB, over the "
              f"limit of {args.timing_limit_gb} GB (SYNTH_TIMING_GB); the parts are in {out}")
 
+    # Each netlist takes the variant names of the boxes under it: the top its
+    # units, a glue netlist its children
+    def boxes_under(parent):
+        return {path.split("/")[-1]: (part.module, part.variant)
+                for path, part in parts.items() if part.parent == parent}
+
     timing = out / "timing"
     timing.mkdir(exist_ok=True)
     netlists = [timing / f"{args.top}.v"]
-    rename_boxes(out / "top" / f"{args.top}.v", netlists[0],
-                 {instance: (module, variant) for instance, (module, variant, _) in variants.items()})
-    for variant, (module, _) in sorted(distinct.items()):
+    rename_boxes(out / "top" / f"{args.top}.v", netlists[0], boxes_under(""))
+    for variant, (module, _, boxes) in sorted(distinct.items()):
         netlists.append(timing / f"{variant}.v")
         rename_unit(out / "units" / variant / f"{module}.v", netlists[-1], module, variant)
+        if boxes:
+            glue_path = next(path for path, part in parts.items() if part.variant == variant)
+            rename_boxes(netlists[-1], netlists[-1], boxes_under(glue_path))
     env = dict(os.environ)
     env.update(SYNTH_OUT=str(timing), SYNTH_TOP=args.top,
                SYNTH_NETLISTS=" ".join(str(path) for path in netlists),
@@ -308,7 +360,7 @@ def main():
         found = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line)
         if not found:
             continue
-        if unit_of(found.group(1), variants) != unit_of(found.group(3), variants):
+        if unit_of(found.group(1), parts) != unit_of(found.group(3), parts):
             crossing = (found.group(3), found.group(1), found.group(2))
             break
 
@@ -321,24 +373,29 @@ def main():
     for variant in sorted(distinct) + ["top"]:
         part = figures[variant]
         count = copies.get(variant, 1)
-        name = variant if variant != "top" else f"{args.top} (units as black boxes)"
+        if variant == "top":
+            name = f"{args.top} (units as black boxes)"
+        elif distinct[variant][2]:
+            name = f"{variant} (glue, parts as black boxes)"
+        else:
+            name = variant
         lines.append(row.format(name, count, part["cells"], part["registers"], part["worst slack"],
                                 part["peak memory"]))
         sum_flops += count * int(part["registers"])
         sum_cells += count * int(part["cells"])
-    boxes = len(variants)
+    boxes = len(parts)
     lines.append(row.format("sum of parts, less the black boxes", "", sum_cells - boxes, sum_flops, "", ""))
     lines.append(row.format("whole design, timed", "", whole["cells"], whole["registers"],
                             whole["worst slack"], whole["peak memory"]))
 
     def ends(path):
         start, end, slack = path
-        start_unit = unit_of(start, variants)
-        end_unit = unit_of(end, variants)
+        start_unit = unit_of(start, parts)
+        end_unit = unit_of(end, parts)
         return f"{slack} ps, from {start_unit} ({start}) to {end_unit} ({end})"
 
     lines.append(f"worst path: {ends(worst)}")
-    lines.append(f"worst path passes through: {' '.join(path_units(worst_report, variants))}")
+    lines.append(f"worst path passes through: {' '.join(path_units(worst_report, parts))}")
     if crossing:
         lines.append(f"worst path between parts: {ends(crossing)}")
     else:
