@@ -43,10 +43,15 @@ elab-default elab-reduced: elab-%:
 # ------------------------------------------------------------------------------
 # Every unit under the top alone with port budgets, then the top with the units
 # as black boxes, then one timing run of all the netlists together. SYNTH_LOCK
-# names a file locked around each run on a shared machine.
+# names a file locked around each run on a shared machine. The units in
+# SYNTH_DESCEND are too large for one run, so each of their children is a part
+# of its own and the unit itself is glue with its children as black boxes.
+# SYNTH_GLUE modules stay in the run of their parent (the QR unit's frame-rate
+# delay lines in its glue).
 SYNTH_CONFIG   ?= default
 SYNTH_JOBS     ?= 1
-SYNTH_GLUE     := dmd_rst_sync
+SYNTH_GLUE     := dmd_rst_sync dmd_qrd_delay
+SYNTH_DESCEND  := dmd_qrd
 SYNTH_LOCK     ?=
 SYNTH_TIMING_GB ?= 16
 
@@ -55,7 +60,8 @@ synth:
 	env SYNTH=$(SYNTH) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(PYTHON) tools/synth_parts.py --out $(BUILD)/synth --file-list rtl/dmd_top.f \
-	  --defines "$(BUILD_$(SYNTH_CONFIG))" --glue "$(SYNTH_GLUE)" --jobs $(SYNTH_JOBS) \
+	  --defines "$(BUILD_$(SYNTH_CONFIG))" --glue "$(SYNTH_GLUE)" --descend "$(SYNTH_DESCEND)" \
+	  --jobs $(SYNTH_JOBS) \
 	  --lock "$(SYNTH_LOCK)" --timing-limit-gb $(SYNTH_TIMING_GB)
 
 # One unit alone, as in the bottom-up run: make synth-unit UNIT=dmd_stage STAGE=2
@@ -81,10 +87,14 @@ synth-unit:
 # ------------------------------------------------------------------------------
 # Without PNR_TOP, make pnr lays out every distinct unit instance of the top,
 # PNR_JOBS at a time. PNR_TOP names one unit and PNR_PARAMS its parameters
-# (STAGE=2), laid out alone from the same config and SDC.
+# (STAGE=2), laid out alone from the same config and SDC. PNR_BOXES names the
+# modules, separated by commas, that a glue unit holds as black boxes. Such a
+# unit is synthesized but not yet laid out, and its summary line fails.
 PNR_SET      := $(if $(filter undefined,$(origin PNR_TOP)),all,one)
 PNR_TOP      ?= dmd_top
 PNR_PARAMS   ?=
+PNR_BOXES    ?=
+PNR_COMMA    := ,
 PNR_CONFIG   ?= reduced
 PNR_JOBS     ?= 1
 PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
@@ -109,7 +119,8 @@ ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_H
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
                 DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NICKNAME) \
                 SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_TOP).v NUM_CORES=$(NUM_CORES)
-SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)"
+SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)" \
+                PNR_BOXES="$(PNR_BOXES)"
 
 .PHONY: pnr-all pnr-one pnr-gates pnr-gates-test pnr-gates-reset pnr-signoff pnr-prove
 
@@ -120,10 +131,13 @@ pnr: pnr-$(PNR_SET)
 pnr-all:
 	@mkdir -p $(PNR_HOME)
 	$(PYTHON) tools/synth_parts.py --list --out $(abspath $(PNR_HOME))/units --file-list rtl/dmd_top.f \
-	  --defines "$(BUILD_$(PNR_CONFIG))" --glue "$(SYNTH_GLUE)" > $(PNR_HOME)/units.txt
+	  --defines "$(BUILD_$(PNR_CONFIG))" --glue "$(SYNTH_GLUE)" --descend "$(SYNTH_DESCEND)" \
+	  > $(PNR_HOME)/units.txt
 	@rm -f $(PNR_HOME)/*.summary
-	@xargs -P $(PNR_JOBS) -L 1 sh -c 'unit=$$0 top=$$1; shift; \
-	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$top PNR_PARAMS="$$*" > $(PNR_HOME)/$$unit.log 2>&1; \
+	@xargs -P $(PNR_JOBS) -L 1 sh -c 'unit=$$0 top=$$1; shift; params=; boxes=; \
+	  for word; do case $$word in boxes=*) boxes=$${word#boxes=};; *) params="$$params $$word";; esac; done; \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$top PNR_PARAMS="$$params" PNR_BOXES="$$boxes" \
+	    > $(PNR_HOME)/$$unit.log 2>&1; \
 	  echo "pnr: $$unit done, exit $$?"' < $(PNR_HOME)/units.txt
 	@failed=0; while read unit module parameters; do \
 	  cat $(PNR_HOME)/$$unit.summary 2>/dev/null || { echo "$$unit: no summary, see $(PNR_HOME)/$$unit.log"; failed=1; }; \
@@ -138,7 +152,10 @@ pnr-all:
 pnr-one:
 	@rm -f $(PNR_LINE)
 	@$(SUBMAKE) pnr-synth || { echo "$(PNR_UNIT): synthesis failed fail" > $(PNR_LINE); cat $(PNR_LINE); exit 1; }
-	@if grep -q "^registers 0$$" $(PNR_SYNTH)/results.rpt && ! grep -q "fakeregfile" $(PNR_SYNTH)/$(PNR_TOP).v; then \
+	@if [ -n "$(PNR_BOXES)" ]; then \
+	  echo "$(PNR_UNIT): glue around the black boxes $(PNR_BOXES), whose layout the flow cannot take yet fail" > $(PNR_LINE); \
+	  cat $(PNR_LINE); exit 1; fi; \
+	if grep -q "^registers 0$$" $(PNR_SYNTH)/results.rpt && ! grep -q "fakeregfile" $(PNR_SYNTH)/$(PNR_TOP).v; then \
 	  echo "$(PNR_UNIT): no register or macro, wires only, not laid out pass" > $(PNR_LINE); \
 	  cat $(PNR_LINE); exit 0; fi; \
 	$(ORFS); layout=$$?; \
@@ -155,6 +172,7 @@ pnr-synth:
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
 	(SYNTH_OUT=$(PNR_SYNTH) SYNTH_TOP=$(PNR_TOP) SYNTH_FILE_LIST=rtl/dmd_top.f \
 	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_PARAMETERS="$(PNR_PARAMS)" \
+	  SYNTH_BLACKBOXES="$(subst $(PNR_COMMA), ,$(PNR_BOXES))" \
 	  SYNTH_PORT_BUDGET=$(PNR_BUDGET) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_WORDS=$(PNR_EQUIV)/in/words.v SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(SYNTH) tools/synth.tcl 2>&1; echo $$? > $(PNR_SYNTH)/synth.rc) > $(PNR_SYNTH)/synth.log
