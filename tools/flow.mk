@@ -88,8 +88,11 @@ synth-unit:
 # Without PNR_TOP, make pnr lays out every distinct unit instance of the top,
 # PNR_JOBS at a time. PNR_TOP names one unit and PNR_PARAMS its parameters
 # (STAGE=2), laid out alone from the same config and SDC. PNR_BOXES names the
-# modules, separated by commas, that a glue unit holds as black boxes. Such a
-# unit is synthesized but not yet laid out, and its summary line fails.
+# modules, separated by commas, that a glue unit holds as black boxes (the QR
+# unit around its parts). Such a unit is synthesized with its boxes named by
+# their parameters, as the reference names them, and syn/hollow.py takes the
+# boxes out for layout, their pins becoming ports under the unit budgets. The
+# routed netlist is proved inside a wrapper that puts the boxes back.
 PNR_SET      := $(if $(filter undefined,$(origin PNR_TOP)),all,one)
 PNR_TOP      ?= dmd_top
 PNR_PARAMS   ?=
@@ -101,6 +104,8 @@ PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
 PNR_SPACE    := $(subst ,, )
 PNR_UNIT     := $(PNR_TOP)$(subst $(PNR_SPACE),,$(subst =,_,$(addprefix __,$(PNR_PARAMS))))
 PNR_BUDGET   := $(if $(filter dmd_top,$(PNR_TOP)),top,unit)
+PNR_DESIGN   := $(PNR_TOP)$(if $(PNR_BOXES),_hollow)
+PNR_BOX_FLAGS = $(if $(PNR_BOXES),$(addprefix --blackbox ,$(subst $(PNR_COMMA), ,$(PNR_BOXES))) --boxes-by-parameters)
 PNR_ROOT     := $(abspath $(PNR_HOME))/$(PNR_UNIT)
 PNR_SYNTH    := $(PNR_ROOT)/synth
 PNR_FLOW     := $(PNR_ROOT)/flow
@@ -117,8 +122,8 @@ $(error PNR_HOME must lie outside the repository)
 endif
 ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
-                DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NICKNAME) \
-                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_TOP).v NUM_CORES=$(NUM_CORES)
+                DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=$(PNR_NICKNAME) \
+                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_DESIGN).v NUM_CORES=$(NUM_CORES)
 SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)" \
                 PNR_BOXES="$(PNR_BOXES)"
 
@@ -152,10 +157,7 @@ pnr-all:
 pnr-one:
 	@rm -f $(PNR_LINE)
 	@$(SUBMAKE) pnr-synth || { echo "$(PNR_UNIT): synthesis failed fail" > $(PNR_LINE); cat $(PNR_LINE); exit 1; }
-	@if [ -n "$(PNR_BOXES)" ]; then \
-	  echo "$(PNR_UNIT): glue around the black boxes $(PNR_BOXES), whose layout the flow cannot take yet fail" > $(PNR_LINE); \
-	  cat $(PNR_LINE); exit 1; fi; \
-	if grep -q "^registers 0$$" $(PNR_SYNTH)/results.rpt && ! grep -q "fakeregfile" $(PNR_SYNTH)/$(PNR_TOP).v; then \
+	@if grep -q "^registers 0$$" $(PNR_SYNTH)/results.rpt && ! grep -q "fakeregfile" $(PNR_SYNTH)/$(PNR_TOP).v; then \
 	  echo "$(PNR_UNIT): no register or macro, wires only, not laid out pass" > $(PNR_LINE); \
 	  cat $(PNR_LINE); exit 0; fi; \
 	$(ORFS); layout=$$?; \
@@ -172,13 +174,21 @@ pnr-synth:
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
 	(SYNTH_OUT=$(PNR_SYNTH) SYNTH_TOP=$(PNR_TOP) SYNTH_FILE_LIST=rtl/dmd_top.f \
 	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_PARAMETERS="$(PNR_PARAMS)" \
-	  SYNTH_BLACKBOXES="$(subst $(PNR_COMMA), ,$(PNR_BOXES))" \
+	  SYNTH_BLACKBOXES="$(subst $(PNR_COMMA), ,$(PNR_BOXES))" SYNTH_BOXES_BY_PARAMETERS="$(PNR_BOXES)" \
 	  SYNTH_PORT_BUDGET=$(PNR_BUDGET) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_WORDS=$(PNR_EQUIV)/in/words.v SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(SYNTH) tools/synth.tcl 2>&1; echo $$? > $(PNR_SYNTH)/synth.rc) > $(PNR_SYNTH)/synth.log
 	@test "$$(cat $(PNR_SYNTH)/synth.rc)" = 0 || { tail -20 $(PNR_SYNTH)/synth.log; exit 1; }
 	@grep -qE "^module $(PNR_TOP)\b" $(PNR_SYNTH)/$(PNR_TOP).v || \
 	  { echo "pnr: $(PNR_SYNTH)/$(PNR_TOP).v has no module $(PNR_TOP)"; exit 1; }
+	@if [ -n "$(PNR_BOXES)" ]; then \
+	  $(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
+	    $(addprefix -G,$(PNR_PARAMS)) $(PNR_BOX_FLAGS) -o $(PNR_SYNTH)/boxes_ref.v -f rtl/dmd_top.f \
+	    > $(PNR_SYNTH)/boxes_ref.log 2>&1 || { tail -5 $(PNR_SYNTH)/boxes_ref.log; exit 1; }; \
+	  $(PYTHON) syn/hollow.py --netlist $(PNR_SYNTH)/$(PNR_TOP).v --boxes $(PNR_SYNTH)/boxes_ref.v.boxes \
+	    --top $(PNR_TOP) --hollow-name $(PNR_DESIGN) --hollow $(PNR_SYNTH)/$(PNR_DESIGN).v \
+	    --wrapper $(PNR_SYNTH)/wrapper.v || exit 1; \
+	fi
 	@grep -E "^(cells|registers|worst slack|peak memory) " $(PNR_SYNTH)/results.rpt
 
 pnr-layout: pnr-synth
@@ -205,9 +215,9 @@ EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
 pnr-prove:
 	rm -f $(PNR_EQUIV)/verdicts.txt
 	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
-	  $(addprefix -G,$(PNR_PARAMS)) --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v \
-	  -f rtl/dmd_top.f
-	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
+	  $(addprefix -G,$(PNR_PARAMS)) $(PNR_BOX_FLAGS) --findings $(PNR_EQUIV)/in/findings.txt \
+	  -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
+	cat $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(if $(PNR_BOXES),$(PNR_SYNTH)/wrapper.v) > $(PNR_EQUIV)/in/net.v
 	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
 	@failed=0; for job in words reference; do \
 	  if [ $$job = reference ] && [ -n "$(filter $(PNR_TOP),$(DSEC_UNITS))" ]; then \
@@ -217,6 +227,7 @@ pnr-prove:
 	    continue; \
 	  fi; \
 	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
+	    $(if $(PNR_BOXES),-e "s|\['in/net.v'\]|['in/net.v'$(PNR_COMMA) 'in/ref.v.boxes']|") \
 	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
 	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
 	  grep -hs "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \

@@ -39,6 +39,12 @@ foreach box [env_or SYNTH_BLACKBOXES ""] {
   lappend rtl_options -blackbox $box
 }
 
+# A box with parameters is named by them (box__hash), as the reference of the
+# equivalence check names it
+if {[env_or SYNTH_BOXES_BY_PARAMETERS ""] ne ""} {
+  lappend rtl_options -boxes_by_parameters
+}
+
 # The word-level reference pairs registers by name, so they keep the names of
 # the source and undefined values are fixed in both
 set words [env_or SYNTH_WORDS ""]
