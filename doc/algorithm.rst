@@ -99,7 +99,7 @@ and no reciprocal is formed anywhere in detection.
 ------------
 
 Columns at or above NSS are set to zero first. The norm of column j is
-n_j = sum over r of Re(h_rj)^2 + Im(h_rj)^2, exactly. The positions are filled
+n_j = sum over r < NRX of Re(h_rj)^2 + Im(h_rj)^2, exactly. The positions are filled
 as follows:
 
 * positions 0 to NSS_MAX - NSS - 1 take the inactive columns in ascending
@@ -114,7 +114,8 @@ modulation code of stream PERM(p), or 0 for an inactive position.
 ---------------------
 
 The matrix [H_perm; SIGMA I] is triangularized by CORDIC Givens rotations, and
-the same rotations applied to [I; 0] give Q1^H. The rotation order and the
+the same rotations applied to [I; 0] give Q1^H. Only the rows r < NRX of H
+enter, so the columns of Q1^H at or above NRX are exactly zero. The rotation order and the
 CORDIC arithmetic are fixed in the Datca-MLD QR Arithmetic Specification. An
 inactive position gives r_pp = sigma and zero coupling to the active
 positions.
