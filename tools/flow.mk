@@ -43,10 +43,15 @@ elab-default elab-reduced: elab-%:
 # ------------------------------------------------------------------------------
 # Every unit under the top alone with port budgets, then the top with the units
 # as black boxes, then one timing run of all the netlists together. SYNTH_LOCK
-# names a file locked around each run on a shared machine.
+# names a file locked around each run on a shared machine. The units in
+# SYNTH_DESCEND are too large for one run, so each of their children is a part
+# of its own and the unit itself is glue with its children as black boxes.
+# SYNTH_GLUE modules stay in the run of their parent (the QR unit's frame-rate
+# delay lines in its glue).
 SYNTH_CONFIG   ?= default
 SYNTH_JOBS     ?= 1
-SYNTH_GLUE     := dmd_rst_sync
+SYNTH_GLUE     := dmd_rst_sync dmd_qrd_delay
+SYNTH_DESCEND  := dmd_qrd
 SYNTH_LOCK     ?=
 SYNTH_TIMING_GB ?= 16
 
@@ -55,7 +60,8 @@ synth:
 	env SYNTH=$(SYNTH) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(PYTHON) tools/synth_parts.py --out $(BUILD)/synth --file-list rtl/dmd_top.f \
-	  --defines "$(BUILD_$(SYNTH_CONFIG))" --glue "$(SYNTH_GLUE)" --jobs $(SYNTH_JOBS) \
+	  --defines "$(BUILD_$(SYNTH_CONFIG))" --glue "$(SYNTH_GLUE)" --descend "$(SYNTH_DESCEND)" \
+	  --jobs $(SYNTH_JOBS) \
 	  --lock "$(SYNTH_LOCK)" --timing-limit-gb $(SYNTH_TIMING_GB)
 
 # One unit alone, as in the bottom-up run: make synth-unit UNIT=dmd_stage STAGE=2
@@ -81,16 +87,25 @@ synth-unit:
 # ------------------------------------------------------------------------------
 # Without PNR_TOP, make pnr lays out every distinct unit instance of the top,
 # PNR_JOBS at a time. PNR_TOP names one unit and PNR_PARAMS its parameters
-# (STAGE=2), laid out alone from the same config and SDC.
+# (STAGE=2), laid out alone from the same config and SDC. PNR_BOXES names the
+# modules, separated by commas, that a glue unit holds as black boxes (the QR
+# unit around its parts). Such a unit is synthesized with its boxes named by
+# their parameters, as the reference names them, and syn/hollow.py takes the
+# boxes out for layout, their pins becoming ports under the unit budgets. The
+# routed netlist is proved inside a wrapper that puts the boxes back.
 PNR_SET      := $(if $(filter undefined,$(origin PNR_TOP)),all,one)
 PNR_TOP      ?= dmd_top
 PNR_PARAMS   ?=
+PNR_BOXES    ?=
+PNR_COMMA    := ,
 PNR_CONFIG   ?= reduced
 PNR_JOBS     ?= 1
 PNR_HOME     ?= $(or $(TMPDIR),/tmp)/dmd_pnr
 PNR_SPACE    := $(subst ,, )
 PNR_UNIT     := $(PNR_TOP)$(subst $(PNR_SPACE),,$(subst =,_,$(addprefix __,$(PNR_PARAMS))))
 PNR_BUDGET   := $(if $(filter dmd_top,$(PNR_TOP)),top,unit)
+PNR_DESIGN   := $(PNR_TOP)$(if $(PNR_BOXES),_hollow)
+PNR_BOX_FLAGS = $(if $(PNR_BOXES),$(addprefix --blackbox ,$(subst $(PNR_COMMA), ,$(PNR_BOXES))) --boxes-by-parameters)
 PNR_ROOT     := $(abspath $(PNR_HOME))/$(PNR_UNIT)
 PNR_SYNTH    := $(PNR_ROOT)/synth
 PNR_FLOW     := $(PNR_ROOT)/flow
@@ -107,9 +122,10 @@ $(error PNR_HOME must lie outside the repository)
 endif
 ORFS          = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_FLOW) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath syn/config.mk) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
-                DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NICKNAME) \
-                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_TOP).v NUM_CORES=$(NUM_CORES)
-SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)"
+                DESIGN_NAME=$(PNR_DESIGN) DESIGN_NICKNAME=$(PNR_NICKNAME) \
+                SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(PNR_DESIGN).v NUM_CORES=$(NUM_CORES)
+SUBMAKE       = $(MAKE) --no-print-directory PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)" \
+                PNR_BOXES="$(PNR_BOXES)"
 
 .PHONY: pnr-all pnr-one pnr-gates pnr-gates-test pnr-gates-reset pnr-signoff pnr-prove
 
@@ -120,10 +136,13 @@ pnr: pnr-$(PNR_SET)
 pnr-all:
 	@mkdir -p $(PNR_HOME)
 	$(PYTHON) tools/synth_parts.py --list --out $(abspath $(PNR_HOME))/units --file-list rtl/dmd_top.f \
-	  --defines "$(BUILD_$(PNR_CONFIG))" --glue "$(SYNTH_GLUE)" > $(PNR_HOME)/units.txt
+	  --defines "$(BUILD_$(PNR_CONFIG))" --glue "$(SYNTH_GLUE)" --descend "$(SYNTH_DESCEND)" \
+	  > $(PNR_HOME)/units.txt
 	@rm -f $(PNR_HOME)/*.summary
-	@xargs -P $(PNR_JOBS) -L 1 sh -c 'unit=$$0 top=$$1; shift; \
-	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$top PNR_PARAMS="$$*" > $(PNR_HOME)/$$unit.log 2>&1; \
+	@xargs -P $(PNR_JOBS) -L 1 sh -c 'unit=$$0 top=$$1; shift; params=; boxes=; \
+	  for word; do case $$word in boxes=*) boxes=$${word#boxes=};; *) params="$$params $$word";; esac; done; \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$top PNR_PARAMS="$$params" PNR_BOXES="$$boxes" \
+	    > $(PNR_HOME)/$$unit.log 2>&1; \
 	  echo "pnr: $$unit done, exit $$?"' < $(PNR_HOME)/units.txt
 	@failed=0; while read unit module parameters; do \
 	  cat $(PNR_HOME)/$$unit.summary 2>/dev/null || { echo "$$unit: no summary, see $(PNR_HOME)/$$unit.log"; failed=1; }; \
@@ -155,12 +174,21 @@ pnr-synth:
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in
 	(SYNTH_OUT=$(PNR_SYNTH) SYNTH_TOP=$(PNR_TOP) SYNTH_FILE_LIST=rtl/dmd_top.f \
 	  SYNTH_DEFINES="$(BUILD_$(PNR_CONFIG))" SYNTH_PARAMETERS="$(PNR_PARAMS)" \
+	  SYNTH_BLACKBOXES="$(subst $(PNR_COMMA), ,$(PNR_BOXES))" SYNTH_BOXES_BY_PARAMETERS="$(PNR_BOXES)" \
 	  SYNTH_PORT_BUDGET=$(PNR_BUDGET) SYNTH_LIBS="$(WC_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" \
 	  SYNTH_SDC="$(SYNTH_SDC)" SYNTH_WORDS=$(PNR_EQUIV)/in/words.v SYNTH_THREADS=$(SYNTH_THREADS) \
 	  $(SYNTH) tools/synth.tcl 2>&1; echo $$? > $(PNR_SYNTH)/synth.rc) > $(PNR_SYNTH)/synth.log
 	@test "$$(cat $(PNR_SYNTH)/synth.rc)" = 0 || { tail -20 $(PNR_SYNTH)/synth.log; exit 1; }
 	@grep -qE "^module $(PNR_TOP)\b" $(PNR_SYNTH)/$(PNR_TOP).v || \
 	  { echo "pnr: $(PNR_SYNTH)/$(PNR_TOP).v has no module $(PNR_TOP)"; exit 1; }
+	@if [ -n "$(PNR_BOXES)" ]; then \
+	  $(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
+	    $(addprefix -G,$(PNR_PARAMS)) $(PNR_BOX_FLAGS) -o $(PNR_SYNTH)/boxes_ref.v -f rtl/dmd_top.f \
+	    > $(PNR_SYNTH)/boxes_ref.log 2>&1 || { tail -5 $(PNR_SYNTH)/boxes_ref.log; exit 1; }; \
+	  $(PYTHON) syn/hollow.py --netlist $(PNR_SYNTH)/$(PNR_TOP).v --boxes $(PNR_SYNTH)/boxes_ref.v.boxes \
+	    --top $(PNR_TOP) --hollow-name $(PNR_DESIGN) --hollow $(PNR_SYNTH)/$(PNR_DESIGN).v \
+	    --wrapper $(PNR_SYNTH)/wrapper.v || exit 1; \
+	fi
 	@grep -E "^(cells|registers|worst slack|peak memory) " $(PNR_SYNTH)/results.rpt
 
 pnr-layout: pnr-synth
@@ -187,9 +215,9 @@ EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
 pnr-prove:
 	rm -f $(PNR_EQUIV)/verdicts.txt
 	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
-	  $(addprefix -G,$(PNR_PARAMS)) --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v \
-	  -f rtl/dmd_top.f
-	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
+	  $(addprefix -G,$(PNR_PARAMS)) $(PNR_BOX_FLAGS) --findings $(PNR_EQUIV)/in/findings.txt \
+	  -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
+	cat $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(if $(PNR_BOXES),$(PNR_SYNTH)/wrapper.v) > $(PNR_EQUIV)/in/net.v
 	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
 	@failed=0; for job in words reference; do \
 	  if [ $$job = reference ] && [ -n "$(filter $(PNR_TOP),$(DSEC_UNITS))" ]; then \
@@ -199,6 +227,7 @@ pnr-prove:
 	    continue; \
 	  fi; \
 	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
+	    $(if $(PNR_BOXES),-e "s|\['in/net.v'\]|['in/net.v'$(PNR_COMMA) 'in/ref.v.boxes']|") \
 	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
 	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
 	  grep -hs "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \
