@@ -38,15 +38,16 @@ module dmd_llr_min
     llr_bits_t bits;
   } best_t;
 
-  // Flipped sum of one natural bit: the key's top bit, the saturation flag
-  // and the low bits of the sum
+  // Flipped sum of one natural bit: the saturation flag and the low bits of
+  // the sum. The key's top bit is the same for every bit of a layer, so it is
+  // held once per layer.
   typedef struct packed {
-    logic             none;
     logic             sat;
     logic [PED_W-1:0] sum;
   } flip_t;
 
   typedef flip_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_flips_t;
+  typedef logic [NSS_MAX-1:0][1:0] nat_layers_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -106,21 +107,23 @@ module dmd_llr_min
   // ---------------------------------------------------------------------------
   // Stage 1: labels and flipped sums of every candidate
   // ---------------------------------------------------------------------------
-  logic       [NSS_MAX-1:0][1:0] s1_zf_layer;
-  llr_key_t                      s1_own      [CAND_POW];
-  llr_bits_t                     s1_label    [CAND_POW];
-  nat_flips_t                    s1_flip     [CAND_POW];
-  slot_meta_t                    s1_meta_q;
-  llr_lat_t                      s1_lat_q;
-  nat_flips_t                    s1_flip_q   [CAND_POW];
+  nat_layers_t s1_zf_layer;
+  llr_key_t    s1_own      [CAND_POW];
+  llr_bits_t   s1_label    [CAND_POW];
+  nat_layers_t s1_none     [CAND_POW];
+  nat_flips_t  s1_flip     [CAND_POW];
+  slot_meta_t  s1_meta_q;
+  llr_lat_t    s1_lat_q;
+  nat_layers_t s1_none_q   [CAND_POW];
+  nat_flips_t  s1_flip_q   [CAND_POW];
   // Every position reads its own copy of a candidate's PED, and the two
   // hypotheses read separate copies of the labels, because each would
   // otherwise load dozens of selects. The copies are kept so that synthesis
   // does not join them again.
   (* keep *)
-  llr_key_t                      s1_own_q    [CAND_POW] [NSS_MAX];
+  llr_key_t    s1_own_q    [CAND_POW] [NSS_MAX];
   (* keep *)
-  llr_bits_t                     s1_label_q  [CAND_POW] [      2];
+  llr_bits_t   s1_label_q  [CAND_POW] [      2];
 
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -142,12 +145,12 @@ module dmd_llr_min
     for (int c = 0; c < CAND_POW; c++) begin
       s1_own[c]   = KEY_NONE;
       s1_label[c] = '0;
+      s1_none[c]  = '1;
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
           for (int j = 0; j < BITS_MAX; j++) begin
-            s1_flip[c][p][a_x][j].none = 1'b1;
-            s1_flip[c][p][a_x][j].sat  = 1'b1;
-            s1_flip[c][p][a_x][j].sum  = '0;
+            s1_flip[c][p][a_x][j].sat = 1'b1;
+            s1_flip[c][p][a_x][j].sum = '0;
           end
         end
       end
@@ -159,10 +162,10 @@ module dmd_llr_min
           logic offer;
           offer = stage_llr_surv[c].valid && s1_zf_layer[p][a_x];
           s1_label[c][p][a_x] = gray_label(stage_llr_surv[c].sym[p][a_x], stage_llr_lat.mods[p]);
+          s1_none[c][p][a_x] = !offer;
           for (int j = 0; j < BITS_MAX; j++) begin
             logic [PED_W:0] total;
             total = {1'b0, stage_llr_surv[c].ped} + {1'b0, stage_llr_pen[c][p][a_x][j]};
-            s1_flip[c][p][a_x][j].none = !offer;
             s1_flip[c][p][a_x][j].sat = total[PED_W] || !offer;
             s1_flip[c][p][a_x][j].sum = total[PED_W-1:0];
           end
@@ -176,6 +179,7 @@ module dmd_llr_min
       s1_meta_q     <= stage_llr_meta;
       s1_lat_q.perm <= stage_llr_lat.perm;
       s1_lat_q.mods <= stage_llr_lat.mods;
+      s1_none_q     <= s1_none;
       s1_flip_q     <= s1_flip;
       for (int c = 0; c < CAND_POW; c++) begin
         s1_label_q[c][0] <= s1_label[c];
@@ -210,7 +214,7 @@ module dmd_llr_min
             flip_t    flip;
             llr_key_t flip_key;
             flip = s1_flip_q[c][p][a_x][j];
-            flip_key = {flip.none, flip.sum | {PED_W{flip.sat}}};
+            flip_key = {s1_none_q[c][p][a_x], flip.sum | {PED_W{flip.sat}}};
             s2_hyp[c].l0[p][a_x][j] = s1_label_q[c][0][p][a_x][j] ? flip_key : s1_own_q[c][p];
             s2_hyp[c].l1[p][a_x][j] = s1_label_q[c][1][p][a_x][j] ? s1_own_q[c][p] : flip_key;
           end
