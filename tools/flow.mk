@@ -179,80 +179,105 @@ pnr-equiv: pnr-check
 # The checker refuses inputs in its working folder, so they sit one below. The
 # first job pairs registers with the word-level reference under the control
 # rule; the second proves against the independent reference, which has no
-# flip-flop cells for the rule to pair. Each job's exit code goes to
-# verdicts.txt, and only 0 passes. For the units in DSEC_UNITS the second job
-# is the dsec proof below in place of eqcheck.
+# flip-flop cells for the rule to pair. For the units in TRUST_UNITS the second
+# job is the trust proof below in place of eqcheck. verdicts.txt names the
+# jobs of the unit, then holds each job's exit code, and only 0 passes.
 EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
+PNR_JOBS_2  = $(if $(filter $(PNR_TOP),$(TRUST_UNITS)),trust,reference)
 
 pnr-prove:
 	rm -f $(PNR_EQUIV)/verdicts.txt
+	echo "jobs words $(PNR_JOBS_2)" > $(PNR_EQUIV)/verdicts.txt
 	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
 	  $(addprefix -G,$(PNR_PARAMS)) --findings $(PNR_EQUIV)/in/findings.txt -o $(PNR_EQUIV)/in/ref.v \
 	  -f rtl/dmd_top.f
 	cp $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(PNR_EQUIV)/in/net.v
 	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
-	@failed=0; for job in words reference; do \
-	  if [ $$job = reference ] && [ -n "$(filter $(PNR_TOP),$(DSEC_UNITS))" ]; then \
-	    $(SUBMAKE) pnr-dsec; rc=$$(cat $(DSEC_DIR)/rc 2>/dev/null || echo 2); \
+	@failed=0; for job in words $(PNR_JOBS_2); do \
+	  if [ $$job = trust ]; then \
+	    $(SUBMAKE) pnr-trust; rc=$$(cat $(TRUST_DIR)/rc 2>/dev/null || echo 2); \
 	    echo "$$job $$rc" >> $(PNR_EQUIV)/verdicts.txt; \
-	    [ $$rc -eq 0 ] || { echo "equivalence: $$job job (dsec) ended with exit $$rc"; failed=1; }; \
+	    [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; failed=1; }; \
 	    continue; \
 	  fi; \
-	  sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
-	    tools/equiv_$$job.yaml > $(PNR_EQUIV)/$$job.yaml || exit 1; \
-	  (cd $(PNR_EQUIV) && $(EQUIV) --config $$job.yaml > $$job.out 2>&1); rc=$$?; \
-	  grep -hs "Verdict" $(PNR_EQUIV)/$$job.log | sed 's/^.*Verdict/Verdict/'; \
+	  $(SUBMAKE) pnr-eqcheck EQUIV_JOB=$$job EQUIV_DIR=$(PNR_EQUIV); rc=$$?; \
 	  echo "$$job $$rc" >> $(PNR_EQUIV)/verdicts.txt; \
 	  [ $$rc -eq 0 ] || { echo "equivalence: $$job job ended with exit $$rc"; failed=1; }; \
 	done; exit $$failed
 
-# ------------------------------------------------------------------------------
-# Sequential proof by yosys-abc's dsec, for the units in DSEC_UNITS
-# ------------------------------------------------------------------------------
-# eqcheck 0.14.0 never decided the LLR unit against the independent reference
-# (exit 2, INCONCLUSIVE, in three layouts, once with a 25-minute budget), so
-# dsec proves that unit instead. Yosys reads the RTL with read_slang and the
-# routed netlist with the ASAP7 cell functions from the Liberty files, and
-# writes each side as AIGER, which dsec pairs by port name. Only "Networks are
-# equivalent" passes (rc 0); "NOT EQUIVALENT" is rc 1, and anything else (no
-# AIGER, a crash, the time limit, UNDECIDED) is rc 2. DSEC_NETLIST can name a
-# changed copy of the netlist, with DSEC_DIR a folder of its own.
-DSEC_UNITS   ?= dmd_llr
-DSEC_NETLIST ?= $(PNR_EQUIV)/in/net.v
-DSEC_DIR     ?= $(PNR_EQUIV)/dsec
-DSEC_WALL_S  ?= 1800
-YOSYS        ?= yosys
-YOSYS_ABC    ?= yosys-abc
-DSEC_ENV      = DSEC_TOP=$(PNR_TOP) DSEC_DEFINES="$(BUILD_$(PNR_CONFIG))" \
-                DSEC_FILES="$(abspath $(RTL_FILES))" DSEC_LIBS="$(WC_CELL_LIBS)" \
-                DSEC_NETLIST=$(abspath $(DSEC_NETLIST))
+# One eqcheck job in EQUIV_DIR, whose folder in/ holds the netlist and the
+# references. EQUIV_NETLIST copies a changed netlist into a folder of its own
+# first, with the references of the unit's run, to show that the job fails.
+EQUIV_JOB     ?= words
+EQUIV_DIR     ?= $(PNR_EQUIV)
+EQUIV_NETLIST ?=
 
-.PHONY: pnr-dsec
+.PHONY: pnr-eqcheck
 
-pnr-dsec:
-	@rm -rf $(DSEC_DIR) && mkdir -p $(DSEC_DIR)
-	@test -f $(DSEC_NETLIST) || { echo "dsec: no netlist $(DSEC_NETLIST)"; echo 2 > $(DSEC_DIR)/rc; exit 1; }
+pnr-eqcheck:
+	@if [ -n "$(EQUIV_NETLIST)" ]; then \
+	  test "$(abspath $(EQUIV_DIR))" != "$(abspath $(PNR_EQUIV))" || { echo "equivalence: EQUIV_DIR must differ from $(PNR_EQUIV)"; exit 2; }; \
+	  rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in && \
+	  cp -r $(PNR_EQUIV)/in/words.v $(PNR_EQUIV)/in/ref.v $(PNR_EQUIV)/in/ref.v.boxes $(PNR_EQUIV)/in/stages $(EQUIV_DIR)/in/ && \
+	  cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v || exit 2; \
+	fi
+	@sed -e 's|@TOP@|$(PNR_TOP)|' -e "s|@LIBS@|$(EQUIV_LIBS)|" -e 's|,\]|]|' \
+	  tools/equiv_$(EQUIV_JOB).yaml > $(EQUIV_DIR)/$(EQUIV_JOB).yaml || exit 2
+	@start=$$(date +%s); (cd $(EQUIV_DIR) && $(EQUIV) --config $(EQUIV_JOB).yaml > $(EQUIV_JOB).out 2>&1); rc=$$?; \
+	grep -hs "Verdict" $(EQUIV_DIR)/$(EQUIV_JOB).log | sed 's/^.*Verdict/Verdict/'; \
+	echo "equivalence: $(EQUIV_JOB) job exit $$rc, $$(( $$(date +%s) - start )) s"; exit $$rc
+
+# ------------------------------------------------------------------------------
+# Trust proof of the register record, for the units in TRUST_UNITS
+# ------------------------------------------------------------------------------
+# The word-level reference takes the register record of the synthesis run on
+# trust: a register bit without a flip-flop is a wire of its twin or a
+# constant. register_trust.py lists these bits from the record of the run and
+# writes a SymbiYosys task that proves each of them on the RTL, by abc pdr, in
+# every cycle from reset. A record line it cannot read fails the run. With no
+# twin and no constant in the record nothing is taken on trust, and the job
+# passes without a task. Only a proof that ends PASS passes (rc 0); FAIL is
+# rc 1, and anything else (an unread record, a yosys error, the time limit,
+# UNKNOWN) is rc 2. TRUST_RTL can name a changed copy of rtl/, with TRUST_DIR
+# a folder of its own, and TRUST_STAGES another run's stages.
+TRUST_UNITS  ?= dmd_llr
+TRUST_DIR    ?= $(PNR_EQUIV)/trust
+TRUST_STAGES ?= $(PNR_SYNTH)/stages
+TRUST_RTL    ?= rtl
+TRUST_WALL_S ?= 1800
+SBY          ?= sby
+
+.PHONY: pnr-trust
+
+pnr-trust:
+	@rm -rf $(TRUST_DIR) && mkdir -p $(TRUST_DIR)
+	@test -z "$(PNR_PARAMS)" || { echo "trust: units with parameters are not covered"; echo 2 > $(TRUST_DIR)/rc; exit 2; }
 	@start=$$(date +%s); \
-	env $(DSEC_ENV) DSEC_SIDE=rtl DSEC_OUT=$(DSEC_DIR)/rtl.aig TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(DSEC_DIR)/rtl.log -c tools/dsec_side.tcl > /dev/null 2>&1 & rtl=$$!; \
-	env $(DSEC_ENV) DSEC_SIDE=netlist DSEC_OUT=$(DSEC_DIR)/netlist.aig TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(DSEC_DIR)/netlist.log -c tools/dsec_side.tcl > /dev/null 2>&1 & net=$$!; \
-	wait $$rtl; rtl_rc=$$?; wait $$net; net_rc=$$?; \
-	if [ $$rtl_rc -ne 0 ] || [ $$net_rc -ne 0 ] || [ ! -s $(DSEC_DIR)/rtl.aig ] || [ ! -s $(DSEC_DIR)/netlist.aig ]; then \
-	  verdict="UNDECIDED (exit 2): no AIGER, yosys exit $$rtl_rc (rtl) and $$net_rc (netlist)"; rc=2; \
-	else \
-	  (cd $(DSEC_DIR) && timeout $(DSEC_WALL_S) $(YOSYS_ABC) -c "dsec -T $(DSEC_WALL_S) rtl.aig netlist.aig" \
-	    > dsec.log 2>&1); abc_rc=$$?; \
-	  if [ $$abc_rc -eq 0 ] && grep -q "^Networks are equivalent" $(DSEC_DIR)/dsec.log; then \
-	    verdict="EQUIVALENT (exit 0)"; rc=0; \
-	  elif [ $$abc_rc -eq 0 ] && grep -q "^Networks are NOT EQUIVALENT" $(DSEC_DIR)/dsec.log; then \
-	    verdict="NOT EQUIVALENT (exit 1)"; rc=1; \
+	$(PYTHON) tools/register_trust.py --stages $(TRUST_STAGES) --list $(TRUST_DIR)/trust.txt \
+	  --task $(TRUST_DIR) --top $(PNR_TOP) --defines "$(BUILD_$(PNR_CONFIG))" \
+	  $(abspath $(addprefix $(TRUST_RTL)/,$(notdir $(RTL_FILES)))) > $(TRUST_DIR)/list.log 2>&1; list_rc=$$?; \
+	cat $(TRUST_DIR)/list.log; \
+	if [ $$list_rc -ne 0 ]; then \
+	  verdict="FAILED (exit 2): the register record was not read"; rc=2; \
+	elif [ ! -f $(TRUST_DIR)/trust.sby ]; then \
+	  if grep -q "^trust: no twin and no constant" $(TRUST_DIR)/list.log; then \
+	    verdict="PASSED (exit 0): no twin and no constant in the register record, nothing on trust"; rc=0; \
 	  else \
-	    verdict="UNDECIDED (exit 2): dsec exit $$abc_rc, $$(grep -h "^Networks are" $(DSEC_DIR)/dsec.log || echo no verdict)"; rc=2; \
+	    verdict="FAILED (exit 2): no task was written"; rc=2; \
+	  fi; \
+	else \
+	  (cd $(TRUST_DIR) && TMPDIR=/tmp timeout $(TRUST_WALL_S) $(SBY) -f trust.sby > sby.log 2>&1); sby_rc=$$?; \
+	  status=$$(cut -d' ' -f1 $(TRUST_DIR)/trust/status 2>/dev/null); \
+	  if [ $$sby_rc -eq 0 ] && [ "$$status" = PASS ]; then \
+	    verdict="PROVED (exit 0): $$(grep -c . $(TRUST_DIR)/trust.txt | awk '{print $$1 - 2}') bits"; rc=0; \
+	  elif [ "$$status" = FAIL ]; then \
+	    verdict="FAILED (exit 1): $$(grep -h "failed assertion" $(TRUST_DIR)/sby.log | head -n 1 | sed 's/^.*failed/failed/')"; rc=1; \
+	  else \
+	    verdict="UNDECIDED (exit 2): sby exit $$sby_rc, status $${status:-none}"; rc=2; \
 	  fi; \
 	fi; \
-	echo "Verdict: $$verdict, dsec against the RTL, $$(( $$(date +%s) - start )) s" | tee $(DSEC_DIR)/verdict.txt; \
-	echo $$rc > $(DSEC_DIR)/rc; exit $$rc
+	echo "Verdict: $$verdict, trust proof on the RTL, $$(( $$(date +%s) - start )) s" | tee $(TRUST_DIR)/verdict.txt; \
+	echo $$rc > $(TRUST_DIR)/rc; exit $$rc
 
 # ------------------------------------------------------------------------------
 # Gate-level runs of the reduced netlist, outside CI
