@@ -8,7 +8,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-JOBS = ("words", "reference")
+
+# The word-level job runs for every unit. The second job is the proof against
+# the independent reference, or for some units the proof of the register
+# record that the word-level reference takes on trust.
+FIRST_JOB = "words"
+SECOND_JOBS = ("reference", "trust")
 
 
 # ------------------------------------------------------------------------------
@@ -57,19 +62,27 @@ def read_signoff(path):
 # Equivalence verdicts, one exit code per job
 # ------------------------------------------------------------------------------
 def read_verdicts(path):
+    jobs = None
     codes = {}
     if path.is_file():
         for line in path.read_text().splitlines():
             words = line.split()
-            if len(words) == 2 and words[0] in JOBS and words[1].isdigit():
+            if (jobs is None and len(words) == 3 and words[0] == "jobs"
+                    and words[1] == FIRST_JOB and words[2] in SECOND_JOBS):
+                jobs = words[1:]
+            elif jobs and len(words) == 2 and words[0] in jobs and words[1].isdigit():
                 codes[words[0]] = int(words[1])
             elif words:
                 return None, f"unread verdict line: {line}"
-    missing = [job for job in JOBS if job not in codes]
+    if jobs is None:
+        return None, "no list of equivalence jobs"
+    missing = [job for job in jobs if job not in codes]
     if missing:
         return None, f"no equivalence verdict for {', '.join(missing)}"
     failed = [f"{job} exit {code}" for job, code in codes.items() if code != 0]
-    return not failed, "proved" if not failed else "not proved (" + ", ".join(failed) + ")"
+    if failed:
+        return False, "not proved (" + ", ".join(failed) + ")"
+    return True, "proved (" + " and ".join(jobs) + ")"
 
 
 # ------------------------------------------------------------------------------
