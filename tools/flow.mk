@@ -234,11 +234,12 @@ pnr-eqcheck:
 # trust: a register bit without a flip-flop is a wire of its twin or a
 # constant. register_trust.py lists these bits from the record of the run and
 # writes a SymbiYosys task that proves each of them on the RTL, by abc pdr, in
-# every cycle from reset. A record line it cannot read fails the run. With no
-# twin and no constant in the record nothing is taken on trust, and the job
-# passes without a task. Only a proof that ends PASS passes (rc 0); FAIL is
-# rc 1, and anything else (an unread record, a yosys error, the time limit,
-# UNKNOWN) is rc 2. TRUST_RTL can name a changed copy of rtl/, with TRUST_DIR
+# every cycle from reset, and a cover task that shows its start assumptions
+# can hold. A record line it cannot read fails the run. With no twin and no
+# constant in the record nothing is taken on trust, and the job passes without
+# a task. Only a proof and a cover that both end PASS pass (rc 0); a failed
+# proof is rc 1, and anything else (an unread record, a yosys error, the time
+# limit, UNKNOWN, an unreached cover) is rc 2. TRUST_RTL can name a changed copy of rtl/, with TRUST_DIR
 # a folder of its own, and TRUST_STAGES another run's stages.
 TRUST_UNITS  ?= dmd_llr
 TRUST_DIR    ?= $(PNR_EQUIV)/trust
@@ -267,13 +268,16 @@ pnr-trust:
 	  fi; \
 	else \
 	  (cd $(TRUST_DIR) && TMPDIR=/tmp timeout $(TRUST_WALL_S) $(SBY) -f trust.sby > sby.log 2>&1); sby_rc=$$?; \
-	  status=$$(cut -d' ' -f1 $(TRUST_DIR)/trust/status 2>/dev/null); \
-	  if [ $$sby_rc -eq 0 ] && [ "$$status" = PASS ]; then \
+	  prove=$$(cut -d' ' -f1 $(TRUST_DIR)/trust_prove/status 2>/dev/null); \
+	  cover=$$(cut -d' ' -f1 $(TRUST_DIR)/trust_cover/status 2>/dev/null); \
+	  if [ $$sby_rc -eq 0 ] && [ "$$prove" = PASS ] && [ "$$cover" = PASS ]; then \
 	    verdict="PROVED (exit 0): $$(grep -c . $(TRUST_DIR)/trust.txt | awk '{print $$1 - 2}') bits"; rc=0; \
-	  elif [ "$$status" = FAIL ]; then \
+	  elif [ "$$prove" = PASS ] && [ "$$cover" = FAIL ]; then \
+	    verdict="FAILED (exit 2): the start assumptions cannot hold, so the proof is empty"; rc=2; \
+	  elif [ "$$prove" = FAIL ]; then \
 	    verdict="FAILED (exit 1): $$(grep -h "failed assertion" $(TRUST_DIR)/sby.log | head -n 1 | sed 's/^.*failed/failed/')"; rc=1; \
 	  else \
-	    verdict="UNDECIDED (exit 2): sby exit $$sby_rc, status $${status:-none}"; rc=2; \
+	    verdict="UNDECIDED (exit 2): sby exit $$sby_rc, proof $${prove:-none}, start cover $${cover:-none}"; rc=2; \
 	  fi; \
 	fi; \
 	echo "Verdict: $$verdict, trust proof on the RTL, $$(( $$(date +%s) - start )) s" | tee $(TRUST_DIR)/verdict.txt; \

@@ -11,13 +11,14 @@ the fate removed with the detail "constant 0" or "constant 1". Bits removed
 as unused are counted, not proved. Any other line, fate or detail fails the
 run.
 
-With --task the script also writes a bound checker and a SymbiYosys task that
-proves, on the RTL, each twin equal to its partner (or to its complement where
-the polarities differ) and each constant at its value, in every cycle from
-reset, by abc pdr. Power-up is one cycle with the reset high, in which every
-twin starts equal to its partner and every constant at its value, as the
-single cell of the netlist does; the reset is low in the next cycle and free
-after that. Properties are checked from the reset cycle on.
+With --task the script also writes a bound checker and a SymbiYosys file of
+two tasks. The task prove shows by abc pdr, on the RTL, each twin equal to its
+partner (or to its complement where the polarities differ) and each constant
+at its value in every cycle after the first. The first cycle holds the reset
+low, and in it every twin equals its partner and every constant holds its
+value, as the single cell of the netlist does; the reset is free after it.
+Those first-cycle assumptions would make the proof empty if they contradicted
+each other, so the task cover must reach the third cycle under them.
 """
 
 import argparse
@@ -160,28 +161,38 @@ def write_task(out, top, clock, reset, defines, files, pairs, constants):
         "",
         "  always_comb begin",
         "    if (phase == 2'd0) begin",
-        f"      assume ({reset});",
+        f"      assume (!{reset});",
     ]
     text += [f"      assume ({fact});" for fact in facts]
-    text += ["    end else begin", f"      if (phase == 2'd1) assume (!{reset});"]
+    text += ["    end else begin"]
     text += [f"      assert ({fact});" for fact in facts]
-    text += ["    end", "  end", "endmodule", ""]
+    text += ["    end", "`ifdef TRUST_COVER", "    cover (phase == 2'd2);", "`endif", "  end",
+             "endmodule", ""]
     connections = [f"    .{clock}({clock})", f"    .{reset}({reset})"]
     connections += [f"    .{ports[element]}({element})" for element in sorted(elements)]
     text += [f"bind {top} {checker} u_trust (", ",\n".join(connections), ");", ""]
     (out / "trust_chk.sv").write_text("\n".join(text))
 
     sources = " ".join(str(Path(file).resolve()) for file in files)
+    read = (f"read_slang {' '.join('-D' + d for d in defines)} --top {top} {sources} "
+            f"{(out / 'trust_chk.sv').resolve()}")
     task = [
+        "[tasks]",
+        "prove",
+        "cover",
+        "",
         "[options]",
-        "mode prove",
+        "prove: mode prove",
+        "cover: mode cover",
+        "cover: depth 3",
         "",
         "[engines]",
-        "abc pdr",
+        "prove: abc pdr",
+        "cover: smtbmc",
         "",
         "[script]",
-        f"read_slang {' '.join('-D' + d for d in defines)} --top {top} {sources} "
-        f"{(out / 'trust_chk.sv').resolve()}",
+        f"prove: {read}",
+        f"cover: {read} -DTRUST_COVER",
         f"prep -top {top}",
         "# Only the checker's cone is proved, so the outputs of the unit go",
         f"delete -output {top}",
