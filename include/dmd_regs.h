@@ -50,6 +50,8 @@
 #define DMD_CTX_ACTIVE_MODE       0x28u
 #define DMD_CTX_ACTIVE_N0         0x2Cu
 #define DMD_CTX_CNT               0x30u
+#define DMD_CTX_NRX               0x34u
+#define DMD_CTX_ACTIVE_NRX        0x38u
 
 /* -----------------------------------------------------------------------------
  * Fields, as shift and mask of the field at bit 0
@@ -58,6 +60,8 @@
 
 #define DMD_BUILD_NSS_MAX_SHIFT   0u
 #define DMD_BUILD_NSS_MAX_MASK    0x7u
+#define DMD_BUILD_NRX_MAX_SHIFT   4u
+#define DMD_BUILD_NRX_MAX_MASK    0xFu
 #define DMD_BUILD_K_MAX_SHIFT     8u
 #define DMD_BUILD_K_MAX_MASK      0x1Fu
 #define DMD_BUILD_TONES_SHIFT     16u
@@ -118,6 +122,9 @@
 #define DMD_ARM_AHEAD_MIN         1u
 #define DMD_ARM_AHEAD_MAX         2u
 
+#define DMD_NRX_SHIFT             0u
+#define DMD_NRX_MASK              0xFu
+
 #define DMD_STATE_STATE_SHIFT     0u
 #define DMD_STATE_STATE_MASK      0x3u
 #define DMD_STATE_GEN_SHIFT       4u
@@ -162,5 +169,8 @@
 #define DMD_RESET_STATE           0x00000000u
 #define DMD_RESET_SIGMA           0x00000100u
 #define DMD_RESET_N0_DERIVED      0x01000004u
+
+/* NRX resets to the build's NRX_MAX, read from BUILD */
+#define DMD_RESET_NRX(build)      (((build) >> DMD_BUILD_NRX_MAX_SHIFT) & DMD_BUILD_NRX_MAX_MASK)
 
 #endif /* DMD_REGS_H */

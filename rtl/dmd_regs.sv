@@ -77,6 +77,8 @@ module dmd_regs
   localparam logic [3:0] CTX_ACTIVE_MODE = 4'hA;
   localparam logic [3:0] CTX_ACTIVE_N0 = 4'hB;
   localparam logic [3:0] CTX_CNT = 4'hC;
+  localparam logic [3:0] CTX_NRX = 4'hD;
+  localparam logic [3:0] CTX_ACTIVE_NRX = 4'hE;
 
   // Counter order, as in the map
   localparam int CNT_VECTORS = 0;
@@ -100,7 +102,9 @@ module dmd_regs
   localparam int ST_BIT_CHAN = 4;
   localparam int ST_BIT_MODE = 5;
 
-  localparam logic [31:0] BUILD_VALUE = {4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 5'd0, 3'(NSS_MAX)};
+  localparam logic [31:0] BUILD_VALUE = {
+    4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)
+  };
   localparam logic [31:0] LATENCY_VALUE = 32'(LATENCY[7:0]);
 
   // Protection and the completion context carry nothing for this block
@@ -178,9 +182,9 @@ module dmd_regs
         read_only = 1'b1;
       end
     end else if (addr_ctx) begin
-      if (ctx_offset <= CTX_CNT) begin
+      if (ctx_offset <= CTX_ACTIVE_NRX) begin
         mapped    = 1'b1;
-        read_only = (ctx_offset >= CTX_STATE);
+        read_only = (ctx_offset >= CTX_STATE) && (ctx_offset != CTX_NRX);
       end
     end
   end
@@ -304,6 +308,8 @@ module dmd_regs
   logic [NCTX-1:0][31:0] rd_sigma;
   logic [NCTX-1:0][31:0] rd_derived;
   logic [NCTX-1:0][31:0] rd_active_mode;
+  logic [NCTX-1:0][31:0] rd_nrx;
+  logic [NCTX-1:0][31:0] rd_active_nrx;
 
   logic write_event;
 
@@ -346,7 +352,9 @@ module dmd_regs
         .ctx_rd_arm        (rd_arm[c]),
         .ctx_rd_sigma      (rd_sigma[c]),
         .ctx_rd_derived    (rd_derived[c]),
-        .ctx_rd_active_mode(rd_active_mode[c])
+        .ctx_rd_active_mode(rd_active_mode[c]),
+        .ctx_rd_nrx        (rd_nrx[c]),
+        .ctx_rd_active_nrx (rd_active_nrx[c])
     );
   end
 
@@ -543,6 +551,8 @@ module dmd_regs
       CTX_ACTIVE_MODE: rd_ctx = rd_active_mode[ctx_index];
       CTX_ACTIVE_N0:   rd_ctx = regs_mode_active[ctx_index].n0;
       CTX_CNT:         rd_ctx = cnt_ctx_q[ctx_index];
+      CTX_NRX:         rd_ctx = rd_nrx[ctx_index];
+      CTX_ACTIVE_NRX:  rd_ctx = rd_active_nrx[ctx_index];
       default:         rd_ctx = '0;
     endcase
   end

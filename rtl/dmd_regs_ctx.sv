@@ -42,7 +42,9 @@ module dmd_regs_ctx
     output logic [31:0] ctx_rd_arm,
     output logic [31:0] ctx_rd_sigma,
     output logic [31:0] ctx_rd_derived,
-    output logic [31:0] ctx_rd_active_mode
+    output logic [31:0] ctx_rd_active_mode,
+    output logic [31:0] ctx_rd_nrx,
+    output logic [31:0] ctx_rd_active_nrx
 );
 
   // ---------------------------------------------------------------------------
@@ -54,6 +56,7 @@ module dmd_regs_ctx
   localparam logic [3:0] OFS_LABEL1 = 4'h4;
   localparam logic [3:0] OFS_STORE = 4'h5;
   localparam logic [3:0] OFS_ARM = 4'h6;
+  localparam logic [3:0] OFS_NRX = 4'hD;
 
   // ---------------------------------------------------------------------------
   // Reset mode
@@ -124,6 +127,8 @@ module dmd_regs_ctx
   assign ctx_rd_arm         = {26'd0, arm_gen_q, 3'd0, arm_q};
   assign ctx_rd_sigma       = {12'd0, shadow_q.sigma};
   assign ctx_rd_derived     = {7'd0, shadow_q.n0_inv, 3'd0, shadow_q.ped_shift};
+  assign ctx_rd_nrx         = {28'd0, shadow_q.nrx};
+  assign ctx_rd_active_nrx  = {28'd0, active_q.nrx};
 
   // ---------------------------------------------------------------------------
   // Byte-merged write words
@@ -140,6 +145,7 @@ module dmd_regs_ctx
   logic [31:0] wr_label0;
   logic [31:0] wr_label1;
   logic [31:0] wr_store;
+  logic [31:0] wr_nrx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_mode   = merge(ctx_rd_mode, ctx_wr_data, ctx_wr_mask);
@@ -147,6 +153,7 @@ module dmd_regs_ctx
   assign wr_label0 = merge(ctx_rd_label0, ctx_wr_data, ctx_wr_mask);
   assign wr_label1 = merge(ctx_rd_label1, ctx_wr_data, ctx_wr_mask);
   assign wr_store  = merge(ctx_rd_store, ctx_wr_data, ctx_wr_mask);
+  assign wr_nrx    = merge(ctx_rd_nrx, ctx_wr_data, ctx_wr_mask);
 
   // ---------------------------------------------------------------------------
   // Shadow
@@ -178,6 +185,9 @@ module dmd_regs_ctx
       if (ctx_wr_en && ctx_wr_offset == OFS_STORE) begin
         shadow_q.base   <= wr_store[10:0];
         shadow_q.length <= wr_store[27:16];
+      end
+      if (ctx_wr_en && ctx_wr_offset == OFS_NRX) begin
+        shadow_q.nrx <= wr_nrx[NRX_W-1:0];
       end
       if (ctx_n0_en) begin
         shadow_q.n0        <= ctx_n0_value;
