@@ -76,42 +76,51 @@ module dmd_chin
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  wr_state_e                           state_q;
-  wr_state_e                           state_d;
-  logic      [  CTX_W-1:0]             wr_ctx_q;
-  logic      [  GEN_W-1:0]             wr_gen_q;
-  logic                                first_last_q;
-  logic      [ TONE_W-1:0]             exp_tone_q;
-  logic      [ BEAT_W-1:0]             exp_beat_q;
-  logic      [   NCTX-1:0]             pending_q;
-  logic      [   NCTX-1:0][QCNT_W-1:0] qcnt_q;
-  logic      [SPACE_W-1:0]             space_q;
+  wr_state_e                                state_q;
+  wr_state_e                                state_d;
+  logic      [      CTX_W-1:0]              wr_ctx_q;
+  logic      [      GEN_W-1:0]              wr_gen_q;
+  logic                                     first_last_q;
+  logic      [     TONE_W-1:0]              exp_tone_q;
+  logic      [     BEAT_W-1:0]              exp_beat_q;
+  logic      [       NCTX-1:0]              pending_q;
+  logic      [       NCTX-1:0][ QCNT_W-1:0] qcnt_q;
+  logic      [    SPACE_W-1:0]              space_q;
 
   // Parameters of the committed write
-  logic      [ ADDR_W-1:0]             par_base_q;
-  logic      [ TONE_W-1:0]             par_last_tone_q;
-  logic      [  NSS_W-1:0]             par_nss_q;
-  logic      [        3:0][ MOD_W-1:0] par_mods_q;
-  logic      [SIGMA_W-1:0]             par_sigma_q;
+  logic      [     ADDR_W-1:0]              par_base_q;
+  logic      [     TONE_W-1:0]              par_last_tone_q;
+  logic      [      NSS_W-1:0]              par_nss_q;
+  logic      [            3:0][  MOD_W-1:0] par_mods_q;
+  logic      [    SIGMA_W-1:0]              par_sigma_q;
+  logic      [      NRX_W-1:0]              par_nrx_q;
+
+  // Registered beat and the column loads decided with it
+  logic      [CHAN_DATA_W-1:0]              beat_data_q;
+  logic      [    NSS_MAX-1:0]              load_q;
+  logic                                     load_end_q;
+  logic      [     TONE_W-1:0]              load_tone_q;
 
   // Tone assembly, doubling as the issue register
-  logic                                asm_full_q;
-  logic                                asm_full_d;
-  logic      [ ADDR_W-1:0]             asm_addr_q;
-  logic                                asm_last_q;
-  cpx16_t    [NSS_MAX-1:0][   NRX_MAX-1:0] asm_h_q;
+  logic                                     asm_full_q;
+  logic                                     asm_full_d;
+  logic      [     ADDR_W-1:0]              asm_addr_q;
+  logic                                     asm_last_q;
+  cpx16_t    [    NSS_MAX-1:0][NRX_MAX-1:0] asm_h_q;
+  logic                                     issue_q;
+  logic      [      CTX_W-1:0]              issue_ctx_q;
 
   // ---------------------------------------------------------------------------
   // Mode that the pending write would make active
   // ---------------------------------------------------------------------------
   // Only the framing and QR fields of the selected mode are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_mode_t [   NCTX-1:0]             cand_mode;
-  ctx_mode_t                           sel_mode;
+  ctx_mode_t [       NCTX-1:0]              cand_mode;
+  ctx_mode_t                                sel_mode;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [   NCTX-1:0][   LEN_W:0] active_end;
-  logic      [   NCTX-1:0]             cand_ok;
-  logic                                mode_ok;
+  logic      [       NCTX-1:0][    LEN_W:0] active_end;
+  logic      [       NCTX-1:0]              cand_ok;
+  logic                                     mode_ok;
 
   for (genvar c = 0; c < NCTX; c++) begin : g_overlap
     logic [LEN_W:0] other_end;
@@ -151,6 +160,10 @@ module dmd_chin
       always_comb begin
         pair_ok[p] = 1'b1;
         if (pair_mode[p].nss == '0 || pair_mode[p].nss > NSS_W'(NSS_MAX)) begin
+          pair_ok[p] = 1'b0;
+        end
+        if (pair_mode[p].nrx == '0 || pair_mode[p].nrx > NRX_W'(NRX_MAX) ||
+            NRX_W'(pair_mode[p].nss) > pair_mode[p].nrx) begin
           pair_ok[p] = 1'b0;
         end
         for (int n = 0; n < 4; n++) begin
@@ -335,6 +348,7 @@ module dmd_chin
       par_nss_q       <= sel_mode.nss;
       par_mods_q      <= sel_mode.mods;
       par_sigma_q     <= sel_mode.sigma;
+      par_nrx_q       <= sel_mode.nrx;
     end
   end
 
@@ -347,6 +361,11 @@ module dmd_chin
   // first cycle of the drop clears, so the refusal does not drive the flag.
   // The issue is decided a cycle ahead from the next state, so the valid
   // leaves the unit from a register.
+  //
+  // The columns reach the assembly a cycle after their beats, so the fire
+  // decision is followed by a further register and the tone leaves a cycle
+  // after it. A beat accepted in the fire cycle is written a cycle later, at
+  // the end of the issue cycle, so the issued tone is still whole.
   logic [SPACE_W-1:0] space_d;
   logic               fire_next;
 
@@ -387,11 +406,49 @@ module dmd_chin
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= fire_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (first_beat) begin
-      asm_h_q[0] <= chan_tdata;
-    end else if (beat && state_q == WR_STREAM && !beat_other) begin
-      asm_h_q[exp_beat_q] <= chan_tdata;
+    issue_ctx_q <= wr_ctx_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat register and column loads
+  // ---------------------------------------------------------------------------
+  // The beat data loads in every cycle, and the acceptance drives only the
+  // few load flags beside it, so the wide assembly takes its enables from
+  // registers
+  always_ff @(posedge clk) begin
+    beat_data_q <= chan_tdata;
+    load_tone_q <= exp_tone_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q     <= '0;
+      load_end_q <= 1'b0;
+    end else begin
+      load_q <= '0;
+      if (first_beat) begin
+        load_q[0] <= 1'b1;
+      end else if (beat && state_q == WR_STREAM && !beat_other) begin
+        load_q[exp_beat_q] <= 1'b1;
+      end
+      load_end_q <= beat && (state_q == WR_STREAM) && beat_tone_end;
+    end
+  end
+
+  for (genvar j = 0; j < NSS_MAX; j++) begin : g_column
+    always_ff @(posedge clk) begin
+      if (load_q[j]) begin
+        asm_h_q[j] <= beat_data_q;
+      end
     end
   end
 
@@ -401,24 +458,25 @@ module dmd_chin
     if (state_q == WR_PEND) begin
       asm_addr_q <= sel_mode.base;
       asm_last_q <= (sel_mode.length == LEN_W'(1));
-    end else if (beat && state_q == WR_STREAM && beat_tone_end) begin
-      asm_addr_q <= par_base_q + ADDR_W'(exp_tone_q);
-      asm_last_q <= (exp_tone_q == par_last_tone_q);
+    end else if (load_end_q) begin
+      asm_addr_q <= par_base_q + ADDR_W'(load_tone_q);
+      asm_last_q <= (load_tone_q == par_last_tone_q);
     end
   end
 
   always_comb begin
     chin_qrd_tone       = '0;
-    chin_qrd_tone.ctx   = wr_ctx_q;
+    chin_qrd_tone.ctx   = issue_ctx_q;
     chin_qrd_tone.addr  = asm_addr_q;
     chin_qrd_tone.last  = asm_last_q;
     chin_qrd_tone.nss   = par_nss_q;
+    chin_qrd_tone.nrx   = par_nrx_q;
     chin_qrd_tone.mods  = par_mods_q;
     chin_qrd_tone.sigma = par_sigma_q;
     chin_qrd_tone.h     = asm_h_q;
   end
 
-  assign chin_qrd_valid = fire_q;
+  assign chin_qrd_valid = issue_q;
 
   // ---------------------------------------------------------------------------
   // Tones in the QR unit, per context
@@ -426,7 +484,7 @@ module dmd_chin
   for (genvar c = 0; c < NCTX; c++) begin : g_qcnt
     logic up;
     logic down;
-    assign up   = fire_q && (wr_ctx_q == CTX_W'(c));
+    assign up   = issue_q && (issue_ctx_q == CTX_W'(c));
     assign down = qrd_chst_wr_valid && (qrd_chst_wr_ctx == CTX_W'(c));
 
     always_ff @(posedge clk or negedge rst_n) begin

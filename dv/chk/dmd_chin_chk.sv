@@ -9,7 +9,7 @@ module dmd_chin_chk
     input logic                                 rst_n,
     input logic                                 chan_tvalid,
     input logic                                 chan_tready,
-    input logic      [          127:0]          chan_tdata,
+    input logic      [CHAN_DATA_W-1:0]          chan_tdata,
     input logic                                 chan_tlast,
     input logic      [CHAN_USER_W-1:0]          chan_tuser,
     input logic      [       NCTX-1:0]          vin_chin_idle,
