@@ -20,8 +20,12 @@ module tb_chan;
   localparam logic [31:0] MASK_LABEL1 = 32'h0FFF_FFFF;
   localparam logic [31:0] MASK_STORE = 32'h0FFF_07FF;
   localparam logic [31:0] MASK_ARM = 32'h0000_0031;
+  localparam logic [31:0] MASK_NRX = 32'h0000_000F;
   localparam logic [31:0] MASK_STATUS = 32'h0000_003F;
   localparam logic [31:0] MASK_HOLD = 32'h00FF_FFFF;
+  localparam logic [31:0] BUILD_VALUE = {
+    4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)
+  };
   localparam int ACCESS_WAIT = 2;
   localparam int N0_WAIT = 39;
   localparam int NCNT = 11;
@@ -61,6 +65,8 @@ module tb_chan;
   localparam logic [3:0] O_ACTIVE_MODE = 4'hA;
   localparam logic [3:0] O_ACTIVE_N0 = 4'hB;
   localparam logic [3:0] O_CNT_CTX = 4'hC;
+  localparam logic [3:0] O_NRX = 4'hD;
+  localparam logic [3:0] O_ACTIVE_NRX = 4'hE;
 
   function automatic logic [11:0] ctx_addr(int c, logic [3:0] ofs);
     /* verilator no_inline_task */
@@ -92,7 +98,7 @@ module tb_chan;
 
   logic                                       chan_tvalid;
   logic                                       chan_tready;
-  logic        [          127:0]              chan_tdata;
+  logic        [CHAN_DATA_W-1:0]              chan_tdata;
   logic                                       chan_tlast;
   logic        [CHAN_USER_W-1:0]              chan_tuser;
 
@@ -332,6 +338,7 @@ module tb_chan;
     logic [31:0] label0;
     logic [31:0] label1;
     logic [31:0] store;
+    logic [31:0] nrx;
     logic [SIGMA_W-1:0] sigma;
     logic [SH_W-1:0] shift;
     logic [INV_W-1:0] inv;
@@ -357,6 +364,7 @@ module tb_chan;
     w.label0 = RST_LABEL0;
     w.label1 = RST_LABEL1;
     w.store  = RST_STORE;
+    w.nrx    = 32'(NRX_MAX);
     return with_n0(w, RST_N0);
   endfunction
 
@@ -380,6 +388,7 @@ module tb_chan;
     m.label_inv = w.label1[27:16];
     m.base      = w.store[10:0];
     m.length    = w.store[27:16];
+    m.nrx       = w.nrx[NRX_W-1:0];
     return m;
   endfunction
 
@@ -457,12 +466,13 @@ module tb_chan;
   bit m_first_last;
   int m_exp_tone;
   int m_exp_beat;
-  logic [127:0] m_cols[NSS_MAX];
+  logic [CHAN_DATA_W-1:0] m_cols[NSS_MAX];
   int m_base;
   int m_len;
   logic [NSS_W-1:0] m_nss;
   logic [3:0][MOD_W-1:0] m_mods;
   logic [SIGMA_W-1:0] m_sigma;
+  logic [NRX_W-1:0] m_nrx;
   qrd_tone_t m_exp_tones[$];
   int m_qcnt[NCTX];
   qrd_tone_t m_store[int];
@@ -531,7 +541,9 @@ module tb_chan;
     int m = int'(w.mode[28:25]);
     int base = int'(w.store[10:0]);
     int len = int'(w.store[27:16]);
+    int nrx = int'(w.nrx);
     if (nss == 0 || nss > NSS_MAX) return 0;
+    if (nrx == 0 || nrx > NRX_MAX || nrx < nss) return 0;
     for (int n = 0; n < nss; n++) if (w.mode[4*n+4+:3] > 5) return 0;
     if (k == 0 || k > K_MAX) return 0;
     if (m > 2 * nss) return 0;
@@ -555,6 +567,7 @@ module tb_chan;
     tone.nss   = m_nss;
     tone.mods  = m_mods;
     tone.sigma = m_sigma;
+    tone.nrx   = m_nrx;
     for (int j = 0; j < NSS_MAX; j++) tone.h[j] = m_cols[j];
     m_exp_tones.push_back(tone);
     m_store[m_base+t] = tone;
@@ -585,8 +598,8 @@ module tb_chan;
     end else if (addr < 12'h200) begin
       int c = int'(addr[7:6]);
       int ofs = int'(addr[5:2]);
-      if (ofs > 12) return 1;
-      if (write && ofs >= 7) return 1;
+      if (ofs > 14) return 1;
+      if (write && ofs >= 7 && ofs != 13) return 1;
       if (write && ofs == 1 && merge(m_sh[c].n0, wdata, strb) < 32'd16) return 1;
       if (write && ofs == 6 && strb[0] && wdata[0] && m_last_valid[c]) begin
         logic [1:0] ahead = wdata[5:4] - m_last_gen[c];
@@ -608,7 +621,7 @@ module tb_chan;
       int idx = int'(addr[7:2]);
       case (idx)
         0: return ID_VALUE;
-        1: return {4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 5'd0, 3'(NSS_MAX)};
+        1: return BUILD_VALUE;
         2: return 32'(LATENCY);
         4: return 32'(m_status);
         5: return 32'(m_irq_en);
@@ -646,6 +659,8 @@ module tb_chan;
         10: return m_act[c].mode;
         11: return m_act[c].n0;
         12: return m_cnt_ctx[c];
+        13: return m_sh[c].nrx;
+        14: return m_act[c].nrx;
         default: return '0;
       endcase
     end
@@ -787,6 +802,7 @@ module tb_chan;
           m_nss   = sel.mode[2:0];
           m_mods  = {sel.mode[18:16], sel.mode[14:12], sel.mode[10:8], sel.mode[6:4]};
           m_sigma = sel.sigma;
+          m_nrx   = sel.nrx[NRX_W-1:0];
           if (m_first_last != first_done) begin
             // the first beat's tlast fails the write in the next cycle
             m_exp_tone = 0;
@@ -1058,6 +1074,7 @@ module tb_chan;
                 m_sh[wc].label1 = merge(m_sh[wc].label1, m_req_wdata, m_req_strb) & MASK_LABEL1;
                 O_STORE:
                 m_sh[wc].store = merge(m_sh[wc].store, m_req_wdata, m_req_strb) & MASK_STORE;
+                O_NRX: m_sh[wc].nrx = merge(m_sh[wc].nrx, m_req_wdata, m_req_strb) & MASK_NRX;
                 O_ARM: begin
                   exp_data = merge({26'd0, m_arm_gen[wc], 3'd0, m_arm[wc]}, m_req_wdata,
                                    m_req_strb) & MASK_ARM;
@@ -1168,7 +1185,7 @@ module tb_chan;
   // Channel source
   // ---------------------------------------------------------------------------
   typedef struct {
-    logic [127:0] data;
+    logic [CHAN_DATA_W-1:0] data;
     int ctx;
     int tone;
     int gen;
@@ -1199,12 +1216,14 @@ module tb_chan;
     end
   end
 
-  function automatic logic [127:0] beat_data(int seed, int tone, int col);
+  // Every lane carries random data, whatever the NRX of the write, so a lane
+  // that the channel input dropped or masked would show in the tone
+  function automatic logic [CHAN_DATA_W-1:0] beat_data(int seed, int tone, int col);
     /* verilator no_inline_task */
-    logic [127:0] d;
-    for (int r = 0; r < NRX; r++) begin
-      d[32*r+:16]    = 16'(seed * 977 + tone * 31 + col * 7 + r * 3);
-      d[32*r+16+:16] = 16'((seed * 131) ^ (tone * 17) ^ (col << 8) ^ (r << 12) ^ 16'h5A5A);
+    logic [CHAN_DATA_W-1:0] d;
+    for (int r = 0; r < NRX_MAX; r++) begin
+      d[32*r+:16]    = 16'(seed * 977 + tone * 31 + col * 7 + r * 3) ^ 16'($urandom);
+      d[32*r+16+:16] = 16'($urandom);
     end
     return d;
   endfunction
@@ -1344,7 +1363,7 @@ module tb_chan;
     logic [31:0] data;
     test_name = "reset values";
     apb_read_expect(A_ID, ID_VALUE, "ID");
-    apb_read_expect(A_BUILD, {4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 5'd0, 3'(NSS_MAX)}, "BUILD");
+    apb_read_expect(A_BUILD, BUILD_VALUE, "BUILD");
     apb_read_expect(A_LATENCY, 32'(LATENCY), "LATENCY");
     apb_read_expect(A_STATUS, '0, "STATUS");
     apb_read_expect(A_IRQ_ENABLE, '0, "IRQ_ENABLE");
@@ -1364,6 +1383,8 @@ module tb_chan;
       apb_read_expect(ctx_addr(c, O_ACTIVE_MODE), RST_MODE, "ACTIVE_MODE");
       apb_read_expect(ctx_addr(c, O_ACTIVE_N0), RST_N0, "ACTIVE_N0");
       apb_read_expect(ctx_addr(c, O_CNT_CTX), '0, "CNT_CTX");
+      apb_read_expect(ctx_addr(c, O_NRX), 32'(NRX_MAX), "NRX");
+      apb_read_expect(ctx_addr(c, O_ACTIVE_NRX), 32'(NRX_MAX), "ACTIVE_NRX");
     end
     chk(irq == 1'b0, "irq after reset");
     apb_read(A_ID, data);
@@ -1378,9 +1399,9 @@ module tb_chan;
           12'h01C,
           12'h04C,
           12'h0FC,
-          12'h134,
+          12'h17C,
           12'h13C,
-          12'h1F4,
+          12'h1FC,
           12'h200,
           12'hFFC,
           12'h002
@@ -1415,6 +1436,9 @@ module tb_chan;
       apb_write(ctx_addr(0, O_DERIVED), 32'h0000_1000);
       chk(apb_last_err, "N0_DERIVED write");
       apb_read_expect(ctx_addr(0, O_ACTIVE_MODE), RST_MODE, "ACTIVE_MODE unchanged");
+      apb_write(ctx_addr(1, O_ACTIVE_NRX), 32'h0000_0001);
+      chk(apb_last_err, "ACTIVE_NRX write");
+      apb_read_expect(ctx_addr(1, O_ACTIVE_NRX), 32'(NRX_MAX), "ACTIVE_NRX unchanged");
     end
     // CTRL reads as 0 and completes without error
     apb_read(A_CTRL, data);
@@ -1450,6 +1474,16 @@ module tb_chan;
     apb_write(ctx_addr(3, O_STORE), 32'hFFFF_FFFF);
     apb_read_expect(ctx_addr(3, O_STORE), 32'h0FFF_07FF, "STORE fields");
     apb_write(ctx_addr(3, O_STORE), RST_STORE);
+    // NRX takes four bits, whatever their value, and keeps them without strobe 0
+    apb_write(ctx_addr(1, O_NRX), 32'hFFFF_FFFF);
+    chk(!apb_last_err, "NRX write refused");
+    apb_read_expect(ctx_addr(1, O_NRX), 32'h0000_000F, "NRX field");
+    apb_write(ctx_addr(1, O_NRX), 32'h0000_0000, 4'b1110);
+    apb_read_expect(ctx_addr(1, O_NRX), 32'h0000_000F, "NRX without strobe 0");
+    apb_write(ctx_addr(1, O_NRX), 32'h0000_0000, 4'b0001);
+    apb_read_expect(ctx_addr(1, O_NRX), 32'h0000_0000, "NRX strobe 0");
+    apb_read_expect(ctx_addr(1, O_ACTIVE_NRX), 32'(NRX_MAX), "ACTIVE_NRX before a commit");
+    apb_write(ctx_addr(1, O_NRX), 32'(NRX_MAX));
   endtask
 
   task automatic t_n0();
@@ -1858,23 +1892,30 @@ module tb_chan;
     check_store(ctx_base(0), WLEN + WLEN / 2, "rewritten context");
   endtask
 
-  task automatic invalid(string what, int c, logic [31:0] mode, int base, int len, bit armed);
+  // A negative nrx leaves the NRX register as it is
+  task automatic invalid(string what, int c, logic [31:0] mode, int base, int len, bit armed,
+                         int nrx = -1);
     logic [31:0] act_before;
+    logic [31:0] act_nrx_before;
     logic [31:0] cnt_before;
     int gen;
     test_name = what;
     // A resend after a failed write carries the next generation
     gen = (int'(m_last_valid[c] ? m_last_gen[c] : m_gen[c]) + 1) % 4;
     apb_read(ctx_addr(c, O_ACTIVE_MODE), act_before);
+    apb_read(ctx_addr(c, O_ACTIVE_NRX), act_nrx_before);
     apb_read(A_CNT0 + 12'h20, cnt_before);
+    if (nrx >= 0) apb_write(ctx_addr(c, O_NRX), 32'(nrx));
     if (armed) prog_ctx(c, mode, base, len, gen);
     push_write(c, gen, WLEN, 90);
     wait_quiet();
     expect_state(c, CTX_EMPTY, int'(m_gen[c]), 1, gen, what);
     apb_read_expect(ctx_addr(c, O_ACTIVE_MODE), act_before, "active unchanged");
+    apb_read_expect(ctx_addr(c, O_ACTIVE_NRX), act_nrx_before, "active NRX unchanged");
     apb_read_expect(A_CNT0 + 12'h20, cnt_before + 1, "CNT_MODE");
     if (armed) apb_read_expect(ctx_addr(c, O_ARM), 32'h0, "ARM dropped with its failed write");
     apb_write(ctx_addr(c, O_ARM), 32'h0);
+    if (nrx >= 0) apb_write(ctx_addr(c, O_NRX), 32'(NRX_MAX));
   endtask
 
   task automatic t_invalid_modes();
@@ -1894,6 +1935,16 @@ module tb_chan;
     invalid("range beyond TONES", 3, mode_word(1, 0, 1, 0), TONES - WLEN + 1, WLEN, 1);
     invalid("overlap with a live context", 3, mode_word(1, 0, 1, 0), ctx_base(2) + WLEN - 1, WLEN,
             1);
+    invalid("NRX 0", 3, mode_word(1, 0, 1, 0), b, WLEN, 1, 0);
+    if (NRX_MAX < 15)
+      invalid("NRX above NRX_MAX", 3, mode_word(1, 0, 1, 0), b, WLEN, 1, NRX_MAX + 1);
+    invalid("NRX 15", 3, mode_word(1, 0, 1, 0), b, WLEN, 1, 15);
+    // Four NRX cases in every build keep the generations of the cases below
+    if (NSS_MAX > 1) begin
+      invalid("NRX below NSS", 3, mode_word(NSS_MAX, 0, 1, 0), b, WLEN, 1, NSS_MAX - 1);
+    end else begin
+      invalid("NRX 0 at K_MAX", 3, mode_word(1, 0, K_MAX, 0), b, WLEN, 1, 0);
+    end
     // Context 2 takes the active range of the failed context 3, which then
     // cannot commit its unchanged active mode
     test_name = "unarmed overlap";
@@ -1927,6 +1978,31 @@ module tb_chan;
     wait_quiet();
     apb_read(A_STATUS, data);
     chk(data[ST_MODE], "STATUS.MODE");
+  endtask
+
+  // NRX changes at drain rewrites of context 0, each tone carrying the NRX
+  // committed with its write
+  task automatic t_nrx();
+    int values[5];
+    values = '{NRX_MAX, (NRX_MAX + 1) / 2, 1, NRX_MAX, NSS_MAX};
+    foreach (values[i]) begin
+      int gen = (int'(m_last_valid[0] ? m_last_gen[0] : m_gen[0]) + 1) % 4;
+      int nss = (i == 4) ? NSS_MAX : 1;
+      test_name = $sformatf("NRX %0d at a drain rewrite", values[i]);
+      apb_write(ctx_addr(0, O_NRX), 32'(values[i]));
+      prog_ctx(0, mode_word(nss, 1, 1, 0), ctx_base(0), WLEN, gen);
+      @(negedge clk);
+      vin_chin_idle[0] = 1'b0;
+      push_write(0, gen, WLEN, 140 + i);
+      wait_pending();
+      cycles(3);
+      vin_chin_idle[0] = 1'b1;
+      wait_quiet();
+      expect_state(0, CTX_READY, gen, 0, 0, test_name);
+      apb_read_expect(ctx_addr(0, O_ACTIVE_NRX), 32'(values[i]), "ACTIVE_NRX");
+      check_store(ctx_base(0), WLEN, test_name);
+    end
+    apb_write(ctx_addr(0, O_NRX), 32'(NRX_MAX));
   endtask
 
   task automatic t_commit_waits();
@@ -2085,8 +2161,12 @@ module tb_chan;
         );
         int plen = $urandom_range(1, rlen);
         int pbase = ctx_base(c) + $urandom_range(0, TONES / 4 - plen);
+        int nrx = $urandom_range(nss, NRX_MAX);
         if ($urandom_range(0, 9) == 0) mode[24:20] = 5'(K_MAX + 1);
+        if ($urandom_range(0, 11) == 0)
+          nrx = $urandom_range(0, 1) ? 0 : $urandom_range(nss - 1, 15);
         wait_quiet();
+        if ($urandom_range(0, 1) == 0) apb_write(ctx_addr(c, O_NRX), 32'(nrx));
         apb_write(ctx_addr(c, O_MODE), mode);
         apb_write(ctx_addr(c, O_STORE), store_word(pbase, plen));
         if ($urandom_range(0, 1) == 0) apb_write(ctx_addr(c, O_N0), $urandom_range(16, 1 << 30));
@@ -2133,6 +2213,7 @@ module tb_chan;
     rnd_active = 0;
     vin_chin_idle = '1;
     vin_chst_fail_valid = 1'b0;
+    for (int c = 0; c < NCTX; c++) apb_write(ctx_addr(c, O_NRX), 32'(NRX_MAX));
     foreach (m_store[a]) check_store(a, 1, "random traffic");
   endtask
 
@@ -2300,6 +2381,7 @@ module tb_chan;
     t_malformed();
     t_rewrite();
     t_invalid_modes();
+    t_nrx();
     t_commit_waits();
     t_hold_fail();
     t_counters();

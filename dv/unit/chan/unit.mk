@@ -8,17 +8,19 @@ CHAN_OUT     := $(BUILD)/chan
 CHAN_FILES   := dv/unit/chan/files.f
 CHAN_SMALL   := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128
 CHAN_ONE     := +define+DMD_NSS_MAX=1 +define+DMD_K_MAX=2 +define+DMD_TONES=64
+CHAN_NRX4    := +define+DMD_NRX_MAX=4
 CHAN_SEED    ?= 1
 CHAN_ITERS   ?= 300
 CHAN_ARGS    := +chan_seed=$(CHAN_SEED) +chan_iters=$(CHAN_ITERS)
 VERILATOR    ?= verilator
 
-.PHONY: unit-chan unit-chan-default unit-chan-small unit-chan-one unit-chan-verilator
+.PHONY: unit-chan unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
+.PHONY: unit-chan-verilator
 
-unit-chan: unit-chan-default unit-chan-small unit-chan-one
+unit-chan: unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
 
-# Default, reduced and one-stream builds, each in the simulator
-unit-chan-default unit-chan-small unit-chan-one: unit-chan-%:
+# Default, reduced, one-stream and four-antenna builds, each in the simulator
+unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4: unit-chan-%:
 	@mkdir -p $(CHAN_OUT)
 	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) --top tb_chan $(CHAN_ARGS) \
 	    > $(CHAN_OUT)/$*.log 2>&1 || (tail -40 $(CHAN_OUT)/$*.log; exit 1)
