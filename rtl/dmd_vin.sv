@@ -46,9 +46,9 @@ module dmd_vin
     output logic        [ NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
 
     // Slot to the rotation
-    output slot_meta_t           vin_rot_meta,
+    output slot_meta_t               vin_rot_meta,
     output cpx16_t     [NRX_MAX-1:0] vin_rot_y,
-    output entry_t               vin_rot_entry
+    output entry_t                   vin_rot_entry
 );
 
   localparam int KPAR_MAX = 8;
@@ -349,11 +349,11 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   // Stage 1: beat register and store address, repeated for the second slot
   // ---------------------------------------------------------------------------
-  logic             s1_valid_q;
-  logic             s1_second_q;
-  logic             s1_two_slot_q;
-  logic             s1_read_q;
-  vtag_t            s1_tag_q;
+  logic                 s1_valid_q;
+  logic                 s1_second_q;
+  logic                 s1_two_slot_q;
+  logic                 s1_read_q;
+  vtag_t                s1_tag_q;
   cpx16_t [NRX_MAX-1:0] s1_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,7 +368,7 @@ module dmd_vin
     end
   end
 
-  // The beat is loaded whenever it is offered outside a second slot, so the
+  // The tag is loaded whenever it is offered outside a second slot, so the
   // admission decision drives only the valid and count registers. A beat
   // that is not admitted leaves no valid slot behind it.
   always_ff @(posedge clk) begin
@@ -381,20 +381,25 @@ module dmd_vin
       s1_tag_q.last    <= vec_tlast;
       s1_tag_q.status  <= head_status;
       vin_chst_rd_addr <= head_mode.base + ADDR_W'(head_tone);
-      s1_y_q           <= head_ok ? vec_tdata : '0;
     end
+  end
+
+  // y loads in every cycle with no enable, and stage 2 takes it from the
+  // registered slot flags
+  always_ff @(posedge clk) begin
+    s1_y_q <= vec_tdata;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: mode fields of the slot
   // ---------------------------------------------------------------------------
-  logic                 s2_valid_q;
-  logic                 s2_read_q;
-  slot_meta_t           s2_meta_q;
+  logic                     s2_valid_q;
+  logic                     s2_read_q;
+  slot_meta_t               s2_meta_q;
   cpx16_t     [NRX_MAX-1:0] s2_y_q;
   // Only the detection and LLR fields of the mode are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_mode_t            s2_mode;
+  ctx_mode_t                s2_mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The mode is read a cycle after admission, from the registered context.
@@ -430,7 +435,14 @@ module dmd_vin
         s2_meta_q.dmode <= DMODE_ERROR;
         s2_meta_q.lmode <= '0;
       end
-      s2_y_q <= s1_y_q;
+    end
+  end
+
+  // The second slot keeps the y of the first, and an error record carries
+  // none
+  always_ff @(posedge clk) begin
+    if (s1_valid_q && !s1_second_q) begin
+      s2_y_q <= s1_read_q ? s1_y_q : '0;
     end
   end
 
@@ -441,9 +453,9 @@ module dmd_vin
   // so the slot waits RAM_RD_LAT - 1 cycles more after stage 2.
   localparam int ALIGN = RAM_RD_LAT - 1;
 
-  logic                 align_valid_q[ALIGN];
-  logic                 align_read_q [ALIGN];
-  slot_meta_t           align_meta_q [ALIGN];
+  logic                     align_valid_q[ALIGN];
+  logic                     align_read_q [ALIGN];
+  slot_meta_t               align_meta_q [ALIGN];
   cpx16_t     [NRX_MAX-1:0] align_y_q    [ALIGN];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -27,7 +27,7 @@ module tb_vinout;
   logic                                      rst_n;
   logic                                      vec_tvalid;
   logic                                      vec_tready;
-  logic        [         127:0]              vec_tdata;
+  logic        [VEC_DATA_W-1:0]              vec_tdata;
   logic                                      vec_tlast;
   logic        [VEC_USER_W-1:0]              vec_tuser;
   ctx_mode_t   [      NCTX-1:0]              mode;
@@ -52,7 +52,7 @@ module tb_vinout;
   rec_status_e                               accept_status;
   logic        [      NCTX-1:0][D_OUT_W-1:0] inflight;
   slot_meta_t                                slot_meta;
-  cpx16_t      [       NRX-1:0]              slot_y;
+  cpx16_t      [   NRX_MAX-1:0]              slot_y;
   entry_t                                    slot_entry;
   logic                                      llr_valid;
   llr_rec_t                                  llr_rec;
@@ -200,8 +200,9 @@ module tb_vinout;
   // ---------------------------------------------------------------------------
   // Slot checks: content of the slot meta, y and store entry
   // ---------------------------------------------------------------------------
-  cpx16_t [NRX-1:0] y_q           [$];
-  int               slots_checked;
+  cpx16_t [NRX_MAX-1:0] y_q           [$];
+  cpx16_t [NRX_MAX-1:0] y_first;
+  int                   slots_checked;
 
   always @(negedge clk) begin
     if (rst_n && slot_meta.valid) begin
@@ -234,11 +235,12 @@ module tb_vinout;
         end
       end
       if (!slot_meta.second) begin
-        cpx16_t [NRX-1:0] y_expected;
-        y_expected = y_q.pop_front();
-        if (ok && (slot_y != y_expected)) begin
+        y_first = y_q.pop_front();
+        if (ok && (slot_y != y_first)) begin
           fail("slot y differs from the accepted tdata");
         end
+      end else if (slot_y != y_first) begin
+        fail("second slot y differs from the first");
       end
       slots_checked++;
     end
@@ -333,8 +335,11 @@ module tb_vinout;
   int accept_cycle;
   int send_count;
 
-  function automatic logic [127:0] y_pattern(int index);
-    return {4{32'(index * 32'h9E37_79B9)}};
+  // Random data in every lane, and in the cycles without a vector
+  function automatic logic [VEC_DATA_W-1:0] y_pattern(int index);
+    logic [VEC_DATA_W-1:0] y;
+    for (int r = 0; r < NRX_MAX; r++) y[32*r+:32] = 32'(index * 32'h9E37_79B9) ^ $urandom;
+    return y;
   endfunction
 
   // Presents one vector and waits for its acceptance. held is the number of
@@ -365,6 +370,7 @@ module tb_vinout;
     // The admission events are registered and show in the next cycle
     @(negedge clk);
     vec_tvalid = 1'b0;
+    vec_tdata  = y_pattern(-1);
     #(SAMPLE);
     if (!accept || (accept_status != expected) || (accept_ctx != v.ctx)) begin
       $display("  vector ctx %0d tone %0d gen %0d: status %0d, expected %0d", ctx, tone, g,
