@@ -58,71 +58,71 @@ module dmd_top
   // ---------------------------------------------------------------------------
   // Inter-unit signals
   // ---------------------------------------------------------------------------
-  ctx_mode_t   [  NCTX-1:0]              regs_mode_active;
-  ctx_mode_t   [  NCTX-1:0]              regs_mode_shadow;
-  logic        [  NCTX-1:0]              regs_arm;
-  logic        [  NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
-  logic        [HOLD_W-1:0]              regs_hold_limit;
-  logic                                  regs_chin_busy;
+  ctx_mode_t   [   NCTX-1:0]              regs_mode_active;
+  ctx_mode_t   [   NCTX-1:0]              regs_mode_shadow;
+  logic        [   NCTX-1:0]              regs_arm;
+  logic        [   NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
+  logic        [ HOLD_W-1:0]              regs_hold_limit;
+  logic                                   regs_chin_busy;
 
-  logic        [  NCTX-1:0]              chin_pending;
-  logic                                  chin_commit_valid;
-  logic        [ CTX_W-1:0]              chin_commit_ctx;
-  logic        [ GEN_W-1:0]              chin_commit_gen;
-  logic                                  chin_error_valid;
-  logic        [ CTX_W-1:0]              chin_error_ctx;
-  logic        [ GEN_W-1:0]              chin_error_gen;
-  logic                                  chin_regs_err_chan;
-  logic                                  chin_regs_err_mode;
-  logic                                  chin_qrd_valid;
-  qrd_tone_t                             chin_qrd_tone;
+  logic        [   NCTX-1:0]              chin_pending;
+  logic                                   chin_commit_valid;
+  logic        [  CTX_W-1:0]              chin_commit_ctx;
+  logic        [  GEN_W-1:0]              chin_commit_gen;
+  logic                                   chin_error_valid;
+  logic        [  CTX_W-1:0]              chin_error_ctx;
+  logic        [  GEN_W-1:0]              chin_error_gen;
+  logic                                   chin_regs_err_chan;
+  logic                                   chin_regs_err_mode;
+  logic                                   chin_qrd_valid;
+  qrd_tone_t                              chin_qrd_tone;
 
-  logic                                  qrd_chst_wr_valid;
-  logic        [ CTX_W-1:0]              qrd_chst_wr_ctx;
-  logic        [ADDR_W-1:0]              qrd_chst_wr_addr;
-  logic                                  qrd_chst_wr_last;
-  entry_t                                qrd_chst_wr_entry;
+  logic                                   qrd_chst_wr_valid;
+  logic        [  CTX_W-1:0]              qrd_chst_wr_ctx;
+  logic        [ ADDR_W-1:0]              qrd_chst_wr_addr;
+  logic                                   qrd_chst_wr_last;
+  entry_t                                 qrd_chst_wr_entry;
 
-  ctx_state_e  [  NCTX-1:0]              chst_state;
-  logic        [  NCTX-1:0][  GEN_W-1:0] chst_gen;
-  logic        [  NCTX-1:0]              chst_fail_valid;
-  logic        [  NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
-  logic                                  chst_regs_complete;
-  logic        [ CTX_W-1:0]              chst_regs_complete_ctx;
-  entry_t                                chst_vin_rd_entry;
+  ctx_state_e  [   NCTX-1:0]              chst_state;
+  logic        [   NCTX-1:0][  GEN_W-1:0] chst_gen;
+  logic        [   NCTX-1:0]              chst_fail_valid;
+  logic        [   NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
+  logic                                   chst_regs_complete;
+  logic        [  CTX_W-1:0]              chst_regs_complete_ctx;
+  entry_t                                 chst_vin_rd_entry;
 
-  logic        [  NCTX-1:0]              vin_chin_idle;
-  logic                                  vin_chst_rd_en;
-  logic        [ADDR_W-1:0]              vin_chst_rd_addr;
-  logic                                  vin_chst_fail_valid;
-  logic        [ CTX_W-1:0]              vin_chst_fail_ctx;
-  logic        [ GEN_W-1:0]              vin_chst_fail_gen;
-  logic                                  vin_regs_accept;
-  logic        [ CTX_W-1:0]              vin_regs_accept_ctx;
-  rec_status_e                           vin_regs_accept_status;
-  logic        [  NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
-  slot_meta_t                            vin_rot_meta;
-  cpx16_t      [   NRX_MAX-1:0]              vin_rot_y;
-  entry_t                                vin_rot_entry;
+  logic        [   NCTX-1:0]              vin_chin_idle;
+  logic                                   vin_chst_rd_en;
+  logic        [ ADDR_W-1:0]              vin_chst_rd_addr;
+  logic                                   vin_chst_fail_valid;
+  logic        [  CTX_W-1:0]              vin_chst_fail_ctx;
+  logic        [  GEN_W-1:0]              vin_chst_fail_gen;
+  logic                                   vin_regs_accept;
+  logic        [  CTX_W-1:0]              vin_regs_accept_ctx;
+  rec_status_e                            vin_regs_accept_status;
+  logic        [   NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
+  slot_meta_t                             vin_rot_meta;
+  cpx16_t      [NRX_MAX-1:0]              vin_rot_y;
+  entry_t                                 vin_rot_entry;
 
-  slot_meta_t  [ NSS_MAX:0]              stage_meta;
+  slot_meta_t  [  NSS_MAX:0]              stage_meta;
   // verilator lint_off UNUSEDSIGNAL
   // The last stage has shed every column.
-  lattice_t    [ NSS_MAX:0]              stage_lat;
+  lattice_t    [  NSS_MAX:0]              stage_lat;
   // verilator lint_on UNUSEDSIGNAL
-  surv_t       [ NSS_MAX:0][    PAR-1:0] stage_surv;
-  pen_band_t   [ NSS_MAX:1]              stage_pen;
-  slot_meta_t                            llr_meta;
-  lattice_t                              llr_lat;
-  zfpen_t      [   PAR-1:0]              llr_pen;
+  surv_t       [  NSS_MAX:0][    PAR-1:0] stage_surv;
+  pen_band_t   [  NSS_MAX:1]              stage_pen;
+  slot_meta_t                             llr_meta;
+  lattice_t                               llr_lat;
+  zfpen_t      [    PAR-1:0]              llr_pen;
 
-  logic                                  llr_out_valid;
-  llr_rec_t                              llr_out_rec;
+  logic                                   llr_out_valid;
+  llr_rec_t                               llr_out_rec;
 
-  logic                                  out_vin_credit;
-  logic                                  out_vin_done;
-  logic        [ CTX_W-1:0]              out_vin_done_ctx;
-  logic                                  out_regs_sent;
+  logic                                   out_vin_credit;
+  logic                                   out_vin_done;
+  logic        [  CTX_W-1:0]              out_vin_done_ctx;
+  logic                                   out_regs_sent;
 
   // ---------------------------------------------------------------------------
   // Registers
