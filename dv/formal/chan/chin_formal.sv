@@ -8,7 +8,7 @@ module chin_formal
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    chan_tvalid,
-    input logic       [          127:0]            chan_tdata,
+    input logic       [CHAN_DATA_W-1:0]            chan_tdata,
     input logic                                    chan_tlast,
     input logic       [CHAN_USER_W-1:0]            chan_tuser,
     input ctx_mode_t  [       NCTX-1:0]            regs_mode_active,
@@ -93,6 +93,7 @@ module chin_formal
   logic [ NCTX-1:0][CNT_W-1:0] tones_q;
   logic [CNT_W-1:0]            since_fire_q;
   logic                        fired_q;
+  logic                        fire_prev_q;
 
   // Inputs and the decision of the previous cycle, against which the
   // registered events are checked
@@ -181,13 +182,15 @@ module chin_formal
       tones_q      <= '0;
       since_fire_q <= '0;
       fired_q      <= 1'b0;
+      fire_prev_q  <= 1'b0;
     end else begin
+      fire_prev_q <= u_dut.fire_q;
       for (int c = 0; c < NCTX; c++) begin
         tones_q[c] <= tones_q[c]
             + CNT_W'(chin_qrd_valid && chin_qrd_tone.ctx == CTX_W'(c))
             - CNT_W'(qrd_chst_wr_valid && qrd_chst_wr_ctx == CTX_W'(c));
       end
-      if (chin_qrd_valid) begin
+      if (u_dut.fire_q) begin
         since_fire_q <= '0;
         fired_q      <= 1'b1;
       end else if (since_fire_q != '1) begin
@@ -316,19 +319,34 @@ module chin_formal
           (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP)) begin
         assert (int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q) < TONES);
       end
-      if (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP) begin
+      // The address of a full tone is loaded a cycle after its last beat
+      if (u_dut.asm_full_q && !u_dut.load_end_q && u_dut.state_q != WR_PEND &&
+          u_dut.state_q != WR_DROP) begin
         assert (u_dut.asm_addr_q >= u_dut.par_base_q);
         assert (int'(u_dut.asm_addr_q) <= int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q));
       end
+      if (u_dut.load_end_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP) begin
+        assert (u_dut.load_tone_q <= u_dut.par_last_tone_q);
+        assert (int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q) < TONES);
+      end
 
-      // The registered issue is the decode of the state it was decided from
-      assert (chin_qrd_valid == (u_dut.asm_full_q && u_dut.state_q != WR_PEND &&
-                                 u_dut.state_q != WR_FAIL && u_dut.state_q != WR_DROP &&
-                                 u_dut.space_q == '0));
+      // The fire is the decode of the state it was decided from, and the
+      // issue follows it by a cycle
+      assert (u_dut.fire_q == (u_dut.asm_full_q && u_dut.state_q != WR_PEND &&
+                               u_dut.state_q != WR_FAIL && u_dut.state_q != WR_DROP &&
+                               u_dut.space_q == '0));
+      assert (chin_qrd_valid == fire_prev_q);
+
+      // No tone of the context is on its way to the QR unit at a decision
+      if (u_dut.commit_ready) begin
+        assert (!u_dut.fire_q && !u_dut.issue_q);
+      end
 
       // One tone every four cycles at most, inside the store
-      if (chin_qrd_valid) begin
+      if (u_dut.fire_q) begin
         assert (!fired_q || since_fire_q >= CNT_W'(3));
+      end
+      if (chin_qrd_valid) begin
         assert (int'(chin_qrd_tone.addr) < TONES);
       end
     end

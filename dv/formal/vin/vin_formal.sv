@@ -8,7 +8,7 @@ module vin_formal
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   vec_tvalid,
-    input logic       [         127:0]            vec_tdata,
+    input logic       [VEC_DATA_W-1:0]            vec_tdata,
     input logic                                   vec_tlast,
     input logic       [VEC_USER_W-1:0]            vec_tuser,
     input ctx_mode_t  [      NCTX-1:0]            regs_mode_active,
@@ -28,20 +28,20 @@ module vin_formal
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
-  logic                                  vec_tready;
-  logic        [  NCTX-1:0]              vin_chin_idle;
-  logic                                  vin_chst_rd_en;
-  logic        [ADDR_W-1:0]              vin_chst_rd_addr;
-  logic                                  vin_chst_fail_valid;
-  logic        [ CTX_W-1:0]              vin_chst_fail_ctx;
-  logic        [ GEN_W-1:0]              vin_chst_fail_gen;
-  logic                                  vin_regs_accept;
-  logic        [ CTX_W-1:0]              vin_regs_accept_ctx;
-  rec_status_e                           vin_regs_accept_status;
-  logic        [  NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
-  slot_meta_t                            vin_rot_meta;
-  cpx16_t      [   NRX-1:0]              vin_rot_y;
-  entry_t                                vin_rot_entry;
+  logic                                   vec_tready;
+  logic        [   NCTX-1:0]              vin_chin_idle;
+  logic                                   vin_chst_rd_en;
+  logic        [ ADDR_W-1:0]              vin_chst_rd_addr;
+  logic                                   vin_chst_fail_valid;
+  logic        [  CTX_W-1:0]              vin_chst_fail_ctx;
+  logic        [  GEN_W-1:0]              vin_chst_fail_gen;
+  logic                                   vin_regs_accept;
+  logic        [  CTX_W-1:0]              vin_regs_accept_ctx;
+  rec_status_e                            vin_regs_accept_status;
+  logic        [   NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
+  slot_meta_t                             vin_rot_meta;
+  cpx16_t      [NRX_MAX-1:0]              vin_rot_y;
+  entry_t                                 vin_rot_entry;
 
   dmd_vin u_dut (
       .clk                   (clk),
