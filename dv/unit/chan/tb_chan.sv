@@ -474,6 +474,7 @@ module tb_chan;
   logic [SIGMA_W-1:0] m_sigma;
   logic [NRX_W-1:0] m_nrx;
   qrd_tone_t m_exp_tones[$];
+  longint m_exp_cyc[$];
   int m_qcnt[NCTX];
   qrd_tone_t m_store[int];
 
@@ -530,6 +531,7 @@ module tb_chan;
     m_ev_ctx      = 0;
     m_ev_gen      = 0;
     m_exp_tones.delete();
+    m_exp_cyc.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -570,6 +572,7 @@ module tb_chan;
     tone.nrx   = m_nrx;
     for (int j = 0; j < NSS_MAX; j++) tone.h[j] = m_cols[j];
     m_exp_tones.push_back(tone);
+    m_exp_cyc.push_back(cyc);
     m_store[m_base+t] = tone;
   endfunction
 
@@ -958,7 +961,13 @@ module tb_chan;
         if (m_exp_tones.size() == 0) begin
           chk(0, "tone issued that no write completed");
         end else begin
+          longint due;
           exp_tone = m_exp_tones.pop_front();
+          // Two cycles after its last beat, or the commit's decision for a
+          // one-stream tone 0, and four after the tone before it
+          due = m_exp_cyc.pop_front() + 2;
+          if (fire_count > 0 && last_fire_cyc + 4 > due) due = last_fire_cyc + 4;
+          chk(cyc == due, $sformatf("tone issued in cycle %0d, expected %0d", cyc, due));
           chk(chin_qrd_tone === exp_tone, $sformatf(
               "issued tone ctx %0d addr %0d differs from the expected ctx %0d addr %0d",
               chin_qrd_tone.ctx,
