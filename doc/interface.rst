@@ -172,6 +172,11 @@ four cycles at most. In the default build this is one beat per cycle, with no
 bubble between tones or between writes apart from the two or more cycles
 before each commit.
 
+A tone enters the QR unit two cycles after the handshake of its last beat, or
+four cycles after the tone before it entered if that is later. Tone 0 of a
+write in a build with NSS_MAX of 1 enters in the cycle after the commit cycle,
+under the same four-cycle spacing.
+
 Each tone is written into the store 70 + 39 NSS_MAX + w cycles after it enters
 the QR unit, where w (0 to 3) aligns it to the unit's four-cycle frame (226 + w
 cycles in the default build). The context becomes READY in the cycle after the
@@ -370,7 +375,9 @@ Registers are 32 bits wide on word addresses. A write with some strobes low
 keeps the bytes whose strobe is low. An access to an unmapped address, a write
 to a read-only register, or a refused write (section 7.3) completes with
 ``PSLVERR`` and has no effect, and a read of an unmapped address returns 0.
-Fields not listed read 0 and ignore writes.
+Fields not listed read 0 and ignore writes. The offsets, fields and fixed
+reset values of this section are also given as C macros in
+``include/dmd_regs.h``.
 
 The block registers every request in the first cycle of its access phase,
 decodes it in the second and drives ``PREADY``, ``PRDATA`` and ``PSLVERR``
