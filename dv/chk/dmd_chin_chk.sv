@@ -107,6 +107,12 @@ module dmd_chin_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       chin_qrd_valid |-> (int'(chin_qrd_tone.addr) < TONES));
 
+  // The committed NRX passed the mode check
+  a_tone_nrx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid |-> (chin_qrd_tone.nrx != '0 && int'(chin_qrd_tone.nrx) <= NRX_MAX &&
+                          NRX_W'(chin_qrd_tone.nss) <= chin_qrd_tone.nrx));
+
   for (genvar c = 0; c < NCTX; c++) begin : g_qcnt
     a_qcnt_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -319,6 +319,11 @@ module chin_formal
           (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP)) begin
         assert (int'(u_dut.par_base_q) + int'(u_dut.par_last_tone_q) < TONES);
       end
+      if (u_dut.state_q == WR_STREAM || u_dut.fire_q || u_dut.issue_q ||
+          (u_dut.asm_full_q && u_dut.state_q != WR_PEND && u_dut.state_q != WR_DROP)) begin
+        assert (u_dut.par_nrx_q != '0 && int'(u_dut.par_nrx_q) <= NRX_MAX);
+        assert (NRX_W'(u_dut.par_nss_q) <= u_dut.par_nrx_q);
+      end
       // The address of a full tone is loaded a cycle after its last beat
       if (u_dut.asm_full_q && !u_dut.load_end_q && u_dut.state_q != WR_PEND &&
           u_dut.state_q != WR_DROP) begin
@@ -348,6 +353,8 @@ module chin_formal
       end
       if (chin_qrd_valid) begin
         assert (int'(chin_qrd_tone.addr) < TONES);
+        assert (chin_qrd_tone.nrx != '0 && int'(chin_qrd_tone.nrx) <= NRX_MAX);
+        assert (NRX_W'(chin_qrd_tone.nss) <= chin_qrd_tone.nrx);
       end
     end
   end
