@@ -9,7 +9,7 @@ module dmd_chin_chk
     input logic                                 rst_n,
     input logic                                 chan_tvalid,
     input logic                                 chan_tready,
-    input logic      [          127:0]          chan_tdata,
+    input logic      [CHAN_DATA_W-1:0]          chan_tdata,
     input logic                                 chan_tlast,
     input logic      [CHAN_USER_W-1:0]          chan_tuser,
     input logic      [       NCTX-1:0]          vin_chin_idle,
@@ -106,6 +106,12 @@ module dmd_chin_chk
   a_tone_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
       chin_qrd_valid |-> (int'(chin_qrd_tone.addr) < TONES));
+
+  // The committed NRX passed the mode check
+  a_tone_nrx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid |-> (chin_qrd_tone.nrx != '0 && int'(chin_qrd_tone.nrx) <= NRX_MAX &&
+                          NRX_W'(chin_qrd_tone.nss) <= chin_qrd_tone.nrx));
 
   for (genvar c = 0; c < NCTX; c++) begin : g_qcnt
     a_qcnt_underflow :
