@@ -172,9 +172,10 @@ four cycles at most. In the default build this is one beat per cycle, with no
 bubble between tones or between writes apart from the two or more cycles
 before each commit.
 
-Each tone is written into the store 70 + 39 NSS_MAX + w cycles after it enters
-the QR unit, where w (0 to 3) aligns it to the unit's four-cycle frame (226 + w
-cycles in the default build). The context becomes READY in the cycle after the
+Each tone is written into the store 19 NRX_MAX + 2 ceil(NRX_MAX / 4) +
+40 NSS_MAX - 7 + w cycles after it enters the QR unit, at every NRX, where w
+(0 to 3) aligns it to the unit's four-cycle frame (309 + w cycles in the
+default build, 229 + w in the reduced build). The context becomes READY in the cycle after the
 store write of tone LENGTH - 1, and ``CNT_WRITES`` counts in that cycle. A tone
 of a failed write that is still in the QR unit is written into the store but
 changes no state.

@@ -10,9 +10,11 @@ Datca-MLD QR Arithmetic Specification
 ========
 
 The QR unit turns one tone of the channel estimate into one channel store
-entry. It zeroes the inactive columns, orders the columns by norm, and
-triangularizes [H_perm; sigma I] with the identity [I; 0] appended, so that
-the rotations that form R also form Q1^H. The rotations are complex Givens
+entry. It zeroes the inactive columns and the rows of the unused receive
+antennas, orders the columns by norm, and triangularizes [H_perm; sigma I]
+with the identity [I; 0] appended, so that the rotations that form R also
+form Q1^H. The stacked matrix has NRX_MAX + NSS_MAX rows, and Q1^H is
+NSS_MAX by NRX_MAX. The rotations are complex Givens
 rotations, each built from two real CORDIC operations in fixed point. An output
 stage scales R into level units and rounds R and Q1^H into the store formats.
 
@@ -21,8 +23,10 @@ section 8 restates the arithmetic as a program and is normative where the prose
 is less precise. The noise terms, the ordering rule and the store formats are
 those of the Datca-MLD Algorithm Specification, sections 2 to 4.
 
-N stands for NSS_MAX throughout. The unit accepts one tone every four cycles at
-most, sustains that rate without a stall, and writes the entries in input order.
+N stands for NSS_MAX and M for NRX_MAX throughout, and NRX is the receive
+antenna count of the tone. The unit accepts one tone every four cycles at
+most, sustains that rate at every NRX without a stall, and writes the entries
+in input order.
 
 1.1 Ports
 ---------
@@ -33,7 +37,7 @@ The ports are listed below. Every output is registered.
 Port                   Dir  Type         Meaning
 =====================  ===  ===========  =======================================
 chin_qrd_valid         in   logic        A tone is presented this cycle
-chin_qrd_tone          in   qrd_tone_t   ctx, addr, last, NSS, MOD0 to MOD3, SIGMA, h
+chin_qrd_tone          in   qrd_tone_t   ctx, addr, last, NSS, NRX, MOD0 to MOD3, SIGMA, h
 qrd_chst_wr_valid      out  logic        The entry is written this cycle
 qrd_chst_wr_ctx        out  CTX_W        ctx of the tone
 qrd_chst_wr_addr       out  ADDR_W       addr of the tone
@@ -42,26 +46,32 @@ qrd_chst_wr_entry      out  entry_t      PERM, MOD, r~ and Q1^H
 =====================  ===  ===========  =======================================
 
 The field h[j][r] of the tone is h(r, j), the sample of receive antenna r in
-column j, as it arrived on the channel stream. ctx, addr and last are copied to
-the entry write unchanged. Two valid tones must be at least four cycles apart.
+column j, as it arrived on the channel stream, for r = 0 to M - 1. NRX is the
+value committed with the write that carries the tone. The channel ingest passes
+every lane unchanged, so lanes at or above NRX can hold any value and only this
+unit masks them. ctx, addr and last are copied to the entry write unchanged.
+Two valid tones must be at least four cycles apart.
 
 2 Input and Ordering
 ====================
 
-2.1 Column Zeroing
-------------------
+2.1 Column and Row Zeroing
+--------------------------
 
-Columns j >= NSS are set to zero before anything else. The unit relies on the
-mode check at commit for 1 <= NSS <= N.
+Columns j >= NSS and rows r >= NRX are set to zero before anything else. The
+unit relies on the mode check at commit for 1 <= NSS <= N and
+NSS <= NRX <= M.
 
 2.2 Norms and Permutation
 -------------------------
 
 The norm of column j is the exact integer
 
-  n_j = sum over r of Re(h_rj)^2 + Im(h_rj)^2,
+  n_j = sum over r < NRX of Re(h_rj)^2 + Im(h_rj)^2,
 
-which needs 34 bits. The rank of an active column j is the number of active
+which needs 2 x 16 + ceil(log2 M) bits (NORM_W, 35 bits for M = 8). A
+full-scale sample of -2^15 in both parts gives 2^31 per antenna, so eight
+antennas reach 2^34, one more bit than the 34 bits of four antennas. The rank of an active column j is the number of active
 columns k with n_k < n_j, or with n_k = n_j and k < j. Active column j goes to
 position N - NSS + rank_j and inactive column j to position j - NSS, so the
 active columns follow the inactive ones in ascending norm and ties keep the
@@ -91,12 +101,19 @@ D           u17.16  D(B) of the Algorithm Specification, 65536 when inactive
 An input sample enters as h x 2^10 and SIGMA (u20.4) as SIGMA x 2^6, both
 exactly. The identity enters as 2^18 for one and 0 for zero.
 
-No working word can overflow, so nothing saturates inside the array. A column
-of [H; sigma I] has a norm of at most sqrt(8 x 2^30 + 2^32) < 113,512, and
-every element of R is bounded by its column norm. The largest intermediate
-value of a CORDIC operation is K16 times the norm of its input pair, below
-186,943 x 2^10 < 2^28. Q1^H is part of a unitary matrix, so a Z pair has a norm
-of at most 1 and an intermediate value stays below 1.65 x 2^18 < 2^20.
+No working word can overflow, so nothing saturates inside the array, and the
+formats of four antennas hold eight. A complex sample has a magnitude of at
+most 2^15.5, and SIGMA is below 2^16, so a column of [H; sigma I] has a norm
+of at most sqrt(M x 2^31 + 2^32). For M = 8 this is 2^16 x sqrt(5) < 146,543
+(113,512 for M = 4). The rotations are unitary, so every pair that a CORDIC
+operation takes, a word of the state row beside a word of the incoming row
+or the two parts of one word, has a norm bounded by its column norm, up to
+the rounding of section 5. The largest intermediate value of a CORDIC
+operation is K16 times that norm, below 241,330 x 2^10, which is inside the
+s29.10 range of 2^28 = 262,144 x 2^10. Q1^H is part of a unitary matrix, so
+a Z pair has a norm of at most 1 for any M and an intermediate value stays
+below 1.65 x 2^18 < 2^20. Only the norm sum of section 2.2 is widened for
+eight antennas.
 
 4 Rotation Sequence
 ===================
@@ -105,25 +122,39 @@ of at most 1 and an intermediate value stays below 1.65 x 2^18 < 2^20.
 ---------
 
 The triangular factor is built row by row in the manner of a Gentleman-Kung
-array. A state row p (p = 0 to N - 1) is row 4 + p of the extended matrix. It
-holds R(p, k) for k >= p as R words and Z(p, c) for c = 0 to 3 as Z words. It
-starts as the row of sigma I and the zero row of [I; 0]:
+array. A state row p (p = 0 to N - 1) is row M + p of the extended matrix. It
+holds R(p, k) for k >= p as R words and Z(p, c) for c = 0 to M - 1 as Z
+words. It starts as the row of sigma I and the zero row of [I; 0]:
 
   R(p, p) = SIGMA x 2^6, R(p, k) = 0 for k > p, Z(p, c) = 0.
 
-The four rows of H_perm then enter one after another, row r = 0 first. An
-incoming row holds u(k) = H_perm(r, k) x 2^10 for k = 0 to N - 1 and
-v(c) = 2^18 if c = r, else 0, for c = 0 to 3. It meets the state rows in the
-order p = 0 to N - 1, and at state row p the element u(p) is annihilated
+The rows of H_perm below NRX then enter one after another, row r = 0 first.
+An incoming row holds u(k) = H_perm(r, k) x 2^10 for k = 0 to N - 1 and
+v(c) = 2^18 if c = r, else 0, for c = 0 to M - 1. It meets the state rows in
+the order p = 0 to N - 1, and at state row p the element u(p) is annihilated
 against the real pivot R(p, p) by one complex Givens rotation of the two rows.
 That is step (r, p). Step (r, p) uses the incoming row as step (r, p - 1) left
 it and state row p as step (r - 1, p) left it. The row is discarded after the
 last state row, when all of u is zero.
 
-After the four rows, R(p, k) is R of the extended matrix with a real positive
+After row NRX - 1, R(p, k) is R of the extended matrix with a real positive
 diagonal and Z(p, c) is Q1^H(p, c).
 
-4.2 Complex Givens Step
+4.2 Rows at or above NRX
+------------------------
+
+A row r >= NRX does not enter. No step (r, p) is taken, and every state row
+stays as row NRX - 1 left it. Z(p, c) changes only in a step whose incoming
+row has v(c) != 0, and v(c) of row r is zero for every c > r, so every Q1^H
+column c >= NRX is exactly zero.
+
+The array still gives such a row its time slot, so the schedule is the same
+at every NRX. The element that the row passes takes neither of its steps: the
+state row is passed through as a skipped step (section 4.3) whatever the row
+holds, and the row itself is discarded. The zeroing of section 2.1 is not
+relied on for this.
+
+4.3 Complex Givens Step
 -----------------------
 
 Step (r, p) is a phase step followed by a real step.
@@ -131,14 +162,14 @@ Step (r, p) is a phase step followed by a real step.
 The phase step turns u(p) onto the positive real axis. The CORDIC runs in
 vectoring mode on the pair (Re u(p), Im u(p)) and records its directions. The
 same micro-rotations are then applied to the pairs (Re w, Im w) of every other
-element w of the incoming row, u(k) for k > p and v(c) for c = 0 to 3. Re u(p)
+element w of the incoming row, u(k) for k > p and v(c) for c = 0 to M - 1. Re u(p)
 becomes the compensated magnitude and Im u(p) becomes 0.
 
 The real step annihilates u(p) against R(p, p). The CORDIC runs in vectoring
 mode on the pair (R(p, p), Re u(p)), with the state row as x and the incoming
 row as y, and records its directions. The same micro-rotations are applied to
 the pairs (Re R(p, k), Re u(k)) and (Im R(p, k), Im u(k)) for every k > p, and
-to (Re Z(p, c), Re v(c)) and (Im Z(p, c), Im v(c)) for c = 0 to 3. In each
+to (Re Z(p, c), Re v(c)) and (Im Z(p, c), Im v(c)) for c = 0 to M - 1. In each
 pair the x result goes to the state row and the y result to the incoming row.
 R(p, p) becomes the compensated magnitude and u(p) becomes 0.
 
@@ -217,7 +248,8 @@ Q1^H(p, c) is Z(p, c) rounded half up to 16 fractional bits and saturated:
   q = clamp_s18((Z(p, c) + 2) >> 2), Re and Im separately.
 
 Row p of Q1^H belongs to position p, and column c to receive antenna c, so the
-father term c_p is the sum over c of q(p, c) y_c.
+father term c_p is the sum over c of q(p, c) y_c. Every column c >= NRX is
+zero (section 4.2), so the lanes of y at or above NRX drop out of c_p.
 
 6.3 Entry Fields
 ----------------
@@ -237,25 +269,71 @@ qh[p][c]    Q1^H(p, c)
 7 Pipeline and Latency
 ======================
 
-7.1 Folding
------------
+7.1 Elements
+------------
 
-The array has one processing element per state row. Element p holds the
-CORDIC channels of the phase step and the real step of state row p and
-processes one whole incoming row per cycle. The four rows of a tone visit it
-19 cycles apart, so each CORDIC channel is used four times per tone and the
-four rows fill the four cycles of a tone. State row p circulates in a loop of
-exactly 19 cycles through the real step, so the next row of the same tone
-finds it on arrival. The rows of a tone occupy cycle phases 0, 3, 2 and 1 of a
-four-cycle frame, which stays free of collisions only when every tone starts
-on a frame boundary. A tone therefore waits up to three cycles at the input
-for the next frame.
+The array has E = ceil(M / 4) processing elements per state row. Element
+(p, e) holds the CORDIC channels of the phase step and the real step of state
+row p for the incoming rows 4e to 4e + 3 (those below M), and processes one
+whole incoming row per cycle. It holds the Z columns 0 to min(4e + 3, M - 1),
+because while row r passes, every Z column above r is still zero in the row
+and in the state row. Element (p, 0) starts the state row from the sigma row
+of section 4.1, and element (p, e) for e >= 1 starts it from the state row
+that element (p, e - 1) hands over after row 4e - 1, with its Z columns 4e and
+above zero. The incoming rows of element column e pass from element (p, e) to
+element (p + 1, e) and never change columns. The final state rows leave the
+elements (p, E - 1). For M of 4 or less, E is 1 and the array has one element
+per state row, as in the four-antenna design.
+
+Every element registers all its inputs (the row, its tag, SIGMA or the handed
+over state row) and drives all its outputs from registers. The front (input
+register, zeroing, norms, rank and permutation) and the output stage do the
+same, so each of them can be synthesized and laid out as a part of its own.
+
+The element counts are given in the table below.
+
+=====  ====  ==============  ==================  ==========================
+M      E     Rows of e = 0   Rows of e = 1       Z columns of e = 0, e = 1
+=====  ====  ==============  ==================  ==========================
+1-4    1     0 to M - 1      (none)              0 to M - 1
+5-8    2     0 to 3          4 to M - 1          0 to 3, 0 to M - 1
+=====  ====  ==============  ==================  ==========================
+
+7.2 Schedule
+------------
+
+Within an element the rows of a tone arrive 19 cycles apart, so each CORDIC
+channel is used four times per tone and the four rows fill the four cycles of
+a tone. State row p circulates in a loop of exactly 19 cycles through the real
+step, so the next row of the same tone finds it on arrival. An element takes
+40 cycles from its input port to its output port.
+
+Row r = 4e + i of a tone (i = 0 to 3) enters element (p, e) in cycle
+
+  A(r) + 40 p, with A(r) = 78 e + 19 i,
+
+counted from the cycle in which row 0 enters element (0, 0). Element
+(p, e - 1) presents the state row after row 4e - 1 at its output port 40
+cycles after that row entered, which is 19 cycles after row 4e enters element
+(p, e). The pivot word is taken from the input register a cycle later, and
+the other words of the state row a cycle after that, through one more
+register, in step with the trailing words of section 7.3.
+
+Within an element column the rows of a tone occupy cycle phases
+(2e - i) modulo 4 of a four-cycle frame, relative to row 0, which stays free
+of collisions only when every tone starts on a frame boundary. A tone
+therefore waits up to three cycles at the input for the next frame. Rows at or
+above NRX keep their slots (section 4.2), so the schedule is the same at every
+NRX.
 
 The input register takes the tone port in every cycle in which no tone waits
 in it, and holds a waiting tone until its frame starts. Its enable is a
 register set a cycle ahead from the frame phase and the input valid, so the
 valid from the channel ingest drives two flops rather than an enable per bit
 of the tone.
+
+7.3 Datapath
+------------
 
 Each micro-rotation adds the shifted other word to each word, inverted with a
 carry in where the direction asks for a subtraction and forced to zero where
@@ -265,70 +343,90 @@ fifteen operand gates. In each step the pivot word runs in the vectoring
 channel, and every other word of the row (the R words after the pivot and the
 Z words) runs one cycle behind it in a rotation channel. The rotation channels
 therefore load their copies from registers of the vectoring channel rather
-than from the sign bits of its adders. The trailing words leave an element one
+than from the sign bits of its adders. The trailing words leave a step one
 cycle after its pivot, and the pivot of the next element is one of them, so an
-element takes 2 x 19 + 1 cycles. A skipped operation passes its compensation
-stages as the top partial product with the others zero, which returns the word
-unchanged. None of this changes a result.
+element takes 1 + 2 x 19 + 1 cycles. A skipped operation passes its
+compensation stages as the top partial product with the others zero, which
+returns the word unchanged. A row at or above NRX forces the skip of both
+vectoring channels, and their rotation channels follow them. None of this
+changes a result.
 
-Rows 1 to 3 of a tone, its tag, its SIGMA and every finished state row but the
-last wait in shift registers that move once per frame, so their storage holds
-one word per tone in flight rather than one per cycle. SIGMA is read from the
-stage that holds the tone when row 0 reaches the real step of each element.
-Rows 1 to 3 enter their lines straight after column zeroing, unpermuted, and
-a register at the end of each line applies the permutation of the tone one
-cycle before the row is due at the array. Only row 0 passes through the norm
-and rank stages.
-The Z rows are rounded into Q1^H (section 6.2) in the cycle after they leave
-their element, so they wait in the 18-bit store format.
+The norm of a column is summed over the antennas in three stages: the two
+squares of each sample, then two halves of up to four antennas each (two
+chained adds), then the halves.
 
-The output stage multiplies each R word by three-bit parts of D, adds the
-parts in two halves and then adds the halves, so the scale takes three stages.
-The tag of the tone is read one cycle ahead of the R words, so every word's D
-comes from a register of its own.
+Rows 1 to M - 1 of a tone, its tag, its SIGMA and every finished state row but
+the last wait in shift registers that move once per frame, so their storage
+holds one word per tone in flight rather than one per cycle. SIGMA is read
+from the stage that holds the tone one cycle before row 0 reaches the real
+step of each element (p, 0). Rows 1 to M - 1 enter their lines straight after
+zeroing, unpermuted, and a register at the end of each line applies the
+permutation of the tone one cycle before the row is due at the array. Only
+row 0 passes through the norm and rank stages. The Z rows are rounded into
+Q1^H (section 6.2) in the cycle after they leave their element, so they wait
+in the 18-bit store format.
+
+The output stage registers its inputs, multiplies each R word by three-bit
+parts of D, adds the parts in two halves and then adds the halves, so the
+scale takes three stages. The tag of the tone is read one cycle ahead of the
+R words, so every word's D comes from a register of its own.
+
+7.4 Latency
+-----------
 
 The pipeline stages are given in the table below. Every CORDIC stage holds one
 micro-rotation, and every multiply spans at least two register stages.
 
-=============================================  ===========  ===========
+=============================================  ===========  ======================
 Part                                           Stages       Cycles
-=============================================  ===========  ===========
+=============================================  ===========  ======================
 Input register                                 1            1
 Frame wait                                     0 to 3       w
 Zeroing, squares, sums, rank, permutation      1+2+3+1+1    8
+Rows up to M - 1 behind row 0                               A(M - 1)
+Element input register                         1            N
 Phase step (pre-rotation, CORDIC, compensate)  1+16+2       19 x N
 Real step (state select, CORDIC, compensate)   1+16+2       19 x N
 Trailing words behind the pivot                1            N
-Rows 1 to 3 behind row 0                       3 x 19       57
-Output stage (three-bit parts, halves, sum)    1+1+1        3
+Output stage (input, parts, halves, sum)       1+1+1+1      4
 Entry register (round, saturate)               1            1
-=============================================  ===========  ===========
+=============================================  ===========  ======================
 
-A tone presented in cycle t is written in cycle t + 70 + 39 N + w, that is
-226 + w cycles in the default build (N = 4) and 148 + w cycles with N = 2.
-w is 0 to 3 and is the same for all tones of a stream that arrive exactly four
-cycles apart.
+A(M - 1) is 19 (M - 1) for M of 4 or less and 78 + 19 (M - 5) above, so
+A(M - 1) = 19 M + 2 E - 21. A tone presented in cycle t is written in cycle
 
-7.2 Resources
+  t + 19 M + 2 E + 40 N - 7 + w,
+
+that is 309 + w cycles in the default build (N = 4, M = 8), 229 + w cycles in
+the reduced build (N = 2, M = 8) and 231 + w cycles with N = 4 and M = 4. w is
+0 to 3 and is the same for all tones of a stream that arrive exactly four
+cycles apart. The latency does not depend on NRX.
+
+7.5 Resources
 -------------
 
-The resources of the unit are listed below for the default build.
+The resources of the unit are listed below for the default build, with Z_e =
+min(4e + 4, M) the Z columns of element column e.
 
-===============================  ===========  ================================
-Resource                         Count (N=4)  General
-===============================  ===========  ================================
-CORDIC channels, R word          26           N (N + 1) / 2 + N^2
-CORDIC channels, Z word          48           12 N
-Compensation multipliers         140          2 (channels) - 2 N
+===============================  ===========  =====================================
+Resource                         Count        General
+===============================  ===========  =====================================
+Elements                         8            N E
+CORDIC channels, R word          52           E (2 N + 3 N (N - 1) / 2)
+CORDIC channels, Z word          144          3 N (sum over e of Z_e)
+Compensation multipliers         376          2 (channels) - 2 N E
 D multipliers (29 x 17)          16           N + N (N - 1)
-Squarers (16 x 16)               32           8 N
-===============================  ===========  ================================
+Squarers (16 x 16)               64           2 N M
+===============================  ===========  =====================================
 
 8 Reference Procedure
 =====================
 
 The procedure below gives the output of one tone in Python integer arithmetic
-(>> is floor). It is normative.
+(>> is floor), for any N, M and NRX from 1 to M. It is normative. The
+folding of section 7 into elements changes no result, because each element
+takes the steps of its rows in this order on the state row that the element
+before it leaves.
 
 .. code-block:: python
 
@@ -350,9 +448,10 @@ The procedure below gives the output of one tone in Python integer arithmetic
            x, y = x - di * (y >> i), y + di * (x >> i)
        return x, y
 
-   def qrd(h, sigma, nss, mods, n):        # h[j][r] = (re, im)
+   def qrd(h, sigma, nss, nrx, mods, n, m):    # h[j][r] = (re, im), r < m
        act = [j < nss for j in range(n)]
-       h = [[h[j][r] if act[j] else (0, 0) for r in range(4)] for j in range(n)]
+       h = [[h[j][r] if act[j] and r < nrx else (0, 0) for r in range(m)]
+            for j in range(n)]
        norm = [sum(a * a + b * b for a, b in h[j]) for j in range(n)]
        perm = [0] * n
        for j in range(n):
@@ -366,13 +465,13 @@ The procedure below gives the output of one tone in Python integer arithmetic
 
        rre = [[sigma << 6 if k == p else 0 for k in range(n)] for p in range(n)]
        rim = [[0] * n for p in range(n)]
-       zre = [[0] * 4 for p in range(n)]
-       zim = [[0] * 4 for p in range(n)]
-       for r in range(4):
+       zre = [[0] * m for p in range(n)]
+       zim = [[0] * m for p in range(n)]
+       for r in range(nrx):                 # rows at or above NRX do not enter
            ure = [h[perm[k]][r][0] << 10 for k in range(n)]
            uim = [h[perm[k]][r][1] << 10 for k in range(n)]
-           vre = [1 << 18 if c == r else 0 for c in range(4)]
-           vim = [0] * 4
+           vre = [1 << 18 if c == r else 0 for c in range(m)]
+           vim = [0] * m
            for p in range(n):
                # phase step
                if not (uim[p] == 0 and ure[p] >= 0):
@@ -383,7 +482,7 @@ The procedure below gives the output of one tone in Python integer arithmetic
                    for k in range(p + 1, n):
                        a, b = rotate(ure[k], uim[k], d)
                        ure[k], uim[k] = comp(a), comp(b)
-                   for c in range(4):
+                   for c in range(m):
                        a, b = rotate(vre[c], vim[c], d)
                        vre[c], vim[c] = comp(a), comp(b)
                    ure[p], uim[p] = comp(x), 0
@@ -394,7 +493,7 @@ The procedure below gives the output of one tone in Python integer arithmetic
                        for sr, su in ((rre, ure), (rim, uim)):
                            a, b = rotate(sr[p][k], su[k], d)
                            sr[p][k], su[k] = comp(a), comp(b)
-                   for c in range(4):
+                   for c in range(m):
                        for sz, sv in ((zre, vre), (zim, vim)):
                            a, b = rotate(sz[p][c], sv[c], d)
                            sz[p][c], sv[c] = comp(a), comp(b)
