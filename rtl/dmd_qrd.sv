@@ -19,7 +19,7 @@ module dmd_qrd
 
   // Cycle, counted from row 0 at the array input, in which position p
   // finishes and the entry is complete
-  localparam int ROWS_SPAN = ROW_LAST * STEP_LAT;
+  localparam int ROWS_SPAN = row_arrival(ROW_LAST);
   localparam int DONE_LAT = ROWS_SPAN + NSS_MAX * PE_LAT;
 
   localparam int HROW_W = $bits(cpx16_t) * NSS_MAX;
@@ -54,7 +54,9 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   logic                   front_h_valid;
   hrows_t                 front_h;
+  logic     [NRX_MAX-1:0] front_h_live;
   logic                   front_valid;
+  logic                   front_live;
   hrow_t                  front_row;
   logic     [SIGMA_W-1:0] front_sigma;
   qrd_tag_t               front_tag;
@@ -68,14 +70,16 @@ module dmd_qrd
       .chin_qrd_tone    (chin_qrd_tone),
       .front_h_valid    (front_h_valid),
       .front_h          (front_h),
+      .front_h_live     (front_h_live),
       .front_valid      (front_valid),
+      .front_live       (front_live),
       .front_row        (front_row),
       .front_sigma      (front_sigma),
       .front_tag        (front_tag)
   );
 
   // ---------------------------------------------------------------------------
-  // Rows 1 to 3, each one step behind the previous
+  // Later rows, each due at its own element column and slot
   // ---------------------------------------------------------------------------
   // The rows wait unpermuted from the zeroing stage on, and the permutation of
   // their tone is tapped from a frame-rate line one cycle before each row is
@@ -83,23 +87,27 @@ module dmd_qrd
   localparam int H_PHASE = (PHASE_T0 + FRAME - (FRONT_LAT - 1) % FRAME) % FRAME;
 
   logic   [NRX_MAX-1:0]                   row_valid;
-  hrows_t                             row_data;
+  logic   [NRX_MAX-1:0]                   row_live;
+  hrows_t                                 row_data;
   logic   [NRX_MAX-1:0]                   perm_tap_valid;
   logic   [NRX_MAX-1:0][NSS_MAX-1:0][1:0] perm_tap;
 
   assign row_valid[0]      = front_valid;
+  assign row_live[0]       = front_live;
   assign row_data[0]       = front_row;
   assign perm_tap_valid[0] = front_valid;
   assign perm_tap[0]       = front_tag.perm;
 
   for (genvar r = 1; r < NRX_MAX; r++) begin : g_row_delay
-    localparam int TAP = (r * STEP_LAT - 2) / FRAME;
-    localparam int TAP_PREV = (r == 1) ? -1 : ((r - 1) * STEP_LAT - 2) / FRAME;
+    localparam int DUE = row_arrival(r);
+    localparam int TAP = (DUE - 2) / FRAME;
+    localparam int TAP_PREV = (r == 1) ? -1 : (row_arrival(r - 1) - 2) / FRAME;
 
-    logic  line_valid;
-    hrow_t line_data;
-    logic  row_valid_q;
-    hrow_t row_q;
+    logic             line_valid;
+    logic  [HROW_W:0] line_data;
+    logic             row_valid_q;
+    logic             row_live_q;
+    hrow_t            row_q;
 
     dmd_qrd_delay #(
         .WIDTH($bits(perm_tap[r])),
@@ -115,14 +123,14 @@ module dmd_qrd
     );
 
     dmd_qrd_delay #(
-        .WIDTH(HROW_W),
-        .DELAY(FRONT_LAT - 2 + r * STEP_LAT)
+        .WIDTH(HROW_W + 1),
+        .DELAY(FRONT_LAT - 2 + DUE)
     ) u_row_delay (
         .clk            (clk),
         .rst_n          (rst_n),
         .delay_strobe   (frame_at[H_PHASE]),
         .delay_valid_in (front_h_valid),
-        .delay_data_in  (front_h[r]),
+        .delay_data_in  ({front_h_live[r], front_h[r]}),
         .delay_valid_out(line_valid),
         .delay_data_out (line_data)
     );
@@ -136,50 +144,67 @@ module dmd_qrd
     end
 
     always_ff @(posedge clk) begin
+      row_live_q <= line_data[HROW_W];
       for (int p = 0; p < NSS_MAX; p++) begin
         row_q[p] <= '0;
         for (int j = 0; j < NSS_MAX; j++) begin
           if (perm_tap[r][p] == 2'(j)) begin
-            row_q[p] <= line_data[j];
+            row_q[p] <= line_data[j*$bits(cpx16_t)+:$bits(cpx16_t)];
           end
         end
       end
     end
 
     assign row_valid[r] = row_valid_q;
+    assign row_live[r]  = row_live_q;
     assign row_data[r]  = row_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Array input: the frame phase selects the row
+  // Element column inputs: the frame phase selects the row
   // ---------------------------------------------------------------------------
-  // Row r of a tone reaches the array r * STEP_LAT cycles after row 0, and
-  // STEP_LAT is 3 modulo 4, so row r owns the phase PHASE_T0 - r
-  logic      [1:0] in_row;
-  logic            in_valid;
-  qrd_meta_t       in_meta;
-  rrow_t           in_u;
-  zrow_t           in_v;
+  // Row 4e + i of a tone reaches column e row_arrival(4e + i) cycles after
+  // row 0, so each of the column's rows owns one phase of the frame
+  logic      [NELEM-1:0] col_valid;
+  qrd_meta_t [NELEM-1:0] col_meta;
+  rrow_t     [NELEM-1:0] col_u;
+  zrow_t     [NELEM-1:0] col_v;
 
-  assign in_row   = 2'(PHASE_T0) - frame_phase_q;
-  assign in_valid = row_valid[in_row];
+  for (genvar e = 0; e < NELEM; e++) begin : g_col
+    localparam int ROWS = (NRX_MAX - ELEM_ROWS * e < ELEM_ROWS) ? NRX_MAX - ELEM_ROWS * e
+                                                                  : ELEM_ROWS;
 
-  always_comb begin
-    in_meta.row = in_row;
-    for (int k = 0; k < NSS_MAX; k++) begin
-      in_u[k].re = RW_W'(row_data[in_row][k].re) <<< RW_F;
-      in_u[k].im = RW_W'(row_data[in_row][k].im) <<< RW_F;
+    logic [ROWS-1:0] slot_at;
+
+    for (genvar i = 0; i < ROWS; i++) begin : g_slot
+      localparam int PHASE = (PHASE_T0 + row_arrival(ELEM_ROWS * e + i)) % FRAME;
+      assign slot_at[i] = frame_at[PHASE];
     end
-    for (int c = 0; c < NRX_MAX; c++) begin
-      in_v[c].re = (2'(c) == in_row) ? ZW_W'(1) <<< ZW_F : '0;
-      in_v[c].im = '0;
+
+    always_comb begin
+      col_valid[e] = 1'b0;
+      col_meta[e]  = '0;
+      col_u[e]     = '0;
+      col_v[e]     = '0;
+      for (int i = 0; i < ROWS; i++) begin
+        if (slot_at[i]) begin
+          col_valid[e]     = row_valid[ELEM_ROWS*e+i];
+          col_meta[e].row  = ROW_W'(ELEM_ROWS * e + i);
+          col_meta[e].live = row_live[ELEM_ROWS*e+i];
+          for (int k = 0; k < NSS_MAX; k++) begin
+            col_u[e][k].re = RW_W'(row_data[ELEM_ROWS*e+i][k].re) <<< RW_F;
+            col_u[e][k].im = RW_W'(row_data[ELEM_ROWS*e+i][k].im) <<< RW_F;
+          end
+          col_v[e][ELEM_ROWS*e+i].re = ZW_W'(1) <<< ZW_F;
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Sigma of the tone, tapped where each position meets row 0
   // ---------------------------------------------------------------------------
-  // One shift line that moves once per frame. Position p starts its state row
+  // One shift line that moves once per frame. Element (p, 0) registers SIGMA
   // STEP_LAT + p * PE_LAT cycles after row 0 enters the array, and reads the
   // stage that holds the tone in that cycle.
   logic [NSS_MAX-1:0]              sigma_tap_valid;
@@ -217,36 +242,57 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Givens array
   // ---------------------------------------------------------------------------
-  logic      [  NSS_MAX:0] pe_valid;
-  qrd_meta_t [  NSS_MAX:0] pe_meta;
-  rrow_t     [  NSS_MAX:0] pe_u;
-  zrow_t     [  NSS_MAX:0] pe_v;
-  rrow_t     [NSS_MAX-1:0] pe_r;
-  zrow_t     [NSS_MAX-1:0] pe_z;
+  // Rows run down an element column, and element (p, e) hands its state row
+  // over to element (p, e + 1)
+  logic      [NELEM-1:0][  NSS_MAX:0] pe_valid;
+  qrd_meta_t [NELEM-1:0][  NSS_MAX:0] pe_meta;
+  rrow_t     [NELEM-1:0][  NSS_MAX:0] pe_u;
+  zrow_t     [NELEM-1:0][  NSS_MAX:0] pe_v;
+  rrow_t     [NELEM-1:0][NSS_MAX-1:0] pe_r;
+  zrow_t     [NELEM-1:0][NSS_MAX-1:0] pe_z;
 
-  assign pe_valid[0] = in_valid;
-  assign pe_meta[0]  = in_meta;
-  assign pe_u[0]     = in_u;
-  assign pe_v[0]     = in_v;
+  for (genvar e = 0; e < NELEM; e++) begin : g_elem_col
+    assign pe_valid[e][0] = col_valid[e];
+    assign pe_meta[e][0]  = col_meta[e];
+    assign pe_u[e][0]     = col_u[e];
+    assign pe_v[e][0]     = col_v[e];
 
-  for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
-    dmd_qrd_pe #(
-        .POS(p)
-    ) u_pe (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .pe_valid_in (pe_valid[p]),
-        .pe_meta_in  (pe_meta[p]),
-        .pe_sigma_in (sigma_tap[p]),
-        .pe_u_in     (pe_u[p]),
-        .pe_v_in     (pe_v[p]),
-        .pe_valid_out(pe_valid[p+1]),
-        .pe_meta_out (pe_meta[p+1]),
-        .pe_u_out    (pe_u[p+1]),
-        .pe_v_out    (pe_v[p+1]),
-        .pe_r_out    (pe_r[p]),
-        .pe_z_out    (pe_z[p])
-    );
+    for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
+      rrow_t               state_r_in;
+      zrow_t               state_z_in;
+      logic  [SIGMA_W-1:0] sigma_in;
+
+      if (e == 0) begin : g_first
+        assign state_r_in = '0;
+        assign state_z_in = '0;
+        assign sigma_in   = sigma_tap[p];
+      end else begin : g_next
+        assign state_r_in = pe_r[e-1][p];
+        assign state_z_in = pe_z[e-1][p];
+        assign sigma_in   = '0;
+      end
+
+      dmd_qrd_pe #(
+          .POS (p),
+          .ELEM(e)
+      ) u_pe (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .pe_valid_in  (pe_valid[e][p]),
+          .pe_meta_in   (pe_meta[e][p]),
+          .pe_sigma_in  (sigma_in),
+          .pe_state_r_in(state_r_in),
+          .pe_state_z_in(state_z_in),
+          .pe_u_in      (pe_u[e][p]),
+          .pe_v_in      (pe_v[e][p]),
+          .pe_valid_out (pe_valid[e][p+1]),
+          .pe_meta_out  (pe_meta[e][p+1]),
+          .pe_u_out     (pe_u[e][p+1]),
+          .pe_v_out     (pe_v[e][p+1]),
+          .pe_r_out     (pe_r[e][p]),
+          .pe_z_out     (pe_z[e][p])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -264,7 +310,7 @@ module dmd_qrd
     logic  round_valid_q;
     qrow_t round_q;
 
-    assign pe_final = pe_valid[p+1] && (pe_meta[p+1].row == 2'(ROW_LAST));
+    assign pe_final = pe_valid[NELEM-1][p+1] && (pe_meta[NELEM-1][p+1].row == ROW_W'(ROW_LAST));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -283,7 +329,8 @@ module dmd_qrd
       logic signed [QSCALED_W-1:0] level;
       for (int c = 0; c < NRX_MAX; c++) begin
         for (int a = 0; a < 2; a++) begin
-          sum   = QSUM_W'(a == 0 ? pe_z[p][c].re : pe_z[p][c].im) + QSUM_W'(1 << (QSHIFT - 1));
+          sum   = QSUM_W'(a == 0 ? pe_z[NELEM-1][p][c].re : pe_z[NELEM-1][p][c].im)
+                + QSUM_W'(1 << (QSHIFT - 1));
           level = sum[QSUM_W-1:QSHIFT];
           if (level < Q_MIN) begin
             level = Q_MIN;
@@ -325,7 +372,7 @@ module dmd_qrd
 
       assign done_valid[p]   = pe_final;
       assign done_z_valid[p] = round_hold_valid_q[Q_HOLD-1];
-      assign done_r[p]       = pe_r[p];
+      assign done_r[p]       = pe_r[NELEM-1][p];
       assign done_q[p]       = round_hold_q[Q_HOLD-1];
     end else begin : g_held
       localparam int FINISH = ROWS_SPAN + (p + 1) * PE_LAT;
@@ -340,7 +387,7 @@ module dmd_qrd
           .rst_n          (rst_n),
           .delay_strobe   (frame_at[STROBE_PHASE]),
           .delay_valid_in (pe_final),
-          .delay_data_in  (pe_r[p]),
+          .delay_data_in  (pe_r[NELEM-1][p]),
           .delay_valid_out(done_valid[p]),
           .delay_data_out (done_r[p])
       );
@@ -397,12 +444,14 @@ module dmd_qrd
   );
 
   // verilator lint_off UNUSEDSIGNAL
-  // The row leaving the last position is fully annihilated, row 0 reaches
-  // the array through the front, and the held valids are checked by the
-  // bound checker only
+  // The rows leaving the last positions are fully annihilated, row 0 reaches
+  // the array through the front, the state rows of all but the last element
+  // column are handed over, and the held valids are checked by the bound
+  // checker only
   logic unused_tail;
-  assign unused_tail = ^{pe_u[NSS_MAX], pe_v[NSS_MAX], done_valid, done_z_valid, tag_valid,
-                         sigma_tap_valid, perm_tap_valid, front_h[0]};
+  assign unused_tail = ^{pe_u, pe_v, pe_r, pe_z, pe_valid, pe_meta, done_valid, done_z_valid,
+                         tag_valid, sigma_tap_valid, perm_tap_valid, front_h[0],
+                         front_h_live[0], front_h_valid, perm_tap};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -14,7 +14,9 @@ module dmd_qrd_front
     input  qrd_tone_t               chin_qrd_tone,
     output logic                    front_h_valid,
     output hrows_t                  front_h,
+    output logic      [NRX_MAX-1:0] front_h_live,
     output logic                    front_valid,
+    output logic                    front_live,
     output hrow_t                   front_row,
     output logic      [SIGMA_W-1:0] front_sigma,
     output qrd_tag_t                front_tag
@@ -25,15 +27,16 @@ module dmd_qrd_front
   localparam int PART_W = MAG_W + HALF_W;
   localparam int SQ_W = 2 * MAG_W;
   localparam int PAIR_W = SQ_W + 1;
-  localparam int FOUR_W = SQ_W + 2;
   localparam int POS_W = 2;
   localparam int NTERM = 2 * NRX_MAX;
+  // Antennas summed by each half, as two chained adds at most
+  localparam int HALF_RX = (NRX_MAX + 1) / 2;
 
   typedef logic [NSS_MAX-1:0][NTERM-1:0][MAG_W-1:0] mags_t;
   typedef logic [NSS_MAX-1:0][NTERM-1:0][PART_W-1:0] parts_t;
   typedef logic [NSS_MAX-1:0][NTERM-1:0][SQ_W-1:0] squares_t;
   typedef logic [NSS_MAX-1:0][NTERM/2-1:0][PAIR_W-1:0] pairs_t;
-  typedef logic [NSS_MAX-1:0][1:0][FOUR_W-1:0] fours_t;
+  typedef logic [NSS_MAX-1:0][1:0][NORM_W-1:0] halves_t;
   typedef logic [NSS_MAX-1:0][NORM_W-1:0] norms_t;
   typedef logic [NSS_MAX-1:0][POS_W-1:0] positions_t;
 
@@ -42,9 +45,14 @@ module dmd_qrd_front
     logic [ADDR_W-1:0]     addr;
     logic                  last;
     logic [NSS_W-1:0]      nss;
+    logic                  live;
     logic [3:0][MOD_W-1:0] mods;
     logic [SIGMA_W-1:0]    sigma;
   } carry_t;
+
+  if (HALF_RX > 4) begin : g_half_check
+    $error("a half of the norm sum takes four antennas at most");
+  end
 
   // ---------------------------------------------------------------------------
   // Input hold until the frame starts
@@ -78,12 +86,13 @@ module dmd_qrd_front
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: column zeroing and magnitudes
+  // Stage 1: column and row zeroing and magnitudes
   // ---------------------------------------------------------------------------
-  logic   s1_valid_q;
-  carry_t s1_carry_q;
-  hrows_t s1_h_q;
-  mags_t  s1_mag_q;
+  logic                 s1_valid_q;
+  carry_t               s1_carry_q;
+  hrows_t               s1_h_q;
+  logic   [NRX_MAX-1:0] s1_live_q;
+  mags_t                s1_mag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,11 +108,15 @@ module dmd_qrd_front
       s1_carry_q.addr  <= in_tone_q.addr;
       s1_carry_q.last  <= in_tone_q.last;
       s1_carry_q.nss   <= in_tone_q.nss;
+      s1_carry_q.live  <= in_tone_q.nrx != '0;
       s1_carry_q.mods  <= in_tone_q.mods;
       s1_carry_q.sigma <= in_tone_q.sigma;
+      for (int r = 0; r < NRX_MAX; r++) begin
+        s1_live_q[r] <= NRX_W'(r) < in_tone_q.nrx;
+      end
       for (int j = 0; j < NSS_MAX; j++) begin
         for (int r = 0; r < NRX_MAX; r++) begin
-          if (NSS_W'(j) < in_tone_q.nss) begin
+          if (NSS_W'(j) < in_tone_q.nss && NRX_W'(r) < in_tone_q.nrx) begin
             s1_h_q[r][j] <= in_tone_q.h[j][r];
             s1_mag_q[j][2*r]   <= MAG_W'(in_tone_q.h[j][r].re[H_W-1] ? -in_tone_q.h[j][r].re
                                                                        : in_tone_q.h[j][r].re);
@@ -119,10 +132,11 @@ module dmd_qrd_front
     end
   end
 
-  // Rows 1 to 3 leave here for their hold lines and are permuted at the far
-  // end, so only row 0 rides along with the norms
+  // The later rows leave here for their hold lines and are permuted at the
+  // far end, so only row 0 rides along with the norms
   assign front_h_valid = s1_valid_q;
   assign front_h       = s1_h_q;
+  assign front_h_live  = s1_live_q;
 
   // ---------------------------------------------------------------------------
   // Stages 2 and 3: squares, split over two stages
@@ -162,17 +176,17 @@ module dmd_qrd_front
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 4 to 6: column norms, one add per stage
+  // Stages 4 to 6: antenna sums, halves, column norms
   // ---------------------------------------------------------------------------
-  logic   s4_valid_q;
-  carry_t s4_carry_q;
-  hrow_t  s4_row_q;
-  pairs_t s4_pair_q;
-  logic   s5_valid_q;
-  carry_t s5_carry_q;
-  hrow_t  s5_row_q;
-  fours_t s5_four_q;
-  logic   s6_valid_q;
+  logic    s4_valid_q;
+  carry_t  s4_carry_q;
+  hrow_t   s4_row_q;
+  pairs_t  s4_pair_q;
+  logic    s5_valid_q;
+  carry_t  s5_carry_q;
+  hrow_t   s5_row_q;
+  halves_t s5_half_q;
+  logic    s6_valid_q;
   carry_t s6_carry_q;
   hrow_t  s6_row_q;
   norms_t s6_norm_q;
@@ -201,9 +215,16 @@ module dmd_qrd_front
         s4_pair_q[j][q] <= PAIR_W'(s3_sq_q[j][2*q]) + PAIR_W'(s3_sq_q[j][2*q+1]);
       end
       for (int half = 0; half < 2; half++) begin
-        s5_four_q[j][half] <= FOUR_W'(s4_pair_q[j][2*half]) + FOUR_W'(s4_pair_q[j][2*half+1]);
+        logic [3:0][NORM_W-1:0] term;
+        term = '0;
+        for (int a = 0; a < HALF_RX; a++) begin
+          if (half * HALF_RX + a < NRX_MAX) begin
+            term[a] = NORM_W'(s4_pair_q[j][half*HALF_RX+a]);
+          end
+        end
+        s5_half_q[j][half] <= (term[0] + term[1]) + (term[2] + term[3]);
       end
-      s6_norm_q[j] <= NORM_W'(s5_four_q[j][0]) + NORM_W'(s5_four_q[j][1]);
+      s6_norm_q[j] <= s5_half_q[j][0] + s5_half_q[j][1];
     end
   end
 
@@ -247,6 +268,7 @@ module dmd_qrd_front
   // Stage 8: permutation
   // ---------------------------------------------------------------------------
   logic                   s8_valid_q;
+  logic                   s8_live_q;
   hrow_t                  s8_row_q;
   qrd_tag_t               s8_tag_q;
   logic     [SIGMA_W-1:0] s8_sigma_q;
@@ -260,6 +282,7 @@ module dmd_qrd_front
   end
 
   always_ff @(posedge clk) begin
+    s8_live_q     <= s7_carry_q.live;
     s8_sigma_q    <= s7_carry_q.sigma;
     s8_tag_q.ctx  <= s7_carry_q.ctx;
     s8_tag_q.addr <= s7_carry_q.addr;
@@ -282,6 +305,7 @@ module dmd_qrd_front
   end
 
   assign front_valid = s8_valid_q;
+  assign front_live  = s8_live_q;
   assign front_row   = s8_row_q;
   assign front_sigma = s8_sigma_q;
   assign front_tag   = s8_tag_q;

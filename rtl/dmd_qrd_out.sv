@@ -41,6 +41,46 @@ module dmd_qrd_out
   end
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // The tag arrives one cycle ahead of the R words and Q1^H three cycles
+  // behind them
+  logic                   valid_in_q;
+  rrow_t    [NSS_MAX-1:0] r_in_q;
+  qrow_t    [NSS_MAX-1:0] q_in_q;
+  qrd_tag_t               tag_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_in_q <= 1'b0;
+    end else begin
+      valid_in_q <= out_valid_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_in_q <= out_tag_in;
+    q_in_q   <= out_q_in;
+  end
+
+  // Only the upper triangle of R is kept
+  for (genvar i = 0; i < NSS_MAX; i++) begin : g_r_row
+    for (genvar j = 0; j < NSS_MAX; j++) begin : g_r_word
+      if (j >= i) begin : g_word
+        rcpx_t word_q;
+
+        always_ff @(posedge clk) begin
+          word_q <= out_r_in[i][j];
+        end
+
+        assign r_in_q[i][j] = word_q;
+      end else begin : g_zero
+        assign r_in_q[i][j] = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Level step of every position
   // ---------------------------------------------------------------------------
   function automatic dval_t level_step(input logic [MOD_W-1:0] code);
@@ -68,13 +108,13 @@ module dmd_qrd_out
   always_ff @(posedge clk) begin
     dval_t [NSS_MAX-1:0] pos_step;
     for (int p = 0; p < NSS_MAX; p++) begin
-      if (p >= NSS_MAX - int'(out_tag_in.nss)) begin
-        pos_step[p] = level_step(out_tag_in.mods[p]);
+      if (p >= NSS_MAX - int'(tag_in_q.nss)) begin
+        pos_step[p] = level_step(tag_in_q.mods[p]);
       end else begin
         pos_step[p] = D_INACTIVE;
       end
     end
-    tag_q <= out_tag_in;
+    tag_q <= tag_in_q;
     lvl_step_q <= '0;
     for (int p = 0; p < NSS_MAX; p++) begin
       lvl_step_q[p] <= pos_step[p];
@@ -92,12 +132,12 @@ module dmd_qrd_out
   always_comb begin
     lvl_word = '0;
     for (int p = 0; p < NSS_MAX; p++) begin
-      lvl_word[p] = out_r_in[p][p].re;
+      lvl_word[p] = r_in_q[p][p].re;
     end
     for (int j = 1; j < NSS_MAX; j++) begin
       for (int i = 0; i < j; i++) begin
-        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)]   = out_r_in[i][j].re;
-        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)+1] = out_r_in[i][j].im;
+        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)]   = r_in_q[i][j].re;
+        lvl_word[NSS_MAX+2*(j*(j-1)/2+i)+1] = r_in_q[i][j].im;
       end
     end
   end
@@ -115,7 +155,7 @@ module dmd_qrd_out
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= out_valid_in;
+      s1_valid_q <= valid_in_q;
     end
   end
 
@@ -178,9 +218,10 @@ module dmd_qrd_out
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // NSS is only needed for the level steps of stage 1
+  // NSS is only needed for the level steps of stage 1, and the diagonal has
+  // no Im word
   logic unused_nss;
-  assign unused_nss = ^s3_tag_q.nss;
+  assign unused_nss = ^{s3_tag_q.nss, out_r_in, r_in_q};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -228,7 +269,7 @@ module dmd_qrd_out
         end
       end
     end
-    qrd_chst_wr_entry.qh <= out_q_in;
+    qrd_chst_wr_entry.qh <= q_in_q;
   end
 
 endmodule

@@ -1,18 +1,21 @@
 // =============================================================================
-// dmd_qrd_pe.sv : one state row of the Givens array
+// dmd_qrd_pe.sv : one element of a state row of the Givens array
 // =============================================================================
 
 module dmd_qrd_pe
   import dmd_pkg::*;
   import dmd_qrd_pkg::*;
 #(
-    parameter int POS = 0
+    parameter int POS  = 0,
+    parameter int ELEM = 0
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    pe_valid_in,
     input  qrd_meta_t               pe_meta_in,
     input  logic      [SIGMA_W-1:0] pe_sigma_in,
+    input  rrow_t                   pe_state_r_in,
+    input  zrow_t                   pe_state_z_in,
     input  rrow_t                   pe_u_in,
     input  zrow_t                   pe_v_in,
     output logic                    pe_valid_out,
@@ -22,6 +25,60 @@ module dmd_qrd_pe
     output rrow_t                   pe_r_out,
     output zrow_t                   pe_z_out
 );
+
+  // Z columns held here, and those the element before hands over
+  localparam int ZCOLS = elem_zcols(ELEM);
+  localparam int ZPREV = (ELEM > 0) ? elem_zcols(ELEM - 1) : 0;
+  localparam int CORE_LAT = PE_LAT - 1;
+
+  // ===========================================================================
+  // Input registers
+  // ===========================================================================
+  logic      valid_in_q;
+  qrd_meta_t meta_in_q;
+  rrow_t     u_in_q;
+  zrow_t     v_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_in_q <= 1'b0;
+    end else begin
+      valid_in_q <= pe_valid_in;
+    end
+  end
+
+  // Words before the pivot are zero in every row that reaches this element
+  always_ff @(posedge clk) begin
+    meta_in_q <= pe_meta_in;
+  end
+
+  for (genvar k = 0; k < NSS_MAX; k++) begin : g_u_in
+    if (k >= POS) begin : g_word
+      rcpx_t word_q;
+
+      always_ff @(posedge clk) begin
+        word_q <= pe_u_in[k];
+      end
+
+      assign u_in_q[k] = word_q;
+    end else begin : g_zero
+      assign u_in_q[k] = '0;
+    end
+  end
+
+  for (genvar c = 0; c < NRX_MAX; c++) begin : g_v_in
+    if (c < ZCOLS) begin : g_word
+      zcpx_t word_q;
+
+      always_ff @(posedge clk) begin
+        word_q <= pe_v_in[c];
+      end
+
+      assign v_in_q[c] = word_q;
+    end else begin : g_zero
+      assign v_in_q[c] = '0;
+    end
+  end
 
   // Every word but the pivot of each step trails it by one cycle, so the
   // rotation channels load their control copies from the vectoring channel's
@@ -33,6 +90,7 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // Pre-rotation
   // ---------------------------------------------------------------------------
+  // A row at or above NRX takes neither step, whatever it holds
   logic  pre_negate;
   logic  pre_skip;
   logic  ph_negate_q;
@@ -41,22 +99,48 @@ module dmd_qrd_pe
   rrow_t ph_u_in;
   zrow_t ph_v_in;
 
-  assign pre_negate = pe_u_in[POS].re[RW_W-1];
-  assign pre_skip   = (pe_u_in[POS].im == '0) && !pre_negate;
+  assign pre_negate = meta_in_q.live && u_in_q[POS].re[RW_W-1];
+  assign pre_skip   = !meta_in_q.live || ((u_in_q[POS].im == '0) && !pre_negate);
 
   always_ff @(posedge clk) begin
     ph_negate_q <= pre_negate;
-    u_trail_q   <= pe_u_in;
-    v_trail_q   <= pe_v_in;
+  end
+
+  for (genvar k = 0; k < NSS_MAX; k++) begin : g_u_trail
+    if (k > POS) begin : g_word
+      rcpx_t word_q;
+
+      always_ff @(posedge clk) begin
+        word_q <= u_in_q[k];
+      end
+
+      assign u_trail_q[k] = word_q;
+    end else begin : g_zero
+      assign u_trail_q[k] = '0;
+    end
+  end
+
+  for (genvar c = 0; c < NRX_MAX; c++) begin : g_v_trail
+    if (c < ZCOLS) begin : g_word
+      zcpx_t word_q;
+
+      always_ff @(posedge clk) begin
+        word_q <= v_in_q[c];
+      end
+
+      assign v_trail_q[c] = word_q;
+    end else begin : g_zero
+      assign v_trail_q[c] = '0;
+    end
   end
 
   always_comb begin
     ph_u_in = '0;
     if (pre_negate) begin
-      ph_u_in[POS].re = -pe_u_in[POS].re;
-      ph_u_in[POS].im = -pe_u_in[POS].im;
+      ph_u_in[POS].re = -u_in_q[POS].re;
+      ph_u_in[POS].im = -u_in_q[POS].im;
     end else begin
-      ph_u_in[POS] = pe_u_in[POS];
+      ph_u_in[POS] = u_in_q[POS];
     end
     for (int k = POS + 1; k < NSS_MAX; k++) begin
       if (ph_negate_q) begin
@@ -66,7 +150,8 @@ module dmd_qrd_pe
         ph_u_in[k] = u_trail_q[k];
       end
     end
-    for (int c = 0; c < NRX_MAX; c++) begin
+    ph_v_in = '0;
+    for (int c = 0; c < ZCOLS; c++) begin
       if (ph_negate_q) begin
         ph_v_in[c].re = -v_trail_q[c].re;
         ph_v_in[c].im = -v_trail_q[c].im;
@@ -127,7 +212,7 @@ module dmd_qrd_pe
     );
   end
 
-  for (genvar c = 0; c < NRX_MAX; c++) begin : g_ph_v
+  for (genvar c = 0; c < ZCOLS; c++) begin : g_ph_v
     dmd_cordic #(
         .WIDTH (ZW_W),
         .VECTOR(1'b0)
@@ -146,55 +231,138 @@ module dmd_qrd_pe
     );
   end
 
+  for (genvar c = ZCOLS; c < NRX_MAX; c++) begin : g_ph_v_zero
+    assign ph_v_out[c] = '0;
+  end
+
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
   // Row tag through both steps
   // ---------------------------------------------------------------------------
-  logic      valid_pipe_q[PE_LAT];
-  qrd_meta_t meta_pipe_q [PE_LAT];
+  logic      valid_pipe_q[CORE_LAT];
+  qrd_meta_t meta_pipe_q [CORE_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < PE_LAT; s++) begin
+      for (int s = 0; s < CORE_LAT; s++) begin
         valid_pipe_q[s] <= 1'b0;
       end
     end else begin
-      valid_pipe_q[0] <= pe_valid_in;
-      for (int s = 1; s < PE_LAT; s++) begin
+      valid_pipe_q[0] <= valid_in_q;
+      for (int s = 1; s < CORE_LAT; s++) begin
         valid_pipe_q[s] <= valid_pipe_q[s-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    meta_pipe_q[0] <= pe_meta_in;
-    for (int s = 1; s < PE_LAT; s++) begin
+    meta_pipe_q[0] <= meta_in_q;
+    for (int s = 1; s < CORE_LAT; s++) begin
       meta_pipe_q[s] <= meta_pipe_q[s-1];
     end
   end
 
-  assign pe_valid_out = valid_pipe_q[PE_LAT-1];
-  assign pe_meta_out  = meta_pipe_q[PE_LAT-1];
+  assign pe_valid_out = valid_pipe_q[CORE_LAT-1];
+  assign pe_meta_out  = meta_pipe_q[CORE_LAT-1];
 
   // ===========================================================================
   // Real step
   // ===========================================================================
 
   // ---------------------------------------------------------------------------
+  // Starting state row
+  // ---------------------------------------------------------------------------
+  // The first row of this element starts from the sigma row, or from the state
+  // row that the element before hands over. The pivot is due a cycle ahead of
+  // the other words, so they take one more register.
+  rrow_t start_r;
+  zrow_t start_z;
+  logic signed [RW_W-1:0] start_pivot;
+
+  if (ELEM == 0) begin : g_start_sigma
+    logic [SIGMA_W-1:0] sigma_q;
+
+    always_ff @(posedge clk) begin
+      sigma_q <= pe_sigma_in;
+    end
+
+    assign start_pivot = RW_W'(sigma_q) <<< (RW_F - SIGMA_F);
+    assign start_r     = '0;
+    assign start_z     = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The first element of a state row starts from sigma alone
+    logic unused_state_in;
+    assign unused_state_in = ^{pe_state_r_in, pe_state_z_in};
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_start_handover
+    logic signed [RW_W-1:0] pivot_q;
+    rrow_t                  state_r_skew_q;
+    zrow_t                  state_z_skew_q;
+
+    always_ff @(posedge clk) begin
+      pivot_q <= pe_state_r_in[POS].re;
+    end
+
+    for (genvar k = 0; k < NSS_MAX; k++) begin : g_state_r
+      if (k > POS) begin : g_word
+        rcpx_t word_q;
+        rcpx_t word_skew_q;
+
+        always_ff @(posedge clk) begin
+          word_q      <= pe_state_r_in[k];
+          word_skew_q <= word_q;
+        end
+
+        assign state_r_skew_q[k] = word_skew_q;
+      end else begin : g_zero
+        assign state_r_skew_q[k] = '0;
+      end
+    end
+
+    for (genvar c = 0; c < NRX_MAX; c++) begin : g_state_z
+      if (c < ZPREV) begin : g_word
+        zcpx_t word_q;
+        zcpx_t word_skew_q;
+
+        always_ff @(posedge clk) begin
+          word_q      <= pe_state_z_in[c];
+          word_skew_q <= word_q;
+        end
+
+        assign state_z_skew_q[c] = word_skew_q;
+      end else begin : g_zero
+        assign state_z_skew_q[c] = '0;
+      end
+    end
+
+    assign start_pivot = pivot_q;
+    assign start_r     = state_r_skew_q;
+    assign start_z     = state_z_skew_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The pivot is real, and the element before holds fewer Z columns
+    logic unused_state_in;
+    assign unused_state_in = ^{pe_sigma_in, pe_state_r_in, pe_state_z_in};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
+  // ---------------------------------------------------------------------------
   // State select
   // ---------------------------------------------------------------------------
-  // Row 0 of a tone starts from the sigma row, every later row takes the state
-  // that the previous row of the same tone leaves in this very cycle
+  // Every later row takes the state that the previous row of the same tone
+  // leaves in this very cycle
   logic  re_first;
   logic  re_first_q;
   logic  re_skip;
   rrow_t state_r;
+  zrow_t state_z;
   rrow_t re_r_in;
   zrow_t re_z_in;
 
-  assign re_first = meta_pipe_q[STEP_LAT-1].row == 2'd0;
-  assign re_skip  = ph_u_out[POS].re == '0;
+  assign re_first = meta_pipe_q[STEP_LAT-1].row[1:0] == 2'd0;
+  assign re_skip  = !meta_pipe_q[STEP_LAT-1].live || (ph_u_out[POS].re == '0);
 
   always_ff @(posedge clk) begin
     re_first_q <= re_first;
@@ -203,15 +371,15 @@ module dmd_qrd_pe
   always_comb begin
     re_r_in = state_r;
     if (re_first) begin
-      re_r_in[POS].re = RW_W'(pe_sigma_in) <<< (RW_F - SIGMA_F);
+      re_r_in[POS].re = start_pivot;
       re_r_in[POS].im = '0;
     end
     if (re_first_q) begin
       for (int k = POS + 1; k < NSS_MAX; k++) begin
-        re_r_in[k] = '0;
+        re_r_in[k] = start_r[k];
       end
     end
-    re_z_in = re_first_q ? '0 : pe_z_out;
+    re_z_in = re_first_q ? start_z : state_z;
   end
 
   // ---------------------------------------------------------------------------
@@ -284,7 +452,7 @@ module dmd_qrd_pe
     );
   end
 
-  for (genvar c = 0; c < NRX_MAX; c++) begin : g_re_v
+  for (genvar c = 0; c < ZCOLS; c++) begin : g_re_v
     dmd_cordic #(
         .WIDTH (ZW_W),
         .VECTOR(1'b0)
@@ -298,7 +466,7 @@ module dmd_qrd_pe
         .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_x_out         (pe_z_out[c].re),
+        .cordic_x_out         (state_z[c].re),
         .cordic_y_out         (pe_v_out[c].re)
     );
 
@@ -315,9 +483,14 @@ module dmd_qrd_pe
         .cordic_skip_stage_in (re_skip_stage),
         .cordic_dir_out       (),
         .cordic_skip_stage_out(),
-        .cordic_x_out         (pe_z_out[c].im),
+        .cordic_x_out         (state_z[c].im),
         .cordic_y_out         (pe_v_out[c].im)
     );
+  end
+
+  for (genvar c = ZCOLS; c < NRX_MAX; c++) begin : g_re_v_zero
+    assign state_z[c]  = '0;
+    assign pe_v_out[c] = '0;
   end
 
   // verilator lint_on PINCONNECTEMPTY
@@ -338,11 +511,15 @@ module dmd_qrd_pe
     pe_r_out[POS].re = r_pivot_q;
   end
 
+  assign pe_z_out = state_z;
+
   // verilator lint_off UNUSEDSIGNAL
   // The phase step leaves Im of the pivot at zero, the state row keeps no Im
-  // word on its diagonal, and only the words after the pivot trail it
+  // word on its diagonal, only the words after the pivot trail it, and the
+  // element takes only the Z columns it holds
   logic unused_ph;
-  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, u_trail_q[POS:0]};
+  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, pe_u_in, pe_v_in, ph_v_in, ph_v_out,
+                       re_z_in, meta_pipe_q[STEP_LAT-1].row};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -13,7 +13,8 @@ package dmd_qrd_pkg;
   localparam int RW_F = 10;
   localparam int ZW_W = 21;
   localparam int ZW_F = 18;
-  localparam int NORM_W = 34;
+  // A full-scale sample gives 2^31 per antenna
+  localparam int NORM_W = 2 * H_W + $clog2(NRX_MAX);
   localparam int SIGMA_F = 4;
 
   // ---------------------------------------------------------------------------
@@ -48,13 +49,32 @@ package dmd_qrd_pkg;
   localparam int FRAME = 4;
   localparam int FRONT_LAT = 8;
   localparam int STEP_LAT = CORDIC_LAT + 1;
-  // The words after the pivot trail it by one cycle through both steps, and
-  // the next element's pivot is one of them
-  localparam int PE_LAT = 2 * STEP_LAT + 1;
+  // Input register, both steps, and the words after the pivot that trail it
+  // by one cycle, the next element's pivot among them
+  localparam int PE_LAT = 2 * STEP_LAT + 2;
   localparam int ROW_LAST = NRX_MAX - 1;
+  localparam int ROW_W = (NRX_MAX > 4) ? 3 : 2;
+
+  // Elements per state row, each taking up to four consecutive rows
+  localparam int ELEM_ROWS = 4;
+  localparam int NELEM = (NRX_MAX + ELEM_ROWS - 1) / ELEM_ROWS;
+  // Row 4e reaches element column e this long after row 4e - 4 reached
+  // column e - 1: the handed over state row crosses an output and an input
+  // register, and its later words one more register
+  localparam int ELEM_SHIFT = ELEM_ROWS * STEP_LAT + 2;
 
   // Frame phase of a tone's row 0 at the array input
   localparam int PHASE_T0 = FRONT_LAT % FRAME;
+
+  // Cycle in which row r enters the array, counted from row 0
+  function automatic int row_arrival(input int r);
+    return (r / ELEM_ROWS) * ELEM_SHIFT + (r % ELEM_ROWS) * STEP_LAT;
+  endfunction
+
+  // Z columns that element column e can hold nonzero
+  function automatic int elem_zcols(input int e);
+    return (ELEM_ROWS * (e + 1) < NRX_MAX) ? ELEM_ROWS * (e + 1) : NRX_MAX;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Types
@@ -75,7 +95,10 @@ package dmd_qrd_pkg;
   typedef cpx16_t [NSS_MAX-1:0] hrow_t;
   typedef hrow_t [NRX_MAX-1:0] hrows_t;
 
-  typedef struct packed {logic [1:0] row;} qrd_meta_t;
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic             live;
+  } qrd_meta_t;
 
   typedef struct packed {
     logic [CTX_W-1:0]              ctx;

@@ -8,35 +8,30 @@ module dmd_qrd_chk
   import dmd_pkg::*;
   import dmd_qrd_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    chin_qrd_valid,
-    input logic                    qrd_chst_wr_valid,
-    input logic                    hold_busy,
-    input logic                    in_take,
-    input logic      [  NSS_MAX:0] pe_valid,
-    input qrd_meta_t [  NSS_MAX:0] pe_meta,
-    input logic      [NSS_MAX-1:0] done_valid,
-    input logic      [NSS_MAX-1:0] done_z_valid,
-    input logic                    tag_valid
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               chin_qrd_valid,
+    input logic                               qrd_chst_wr_valid,
+    input logic                               hold_busy,
+    input logic                               in_take,
+    input logic      [  NELEM-1:0][NSS_MAX:0] pe_valid,
+    input qrd_meta_t [  NELEM-1:0][NSS_MAX:0] pe_meta,
+    input logic      [NSS_MAX-1:0]            done_valid,
+    input logic      [NSS_MAX-1:0]            done_z_valid,
+    input logic                               tag_valid
 );
 
   localparam int GAP = FRAME - 1;
-  localparam int LATENCY_MAX = 1 + FRAME - 1 + FRONT_LAT + (NRX - 1) * STEP_LAT
-                               + NSS_MAX * PE_LAT + 4;
+  localparam int LATENCY_MAX = 1 + FRAME - 1 + FRONT_LAT + row_arrival(
+      ROW_LAST
+  ) + NSS_MAX * PE_LAT + 5;
   localparam int INFLIGHT_MAX = LATENCY_MAX / FRAME + 1;
   localparam int COUNT_W = $clog2(INFLIGHT_MAX + 2);
 
   typedef struct packed {
-    logic       valid;
-    logic [1:0] row;
+    logic             valid;
+    logic [ROW_W-1:0] row;
   } row_mark_t;
-
-  logic [NSS_MAX:0][1:0] pe_row;
-
-  for (genvar p = 0; p <= NSS_MAX; p++) begin : g_row
-    assign pe_row[p] = pe_meta[p].row;
-  end
 
   // ---------------------------------------------------------------------------
   // Input and output rate
@@ -90,35 +85,57 @@ module dmd_qrd_chk
   // ---------------------------------------------------------------------------
   // Fold schedule: each row finds the state of the previous row of its tone
   // ---------------------------------------------------------------------------
-  // A row leaves the element PE_LAT cycles after it enters, so the row that
-  // entered STEP_LAT cycles after it is seen HIST cycles back
+  // A row leaves its element PE_LAT cycles after it enters, so the row that
+  // entered STEP_LAT cycles after it is seen HIST cycles back. The state row
+  // that element (p, e - 1) hands over leaves it HAND cycles after the first
+  // row of element (p, e) entered.
   localparam int HIST = PE_LAT - STEP_LAT;
+  localparam int HAND = PE_LAT + (ELEM_ROWS - 1) * STEP_LAT - ELEM_SHIFT;
+  localparam int DEPTH = (HIST > HAND) ? HIST : HAND;
 
-  for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
-    row_mark_t row_hist_q[HIST];
+  for (genvar e = 0; e < NELEM; e++) begin : g_col
+    for (genvar p = 0; p < NSS_MAX; p++) begin : g_pe
+      row_mark_t row_hist_q[DEPTH];
+      row_mark_t enter;
+      row_mark_t leave;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int s = 0; s < HIST; s++) begin
-          row_hist_q[s] <= '0;
-        end
-      end else begin
-        row_hist_q[0] <= '{valid: pe_valid[p], row: pe_row[p]};
-        for (int s = 1; s < HIST; s++) begin
-          row_hist_q[s] <= row_hist_q[s-1];
+      assign enter = '{valid: pe_valid[e][p], row: pe_meta[e][p].row};
+      assign leave = '{valid: pe_valid[e][p+1], row: pe_meta[e][p+1].row};
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int s = 0; s < DEPTH; s++) begin
+            row_hist_q[s] <= '0;
+          end
+        end else begin
+          row_hist_q[0] <= enter;
+          for (int s = 1; s < DEPTH; s++) begin
+            row_hist_q[s] <= row_hist_q[s-1];
+          end
         end
       end
+
+      rows_in_column :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !enter.valid || int'(enter.row) / ELEM_ROWS == e);
+
+      state_meets_next_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row[1:0] != 2'd0)
+          || (leave.valid && leave.row == row_hist_q[HIST-1].row - 1'b1));
+
+      next_row_meets_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(leave.valid && leave.row[1:0] != 2'd3 && leave.row != ROW_W'(ROW_LAST))
+          || (row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row == leave.row + 1'b1));
+
+      if (e > 0) begin : g_hand
+        handover_meets_first_row :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (pe_valid[e-1][p+1] && pe_meta[e-1][p+1].row == ROW_W'(ELEM_ROWS * e - 1))
+            == (row_hist_q[HAND-1].valid && row_hist_q[HAND-1].row == ROW_W'(ELEM_ROWS * e)));
+      end
     end
-
-    state_meets_next_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row != 2'd0)
-        || (pe_valid[p+1] && pe_row[p+1] == row_hist_q[HIST-1].row - 2'd1));
-
-    next_row_meets_state :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(pe_valid[p+1] && pe_row[p+1] != 2'(ROW_LAST))
-        || (row_hist_q[HIST-1].valid && row_hist_q[HIST-1].row == pe_row[p+1] + 2'd1));
   end
 
   // ---------------------------------------------------------------------------
