@@ -6,30 +6,33 @@
 
 Files in ``--out``:
 
-* ``stim.txt``: one tone a line, ``gap ctx addr last nss mod0..mod3 sigma``
-  then Re and Im of h(r, j) for j = 0 to N - 1 and r = 0 to 3.
+* ``stim.txt``: a line with the tone count and the first tone of the burst,
+  then one tone a line, ``gap ctx addr last nss nrx mod0..mod3 sigma`` and Re
+  and Im of h(r, j) for j = 0 to N - 1 and r = 0 to M - 1. Lanes at or above
+  NRX hold random values, which no output may depend on.
 * ``exp_float.txt``: per tone ``perm mods``, then ``value tol`` for every
   r~_pp, ``re im tol`` for every r~_ij and ``re im`` for every Q1^H
   element followed by the Q tolerance of every row, all in store LSBs.
-* ``exp_exact.txt``: per tone the entry fields of the fixed-point model.
-  The script fails when the model is not bit-exact yet.
+* ``exp_exact.txt``: per tone the entry fields of the reference procedure of
+  the QR Arithmetic Specification, section 8.
 
-The float values come from the sorted MMSE QR of the floating-point
-reference, taken with the exact ordering of the model.
+The float values come from the sorted MMSE QR of the rows below NRX in double
+precision, taken with the exact ordering of the reference procedure.
 
 Tolerances. A CORDIC operation leaves a residual angle below 2^-15, and its
 16 truncating micro-rotations and the rounded compensation add at most 17
 LSB of the working format (2^-10 y LSB for R words). A word passes through at
-most 2 (4 + N - 1) operations, so the backward error of the decomposition is
-at most E = 2 (3 + N) (2^-15 ||A|| + 17 x 2^-10) with A = [H_perm; sigma I].
-Row p of Q1^H is the direction of column p after the earlier columns are
-projected out, so to first order it moves by E / m_p, where m_p is the
-smallest of r_00 to r_pp. Then r_ij = q_i^H a_j moves by E (1 + ||a_j|| / m_i).
-The output rounding adds one LSB.
+most 2 (NRX + N - 1) operations, so the backward error of the decomposition
+is at most E = 2 (NRX - 1 + N) (2^-15 ||A|| + 17 x 2^-10) with
+A = [H_perm; sigma I]. Row p of Q1^H is the direction of column p after the
+earlier columns are projected out, so to first order it moves by E / m_p,
+where m_p is the smallest of r_00 to r_pp. Then r_ij = q_i^H a_j moves by
+E (1 + ||a_j|| / m_i). The output rounding adds one LSB.
 """
 
 import argparse
 import importlib
+import inspect
 import math
 import os
 import sys
@@ -39,15 +42,140 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
-from dmd_model import floatref, gen  # noqa: E402
-
-N_RX = 4
 STEP = (46341, 20724, 10112, 5026, 2510, 1254)
-RD_MAX = (1 << 23) - 1
-RO_LIM = 1 << 23
-Q_LIM = 1 << 17
+RD_W = 23
+RO_W = 24
+Q_W = 18
+RD_MAX = (1 << RD_W) - 1
+RO_LIM = 1 << (RO_W - 1)
 ANGLE = 2.0**-15
 ROUND_R = 17 * 2.0**-10
+TONES = 2048
+
+
+# ----------------------------------------------------------------------------
+# Reference procedure of the QR Arithmetic Specification, section 8
+# ----------------------------------------------------------------------------
+# Written from the specification alone, on a batch of tones: the rows at or
+# above each tone's NRX take no step.
+KINV = 10188014
+ITERATIONS = 16
+
+
+def compensate(t):
+    return (t * KINV + (1 << 23)) >> 24
+
+
+def vectoring(x, y):
+    directions = []
+    for i in range(ITERATIONS):
+        d = np.where(y < 0, 1, -1)
+        x, y = x - d * (y >> i), y + d * (x >> i)
+        directions.append(d)
+    return x, directions
+
+
+def rotation(x, y, directions):
+    for i, d in enumerate(directions):
+        x, y = x - d * (y >> i), y + d * (x >> i)
+    return x, y
+
+
+def rotate_pair(x, y, directions, apply):
+    a, b = rotation(x, y, directions)
+    return np.where(apply, compensate(a), x), np.where(apply, compensate(b), y)
+
+
+def ordering(h, nss, nrx, mods):
+    """``(perm, pos_mods, hz)`` with hz the zeroed tone ``(n, M, N, 2)``."""
+    n, m, nss_max, _ = h.shape
+    col = np.arange(nss_max)[None, None, :, None]
+    row = np.arange(m)[None, :, None, None]
+    hz = np.where((col < nss[:, None, None, None]) & (row < nrx[:, None, None, None]), h, 0)
+    norms = np.sum(hz[..., 0] ** 2 + hz[..., 1] ** 2, axis=1)
+    perm = np.zeros((n, nss_max), dtype=np.int64)
+    pos_mods = np.zeros((n, nss_max), dtype=np.int64)
+    for t in range(n):
+        s = int(nss[t])
+        for j in range(nss_max):
+            if j < s:
+                rank = sum(1 for k in range(s)
+                           if norms[t, k] < norms[t, j] or (norms[t, k] == norms[t, j] and k < j))
+                perm[t, nss_max - s + rank] = j
+            else:
+                perm[t, j - s] = j
+        for p in range(nss_max - s, nss_max):
+            pos_mods[t, p] = mods[t, perm[t, p]]
+    return perm, pos_mods, hz
+
+
+def reference_entry(h, nss, nrx, mods, sigma):
+    """Entry fields for a batch: h ``(n, M, N, 2)``, nss, nrx, sigma ``(n,)``."""
+    h = np.asarray(h, dtype=np.int64)
+    n, m, nss_max, _ = h.shape
+    perm, pos_mods, hz = ordering(h, nss, nrx, mods)
+    h_perm = np.take_along_axis(hz, perm[:, None, :, None], axis=2)
+
+    r_re = np.zeros((n, nss_max, nss_max), dtype=np.int64)
+    r_im = np.zeros((n, nss_max, nss_max), dtype=np.int64)
+    z_re = np.zeros((n, nss_max, m), dtype=np.int64)
+    z_im = np.zeros((n, nss_max, m), dtype=np.int64)
+    for p in range(nss_max):
+        r_re[:, p, p] = sigma << 6
+    for row in range(m):
+        enter = row < nrx
+        u_re = h_perm[:, row, :, 0] << 10
+        u_im = h_perm[:, row, :, 1] << 10
+        v_re = np.zeros((n, m), dtype=np.int64)
+        v_re[:, row] = 1 << 18
+        v_im = np.zeros((n, m), dtype=np.int64)
+        for p in range(nss_max):
+            phase = enter & ~((u_im[:, p] == 0) & (u_re[:, p] >= 0))
+            sign = np.where(phase & (u_re[:, p] < 0), -1, 1)[:, None]
+            u_re, u_im, v_re, v_im = u_re * sign, u_im * sign, v_re * sign, v_im * sign
+            x, d = vectoring(u_re[:, p], u_im[:, p])
+            for k in range(p + 1, nss_max):
+                u_re[:, k], u_im[:, k] = rotate_pair(u_re[:, k], u_im[:, k], d, phase)
+            for c in range(m):
+                v_re[:, c], v_im[:, c] = rotate_pair(v_re[:, c], v_im[:, c], d, phase)
+            u_re[:, p] = np.where(phase, compensate(x), u_re[:, p])
+            u_im[:, p] = np.where(phase, 0, u_im[:, p])
+
+            real = enter & (u_re[:, p] != 0)
+            x, d = vectoring(r_re[:, p, p], u_re[:, p])
+            for k in range(p + 1, nss_max):
+                r_re[:, p, k], u_re[:, k] = rotate_pair(r_re[:, p, k], u_re[:, k], d, real)
+                r_im[:, p, k], u_im[:, k] = rotate_pair(r_im[:, p, k], u_im[:, k], d, real)
+            for c in range(m):
+                z_re[:, p, c], v_re[:, c] = rotate_pair(z_re[:, p, c], v_re[:, c], d, real)
+                z_im[:, p, c], v_im[:, c] = rotate_pair(z_im[:, p, c], v_im[:, c], d, real)
+            r_re[:, p, p] = np.where(real, compensate(x), r_re[:, p, p])
+            u_re[:, p] = 0
+            u_im[:, p] = 0
+
+    active = np.arange(nss_max)[None, :] >= (nss_max - nss)[:, None]
+    step = np.where(active, np.asarray(STEP, dtype=np.int64)[pos_mods], 1 << 16)
+    half = 1 << 19
+    diag = np.diagonal(r_re, axis1=1, axis2=2)
+    rdiag = np.clip((diag * step + half) >> 20, 0, RD_MAX)
+    roff = np.zeros((n, max(0, nss_max * (nss_max - 1) // 2), 2), dtype=np.int64)
+    for j in range(1, nss_max):
+        for i in range(j):
+            index = j * (j - 1) // 2 + i
+            for part, source in ((0, r_re), (1, r_im)):
+                value = (source[:, i, j] * step[:, j] + half) >> 20
+                roff[:, index, part] = np.clip(value, -RO_LIM, RO_LIM - 1)
+    qh = np.stack([z_re, z_im], axis=-1)
+    qh = np.clip((qh + 2) >> 2, -(1 << (Q_W - 1)), (1 << (Q_W - 1)) - 1)
+    return {"perm": perm, "mods": pos_mods, "rdiag": rdiag, "roff": roff, "qh": qh}
+
+
+def model_entry(fixed, h, nss, nrx, mods, sigma):
+    """The model's entries, once its qr_entry takes NRX."""
+    params = inspect.signature(fixed.qr_entry).parameters
+    if "nrx" not in params:
+        return None
+    return fixed.qr_entry(h, nss, mods, sigma, nrx=nrx)
 
 
 # ----------------------------------------------------------------------------
@@ -58,65 +186,105 @@ def sigma_of(n0):
 
 
 def clip16(values):
-    return np.clip(values, -(1 << 15), (1 << 15) - 1).astype(np.int64)
+    return np.clip(np.rint(values), -(1 << 15), (1 << 15) - 1).astype(np.int64)
 
 
-def scenario_tones(rng, nss_max, count):
-    """List of (label, h (4, N, 2), nss, n0) tones."""
+def cgauss(rng, shape):
+    return (rng.normal(size=shape) + 1j * rng.normal(size=shape)) / math.sqrt(2)
+
+
+def to_int(hc, scale):
+    return clip16(np.stack([hc.real * scale, hc.imag * scale], axis=-1))
+
+
+def channel(rng, kind, m, nss_max, scale):
+    """One tone ``(M, N, 2)`` of the given kind."""
+    if kind == "iid":
+        hc = cgauss(rng, (m, nss_max))
+    elif kind.startswith("corr"):
+        rho = float(kind[4:]) / 100
+        idx = np.arange(m)
+        root = np.linalg.cholesky(rho ** np.abs(idx[:, None] - idx[None, :]))
+        hc = root @ cgauss(rng, (m, nss_max))
+    elif kind.startswith("rank"):
+        rank = int(kind[4:])
+        hc = cgauss(rng, (m, rank)) @ cgauss(rng, (rank, nss_max)) / math.sqrt(rank)
+    else:
+        raise ValueError(kind)
+    return to_int(hc, scale)
+
+
+def scenario_tones(rng, m, nss_max, count):
+    """List of (h (M, N, 2), nss, nrx, n0) tones."""
     tones = []
-    n0_floor = 16
-    for channel in ("iid", "corr0p7", "corr0p95", "rank1", "rank2", "nearsing"):
-        for nss in range(nss_max, 0, -1):
-            if channel.startswith("rank") and not int(channel[4]) < nss:
-                continue
-            if channel == "nearsing" and nss < 2:
-                continue
-            name = f"{channel}_16qam_{nss}ss"
-            st = gen.generate(name, count)
-            h = st.h_int[:, :, :nss_max, :]
-            for scale in (1, 6):
-                hs = clip16(h * scale)
+
+    def garbage(h, nrx):
+        h = h.copy()
+        h[nrx:] = rng.integers(-(1 << 15), 1 << 15, size=h[nrx:].shape)
+        return h
+
+    # every NRX from NSS to M, every kind, small and large noise
+    kinds = ("iid", "corr70", "corr95", "rank1", "rank2")
+    for nss in range(nss_max, 0, -1):
+        for nrx in range(nss, m + 1):
+            for kind in kinds:
                 for t in range(count):
-                    n0 = n0_floor if t % 2 == 0 else int(st.n0_int) * scale * scale
-                    tones.append((f"{name}_x{scale}", hs[t], nss, n0))
+                    scale = [3000, 9000][t % 2]
+                    h = garbage(channel(rng, kind, m, nss_max, scale), nrx)
+                    n0 = 16 if t % 3 == 0 else int(rng.integers(16, 1 << 24))
+                    tones.append((h, nss, nrx, n0))
 
     # equal column norms: columns are unit multiples of column 0
     for t in range(count):
-        base = clip16(rng.normal(0, 6000, size=(N_RX, 2)))
-        h = np.zeros((N_RX, nss_max, 2), dtype=np.int64)
+        base = clip16(rng.normal(0, 6000, size=(m, 2)))
+        h = np.zeros((m, nss_max, 2), dtype=np.int64)
         for j in range(nss_max):
             re, im = base[:, 0], base[:, 1]
             h[:, j, :] = [np.stack([re, im], 1), np.stack([-im, re], 1),
                           np.stack([-re, -im], 1), np.stack([im, -re], 1)][j % 4]
-        tones.append(("equal_norms", h, nss_max - (t % 2), 16 if t % 3 else 4000))
+        nss = nss_max - (t % 2) if nss_max > 1 else 1
+        tones.append((h, nss, m - (t % m) if m - (t % m) >= nss else m, 16 if t % 3 else 4000))
 
-    # full scale, at the floor and at the largest N0
-    for t in range(count):
-        sign = rng.integers(0, 2, size=(N_RX, nss_max, 2))
+    # full scale on every antenna, at the floor and at the largest N0
+    for t in range(4 * count):
+        sign = rng.integers(0, 2, size=(m, nss_max, 2))
         h = np.where(sign == 1, (1 << 15) - 1, -(1 << 15)).astype(np.int64)
+        if t % 4 == 0:
+            h[:] = -(1 << 15)
+        elif t % 4 == 1:
+            # one column at the largest norm, 2^34 on eight antennas
+            h[:, t % nss_max, :] = -(1 << 15)
+        nss = nss_max - (t % nss_max) if t % 4 != 1 else nss_max
+        nrx = m if t % 4 < 2 else int(rng.integers(nss, m + 1))
         n0 = [16, (1 << 32) - 1, 1 << 20][t % 3]
-        tones.append(("full_scale", h, nss_max - (t % nss_max), n0))
+        tones.append((h, nss, nrx, n0))
 
-    # zero channel, zero active column, nonzero unused columns
-    h = np.zeros((N_RX, nss_max, 2), dtype=np.int64)
-    tones.append(("zero", h, nss_max, 16))
-    h = clip16(rng.normal(0, 4000, size=(N_RX, nss_max, 2)))
+    # zero channel, zero active column, rows of zeros
+    tones.append((np.zeros((m, nss_max, 2), dtype=np.int64), nss_max, m, 16))
+    h = clip16(rng.normal(0, 4000, size=(m, nss_max, 2)))
     h[:, 0, :] = 0
-    tones.append(("zero_column", h, nss_max, 16))
-    tones.append(("zero_column", h, nss_max, 100000))
+    tones.append((h, nss_max, m, 16))
+    tones.append((h, nss_max, m, 100000))
+    h = clip16(rng.normal(0, 4000, size=(m, nss_max, 2)))
+    h[::2] = 0
+    tones.append((h, nss_max, m, 16))
     return tones
+
+
+def burst_tones(rng, m, nss_max):
+    """A channel of TONES tones at M antennas, i.i.d. Rayleigh."""
+    hc = cgauss(rng, (TONES, m, nss_max))
+    h = to_int(hc, 6000)
+    return [(h[t], nss_max, m, 1000) for t in range(TONES)]
 
 
 # ----------------------------------------------------------------------------
 # Float reference
 # ----------------------------------------------------------------------------
-def float_qr(hc, sigma, perm, nss, nss_max):
-    """Sorted MMSE QR of one tone with the given ordering.
-
-    Same method as floatref.sorted_mmse_qr (which fixes NSS_MAX at 4).
-    """
+def float_qr(hc, sigma, perm, nss, nrx, nss_max, m):
+    """Sorted MMSE QR of the rows below NRX with the given ordering."""
     first = nss_max - nss
-    h_perm = hc[:, perm].copy()
+    h_perm = hc[:nrx, perm].copy()
     h_perm[:, :first] = 0.0
     ext = np.concatenate([h_perm, sigma * np.eye(nss_max)], axis=0)
     q, r = np.linalg.qr(ext)
@@ -126,27 +294,17 @@ def float_qr(hc, sigma, perm, nss, nss_max):
     q = q * phase[None, :]
     r = np.triu(np.conj(phase)[:, None] * r)
     r[np.arange(nss_max), np.arange(nss_max)] = mag
-    return ext, r, np.conj(q[:N_RX, :].T)
+    q1h = np.zeros((nss_max, m), dtype=np.complex128)
+    q1h[:, :nrx] = np.conj(q[:nrx, :].T)
+    return ext, r, q1h
 
 
-def model_ordering(fixed, h, nss, mods):
-    perm, pos_mods = fixed.ordering(h[None], nss, mods)
-    return [int(v) for v in perm[0]], [int(v) for v in pos_mods[0]]
-
-
-def expected_float(h, sigma_int, nss, mods, perm, pos_mods, nss_max):
+def expected_float(h, sigma_int, nss, nrx, perm, pos_mods, nss_max, m):
     hc = h[..., 0].astype(np.float64) + 1j * h[..., 1].astype(np.float64)
     sigma = sigma_int / 16.0
-    if nss_max == 4:
-        ref = floatref.sorted_mmse_qr(hc[None], sigma * sigma, nss)
-        if list(ref.perm[0]) != perm:
-            ext, r, q1h = float_qr(hc, sigma, perm, nss, nss_max)
-        else:
-            ext, r, q1h = ref.extended[0], ref.r[0], ref.q1h[0]
-    else:
-        ext, r, q1h = float_qr(hc, sigma, perm, nss, nss_max)
+    ext, r, q1h = float_qr(hc, sigma, perm, nss, nrx, nss_max, m)
     sv = np.linalg.svd(ext, compute_uv=False)
-    err = 2 * (3 + nss_max) * (ANGLE * sv[0] + ROUND_R)
+    err = 2 * (nrx - 1 + nss_max) * (ANGLE * sv[0] + ROUND_R)
     col = np.linalg.norm(ext, axis=0)
     pivot = np.minimum.accumulate(np.abs(np.diagonal(r)))
     d = [STEP[pos_mods[p]] / 65536.0 if p >= nss_max - nss else 1.0 for p in range(nss_max)]
@@ -161,31 +319,22 @@ def expected_float(h, sigma_int, nss, mods, perm, pos_mods, nss_max):
             im = min(RO_LIM - 1, max(-RO_LIM, r[i, j].imag * scale))
             fields += [re, im, err * (1.0 + col[j] / pivot[i]) * scale + 1.0]
     for p in range(nss_max):
-        for c in range(N_RX):
+        for c in range(m):
             fields += [q1h[p, c].real * 65536.0, q1h[p, c].imag * 65536.0]
     for p in range(nss_max):
         fields.append(err / pivot[p] * 65536.0 + 1.0)
     return fields
 
 
-def model_is_exact(fixed):
-    """The model's qr_entry is bit-exact once it no longer wraps the float QR."""
-    entry = getattr(fixed, "qr_entry", None)
-    if entry is None:
-        return False
-    return "interim_entry_from_float_qr" not in entry.__code__.co_names
-
-
-def expected_exact(fixed, h, nss, mods, sigma_int, nss_max):
-    e = fixed.qr_entry(h[None], np.array([nss]), np.array([mods]), np.array([sigma_int]))
+def exact_fields(e, t, nss_max, m):
     noff = nss_max * (nss_max - 1) // 2
-    out = [int(v) for v in e["perm"][0]] + [int(v) for v in e["mods"][0]]
-    out += [int(v) for v in e["rdiag"][0]]
-    for n in range(noff):
-        out += [int(e["roff"][0][n][0]), int(e["roff"][0][n][1])]
+    out = [int(v) for v in e["perm"][t]] + [int(v) for v in e["mods"][t]]
+    out += [int(v) for v in e["rdiag"][t]]
+    for k in range(noff):
+        out += [int(e["roff"][t][k][0]), int(e["roff"][t][k][1])]
     for p in range(nss_max):
-        for c in range(N_RX):
-            out += [int(e["qh"][0][p][c][0]), int(e["qh"][0][p][c][1])]
+        for c in range(m):
+            out += [int(e["qh"][t][p][c][0]), int(e["qh"][t][p][c][1])]
     return out
 
 
@@ -195,49 +344,70 @@ def expected_exact(fixed, h, nss, mods, sigma_int, nss_max):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--nss-max", type=int, default=4)
-    parser.add_argument("--count", type=int, default=6)
+    parser.add_argument("--nrx-max", type=int, default=8)
+    parser.add_argument("--count", type=int, default=3)
+    parser.add_argument("--burst", action="store_true",
+                        help="end with a channel of 2048 tones four cycles apart")
     parser.add_argument("--model", default="dmd_model.fixed_qrd")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    nss_max = args.nss_max
-    rng = np.random.default_rng(0x51D)
+    nss_max, m = args.nss_max, args.nrx_max
+    rng = np.random.default_rng(0x51D + 16 * m + nss_max)
+    tones = scenario_tones(rng, m, nss_max, args.count)
+    burst_first = len(tones)
+    if args.burst:
+        tones += burst_tones(rng, m, nss_max)
+    n = len(tones)
+
+    h = np.stack([t[0] for t in tones])
+    nss = np.array([t[1] for t in tones], dtype=np.int64)
+    nrx = np.array([t[2] for t in tones], dtype=np.int64)
+    sigma = np.array([sigma_of(t[3]) for t in tones], dtype=np.int64)
+    mods = rng.integers(0, 6, size=(n, 4)).astype(np.int64)
+
+    ref = reference_entry(h, nss, nrx, mods, sigma)
+    source = "the specification's reference procedure"
     fixed = importlib.import_module(args.model)
-    exact = model_is_exact(fixed)
-    if not exact:
-        sys.exit(f"gen_qrd: {args.model}.qr_entry is not bit-exact, the exact check cannot run")
-    tones = scenario_tones(rng, nss_max, args.count)
+    model = model_entry(fixed, h, nss, nrx, mods, sigma)
+    if model is not None:
+        for key in ref:
+            if not np.array_equal(np.asarray(model[key]), ref[key]):
+                sys.exit(f"gen_qrd: the model and the reference procedure differ in {key}")
+        ref = model
+        source = f"{args.model}, equal to the reference procedure"
     os.makedirs(args.out, exist_ok=True)
 
     stim_lines, float_lines, exact_lines = [], [], []
-    addr = 0
-    for index, (_label, h, nss, n0) in enumerate(tones):
-        sigma_int = sigma_of(n0)
-        mods = [int(v) for v in rng.integers(0, 6, size=4)]
-        perm, pos_mods = model_ordering(fixed, h, nss, mods)
-        gap = 4 if index < len(tones) // 2 else int(rng.integers(4, 12))
-        ctx = int(rng.integers(0, 4))
-        last = int(rng.integers(0, 2))
-        words = [gap, ctx, addr, last, nss] + mods + [sigma_int]
+    for t in range(n):
+        if t >= burst_first:
+            gap = 4
+        else:
+            gap = 4 if t < burst_first // 2 else int(rng.integers(4, 12))
+        words = [gap, int(rng.integers(0, 4)), t % TONES, int(rng.integers(0, 2)),
+                 int(nss[t]), int(nrx[t])] + [int(v) for v in mods[t]] + [int(sigma[t])]
         for j in range(nss_max):
-            for r in range(N_RX):
-                words += [int(h[r, j, 0]), int(h[r, j, 1])]
+            for r in range(m):
+                words += [int(h[t, r, j, 0]), int(h[t, r, j, 1])]
         stim_lines.append(" ".join(str(w) for w in words))
-        addr = (addr + 1) % 2048
 
-        fields = expected_float(h, sigma_int, nss, mods, perm, pos_mods, nss_max)
+        perm = [int(v) for v in ref["perm"][t]]
+        pos_mods = [int(v) for v in ref["mods"][t]]
+        fields = expected_float(h[t], int(sigma[t]), int(nss[t]), int(nrx[t]), perm, pos_mods,
+                                nss_max, m)
         float_lines.append(" ".join(str(v) for v in perm + pos_mods)
                            + " " + " ".join(f"{v:.4f}" for v in fields))
-        exact_lines.append(" ".join(str(v) for v in
-                                    expected_exact(fixed, h, nss, mods, sigma_int, nss_max)))
+        exact_lines.append(" ".join(str(v) for v in exact_fields(ref, t, nss_max, m)))
 
+    first = burst_first if args.burst else n
     with open(os.path.join(args.out, "stim.txt"), "w") as f:
-        f.write(f"{len(tones)}\n" + "\n".join(stim_lines) + "\n")
+        f.write(f"{n} {first}\n" + "\n".join(stim_lines) + "\n")
     with open(os.path.join(args.out, "exp_float.txt"), "w") as f:
         f.write("\n".join(float_lines) + "\n")
     with open(os.path.join(args.out, "exp_exact.txt"), "w") as f:
         f.write("\n".join(exact_lines) + "\n")
-    print(f"gen_qrd: {len(tones)} tones, NSS_MAX {nss_max}, expected entries from {args.model}")
+    print(f"gen_qrd: {n} tones ({n - first} in the burst), NSS_MAX {nss_max}, NRX_MAX {m}, "
+          f"expected entries from {source}")
 
 
 if __name__ == "__main__":

@@ -7,9 +7,10 @@ module tb_qrd;
   import dmd_pkg::*;
 
   localparam int NOFF_T = NOFF;
-  localparam int NQ = NSS_MAX * NRX;
-  // Latency of the QR Arithmetic Specification, section 7.1, before the frame wait
-  localparam int LAT_BASE = 70 + 39 * NSS_MAX;
+  localparam int NQ = NSS_MAX * NRX_MAX;
+  // Latency of the QR Arithmetic Specification, section 7.4, before the frame wait
+  localparam int NELEM_T = (NRX_MAX + 3) / 4;
+  localparam int LAT_BASE = 19 * NRX_MAX + 2 * NELEM_T + 40 * NSS_MAX - 7;
   localparam int FRAME_WAIT_MAX = 3;
   localparam int SHOW_MAX = 12;
 
@@ -45,18 +46,19 @@ module tb_qrd;
   // Stimulus and expected values
   // ---------------------------------------------------------------------------
   int        ntones;
-  int        gap     [$];
-  qrd_tone_t tone    [$];
-  int        exp_perm[$];
-  int        exp_mod [$];
-  real       exp_rd  [$];
-  real       tol_rd  [$];
-  real       exp_ro  [$];
-  real       tol_ro  [$];
-  real       exp_q   [$];
-  real       tol_q   [$];
+  int        burst_first;
+  int        gap         [$];
+  qrd_tone_t tone        [$];
+  int        exp_perm    [$];
+  int        exp_mod     [$];
+  real       exp_rd      [$];
+  real       tol_rd      [$];
+  real       exp_ro      [$];
+  real       tol_ro      [$];
+  real       exp_q       [$];
+  real       tol_q       [$];
   bit        exact;
-  int        ex_field[$];
+  int        ex_field    [$];
   string     dir;
 
   task automatic read_files();
@@ -70,7 +72,7 @@ module tb_qrd;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     fd = $fopen({dir, "/stim.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/stim.txt", dir);
-    code = $fscanf(fd, "%d", ntones);
+    code = $fscanf(fd, "%d %d", ntones, burst_first);
     for (int n = 0; n < ntones; n++) begin
       t = '0;
       code = $fscanf(fd, "%d", value);
@@ -83,6 +85,8 @@ module tb_qrd;
       t.last = value[0];
       code   = $fscanf(fd, "%d", value);
       t.nss  = NSS_W'(value);
+      code   = $fscanf(fd, "%d", value);
+      t.nrx  = NRX_W'(value);
       for (int s = 0; s < 4; s++) begin
         code = $fscanf(fd, "%d", value);
         t.mods[s] = MOD_W'(value);
@@ -90,7 +94,7 @@ module tb_qrd;
       code = $fscanf(fd, "%d", value);
       t.sigma = SIGMA_W'(value);
       for (int j = 0; j < NSS_MAX; j++) begin
-        for (int r = 0; r < NRX; r++) begin
+        for (int r = 0; r < NRX_MAX; r++) begin
           code = $fscanf(fd, "%d", value);
           t.h[j][r].re = H_W'(value);
           code = $fscanf(fd, "%d", value);
@@ -182,15 +186,17 @@ module tb_qrd;
   // ---------------------------------------------------------------------------
   // Check
   // ---------------------------------------------------------------------------
-  int  got;
-  int  errors_exact;
-  int  errors_float;
-  int  errors_frame;
-  int  shown;
-  int  lat_min;
-  int  lat_max;
-  int  lat_prev;
-  int  rate_breaks;
+  int got;
+  int errors_exact;
+  int errors_float;
+  int errors_frame;
+  int shown;
+  int lat_min;
+  int lat_max;
+  int lat_prev;
+  int rate_breaks;
+  longint burst_start;
+  int burst_span;
   real worst_rd;
   real worst_ro;
   real worst_q;
@@ -198,6 +204,11 @@ module tb_qrd;
   function automatic void report(input string what, input int n, input string detail);
     if (shown < SHOW_MAX) $display("tb_qrd: tone %0d %s %s", n, what, detail);
     shown++;
+  endfunction
+
+  // A channel is written within four cycles a tone plus the latency
+  function automatic int burst_span_max();
+    return 4 * (ntones - burst_first) + LAT_BASE + FRAME_WAIT_MAX;
   endfunction
 
   function automatic real error_ratio(input real value, input real want, input real tol);
@@ -257,12 +268,12 @@ module tb_qrd;
       end
     end
     for (int p = 0; p < NSS_MAX; p++) begin
-      for (int c = 0; c < NRX; c++) begin
+      for (int c = 0; c < NRX_MAX; c++) begin
         for (int a = 0; a < 2; a++) begin
           real value;
           value = (a == 0) ? real'(qrd_chst_wr_entry.qh[p][c].re)
                            : real'(qrd_chst_wr_entry.qh[p][c].im);
-          ratio = error_ratio(value, exp_q[((n*NSS_MAX+p)*NRX+c)*2+a], tol_q[n*NSS_MAX+p]);
+          ratio = error_ratio(value, exp_q[((n*NSS_MAX+p)*NRX_MAX+c)*2+a], tol_q[n*NSS_MAX+p]);
           if (ratio > worst_q) worst_q = ratio;
           if (ratio > 1.0) begin
             errors_float++;
@@ -272,7 +283,7 @@ module tb_qrd;
                    c,
                    a,
                    value,
-                   exp_q[((n*NSS_MAX+p)*NRX+c)*2+a],
+                   exp_q[((n*NSS_MAX+p)*NRX_MAX+c)*2+a],
                    tol_q[n*NSS_MAX+p]
                    ));
           end
@@ -296,7 +307,7 @@ module tb_qrd;
       want.lat.roff[k].im = RO_W'(ex_field[f++]);
     end
     for (int p = 0; p < NSS_MAX; p++) begin
-      for (int c = 0; c < NRX; c++) begin
+      for (int c = 0; c < NRX_MAX; c++) begin
         want.qh[p][c].re = Q_W'(ex_field[f++]);
         want.qh[p][c].im = Q_W'(ex_field[f++]);
       end
@@ -322,7 +333,7 @@ module tb_qrd;
         end
       end
       for (int p = 0; p < NSS_MAX; p++) begin
-        for (int c = 0; c < NRX; c++) begin
+        for (int c = 0; c < NRX_MAX; c++) begin
           if (qrd_chst_wr_entry.qh[p][c] != want.qh[p][c]) begin
             report("exact qh", n, $sformatf(
                    "p %0d c %0d got %0d %0d model %0d %0d",
@@ -367,6 +378,22 @@ module tb_qrd;
         end
         check_float(got);
         if (exact) check_exact(got);
+        for (int p = 0; p < NSS_MAX; p++) begin
+          for (int c = int'(tone[got].nrx); c < NRX_MAX; c++) begin
+            if (qrd_chst_wr_entry.qh[p][c] != '0) begin
+              errors_frame++;
+              report("unused antenna", got, $sformatf("Q1^H(%0d, %0d) is not zero", p, c));
+            end
+          end
+        end
+        if (got == burst_first) burst_start = sent_at[got];
+        if (got == ntones - 1 && burst_first < ntones) begin
+          burst_span = int'(cycle - burst_start) + 1;
+          if (burst_span > burst_span_max()) begin
+            errors_frame++;
+            report("burst", got, $sformatf("written over %0d cycles", burst_span));
+          end
+        end
       end
       got++;
     end
@@ -385,13 +412,18 @@ module tb_qrd;
     lat_max = 0;
     lat_prev = 0;
     rate_breaks = 0;
+    burst_span = 0;
     worst_rd = 0.0;
     worst_ro = 0.0;
     worst_q = 0.0;
     wait (drive_done);
     repeat (LAT_BASE + 2 * FRAME_WAIT_MAX + 20) @(posedge clk);
-    $display("tb_qrd: NSS_MAX %0d, %0d tones, %0d entries, latency %0d to %0d cycles", NSS_MAX,
-             ntones, got, lat_min, lat_max);
+    $display("tb_qrd: NSS_MAX %0d NRX_MAX %0d, %0d tones, %0d entries, latency %0d to %0d cycles",
+             NSS_MAX, NRX_MAX, ntones, got, lat_min, lat_max);
+    if (burst_first < ntones) begin
+      $display("tb_qrd: burst of %0d tones four cycles apart written over %0d cycles (limit %0d)",
+               ntones - burst_first, burst_span, burst_span_max());
+    end
     $display("tb_qrd: worst error over tolerance: rdiag %f roff %f qh %f", worst_rd, worst_ro,
              worst_q);
     if (exact) begin
