@@ -13,8 +13,9 @@ Files in ``--out``:
 * ``exp_float.txt``: per tone ``perm mods``, then ``value tol`` for every
   r~_pp, ``re im tol`` for every r~_ij and ``re im`` for every Q1^H
   element followed by the Q tolerance of every row, all in store LSBs.
-* ``exp_exact.txt``: per tone the entry fields of the reference procedure of
-  the QR Arithmetic Specification, section 8.
+* ``exp_exact.txt``: per tone the entry fields of the fixed-point model. The
+  script fails unless they equal those of its own copy of the reference
+  procedure of the QR Arithmetic Specification, section 8.
 
 The float values come from the sorted MMSE QR of the rows below NRX in double
 precision, taken with the exact ordering of the reference procedure.
@@ -56,8 +57,9 @@ TONES = 2048
 # ----------------------------------------------------------------------------
 # Reference procedure of the QR Arithmetic Specification, section 8
 # ----------------------------------------------------------------------------
-# Written from the specification alone, on a batch of tones: the rows at or
-# above each tone's NRX take no step.
+# Written from the specification alone, on a batch of tones, as a second
+# implementation beside the model: the rows at or above each tone's NRX take
+# no step.
 KINV = 10188014
 ITERATIONS = 16
 
@@ -171,7 +173,7 @@ def reference_entry(h, nss, nrx, mods, sigma):
 
 
 def model_entry(fixed, h, nss, nrx, mods, sigma):
-    """The model's entries, once its qr_entry takes NRX."""
+    """The model's entries, or None if its qr_entry takes no NRX."""
     params = inspect.signature(fixed.qr_entry).parameters
     if "nrx" not in params:
         return None
@@ -366,16 +368,14 @@ def main():
     sigma = np.array([sigma_of(t[3]) for t in tones], dtype=np.int64)
     mods = rng.integers(0, 6, size=(n, 4)).astype(np.int64)
 
-    ref = reference_entry(h, nss, nrx, mods, sigma)
-    source = "the specification's reference procedure"
     fixed = importlib.import_module(args.model)
-    model = model_entry(fixed, h, nss, nrx, mods, sigma)
-    if model is not None:
-        for key in ref:
-            if not np.array_equal(np.asarray(model[key]), ref[key]):
-                sys.exit(f"gen_qrd: the model and the reference procedure differ in {key}")
-        ref = model
-        source = f"{args.model}, equal to the reference procedure"
+    ref = model_entry(fixed, h, nss, nrx, mods, sigma)
+    if ref is None:
+        sys.exit(f"gen_qrd: {args.model}.qr_entry takes no NRX, the exact check cannot run")
+    own = reference_entry(h, nss, nrx, mods, sigma)
+    for key in own:
+        if not np.array_equal(np.asarray(ref[key]), own[key]):
+            sys.exit(f"gen_qrd: {args.model} and the reference procedure differ in {key}")
     os.makedirs(args.out, exist_ok=True)
 
     stim_lines, float_lines, exact_lines = [], [], []
@@ -407,7 +407,7 @@ def main():
     with open(os.path.join(args.out, "exp_exact.txt"), "w") as f:
         f.write("\n".join(exact_lines) + "\n")
     print(f"gen_qrd: {n} tones ({n - first} in the burst), NSS_MAX {nss_max}, NRX_MAX {m}, "
-          f"expected entries from {source}")
+          f"expected entries from {args.model}, equal to the reference procedure")
 
 
 if __name__ == "__main__":
