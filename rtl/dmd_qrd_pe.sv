@@ -518,8 +518,9 @@ module dmd_qrd_pe
   // word on its diagonal, only the words after the pivot trail it, and the
   // element takes only the Z columns it holds
   logic unused_ph;
-  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, pe_u_in, pe_v_in, ph_v_in, ph_v_out,
-                       re_z_in, meta_pipe_q[STEP_LAT-1].row};
+  assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, pe_u_in, pe_v_in, u_in_q, v_in_q,
+                       u_trail_q, v_trail_q, ph_v_in, ph_v_out, re_z_in,
+                       meta_pipe_q[STEP_LAT-1].row};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
