@@ -69,10 +69,12 @@ The norm of column j is the exact integer
 
   n_j = sum over r < NRX of Re(h_rj)^2 + Im(h_rj)^2,
 
-which needs 2 x 16 + ceil(log2 M) bits (NORM_W, 35 bits for M = 8). A
-full-scale sample of -2^15 in both parts gives 2^31 per antenna, so eight
-antennas reach 2^34, one more bit than the 34 bits of four antennas. The rank of an active column j is the number of active
-columns k with n_k < n_j, or with n_k = n_j and k < j. Active column j goes to
+which needs 32 + ceil(log2 M) bits (35 bits for M = 8). A full-scale sample
+of -2^15 in both parts gives 2^31 per antenna, so eight antennas reach 2^34,
+one bit more than the 34 bits of four antennas.
+
+The rank of an active column j is the number of active columns k with
+n_k < n_j, or with n_k = n_j and k < j. Active column j goes to
 position N - NSS + rank_j and inactive column j to position j - NSS, so the
 active columns follow the inactive ones in ascending norm and ties keep the
 original order.
@@ -144,9 +146,9 @@ diagonal and Z(p, c) is Q1^H(p, c).
 ------------------------
 
 A row r >= NRX does not enter. No step (r, p) is taken, and every state row
-stays as row NRX - 1 left it. Z(p, c) changes only in a step whose incoming
-row has v(c) != 0, and v(c) of row r is zero for every c > r, so every Q1^H
-column c >= NRX is exactly zero.
+stays as row NRX - 1 left it. When row r enters, Z(p, c) and v(c) are zero
+for every c > r, and a rotation leaves a pair of zero words zero, so every
+Q1^H column c >= NRX is exactly zero.
 
 The array still gives such a row its time slot, so the schedule is the same
 at every NRX. The element that the row passes takes neither of its steps: the
