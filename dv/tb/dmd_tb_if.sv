@@ -31,7 +31,7 @@ interface dmd_axis_if (
   import dmd_pkg::*;
   logic                  tvalid;
   logic                  tready;
-  logic [         127:0] tdata;
+  logic [VEC_DATA_W-1:0] tdata;
   logic                  tlast;
   logic [VEC_USER_W-1:0] tuser;
 endinterface

@@ -8,7 +8,8 @@ package dmd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int BEAT_W = 128;
+  localparam int BEAT_W = VEC_DATA_W;
+  localparam int LANE_W = 32;
   localparam logic [31:0] ID_VALUE = 32'h444D_4401;
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_BUILD = 12'h004;
@@ -65,6 +66,7 @@ package dmd_tb_pkg;
     logic      [VEC_USER_W-1:0] user;
     logic                       last;
     logic      [    BEAT_W-1:0] data;
+    int                         lanes;
     logic      [          11:0] addr;
     logic      [          31:0] value;
     logic      [          31:0] mask;
@@ -429,7 +431,9 @@ package dmd_tb_pkg;
     string                               file_name;
     dmd_cmd                              script      [$];
     dmd_rand                             rng;
+    dmd_rand                             fill_rng;
     int                                  gap_percent;
+    bit                                  fill_random;
     int                                  position;
     bit                                  running;
     bit                                  at_marker;
@@ -461,6 +465,7 @@ package dmd_tb_pkg;
       this.stream      = stream;
       this.file_name   = file_name;
       this.rng         = new(seed);
+      this.fill_rng    = new(seed ^ 32'h5A5A_0F0F);
       this.gap_percent = gap_percent;
       this.tvalid      = 1'b0;
       this.tdata       = '0;
@@ -552,7 +557,7 @@ package dmd_tb_pkg;
             pace_next   = 0;
             waited      = 0;
             tvalid      = 1'b1;
-            tdata       = cmd.data;
+            tdata       = fill_lanes(cmd);
             tuser       = cmd.user;
             tlast       = cmd.last;
             return;
@@ -563,6 +568,20 @@ package dmd_tb_pkg;
           end
         endcase
       end
+    endfunction
+
+    // Lanes at or above the beat's antenna count carry zero or random data,
+    // never all zero, as the case asks
+    function logic [BEAT_W-1:0] fill_lanes(dmd_cmd cmd);
+      logic [BEAT_W-1:0] data = cmd.data;
+      logic [LANE_W-1:0] word;
+      if (!fill_random || cmd.lanes < 0) return data;
+      for (int lane = cmd.lanes; lane < NRX_MAX; lane++) begin
+        word = fill_rng.next();
+        if (word == '0) word = 32'h8000_8000;
+        data[lane*LANE_W+:LANE_W] = word;
+      end
+      return data;
     endfunction
 
     // The wait is the number of cycles the beat was offered with tready low
@@ -743,6 +762,8 @@ package dmd_tb_pkg;
     longint min_rate_den;
     longint config_vectors;
     longint config_records;
+    longint config_latency;
+    bit fill_random;
     string settings[string];
     dmd_stall stalls[$];
     string reset_after_name;
@@ -1000,12 +1021,20 @@ package dmd_tb_pkg;
       min_rate_den  = config_number("min_rate_den", 1);
       if (timeout <= 0) timeout = config_number("timeout", DEFAULT_TIMEOUT);
       if (reset_at < 0) reset_at = config_number("reset_at", -1);
+      config_latency = config_number("latency", -1);
+      if (settings.exists("ignored_lanes")) begin
+        if (settings["ignored_lanes"] == "random") fill_random = 1;
+        else if (settings["ignored_lanes"] != "zero")
+          fail($sformatf("config.txt: ignored_lanes '%s' is not zero or random",
+                         settings["ignored_lanes"]));
+      end
       if (settings.exists("sink_stall")) load_stalls(settings["sink_stall"]);
       if (settings.exists("reset_after") && reset_at < 0) load_reset_after(settings["reset_after"]);
       foreach (settings[key]) begin
         if (key != "build" && key != "vectors" && key != "records" && key != "check_latency" &&
             key != "min_rate_num" && key != "min_rate_den" && key != "timeout" &&
-            key != "reset_at" && key != "sink_stall" && key != "reset_after")
+            key != "reset_at" && key != "sink_stall" && key != "reset_after" &&
+            key != "latency" && key != "ignored_lanes")
           $display("tb: config.txt key '%s' ignored", key);
       end
     endfunction
@@ -1045,30 +1074,34 @@ package dmd_tb_pkg;
 
     function void check_build(string text);
       string_q_t words = split_words(text);
-      longint given[4];
-      longint built[4];
-      built = '{NSS_MAX, K_MAX, TONES, LLR_W};
-      if (words.size() == 1 && words[0] == "default") given = '{4, 16, 2048, 8};
-      else if (words.size() == 1 && words[0] == "reduced") given = '{2, 4, 128, 8};
-      else if (words.size() == 5) begin
-        for (int i = 0; i < 4; i++) void'(parse_decimal("config.txt", 0, words[i+1], given[i]));
+      longint given[5];
+      longint built[5];
+      bit same;
+      built = '{NSS_MAX, K_MAX, TONES, LLR_W, NRX_MAX};
+      if (words.size() == 1 && words[0] == "default") given = '{4, 16, 2048, 8, 8};
+      else if (words.size() == 1 && words[0] == "reduced") given = '{2, 4, 128, 8, 8};
+      else if (words.size() == 6 && words[0] == "custom") begin
+        for (int i = 0; i < 5; i++) void'(parse_decimal("config.txt", 0, words[i+1], given[i]));
       end else begin
         fail($sformatf("config.txt: build '%s' not understood", text));
         return;
       end
-      if (given[0] != built[0] || given[1] != built[1] || given[2] != built[2] ||
-          given[3] != built[3])
+      same = 1;
+      foreach (given[i]) same &= given[i] == built[i];
+      if (!same)
         fail($sformatf(
-             "case needs build %s (%0d %0d %0d %0d), testbench built with %0d %0d %0d %0d",
+             "case needs build %s (%0d %0d %0d %0d %0d), testbench built with %0d %0d %0d %0d %0d",
              text,
              given[0],
              given[1],
              given[2],
              given[3],
+             given[4],
              NSS_MAX,
              K_MAX,
              TONES,
-             LLR_W
+             LLR_W,
+             NRX_MAX
              ));
     endfunction
 
@@ -1086,8 +1119,9 @@ package dmd_tb_pkg;
         if (words.size() == 0) continue;
         cmd = new();
         cmd.line = numbers[i];
-        if (words.size() == 3 && words[0] != "P") begin
-          cmd.kind = CMD_BEAT;
+        if ((words.size() == 3 || words.size() == 4) && words[0] != "P") begin
+          cmd.kind  = CMD_BEAT;
+          cmd.lanes = -1;
           if (!parse_hex(name, cmd.line, words[0], VEC_USER_W, value)) continue;
           cmd.user = value[VEC_USER_W-1:0];
           if (words[1] != "0" && words[1] != "1") begin
@@ -1097,6 +1131,21 @@ package dmd_tb_pkg;
           cmd.last = words[1] == "1";
           if (!parse_hex(name, cmd.line, words[2], BEAT_W, value)) continue;
           cmd.data = value[BEAT_W-1:0];
+
+          // Antenna count of the beat: only its lanes may carry data
+          if (words.size() == 4) begin
+            if (!parse_decimal(name, cmd.line, words[3], number)) continue;
+            if (number < 1 || number > NRX_MAX) begin
+              fail($sformatf("%s line %0d: %0d lanes, NRX_MAX is %0d", name, cmd.line, number,
+                             NRX_MAX));
+              continue;
+            end
+            cmd.lanes = int'(number);
+            if (number < NRX_MAX && (value >> (number * LANE_W)) != 0) begin
+              fail($sformatf("%s line %0d: data above lane %0d", name, cmd.line, number - 1));
+              continue;
+            end
+          end
           beats++;
         end else if (words.size() == 1 && words[0] == "reset") begin
           cmd.kind = CMD_RESET;
@@ -1244,6 +1293,8 @@ package dmd_tb_pkg;
       sink  = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
 
       load_config();
+      chan.fill_random = fill_random;
+      vec.fill_random  = fill_random;
       load_apb(host.script);
       load_stream("chan.txt", chan.script, chan_beats);
       load_stream("vec.txt", vec.script, vec_beats);
@@ -1266,7 +1317,7 @@ package dmd_tb_pkg;
     // -------------------------------------------------------------------------
     function void note_internal_read(logic [11:0] addr, logic [31:0] rdata, logic slverr);
       logic [31:0] build_value;
-      build_value = {4'(LLR_W), 12'(TONES), 3'b000, 5'(K_MAX), 5'b00000, 3'(NSS_MAX)};
+      build_value = {4'(LLR_W), 12'(TONES), 3'b000, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)};
       if (slverr !== 1'b0) fail($sformatf("read of %03h: PSLVERR %b", addr, slverr));
       case (addr)
         ADDR_ID:
@@ -1276,6 +1327,8 @@ package dmd_tb_pkg;
           latency_register = int'(rdata[7:0]);
           if (rdata !== 32'(LATENCY))
             fail($sformatf("LATENCY reads %08h, build constant is %0d", rdata, LATENCY));
+          if (config_latency >= 0 && rdata !== 32'(config_latency))
+            fail($sformatf("LATENCY reads %08h, the case expects %0d", rdata, config_latency));
         end
         ADDR_BUILD:
         if (rdata !== build_value)
