@@ -10,10 +10,13 @@ RTL_FILES  := $(shell cat rtl/dmd_top.f)
 UNIT_TESTS :=
 TOP_TESTS  :=
 
-# Builds: default, reduced (layout) and parameter corners on the reduced one
+# Builds: default, reduced (layout), parameter corners on the reduced one and
+# the stream and antenna counts on the reduced one
 build_corner   = $(filter-out $(firstword $(subst =, ,$1))=%,$(BUILD_reduced)) $1
+build_antennas = $(filter-out DMD_NSS_MAX=% DMD_NRX_MAX=%,$(BUILD_reduced)) \
+                 DMD_NSS_MAX=$1 DMD_NRX_MAX=$2
 BUILD_default :=
-BUILD_reduced := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
+BUILD_reduced := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8 DMD_NRX_MAX=8
 BUILD_nss1    := $(call build_corner,DMD_NSS_MAX=1)
 BUILD_nss3    := $(call build_corner,DMD_NSS_MAX=3)
 BUILD_k2      := $(call build_corner,DMD_K_MAX=2)
@@ -21,7 +24,13 @@ BUILD_k8      := $(call build_corner,DMD_K_MAX=8)
 BUILD_tones64 := $(call build_corner,DMD_TONES=64)
 BUILD_llr5    := $(call build_corner,DMD_LLR_W=5)
 BUILD_llr6    := $(call build_corner,DMD_LLR_W=6)
-BUILDS        := default reduced nss1 nss3 k2 k8 tones64 llr5 llr6
+BUILD_ss1_rx1 := $(call build_antennas,1,1)
+BUILD_ss2_rx3 := $(call build_antennas,2,3)
+BUILD_ss4_rx5 := $(call build_antennas,4,5)
+BUILD_ss4_rx4 := $(call build_antennas,4,4)
+BUILD_ss1_rx8 := $(call build_antennas,1,8)
+ANTENNA_BUILDS := ss1_rx1 ss2_rx3 ss4_rx5 ss4_rx4 ss1_rx8
+BUILDS        := default reduced nss1 nss3 k2 k8 tones64 llr5 llr6 $(ANTENNA_BUILDS)
 MACRO_MODELS  := $(sort $(wildcard dv/models/fakeregfile_*.sv))
 
 -include dv/unit/*/unit.mk

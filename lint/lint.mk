@@ -17,9 +17,12 @@ ram_width        = $(word 2,$(subst x, ,$1))
 # and LLR_W 5 takes the clip limit branch. The other corners only combine
 # branches of the shipped builds (NSS_MAX 3 and K_MAX 8 put a delay line in
 # RAM as the default build does, and TONES 64 picks the 64x64 tile that the
-# RAM shapes below cover), so slang alone elaborates them. A change to a
-# generate condition must revisit this list.
-LINT_VL_BUILDS  ?= default reduced nss1 llr5
+# RAM shapes below cover), so slang alone elaborates them. The antenna builds
+# each take an array fold of their own: one antenna, three rows in one
+# element, a second element with one row, and one element at four streams
+# (the four-antenna design). One stream on eight antennas is the nss1 corner.
+# A change to a generate condition must revisit this list.
+LINT_VL_BUILDS  ?= default reduced nss1 llr5 ss1_rx1 ss2_rx3 ss4_rx5 ss4_rx4
 LINT_VERILATOR  := $(addprefix lint-verilator-,$(LINT_VL_BUILDS))
 LINT_SLANG      := $(addprefix lint-slang-,$(BUILDS))
 LINT_RAM        := $(addprefix lint-ram-,$(RAM_SHAPES))
