@@ -22,6 +22,14 @@ TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 # ------------------------------------------------------------------------------
 TB_CASES_RATE    ?= four_ctx_throughput two_slot_throughput latency_every_mode \
                     latency_mixed_slots credit_stall_recovery reset_credits_holds
+# Antenna cases that measure rate or port cycles, or reset at a barrier
+TB_CASES_NRX_TIMED ?= nrx_four_ctx_throughput nrx_two_slot_throughput nrx_chan_full_store_rate \
+                    nrx_reset_mid_traffic
+# Datapath cases of the default build alone. Their stimulus order does not
+# depend on timing, so stalls and gaps would add nothing to the four-antenna
+# stress runs.
+TB_CASES_NRX_DATAPATH ?= nrx_two_slot_throughput nrx_fullscale_4096qam nrx_rank_deficient \
+                    nrx_full_coverage
 # Cases that place two operations in chosen cycles, so no random gap may move them
 TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle commit_offset_sweep \
                     gen_edges_ready_drain_write
@@ -29,6 +37,10 @@ TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle commit_offset_sweep \
 TB_CASES_CHAN    ?= chan_full_store_rate chan_four_ctx_back_to_back chan_rewrite_qr_wait \
                     chan_store_edges chan_reset_mid_write chan_error_cycles \
                     chan_first_beat_not_tone0
+# Cases of the receive antenna count, run on the default and reduced builds
+TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
+                    nrx_invalid_commit nrx_legacy_mode nrx_chan_full_store_rate \
+                    nrx_reset_mid_traffic
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -36,9 +48,10 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     ctx_rewrite_drain drain_commit_cross_ctx source_rule_cross_ctx \
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
-                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN)
-TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN), \
-                    $(TB_CASES_DEFAULT))
+                    $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
+                    $(TB_CASES_NRX_DATAPATH)
+TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
+                    $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH), $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
                     reduced_vec_in_commit_cycle reduced_source_rule_cross_ctx \
@@ -46,26 +59,38 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_commit_offset_sweep reduced_latency_mixed_slots \
                     reduced_credit_stall_recovery reduced_reset_credits_holds \
                     reduced_gen_edges_ready_drain_write \
-                    $(addprefix reduced_,$(TB_CASES_CHAN))
+                    $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight)
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620 \
                     commit_offset_sweep@2000
 
-TB_SMALL_DEFINES := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128 \
-                    +define+DMD_LLR_W=8
+TB_SMALL_DEFINES := $(addprefix +define+,$(BUILD_reduced))
+
+# Stream and antenna builds, a few cases each, named BUILD_CASE
+TB_ANTENNA_BUILDS ?= $(ANTENNA_BUILDS)
+TB_CASES_ss1_rx1 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode \
+                    nrx_chan_full_store_rate
+TB_CASES_ss2_rx3 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change nrx_ignored_lanes
+TB_CASES_ss4_rx5 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change \
+                    nrx_chan_full_store_rate
+TB_CASES_ss4_rx4 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode nrx_rank_deficient
+TB_CASES_ss1_rx8 ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
+                    nrx_fullscale_4096qam
+tb_antenna_cases  = $(addprefix $1_,$(TB_CASES_$1))
 
 TB_RUNS_DEFAULT  := $(addprefix top-case-,$(TB_CASES_DEFAULT)) \
                     $(addprefix top-stress-,$(TB_CASES_STRESS)) \
                     $(addprefix top-reset-,$(TB_RESETS))
 TB_RUNS_SMALL    := $(addprefix top-small-,$(TB_CASES_SMALL))
+TB_RUNS_ANTENNA  := $(addprefix top-antenna-,$(foreach b,$(TB_ANTENNA_BUILDS),$(call tb_antenna_cases,$b)))
 
-TOP_TESTS += top-test-default top-test-small
+TOP_TESTS += top-test-default top-test-small top-test-antenna
 
-.PHONY: top-test-default top-test-small tb-runs-default tb-runs-small tb-build-default \
-        tb-build-small \
-        tb-verilator top-test-verilator $(TB_RUNS_DEFAULT) $(TB_RUNS_SMALL)
+.PHONY: top-test-default top-test-small top-test-antenna tb-runs-default tb-runs-small \
+        tb-runs-antenna tb-build-default tb-build-small \
+        tb-verilator top-test-verilator $(TB_RUNS_DEFAULT) $(TB_RUNS_SMALL) $(TB_RUNS_ANTENNA)
 
 # The runs are independent, so they go in parallel even when make was called
 # without -j
@@ -78,9 +103,15 @@ top-test-small:
 	@test -n "$(TB_CASES_SMALL)" || { echo "tb: no reduced-build case is listed"; exit 1; }
 	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-small
 
+top-test-antenna:
+	@test -n "$(TB_RUNS_ANTENNA)" || { echo "tb: no antenna-build case is listed"; exit 1; }
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-antenna
+
 tb-runs-default: $(TB_RUNS_DEFAULT)
 
 tb-runs-small: $(TB_RUNS_SMALL)
+
+tb-runs-antenna: $(TB_RUNS_ANTENNA)
 
 # ------------------------------------------------------------------------------
 # Case folders from the model
@@ -149,6 +180,17 @@ $(addprefix top-stress-,$(TB_CASES_STRESS)): top-stress-%: $(TB_OUT)/default/bui
 $(addprefix top-small-,$(TB_CASES_SMALL)): top-small-%: $(TB_OUT)/small/built \
     $(TB_CASE_OUT)/%/config.txt
 	$(call tb_run,small,$(TB_SMALL_DEFINES),$*,,$@)
+
+# $(1) build name: its testbench build and its cases
+define tb_antenna_rules
+$(TB_OUT)/$(1)/built: $(TB_SOURCES)
+	$$(call tb_build,$(1),$(addprefix +define+,$(BUILD_$(1))))
+
+$(addprefix top-antenna-,$(call tb_antenna_cases,$(1))): top-antenna-%: $(TB_OUT)/$(1)/built \
+    $(TB_CASE_OUT)/%/config.txt
+	$$(call tb_run,$(1),$(addprefix +define+,$(BUILD_$(1))),$$*,,$$@)
+endef
+$(foreach b,$(TB_ANTENNA_BUILDS),$(eval $(call tb_antenna_rules,$(b))))
 
 # $(1) CASE@CYCLE
 define tb_reset_rule
