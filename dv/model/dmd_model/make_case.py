@@ -45,10 +45,16 @@ def apb_line(op):
     raise ValueError(f"unknown APB operation {op!r}")
 
 
-def stream_line(op):
+def stream_line(op, build):
+    """One line of a stream file. A beat may give the NRX of its write last."""
     kind = op[0]
     if kind == "T":
-        return f"{op[1]:04x} {int(op[2])} {op[3]:032x}"
+        digits = 8 * build.nrx_max
+        if op[3] >> (4 * digits):
+            raise top.CaseError(f"beat {op[3]:x} is wider than {build.nrx_max} lanes")
+        lanes = op[4] if len(op) > 4 else None
+        text = f"{op[1]:04x} {int(op[2])} {op[3]:0{digits}x}"
+        return text if lanes is None else f"{text} {lanes}"
     if kind == "G":
         return f"G {op[1]}"
     if kind == "P":
@@ -61,6 +67,16 @@ def stream_line(op):
 def record_line(record, build):
     tuser, tlast, tdata = top.record_words(record, build)
     return f"{tuser:017x} {tlast} {tdata:0{build.rec_data_w // 4}x}"
+
+
+def build_line(build):
+    """The build a case needs, by name or by its five parameters."""
+    params = (build.nss_max, build.k_max, build.tones, build.llr_w, build.nrx_max)
+    if params == (4, 16, 2048, 8, 8):
+        return "default"
+    if params == (2, 4, 128, 8, 8):
+        return "reduced"
+    return "custom " + " ".join(str(p) for p in params)
 
 
 def resolve_reads(apb, reads):
@@ -97,8 +113,8 @@ def write_case(case, out_dir):
             for lines in files.values():
                 lines.append("reset")
         files["apb"] += [apb_line(op) for op in resolve_reads(apb, reads) if op[0] != "O"]
-        files["chan"] += [stream_line(op) for op in chan if op[0] != "O"]
-        files["vec"] += [stream_line(op) for op in vec if op[0] != "O"]
+        files["chan"] += [stream_line(op, case.build) for op in chan if op[0] != "O"]
+        files["vec"] += [stream_line(op, case.build) for op in vec if op[0] != "O"]
         files["expect"] += [record_line(r, case.build) for r in phase_records]
         records += phase_records
         vectors += sum(1 for op in vec if op[0] == "T")
@@ -107,11 +123,15 @@ def write_case(case, out_dir):
     out.mkdir(parents=True, exist_ok=True)
     header = f"# {case.name}\n"
     config = [
-        ("build", case.build.config_name),
+        ("build", build_line(case.build)),
+        ("latency", case.build.latency),
         ("vectors", vectors),
         ("records", len(records)),
         ("check_latency", int(case.check_latency)),
     ]
+    lanes = getattr(case, "ignored_lanes", "zero")
+    if lanes != "zero":
+        config.append(("ignored_lanes", lanes))
     if case.min_rate:
         config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
     stalls = getattr(case, "sink_stalls", [])

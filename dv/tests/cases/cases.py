@@ -21,9 +21,22 @@ MASK32 = 0xFFFFFFFF
 STATE_MASK = 0x7F
 QPSK, QAM16, QAM64, QAM256, QAM1024, QAM4096 = range(6)
 
+# receive antenna registers of a context, and one antenna's lane of a beat
+R_NRX, R_ACTIVE_NRX = 0x34, 0x38
+NRX_FIELD = 0xF
+LANE_BITS = 32
+
 
 def ctx_addr(ctx, offset):
     return top.CTX_BASE + top.CTX_STRIDE * ctx + offset
+
+
+def lane_word(samples):
+    """Beat of ``(rows, 2)`` signed samples, antenna r in lane r."""
+    word = 0
+    for r, (re, im) in enumerate(np.asarray(samples, dtype=np.int64)):
+        word |= (int(re) & 0xFFFF) << (LANE_BITS * r) | (int(im) & 0xFFFF) << (LANE_BITS * r + 16)
+    return word
 
 
 def mode_value(nss, mods, k, m):
@@ -60,10 +73,24 @@ def fit_mode_value(build, value):
 # Links: one channel write and the vectors sent over it
 # ----------------------------------------------------------------------------
 class Link:
-    """Channel of ``length`` tones with its mode, and vector generation."""
+    """Channel of ``length`` tones with its mode, and vector generation.
 
-    def __init__(self, case, nss, mods, snr_db, length, channel="iid", h=None, rank=1):
+    ``nrx`` is the NRX the write is committed with, written to the context
+    only when given, so the reset value NRX_MAX holds otherwise. The channel
+    has ``rows`` antennas with data, ``nrx`` by default, or four when no NRX
+    is given (the four-antenna cases), and every lane from ``rows`` up to
+    ``nrx`` is zero.
+    """
+
+    def __init__(self, case, nss, mods, snr_db, length, channel="iid", h=None, rank=1, nrx=None,
+                 rows=None):
         self.case = case
+        nrx_max = case.build.nrx_max
+        self.nrx_written = nrx is not None
+        self.nrx = nrx_max if nrx is None else nrx
+        if rows is None:
+            rows = h.shape[1] if h is not None else nrx if nrx is not None else min(4, nrx_max)
+        self.rows = rows
         nss, mods, _, _ = fit_mode(case.build, nss, mods, 1, 0)
         self.nss = nss
         self.mods = list(mods) + [0] * (4 - len(mods))
@@ -74,11 +101,11 @@ class Link:
         nss_max = case.build.nss_max
         if h is None:
             if channel == "iid":
-                h = gen.iid_channel(rng, length)
+                h = gen.iid_channel(rng, length, nrx=rows)
             elif channel == "nearsing":
-                h = gen.near_singular_channel(rng, length, nss)
+                h = gen.near_singular_channel(rng, length, nss, nrx=rows)
             elif channel == "rank":
-                h = gen.rank_deficient_channel(rng, length, nss, rank)
+                h = gen.rank_deficient_channel(rng, length, nss, rank, nrx=rows)
             else:
                 raise ValueError(channel)
             h = h[:, :, :nss_max]
@@ -90,7 +117,7 @@ class Link:
         out = []
         for tone in range(self.length) if tones is None else tones:
             for column in range(self.case.build.nss_max):
-                out.append((tone, column, top.beat_of(self.h_int[tone, :, column])))
+                out.append((tone, column, lane_word(self.h_int[tone, :, column])))
         return out
 
     def draw(self, count, tones=None):
@@ -102,7 +129,7 @@ class Link:
         levels = gen.random_levels(rng, count, self.nss, bits)
         x = gen.symbols_of(levels, self.nss, bits)[:, : self.case.build.nss_max]
         y = np.einsum("nrs,ns->nr", self.h[tones][:, :, : x.shape[1]] * (np.arange(x.shape[1]) < self.nss), x)
-        y = y + gen.complex_normal(rng, (count, 4), self.n0)
+        y = y + gen.complex_normal(rng, (count, self.rows), self.n0)
         return np.asarray(tones), gen.quantize(y)
 
     def place(self, tones, targets):
@@ -144,6 +171,7 @@ class Case:
         self.reset_after = None
         self.spans = []
         self.reset_at = None
+        self.ignored_lanes = "zero"
 
     # APB program
     def write(self, addr, data):
@@ -182,8 +210,11 @@ class Case:
         self.chan.append(("O", name))
 
     def program(self, ctx, link=None, *, nss=None, mods=None, k=2, m=0, n0=None, base=0, length=None,
-                llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None):
-        """Shadow registers of a context, then ARM when ``arm_gen`` is given."""
+                llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None, nrx=None):
+        """Shadow registers of a context, then ARM when ``arm_gen`` is given.
+
+        NRX is written when ``nrx`` or the link's NRX is given.
+        """
         nss = link.nss if nss is None else nss
         mods = (link.mods if mods is None else list(mods) + [0] * 4)[:4]
         nss, mods, k, m = fit_mode(self.build, nss, mods, k, m)
@@ -199,6 +230,10 @@ class Case:
         self.write(ctx_addr(ctx, top.R_LABEL0), label0)
         self.write(ctx_addr(ctx, top.R_LABEL1), label1)
         self.write(ctx_addr(ctx, top.R_STORE), base | length << 16)
+        if nrx is None and link is not None and link.nrx_written:
+            nrx = link.nrx
+        if nrx is not None:
+            self.write(ctx_addr(ctx, R_NRX), nrx)
         if arm_gen is not None:
             self.arm(ctx, arm_gen)
 
@@ -218,14 +253,18 @@ class Case:
             self.read(ctx_addr(ctx, top.R_CNT_CTX))
 
     # Channel stream
-    def chan_beats(self, ctx, gen_, beats, last_index=None, tlast=True):
-        """Send ``beats`` of ``Link.beats``, tlast on the final one."""
+    def chan_beats(self, ctx, gen_, beats, last_index=None, tlast=True, lanes=None):
+        """Send ``beats`` of ``Link.beats``, tlast on the final one.
+
+        ``lanes`` is the NRX of the write, below which the beats carry their
+        data and from which the testbench fills the lanes as the case asks.
+        """
         for i, (tone, _, data) in enumerate(beats):
             final = i == len(beats) - 1 if last_index is None else i == last_index
-            self.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(final and tlast), data))
+            self.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(final and tlast), data, lanes))
 
     def chan_write(self, ctx, gen_, link):
-        self.chan_beats(ctx, gen_, link.beats(ctx, gen_))
+        self.chan_beats(ctx, gen_, link.beats(ctx, gen_), lanes=link.nrx)
 
     def chan_post(self, name):
         self.chan.append(("B", name))
@@ -244,10 +283,11 @@ class Case:
                 tlast = False
             else:
                 tlast = (i + 1) % last == 0 or i == count - 1
-            self.vec_raw(ctx, int(tones[i]), gen_, y[i], tlast)
+            self.vec_raw(ctx, int(tones[i]), gen_, y[i], tlast, lanes=link.nrx)
 
-    def vec_raw(self, ctx, tone, gen_, y, tlast=False):
-        self.vec.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), top.beat_of(y)))
+    def vec_raw(self, ctx, tone, gen_, y, tlast=False, lanes=None):
+        """One vector; ``lanes`` as in ``chan_beats``, for the write it is detected against."""
+        self.vec.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), lane_word(y), lanes))
 
     def vec_post(self, name):
         self.vec.append(("B", name))
@@ -311,13 +351,14 @@ def multi_context(name, specs, count, last=50, build=top.DEFAULT):
     """Several contexts written once, vectors spread over them at random.
 
     ``specs`` holds ``(nss, mods, k, m, snr_db, length, channel)`` per
-    context, placed at consecutive store ranges.
+    context, placed at consecutive store ranges, and optionally the NRX of
+    the context last.
     """
     case = Case(name, build)
     links = []
     base = 0
-    for ctx, (nss, mods, k, m, snr_db, length, channel) in enumerate(specs):
-        link = Link(case, nss, mods, snr_db, length, channel=channel)
+    for ctx, (nss, mods, k, m, snr_db, length, channel, *nrx) in enumerate(specs):
+        link = Link(case, nss, mods, snr_db, length, channel=channel, nrx=nrx[0] if nrx else None)
         case.program(ctx, link, k=k, m=m, base=base, arm_gen=0)
         links.append(link)
         base += length
@@ -339,7 +380,7 @@ def multi_context(name, specs, count, last=50, build=top.DEFAULT):
         used[ctx] += 1
         remaining[ctx] -= 1
         tlast = remaining[ctx] == 0 or (last and used[ctx] % last == 0)
-        case.vec_raw(ctx, int(draws[ctx][0][i]), 0, draws[ctx][1][i], tlast)
+        case.vec_raw(ctx, int(draws[ctx][0][i]), 0, draws[ctx][1][i], tlast, lanes=links[ctx].nrx)
     case.apb_count("REC", count)
     case.read_counters()
     return case
@@ -2445,6 +2486,375 @@ def chan_first_beat_not_tone0(name, build=top.DEFAULT):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Receive antenna scenarios
+# ----------------------------------------------------------------------------
+def nrx_spread(build):
+    """Four NRX values from NRX_MAX down to one (8, 4, 2 and 1 at eight antennas)."""
+    nrx_max = build.nrx_max
+    return [nrx_max, max(1, (nrx_max + 1) // 2), min(2, nrx_max), 1]
+
+
+def nrx_specs(build, modes, length):
+    """``multi_context`` specs of four contexts at the NRX of ``nrx_spread``, NSS fitted to NRX."""
+    specs = []
+    for (nss, mods, k, m, snr_db), nrx in zip(modes, nrx_spread(build)):
+        nss = min(nss, nrx)
+        specs.append((nss, list(mods)[:nss], k, min(m, 2 * nss), snr_db, length, "iid", nrx))
+    return specs
+
+
+NRX_ONE_SLOT = [
+    (4, [QAM16] * 4, 8, 2, 18.0),
+    (3, [QPSK, QAM64, QPSK], 6, 1, 20.0),
+    (2, [QAM64, QAM16], 4, 0, 22.0),
+    (1, [QAM256], 2, 0, 26.0),
+]
+NRX_TWO_SLOT = [
+    (4, [QAM16] * 4, 16, 2, 18.0),
+    (3, [QPSK, QAM64, QPSK], 12, 1, 20.0),
+    (2, [QAM64, QAM16], 9, 0, 22.0),
+    (1, [QAM256], 14, 0, 26.0),
+]
+
+
+def nrx_rate_case(name, build, modes, rate):
+    count = 10000 if build == top.DEFAULT else 2000
+    length = min(64, build.tones // 4)
+    case = multi_context(name, nrx_specs(build, modes, length), count, last=100, build=build)
+    case.check_latency = True
+    case.min_rate = rate
+    case.orders = 1
+    return case
+
+
+def nrx_four_ctx_throughput(name, build=top.DEFAULT):
+    return nrx_rate_case(name, build, NRX_ONE_SLOT, (1, 1))
+
+
+def nrx_two_slot_throughput(name, build=top.DEFAULT):
+    return nrx_rate_case(name, build, NRX_TWO_SLOT, (1, 2))
+
+
+def nrx_ignored_lanes(name, build=top.DEFAULT):
+    nrx_max = build.nrx_max
+    values = sorted({1, min(3, nrx_max), min(5, nrx_max), max(1, nrx_max - 1)})
+    modes = [
+        (2, [QAM16, QPSK], 6, 1, 18.0),
+        (3, [QAM64, QPSK, QAM16], 4, 2, 22.0),
+        (4, [QAM16] * 4, 8, 0, 18.0),
+        (1, [QAM256], 3, 1, 26.0),
+    ]
+    length = min(32, build.tones // 4)
+    specs = []
+    for (nss, mods, k, m, snr_db), nrx in zip(modes, values):
+        nss = min(nss, nrx)
+        specs.append((nss, mods[:nss], k, min(m, 2 * nss), snr_db, length, "iid", nrx))
+    case = multi_context(name, specs, 400, build=build)
+    case.ignored_lanes = "random"
+    return case
+
+
+def nrx_drain_change(name, build=top.DEFAULT):
+    """NRX from four to NRX_MAX at a rewrite behind a drain, and back, with the ignored lanes random.
+
+    The wide write's first beat is taken before its commit, and its lanes
+    from the narrow NRX up carry channel rows of the wide one.
+    """
+    case = Case(name, build)
+    case.ignored_lanes = "random"
+    high = build.nrx_max
+    low = min(4, high - 1)
+    nss = min(build.nss_max, low)
+    old = Link(case, nss, [QAM16] * nss, 18.0, 32, nrx=low)
+    wide = Link(case, nss, [QAM64] * nss, 22.0, 32, nrx=high)
+    back = Link(case, nss, [QPSK] * nss, 12.0, 32, nrx=low)
+    other = Link(case, 1, [QAM64], 20.0, 32, nrx=high)
+    first = wide.beats(0, 1)[0][2]
+    if any((first >> (LANE_BITS * r)) & MASK32 == 0 for r in range(low, high)):
+        raise top.CaseError("the wide write's first beat has an empty lane")
+
+    case.program(0, old, k=6, m=1, base=0, arm_gen=0)
+    case.program(1, other, k=4, m=0, base=64, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.read(ctx_addr(0, R_ACTIVE_NRX), low)
+    case.program(0, wide, k=6, m=1, base=0, arm_gen=1)
+    case.apb_post("armed1")
+    case.wait_ready(0, 1)
+    case.read(ctx_addr(0, R_ACTIVE_NRX), high)
+    case.program(0, back, k=6, m=1, base=0, arm_gen=2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 2)
+    case.read(ctx_addr(0, R_ACTIVE_NRX), low)
+
+    # each rewrite follows its tlast vector at once, so the vectors before
+    # it are still in flight and the context drains
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_write(1, 0, other)
+    case.chan_wait("armed1")
+    case.chan_wait("drained0")
+    case.chan_write(0, 1, wide)
+    case.chan_wait("armed2")
+    case.chan_wait("drained1")
+    case.chan_write(0, 2, back)
+
+    other_tones, other_y = other.draw(300)
+    used = [0]
+
+    def interleave(gen_, link, count, tlast):
+        tones, y = link.draw(count)
+        for i in range(count):
+            case.vec_raw(0, int(tones[i]), gen_, y[i], tlast and i == count - 1, lanes=link.nrx)
+            if i % 2 and used[0] < 299:
+                case.vec_raw(1, int(other_tones[used[0]]), 0, other_y[used[0]], lanes=other.nrx)
+                used[0] += 1
+
+    case.vec_wait("configured")
+    interleave(0, old, 100, False)
+    case.vec_wait("armed1")
+    interleave(0, old, 40, True)
+    case.vec_post("drained0")
+    interleave(1, wide, 60, False)
+    case.vec_wait("armed2")
+    interleave(1, wide, 30, True)
+    case.vec_post("drained1")
+    interleave(2, back, 60, True)
+    while used[0] < 300:
+        case.vec_raw(1, int(other_tones[used[0]]), 0, other_y[used[0]], used[0] == 299, lanes=other.nrx)
+        used[0] += 1
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def nrx_commit_steps(build):
+    """``(nrx, nss, valid)`` of each write: every NRX from NRX_MAX down to 1, each invalid NRX between."""
+    nrx_max, nss_max = build.nrx_max, min(build.nss_max, 4)
+    valid = [(nrx, min(nss_max, nrx), True) for nrx in range(nrx_max, 0, -1)]
+    invalid = [(0, 1, False), (nrx_max + 1, 1, False), (NRX_FIELD, nss_max, False)]
+    if nss_max >= 2:
+        invalid.append((nss_max - 1, nss_max, False))
+    if nss_max >= 3:
+        invalid.append((1, 2, False))
+    steps = []
+    for i in range(max(len(valid), len(invalid))):
+        steps += valid[i : i + 1] + invalid[i : i + 1]
+    return steps
+
+
+def nrx_invalid_commit(name, build=top.DEFAULT):
+    """Every NRX committed in turn on one context, with each invalid NRX refused between them.
+
+    A refused write leaves the active NRX, fails its generation and answers
+    its vectors NOCHAN.
+    """
+    case = Case(name, build)
+    active = build.nrx_max
+    for i, (nrx, nss, valid) in enumerate(nrx_commit_steps(build)):
+        gen_ = i % 4
+        if valid:
+            link = Link(case, nss, [QAM16] * nss, 18.0, 4, nrx=nrx)
+        else:
+            link = Link(case, nss, [QAM16] * nss, 18.0, 4, rows=build.nrx_max)
+        if i:
+            case.apb_wait(f"sent{i - 1}")
+        case.program(0, link, k=4, m=1, base=0, arm_gen=gen_, nrx=nrx)
+        case.read(ctx_addr(0, R_NRX), nrx & NRX_FIELD)
+        case.apb_post(f"armed{i}")
+        if valid:
+            case.wait_ready(0, gen_)
+            active = nrx
+        else:
+            case.poll(ctx_addr(0, top.R_STATE), top.EMPTY | 1 << 6 | gen_ << 8, 0x343)
+        case.read(ctx_addr(0, R_ACTIVE_NRX), active)
+
+        case.chan_wait(f"armed{i}")
+        if i:
+            case.chan_wait(f"sent{i - 1}")
+        case.chan_beats(0, gen_, link.beats(0, gen_), lanes=nrx if valid else None)
+        if valid:
+            case.vectors(0, gen_, link, 3)
+        else:
+            _, y = link.draw(2)
+            case.vec_raw(0, 1, gen_, y[0])
+            case.vec_raw(0, 2, gen_, y[1], True)
+        case.vec_post(f"sent{i}")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_MODE)
+    case.read_counters()
+    return case
+
+
+def nrx_legacy_mode(name, build=top.DEFAULT):
+    """Modes written as four-antenna software writes them, NRX never written, on every antenna."""
+    case = Case(name, build)
+    nrx_max = build.nrx_max
+    for ctx in range(top.NCTX):
+        case.read(ctx_addr(ctx, R_NRX), nrx_max)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), nrx_max)
+    length = min(32, build.tones // 4)
+    links = [
+        Link(case, 4, [QAM64] * 4, 24.0, length, rows=nrx_max),
+        Link(case, 2, [QAM16, QPSK], 16.0, length, rows=nrx_max),
+        Link(case, 1, [QAM256], 26.0, length, rows=nrx_max),
+    ]
+    settings = [(8, 2), (4, 1), (16, 0)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, arm_gen=0)
+    case.read(ctx_addr(0, top.R_MODE), mode_value(4, [QAM64] * 4, 8, 2))
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        case.vectors(ctx, 0, link, 100, last=50)
+    case.apb_count("REC", case.vector_count())
+    for ctx in range(top.NCTX):
+        case.read(ctx_addr(ctx, R_NRX), nrx_max)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), nrx_max)
+    case.read(top.STATUS, 0)
+    case.read_counters()
+    return case
+
+
+def nrx_fullscale_4096qam(name, build=top.DEFAULT):
+    """Full-scale channels and vectors on every antenna, so the rotation saturates."""
+    case = Case(name, build)
+    nrx = build.nrx_max
+    length = 16
+    top_value = (1 << 15) - 1
+    signs = case.rng.choice([-1.0, 1.0], (length, nrx, 4, 2))
+    h_full = (signs[..., 0] + 1j * signs[..., 1]) * (top_value / 4096.0)
+    links = [
+        Link(case, 2, [QAM4096, QAM4096], 40.0, length, h=h_full, nrx=nrx),
+        Link(case, 4, [QAM4096] * 4, 40.0, length, h=h_full[:, :, ::-1].copy(), nrx=nrx),
+        Link(case, 2, [QAM4096, QAM1024], 45.0, length, nrx=nrx),
+    ]
+    settings = [(16, 2), (8, 0), (16, 1)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * length, clip=100, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        for tone in range(length):
+            extremes = case.rng.choice([-(1 << 15), top_value], (nrx, 2))
+            case.vec_raw(ctx, tone, 0, extremes, lanes=nrx)
+            case.vec_raw(ctx, tone, 0, np.full((nrx, 2), -(1 << 15)), lanes=nrx)
+            case.vec_raw(ctx, tone, 0, np.full((nrx, 2), top_value), lanes=nrx)
+        case.vectors(ctx, 0, link, 40)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def nrx_rank_deficient(name, build=top.DEFAULT):
+    """Rank-one and rank-two channels on every antenna."""
+    case = Case(name, build)
+    nrx = build.nrx_max
+    links = [
+        Link(case, 4, [QPSK] * 4, 20.0, 32, channel="rank", rank=1, nrx=nrx),
+        Link(case, 4, [QAM16] * 4, 24.0, 32, channel="rank", rank=2, nrx=nrx),
+        Link(case, 2, [QAM64] * 2, 30.0, 32, channel="rank", rank=1, nrx=nrx),
+    ]
+    settings = [(8, 2), (16, 1), (8, 0)]
+    for ctx, (link, (k, m)) in enumerate(zip(links, settings)):
+        case.program(ctx, link, k=k, m=m, base=ctx * 32, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        case.vectors(ctx, 0, link, 100)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+def nrx_full_coverage(name, build=top.DEFAULT):
+    """K covers every leaf on eight antennas, so the records equal the exhaustive search."""
+    nrx = build.nrx_max
+    specs = [
+        (1, [QAM64], 8, 0, 18.0, 32, "iid", nrx),
+        (1, [QAM16], 4, 0, 12.0, 32, "iid", nrx),
+        (2, [QPSK, QPSK], 16, 0, 6.0, 32, "iid", nrx),
+        (1, [QAM256], 16, 0, 24.0, 32, "iid", nrx),
+    ]
+    return multi_context(name, specs, 400, build=build)
+
+
+def nrx_chan_full_store_rate(name, build=top.DEFAULT):
+    """Every store entry written on every antenna with no source gap, at one tone per four cycles."""
+    case = Case(name, build)
+    length = build.tones
+    link = Link(case, 4, [QAM16] * 4, 18.0, length, nrx=build.nrx_max)
+    case.program(0, link, k=6, m=2, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    timed_write(case, 0, 0, link, "full")
+    case.vec_wait("configured")
+    every_tone(case, 0, 0, link, "full_ready", last=True)
+    ready_check(case, "full", "full_ready", length)
+    from_last, from_commit = ready_bounds(build, length)
+    case.cycles("full_first", "full_ready", COMMIT_DELAY + write_span(build, length)[0] + from_last,
+                COMMIT_DELAY + from_commit)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    case.orders = 1
+    case.check_latency = True
+    return case
+
+
+def nrx_reset_mid_traffic(name, build=top.DEFAULT):
+    """Reset while vectors of eight-antenna contexts flow, then a write and vectors from the first cycle."""
+    case = Case(name, build)
+    nrx_max = build.nrx_max
+    specs = [(4, [QAM16] * 4, 8, 1, 18.0, nrx_max), (2, [QAM64, QPSK], 4, 2, 22.0, max(2, nrx_max - 3)),
+             (1, [QAM256], 2, 0, 26.0, min(3, nrx_max))]
+    links = []
+    for ctx, (nss, mods, k, m, snr_db, nrx) in enumerate(specs):
+        nss = min(nss, nrx)
+        link = Link(case, nss, mods[:nss], snr_db, 32, nrx=nrx)
+        case.program(ctx, link, k=k, m=min(m, 2 * nss), base=32 * ctx, arm_gen=0)
+        links.append(link)
+    case.write(top.IRQ_ENABLE, 0x3F)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    mixed_tail(case, [(ctx, 0, link) for ctx, link in enumerate(links)][:2], 120)
+    case.vec_post("midway")
+    mixed_tail(case, [(ctx, 0, link) for ctx, link in enumerate(links)], 120)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+
+    # the reset falls with about half the pipeline's records still in flight
+    case.reset_after = ("midway", build.latency // 2)
+    case.next_phase()
+
+    # phase 2: context 0 written from the first cycle with the reset NRX,
+    # its vectors held until the write is stored
+    plain = Link(case, 1, [QPSK], 10.0, 64, rows=nrx_max)
+    case.chan_write(0, 0, plain)
+    case.vectors(0, 0, plain, 60, last=20)
+    case.read(top.STATUS, 0)
+    for ctx in range(top.NCTX):
+        case.read(ctx_addr(ctx, R_NRX), nrx_max)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), nrx_max)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), top.SHADOW_RESET[top.R_MODE])
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
 SCENARIOS = {
     "qpsk_1ss_smoke": qpsk_1ss_smoke,
     "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
@@ -2492,6 +2902,17 @@ SCENARIOS = {
     "chan_reset_mid_write": chan_reset_mid_write,
     "chan_error_cycles": chan_error_cycles,
     "chan_first_beat_not_tone0": chan_first_beat_not_tone0,
+    "nrx_four_ctx_throughput": nrx_four_ctx_throughput,
+    "nrx_two_slot_throughput": nrx_two_slot_throughput,
+    "nrx_ignored_lanes": nrx_ignored_lanes,
+    "nrx_drain_change": nrx_drain_change,
+    "nrx_invalid_commit": nrx_invalid_commit,
+    "nrx_legacy_mode": nrx_legacy_mode,
+    "nrx_fullscale_4096qam": nrx_fullscale_4096qam,
+    "nrx_rank_deficient": nrx_rank_deficient,
+    "nrx_full_coverage": nrx_full_coverage,
+    "nrx_chan_full_store_rate": nrx_chan_full_store_rate,
+    "nrx_reset_mid_traffic": nrx_reset_mid_traffic,
 }
 
 
@@ -2525,6 +2946,41 @@ SCENARIOS.update(
             "chan_reset_mid_write",
             "chan_error_cycles",
             "chan_first_beat_not_tone0",
+            "nrx_four_ctx_throughput",
+            "nrx_ignored_lanes",
+            "nrx_drain_change",
+            "nrx_invalid_commit",
+            "nrx_legacy_mode",
+            "nrx_chan_full_store_rate",
+            "nrx_reset_mid_traffic",
         ]
+    }
+)
+
+# Stream and antenna builds on the reduced build's K_MAX, TONES and LLR_W,
+# each with the cases that its antenna count changes
+ANTENNA_BUILDS = {
+    "ss1_rx1": (top.Build(1, 4, 128, 8, 1), ["nrx_four_ctx_throughput", "nrx_invalid_commit",
+                                              "nrx_legacy_mode", "nrx_chan_full_store_rate"]),
+    "ss2_rx3": (top.Build(2, 4, 128, 8, 3), ["nrx_four_ctx_throughput", "nrx_invalid_commit",
+                                              "nrx_drain_change", "nrx_ignored_lanes"]),
+    "ss4_rx5": (top.Build(4, 4, 128, 8, 5), ["nrx_four_ctx_throughput", "nrx_invalid_commit",
+                                              "nrx_drain_change", "nrx_chan_full_store_rate"]),
+    "ss4_rx4": (top.Build(4, 4, 128, 8, 4), ["nrx_four_ctx_throughput", "nrx_invalid_commit",
+                                              "nrx_legacy_mode", "nrx_rank_deficient"]),
+    "ss1_rx8": (top.Build(1, 4, 128, 8, 8), ["nrx_four_ctx_throughput", "nrx_ignored_lanes",
+                                              "nrx_drain_change", "nrx_fullscale_4096qam"]),
+}
+
+
+def on_build(scenario, build):
+    return lambda name: scenario(name, build)
+
+
+SCENARIOS.update(
+    {
+        f"{build_name}_{name}": on_build(SCENARIOS[name], build)
+        for build_name, (build, names) in ANTENNA_BUILDS.items()
+        for name in names
     }
 )
