@@ -5,25 +5,39 @@
 module dmd_cover
   import dmd_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        vec_tvalid,
-    input logic                        vec_tready,
-    input logic       [VEC_USER_W-1:0] vec_tuser,
-    input logic                        rec_tvalid,
-    input logic                        rec_tready,
-    input logic       [REC_USER_W-1:0] rec_tuser,
-    input ctx_state_e [      NCTX-1:0] chst_state,
-    input logic                        chin_commit_valid,
-    input logic       [     CTX_W-1:0] chin_commit_ctx,
-    input logic                        vin_regs_accept,
-    input logic       [     CTX_W-1:0] vin_regs_accept_ctx,
-    input slot_meta_t                  vin_rot_meta,
-    input entry_t                      vin_rot_entry,
-    input logic                        vin_head_held,
-    input logic       [   D_OUT_W-1:0] vin_credit,
-    input logic                        llr_out_valid,
-    input llr_rec_t                    llr_out_rec
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         vec_tvalid,
+    input logic                         vec_tready,
+    input logic       [ VEC_USER_W-1:0] vec_tuser,
+    input logic                         rec_tvalid,
+    input logic                         rec_tready,
+    input logic       [ REC_USER_W-1:0] rec_tuser,
+    input ctx_state_e [       NCTX-1:0] chst_state,
+    input logic                         chin_commit_valid,
+    input logic       [      CTX_W-1:0] chin_commit_ctx,
+    input logic                         vin_regs_accept,
+    input logic       [      CTX_W-1:0] vin_regs_accept_ctx,
+    input slot_meta_t                   vin_rot_meta,
+    input entry_t                       vin_rot_entry,
+    input logic                         vin_head_held,
+    input logic       [    D_OUT_W-1:0] vin_credit,
+    input logic                         llr_out_valid,
+    input llr_rec_t                     llr_out_rec,
+    input logic                         apb_psel,
+    input logic                         apb_penable,
+    input logic                         apb_pwrite,
+    input logic       [           11:0] apb_paddr,
+    input logic       [           31:0] apb_pwdata,
+    input logic       [            3:0] apb_pstrb,
+    input logic                         apb_pready,
+    input logic                         apb_pslverr,
+    input logic                         chan_tvalid,
+    input logic                         chan_tready,
+    input logic       [CHAN_USER_W-1:0] chan_tuser,
+    input logic                         chin_qrd_valid,
+    input qrd_tone_t                    chin_qrd_tone,
+    input logic                         chin_regs_err_mode
 );
 
   localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
@@ -206,6 +220,100 @@ module dmd_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       llr_out_valid && (llr_out_rec.clip_count != '0));
 
+  // ---------------------------------------------------------------------------
+  // Receive antennas
+  // ---------------------------------------------------------------------------
+  localparam logic [3:0] CTX_PAGE = 4'h1;
+  localparam logic [5:0] MODE_OFFSET = 6'h00;
+  localparam logic [5:0] NRX_OFFSET = 6'h34;
+
+  logic                        apb_ctx_write;
+  logic [CTX_W-1:0]            apb_ctx;
+  logic [ NCTX-1:0][NRX_W-1:0] shadow_nrx_q;
+  logic [ NCTX-1:0][NSS_W-1:0] shadow_nss_q;
+  logic [CTX_W-1:0]            chan_ctx_q;
+  logic [NRX_W-1:0]            refused_nrx;
+  logic [NSS_W-1:0]            refused_nss;
+  logic [CTX_W-1:0]            tone_ctx;
+  logic [ NCTX-1:0][NRX_W-1:0] tone_nrx_q;
+  logic [ NCTX-1:0]            tone_seen_q;
+
+  // Shadow NRX and NSS as the host wrote them, and the context of the open
+  // write, which is the one a mode error at the commit belongs to
+  assign apb_ctx_write = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
+      apb_pstrb[0] && (apb_paddr[11:8] == CTX_PAGE);
+  assign apb_ctx = apb_paddr[7:6];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_nrx_q <= {NCTX{NRX_W'(NRX_MAX)}};
+      shadow_nss_q <= {NCTX{NSS_W'(1)}};
+    end else if (apb_ctx_write) begin
+      if (apb_paddr[5:0] == NRX_OFFSET) shadow_nrx_q[apb_ctx] <= apb_pwdata[NRX_W-1:0];
+      if (apb_paddr[5:0] == MODE_OFFSET) shadow_nss_q[apb_ctx] <= apb_pwdata[NSS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_ctx_q <= '0;
+    end else if (chan_tvalid && chan_tready) begin
+      chan_ctx_q <= chan_tuser[CTX_W-1:0];
+    end
+  end
+
+  assign refused_nrx = shadow_nrx_q[chan_ctx_q];
+  assign refused_nss = shadow_nss_q[chan_ctx_q];
+
+  // NRX of the last tone of each context into the QR unit
+  assign tone_ctx = chin_qrd_tone.ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_nrx_q  <= '0;
+      tone_seen_q <= '0;
+    end else if (chin_qrd_valid) begin
+      tone_nrx_q[tone_ctx]  <= chin_qrd_tone.nrx;
+      tone_seen_q[tone_ctx] <= 1'b1;
+    end
+  end
+
+  `define DMD_COVER_NRX(NRX) \
+  if (NRX <= NRX_MAX) begin : g_nrx``NRX \
+    cover_nrx``NRX : \
+    cover property (@(posedge clk) disable iff (!rst_n) \
+        chin_qrd_valid && (chin_qrd_tone.nrx == NRX_W'(NRX))); \
+  end
+
+  `DMD_COVER_NRX(1)
+  `DMD_COVER_NRX(2)
+  `DMD_COVER_NRX(3)
+  `DMD_COVER_NRX(4)
+  `DMD_COVER_NRX(5)
+  `DMD_COVER_NRX(6)
+  `DMD_COVER_NRX(7)
+  `DMD_COVER_NRX(8)
+
+  `undef DMD_COVER_NRX
+
+  // The tones of one write share its NRX, so a change is one at a commit
+  cover_nrx_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid && tone_seen_q[tone_ctx] && (tone_nrx_q[tone_ctx] != chin_qrd_tone.nrx));
+
+  cover_nrx_refused_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) chin_regs_err_mode && (refused_nrx == '0));
+
+  cover_nrx_refused_above :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chin_regs_err_mode && (32'(refused_nrx) > NRX_MAX));
+
+  if (NSS_MAX > 1) begin : g_nrx_below_nss
+    cover_nrx_refused_below_nss :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        chin_regs_err_mode && (refused_nrx != '0) && (refused_nrx < NRX_W'(refused_nss)));
+  end
+
 endmodule
 
 bind dmd_top dmd_cover u_dmd_cover (
@@ -227,5 +335,19 @@ bind dmd_top dmd_cover u_dmd_cover (
     .vin_head_held      (u_vin.head_held),
     .vin_credit         (u_vin.credit_q),
     .llr_out_valid      (llr_out_valid),
-    .llr_out_rec        (llr_out_rec)
+    .llr_out_rec        (llr_out_rec),
+    .apb_psel           (apb_psel),
+    .apb_penable        (apb_penable),
+    .apb_pwrite         (apb_pwrite),
+    .apb_paddr          (apb_paddr),
+    .apb_pwdata         (apb_pwdata),
+    .apb_pstrb          (apb_pstrb),
+    .apb_pready         (apb_pready),
+    .apb_pslverr        (apb_pslverr),
+    .chan_tvalid        (chan_tvalid),
+    .chan_tready        (chan_tready),
+    .chan_tuser         (chan_tuser),
+    .chin_qrd_valid     (chin_qrd_valid),
+    .chin_qrd_tone      (chin_qrd_tone),
+    .chin_regs_err_mode (chin_regs_err_mode)
 );

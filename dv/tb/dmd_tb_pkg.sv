@@ -1025,8 +1025,8 @@ package dmd_tb_pkg;
       if (settings.exists("ignored_lanes")) begin
         if (settings["ignored_lanes"] == "random") fill_random = 1;
         else if (settings["ignored_lanes"] != "zero")
-          fail($sformatf("config.txt: ignored_lanes '%s' is not zero or random",
-                         settings["ignored_lanes"]));
+          fail($sformatf(
+               "config.txt: ignored_lanes '%s' is not zero or random", settings["ignored_lanes"]));
       end
       if (settings.exists("sink_stall")) load_stalls(settings["sink_stall"]);
       if (settings.exists("reset_after") && reset_at < 0) load_reset_after(settings["reset_after"]);
@@ -1136,8 +1136,8 @@ package dmd_tb_pkg;
           if (words.size() == 4) begin
             if (!parse_decimal(name, cmd.line, words[3], number)) continue;
             if (number < 1 || number > NRX_MAX) begin
-              fail($sformatf("%s line %0d: %0d lanes, NRX_MAX is %0d", name, cmd.line, number,
-                             NRX_MAX));
+              fail($sformatf(
+                   "%s line %0d: %0d lanes, NRX_MAX is %0d", name, cmd.line, number, NRX_MAX));
               continue;
             end
             cmd.lanes = int'(number);
