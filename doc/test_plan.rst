@@ -142,7 +142,39 @@ chan_first_beat_not_tone0      A write whose first beat is not tone 0, with noth
 reduced_qpsk_2ss               Reduced build, two-stream QPSK
 reduced_16qam_k4_m1            Reduced build, three contexts, K 4 and M 1
 reduced_throughput             Reduced build, rate and latency over four contexts
+nrx_four_ctx_throughput        10,000 back-to-back vectors over four contexts of NRX 8, 4, 2
+                               and 1 at one slot, rate and latency of every vector
+nrx_two_slot_throughput        The same four NRX at K 9 to 16, one vector every two cycles
+nrx_ignored_lanes              Random data in the ignored lanes of both ports, four contexts of
+                               NRX 1, 3, 5 and 7
+nrx_drain_change               NRX 4 to 8 at a rewrite behind a drain, with channel rows in lanes
+                               4 to 7 of its first beat, then back to 4 with random data there
+nrx_invalid_commit             Every NRX committed in turn, and NRX 0, above NRX_MAX, 15 and
+                               below NSS refused between them, with NOCHAN answers
+nrx_legacy_mode                Modes written as four-antenna software writes them, NRX never
+                               written, every antenna in use
+nrx_fullscale_4096qam          Full-scale channels and vectors on all eight antennas,
+                               saturation without wrap
+nrx_rank_deficient             Rank-one and rank-two 8 by 4 channels
+nrx_full_coverage              K covering every leaf on eight antennas, exhaustive equality
+nrx_chan_full_store_rate       A write of every store entry on eight antennas at one tone per
+                               four cycles, with the cycles of chan_full_store_rate
+nrx_reset_mid_traffic          Reset with vectors of three contexts of NRX 8, 5 and 3 in flight,
+                               then a write and vectors from the first cycle after it
 =============================  ================================================================
+
+Each case writes its beats with the NRX of their write, and the testbench
+fills the lanes at or above it with zero or, in nrx_ignored_lanes and
+nrx_drain_change, with random nonzero data. The expected records come from
+the beats without that data, so the records of these two cases are the ones
+that zero lanes give. The first beat of the wide write in nrx_drain_change
+is accepted while the vectors of the narrow packet are still in flight, so the
+context is in DRAIN and the beat is registered before the commit that sets
+NRX to 8. The case checks that lanes 4 to 7 of that beat are nonzero.
+The cases nrx_two_slot_throughput, nrx_fullscale_4096qam, nrx_rank_deficient
+and nrx_full_coverage run on the default build only. They have no stress run,
+and neither have nrx_four_ctx_throughput, nrx_chan_full_store_rate and
+nrx_reset_mid_traffic, which measure rate or cycles or reset at a barrier.
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -260,7 +292,40 @@ chan_store_edges             yes            yes
 chan_reset_mid_write         yes            yes
 chan_error_cycles            yes            yes
 chan_first_beat_not_tone0    yes            yes
+nrx_four_ctx_throughput      yes            yes
+nrx_ignored_lanes            yes            yes
+nrx_drain_change             yes            yes
+nrx_invalid_commit           yes            yes
+nrx_legacy_mode              yes            yes
+nrx_chan_full_store_rate     yes            yes
+nrx_reset_mid_traffic        yes            yes
 ===========================  =============  =============
+
+On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the
+antenna counts of the NRX cases are fitted to the build's NRX_MAX: the four
+contexts of a rate case take NRX_MAX, half of it rounded up, 2 and 1, and
+nrx_drain_change goes from min(4, NRX_MAX - 1) to NRX_MAX. NSS is cut to the
+context's NRX.
+
+The builds with other stream and antenna counts (streams/antennas, on the
+reduced build's K_MAX, TONES and LLR_W) run the cases below, named with the
+build first (``top-antenna-ss4_rx5_nrx_drain_change``, for example). Each is
+chosen for what the build changes.
+
+=========  ==============================================================
+Build      Cases
+=========  ==============================================================
+1/1        nrx_four_ctx_throughput, nrx_invalid_commit, nrx_legacy_mode,
+           nrx_chan_full_store_rate (32-bit ports, NRX above 1 refused)
+2/3        nrx_four_ctx_throughput, nrx_invalid_commit, nrx_drain_change,
+           nrx_ignored_lanes (three rows in one array element)
+4/5        nrx_four_ctx_throughput, nrx_invalid_commit, nrx_drain_change,
+           nrx_chan_full_store_rate (a second element with one row)
+4/4        nrx_four_ctx_throughput, nrx_invalid_commit, nrx_legacy_mode,
+           nrx_rank_deficient (the four-antenna design)
+1/8        nrx_four_ctx_throughput, nrx_ignored_lanes, nrx_drain_change,
+           nrx_fullscale_4096qam (one stream on eight antennas)
+=========  ==============================================================
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
@@ -283,14 +348,18 @@ top-case-chan_reset_mid_write        At the cycle given by the case, halfway thr
                                      time in the QR unit of one write's last tone, while
                                      the next write streams, then phase 2 from the first
                                      cycle after it (also on the reduced build)
+top-case-nrx_reset_mid_traffic       LATENCY / 2 cycles after the 120th vector of three
+                                     contexts of NRX 8, 5 and 3, with records in flight,
+                                     then phase 2 from the first cycle after it (also on
+                                     the reduced build)
 top-random-1 to top-random-6         reset_mid_traffic from a random initial state
 ===================================  ======================================================
 
 In every phase of every case the testbench starts a read of ID in the first
 access cycle after the reset and checks its wait states. A phase whose channel
 stream begins with a beat (phase 2 of reset_mid_traffic, of
-commit_offset_sweep, of reset_credits_holds and of chan_reset_mid_write, and
-phase 1 of chan_reset_mid_write) checks that the beat is accepted on the third
+commit_offset_sweep, of reset_credits_holds, of nrx_reset_mid_traffic and of
+chan_reset_mid_write, and phase 1 of chan_reset_mid_write) checks that the beat is accepted on the third
 edge after the release. In chan_reset_mid_write that write then commits three
 cycles after its first beat, because no tone from before the reset is left in
 the QR unit. Vectors offered from the first cycle after a reset are held,
@@ -331,3 +400,6 @@ The cover points below are collected in the testbench.
 * A held vector at the head while another context commits.
 * Credits exhausted with the sink stalled.
 * A saturated LLR and a clipped LLR.
+* Every NRX from 1 to NRX_MAX committed, seen on a tone entering the QR unit.
+* A context's NRX changed at a commit from its previous write.
+* A commit refused for NRX 0, for NRX above NRX_MAX and for NRX below NSS.
