@@ -211,7 +211,7 @@ and offers its vectors from the first cycle after the reset.
 
 The cases latency_mixed_slots, credit_stall_recovery, reset_credits_holds and
 gen_edges_ready_drain_write offer their vectors back to back and give the
-wait of every vector that the slot, hold and credit rules fix (section 5 of
+wait of every vector that the slot, hold and credit rules fix (section 6 of
 dv/tb/README.rst). A vector behind a one-slot vector waits no cycle, and one
 behind a two-slot vector waits one. A head vector of a context with no write
 expires after exactly HOLD_LIMIT cycles, and a vector of the same generation
