@@ -230,7 +230,8 @@ no stress run. Each one sends every write with no gap between its beats and
 checks the cycles between handshakes and admissions, as the testbench's
 barriers record them. The rules are given in the table below, for a write of L tones
 whose first beat is accepted in cycle h and whose last beat is accepted in
-cycle t. N is NSS_MAX, and Q is the QR latency 70 + 39 N.
+cycle t. N is NSS_MAX, R is NRX_MAX, and Q is the QR latency
+19 R + 2 ceil(R / 4) + 40 N - 7.
 
 ==========================  ==================================================
 Event                       Cycle

@@ -1672,7 +1672,7 @@ def stall_after(case, after, name, cycles, vectors):
 
 def qr_delay(build):
     """Cycles from a tone entering the QR unit to its store write, at least."""
-    return 70 + 39 * build.nss_max
+    return qr_latency(build)
 
 
 def latency_mixed_slots(name, build=top.DEFAULT):
@@ -2067,7 +2067,8 @@ FIRST_BEAT_CYCLE = 7
 
 def qr_latency(build):
     """Cycles from a tone's entry into the QR unit to its store write, without the frame wait."""
-    return 70 + 39 * build.nss_max
+    elements = -(-build.nrx_max // 4)
+    return 19 * build.nrx_max + 2 * elements + 40 * build.nss_max - 7
 
 
 def write_span(build, length):
