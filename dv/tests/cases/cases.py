@@ -2553,6 +2553,7 @@ def nrx_ignored_lanes(name, build=top.DEFAULT):
         specs.append((nss, mods[:nss], k, min(m, 2 * nss), snr_db, length, "iid", nrx))
     case = multi_context(name, specs, 400, build=build)
     case.ignored_lanes = "random"
+    case.check_latency = True
     return case
 
 
@@ -2627,6 +2628,7 @@ def nrx_drain_change(name, build=top.DEFAULT):
         used[0] += 1
     case.apb_count("REC", case.vector_count())
     case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -2685,6 +2687,7 @@ def nrx_invalid_commit(name, build=top.DEFAULT):
     case.apb_count("REC", case.vector_count())
     case.read(top.STATUS, top.ST_NOCHAN | top.ST_MODE)
     case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -2718,6 +2721,7 @@ def nrx_legacy_mode(name, build=top.DEFAULT):
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), nrx_max)
     case.read(top.STATUS, 0)
     case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -2751,6 +2755,7 @@ def nrx_fullscale_4096qam(name, build=top.DEFAULT):
         case.vectors(ctx, 0, link, 40)
     case.apb_count("REC", case.vector_count())
     case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -2775,6 +2780,7 @@ def nrx_rank_deficient(name, build=top.DEFAULT):
         case.vectors(ctx, 0, link, 100)
     case.apb_count("REC", case.vector_count())
     case.read_counters()
+    case.check_latency = True
     return case
 
 
@@ -2787,7 +2793,9 @@ def nrx_full_coverage(name, build=top.DEFAULT):
         (2, [QPSK, QPSK], 16, 0, 6.0, 32, "iid", nrx),
         (1, [QAM256], 16, 0, 24.0, 32, "iid", nrx),
     ]
-    return multi_context(name, specs, 400, build=build)
+    case = multi_context(name, specs, 400, build=build)
+    case.check_latency = True
+    return case
 
 
 def nrx_chan_full_store_rate(name, build=top.DEFAULT):
