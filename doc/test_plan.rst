@@ -331,30 +331,31 @@ Build      Cases
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
 
-===================================  ======================================================
-Run                                  Reset and what follows it
-===================================  ======================================================
-top-reset-reset_mid_traffic@620      In phase 1, with vectors and an open write in flight,
-                                     then phase 2 from the first cycle after the reset
-top-reset-four_ctx_throughput@3000   At full rate over four contexts
-top-reset-stale_and_hold@700         With held and stale vectors
-top-reset-commit_offset_sweep@2000   In a drain, with a commit pending and old vectors in
-                                     flight, then phase 2 from the first cycle after it
-top-case-reset_mid_traffic           Between phases, with a write left open, then phase 2
-top-case-commit_offset_sweep         Between phases, after the sweep, then phase 2
-top-case-reset_credits_holds         In a sink stall, with every credit taken, a held head
-                                     vector and a failed generation, then phase 2 from the
-                                     first cycle after it
-top-case-chan_reset_mid_write        At the cycle given by the case, halfway through the
-                                     time in the QR unit of one write's last tone, while
-                                     the next write streams, then phase 2 from the first
-                                     cycle after it (also on the reduced build)
-top-case-nrx_reset_mid_traffic       LATENCY / 2 cycles after the 120th vector of three
-                                     contexts of NRX 8, 5 and 3, with records in flight,
-                                     then phase 2 from the first cycle after it (also on
-                                     the reduced build)
-top-random-1 to top-random-6         reset_mid_traffic from a random initial state
-===================================  ======================================================
+======================================  ======================================================
+Run                                     Reset and what follows it
+======================================  ======================================================
+top-reset-reset_mid_traffic@620         In phase 1, with vectors and an open write in flight,
+                                        then phase 2 from the first cycle after the reset
+top-reset-four_ctx_throughput@3000      At full rate over four contexts
+top-reset-stale_and_hold@700            With held and stale vectors
+top-reset-commit_offset_sweep@2000      In a drain, with a commit pending and old vectors in
+                                        flight, then phase 2 from the first cycle after it
+top-reset-nrx_four_ctx_throughput@3000  At full rate over four contexts of NRX 8, 4, 2 and 1
+top-case-reset_mid_traffic              Between phases, with a write left open, then phase 2
+top-case-commit_offset_sweep            Between phases, after the sweep, then phase 2
+top-case-reset_credits_holds            In a sink stall, with every credit taken, a held head
+                                        vector and a failed generation, then phase 2 from the
+                                        first cycle after it
+top-case-chan_reset_mid_write           At the cycle given by the case, halfway through the
+                                        time in the QR unit of one write's last tone, while
+                                        the next write streams, then phase 2 from the first
+                                        cycle after it (also on the reduced build)
+top-case-nrx_reset_mid_traffic          LATENCY / 2 cycles after the 120th vector of three
+                                        contexts of NRX 8, 5 and 3, with records in flight,
+                                        then phase 2 from the first cycle after it (also on
+                                        the reduced build)
+top-random-1 to top-random-6            reset_mid_traffic from a random initial state
+======================================  ======================================================
 
 In every phase of every case the testbench starts a read of ID in the first
 access cycle after the reset and checks its wait states. A phase whose channel

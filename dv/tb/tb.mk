@@ -62,9 +62,10 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX))
 
 # Mid-traffic resets, as CASE@CYCLE
-# (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight)
+# (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
+# and nrx_four_ctx_throughput@3000 at full rate over contexts of NRX 8, 4, 2 and 1)
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620 \
-                    commit_offset_sweep@2000
+                    commit_offset_sweep@2000 nrx_four_ctx_throughput@3000
 
 TB_SMALL_DEFINES := $(addprefix +define+,$(BUILD_reduced))
 
