@@ -1524,13 +1524,16 @@ def apb_errors(name):
         case.read(ctx_addr(ctx, top.R_SIGMA), 256)
         case.read(ctx_addr(ctx, top.R_DERIVED), 4 | 65536 << 8)
         case.read(ctx_addr(ctx, top.R_CNT_CTX), 0)
+        case.read(ctx_addr(ctx, R_NRX), build.nrx_max)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), build.nrx_max)
     for addr in top.COUNTERS:
         case.read(addr, 0)
 
     # refused writes
     for addr in [top.ID, top.BUILD, top.LATENCY, 0x020, 0x048, 0x01C, 0x04C, 0x0FC, 0x200, 0xFFC]:
         case.write_error(addr, 0xFFFFFFFF)
-    for offset in [top.R_STATE, top.R_SIGMA, top.R_DERIVED, top.R_ACTIVE_MODE, top.R_ACTIVE_N0, top.R_CNT_CTX, 0x34, 0x3C]:
+    for offset in [top.R_STATE, top.R_SIGMA, top.R_DERIVED, top.R_ACTIVE_MODE, top.R_ACTIVE_N0, top.R_CNT_CTX,
+                   R_ACTIVE_NRX, 0x3C]:
         case.write_error(ctx_addr(2, offset), 0x12345678)
     case.read(top.ID, top.ID_VALUE)
     case.read(ctx_addr(2, top.R_STATE), 0, 0x3FF)
@@ -1558,6 +1561,9 @@ def apb_errors(name):
     case.read(ctx_addr(1, top.R_LABEL1), 0x0FFFFFFF)
     case.write(ctx_addr(1, top.R_STORE), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_STORE), 0x0FFF07FF)
+    case.write(ctx_addr(1, R_NRX), 0xFFFFFFFF)
+    case.read(ctx_addr(1, R_NRX), NRX_FIELD)
+    case.read(ctx_addr(1, R_ACTIVE_NRX), build.nrx_max)
     case.write(ctx_addr(1, top.R_ARM), 0xFFFFFFFE)
     case.read(ctx_addr(1, top.R_ARM), 0x30)
     case.write(ctx_addr(1, top.R_ARM), 0)
