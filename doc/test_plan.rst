@@ -406,5 +406,6 @@ The cover points below are collected in the testbench.
 * Credits exhausted with the sink stalled.
 * A saturated LLR and a clipped LLR.
 * Every NRX from 1 to NRX_MAX committed, seen on a tone entering the QR unit.
-* A context's NRX changed at a commit from its previous write.
+* A context's NRX changed at a commit from its previous write, and at a commit
+  that ended a DRAIN.
 * A commit refused for NRX 0, for NRX above NRX_MAX and for NRX below NSS.

@@ -16,8 +16,8 @@ VERILATOR_COV    ?= verilator_coverage
 # Every cover statement of dmd_cover at the default build: modulation by
 # position (24), NSS (4), K (2), slot order (2), M (3), status (5), arrival
 # state (4), commits (2), credits (1), LLR limits (2), NRX values (8), NRX
-# change (1) and refused NRX (3)
-COVER_POINTS     ?= 61
+# changes (2) and refused NRX (3)
+COVER_POINTS     ?= 62
 
 # ------------------------------------------------------------------------------
 # Runs

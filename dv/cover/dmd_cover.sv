@@ -237,6 +237,7 @@ module dmd_cover
   logic [CTX_W-1:0]            tone_ctx;
   logic [ NCTX-1:0][NRX_W-1:0] tone_nrx_q;
   logic [ NCTX-1:0]            tone_seen_q;
+  logic [ NCTX-1:0]            drain_commit_q;
 
   // Shadow NRX and NSS as the host wrote them, and the context of the open
   // write, which is the one a mode error at the commit belongs to
@@ -296,10 +297,25 @@ module dmd_cover
 
   `undef DMD_COVER_NRX
 
+  // Whether each context's last commit took it out of DRAIN, where the
+  // write's first beat was registered before the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_commit_q <= '0;
+    end else if (chin_commit_valid) begin
+      drain_commit_q[chin_commit_ctx] <= chst_state[chin_commit_ctx] == CTX_DRAIN;
+    end
+  end
+
   // The tones of one write share its NRX, so a change is one at a commit
   cover_nrx_change :
   cover property (@(posedge clk) disable iff (!rst_n)
       chin_qrd_valid && tone_seen_q[tone_ctx] && (tone_nrx_q[tone_ctx] != chin_qrd_tone.nrx));
+
+  cover_nrx_change_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chin_qrd_valid && tone_seen_q[tone_ctx] && (tone_nrx_q[tone_ctx] != chin_qrd_tone.nrx) &&
+      drain_commit_q[tone_ctx]);
 
   cover_nrx_refused_zero :
   cover property (@(posedge clk) disable iff (!rst_n) chin_regs_err_mode && (refused_nrx == '0));
