@@ -235,6 +235,22 @@ def candidates(rtl):
     return rows
 
 
+def changed_lines(rtl, rev):
+    """Lines of each RTL file that are added or changed since a revision."""
+    result = subprocess.run(["git", "diff", "-U0", rev, "--", rtl], capture_output=True,
+                            text=True, check=True)
+    lines = set()
+    name = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            lines.update((name, number) for number in range(start, start + count))
+    return lines
+
+
 def random_bytes(seed, count):
     out = bytearray()
     block = 0
@@ -315,6 +331,8 @@ def main():
     parser.add_argument("--kind", choices=["control", "datapath"],
                         help="draw only this kind, to replace a row of it")
     parser.add_argument("--unit", choices=sorted(UNIT_FILES), help="draw only from this unit")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     existing = []
@@ -326,6 +344,9 @@ def main():
 
     pool = [row for row in candidates(args.rtl) if (row[1], str(row[2])) not in taken
             and args.unit in (None, row[0])]
+    if args.changed_since:
+        changed = changed_lines(args.rtl, args.changed_since)
+        pool = [row for row in pool if (row[1], row[2]) in changed]
     keys = {f"{row[1]}:{row[2]}": row for row in pool}
     order = shuf(sorted(keys), args.seed)
 
@@ -357,7 +378,9 @@ def main():
             handle.write("\t".join(COLUMNS) + "\n")
         else:
             scope = " ".join(part for part in (args.unit, args.kind) if part)
-            handle.write(f"# draw: seed \"{args.seed}\", {args.count} {scope} rows added\n")
+            since = f" from lines changed since {args.changed_since}" if args.changed_since else ""
+            words = " ".join(part for part in (str(args.count), scope, "rows added") if part)
+            handle.write(f"# draw: seed \"{args.seed}\", {words}{since}\n")
         for unit, file, number, kind, line in picked:
             op, new = fault(args.seed, file, number, line)
             handle.write("\t".join([f"m{next_id:02d}", unit, kind, op, file, str(number),
