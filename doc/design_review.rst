@@ -14,7 +14,8 @@ only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
 findings of section 5, a review of the revised specification those of
 section 6, the review of the revision for area and timing those of
-section 7, and the review of the release closure those of section 8. The tables give the failing case, its severity, the fix that the
+section 7, the review of the release closure those of section 8, and the
+review of the eight-antenna revision those of section 9. The tables give the failing case, its severity, the fix that the
 specification carries (or the reason for none) and the test or run that
 covers it.
 
@@ -353,3 +354,45 @@ findings below changed the plan.
      - High
      - Only the stages after the first receive their diagonal and coupling row two cycles ahead. Stage 1 keeps its inputs as they were, and the latency stays 98 cycles.
      - latency_every_mode, make synth (slack of stages 3 and 4)
+
+9 Eight Receive Antennas
+========================
+
+The revision to one to eight receive antennas, with a tall QR decomposition,
+was reviewed once by a reviewer who had only the requirements and the plan.
+The five findings below changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The reduced build (two streams, eight antennas) folds the array into 30 CORDIC channels, more than the whole four-antenna array of the default build. The QR unit would then be about 550,000 cells in one layout run and about 1.3 million in one synthesis run, far above the largest unit either flow has taken.
+     - High
+     - The QR unit's front, each array element and its output stage register their ports, and both flows descend into the QR unit and take them as parts of their own, with the rest of the unit as glue. No part is larger than the largest part of the four-antenna design.
+     - make synth and make pnr part tables (the QR unit's parts named by path)
+   * - E2
+     - A rewrite behind a drain changes NRX from 4 to 8. The first beat of the rewrite is taken before its commit, so a channel input that masked lanes with the active NRX would clear lanes 4 to 7 of column 0, and tone 0 would be decomposed with four rows missing and no error.
+     - Medium
+     - The channel input passes every lane unchanged. Only the QR unit masks, with the NRX that the write's commit made active, carried with each tone.
+     - nrx_drain_change (nonzero lanes 4 to 7 in the first beat, 4 to 8 and back), nrx_ignored_lanes, unit-chan (random data in every lane, NRX changes at rewrites)
+   * - E3
+     - NRX placed in a spare field of MODE. Software written for four antennas writes the reserved bits as zero, so every commit carries NRX of 0, is refused, and every context stays EMPTY.
+     - Medium
+     - NRX has a context register of its own, reset to NRX_MAX, so a host that never writes it uses every antenna.
+     - nrx_legacy_mode, nrx_invalid_commit
+   * - E4
+     - The port data doubles to 256 bits. If the channel beat and the vector data registers kept their enables from the handshake, the acceptance decision, which met the clock by 1.1 ps in the whole design, would drive twice as many enable pins.
+     - Medium
+     - Both data registers load in every cycle with no enable, and the registered valid or admission qualifies them. A register that must hold takes its enable from a register.
+     - make synth (whole-design worst slack), make synth-unit of the channel input and the ingress
+   * - E5
+     - The planned build list named the four-stream four-antenna build twice and had no build below four antennas and none that splits the rows unevenly between the two elements of a state row.
+     - Low
+     - The named builds are one stream on one antenna, two on three, four on five, four on four (the four-antenna design) and one on eight, beside the default (four on eight) and the reduced build (two on eight).
+     - make lint on every named build, make top-test-antenna (a case set on each)
