@@ -6,14 +6,15 @@ VEC_DIR    := dv/unit/vec
 VEC_BUILD  := $(BUILD)/vec
 VEC_SMALL  := +define+DMD_NSS_MAX=2 +define+DMD_K_MAX=4 +define+DMD_TONES=128
 VEC_ODD    := +define+DMD_NSS_MAX=3 +define+DMD_K_MAX=12 +define+DMD_LLR_W=6
+VEC_RX4    := +define+DMD_NRX_MAX=4
 VERILATOR  ?= verilator
 VEC_VL     := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
 
 UNIT_TESTS += unit-vec
 
-.PHONY: unit-vec unit-vec-default unit-vec-small unit-vec-odd unit-vec-verilator
+.PHONY: unit-vec unit-vec-default unit-vec-small unit-vec-odd unit-vec-rx4 unit-vec-verilator
 
-unit-vec: unit-vec-default unit-vec-small unit-vec-odd
+unit-vec: unit-vec-default unit-vec-small unit-vec-odd unit-vec-rx4
 
 # Model vectors per build
 $(VEC_BUILD)/default/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
@@ -26,6 +27,9 @@ $(VEC_BUILD)/small/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
 $(VEC_BUILD)/odd/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
 	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/odd --count 1500 --seed 5 \
 	    --nss-max 3 --k-max 12 --llr-w 6
+
+$(VEC_BUILD)/rx4/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
+	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/rx4 --count 1500 --seed 9 --nrx-max 4
 
 unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/rot.f --top tb_rot +vectors=$(VEC_BUILD)/default/rot_vectors.txt
@@ -46,6 +50,12 @@ unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/llr.f --top tb_llr \
 	    +vectors=$(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/vinout.f --top tb_vinout
+
+# The four-antenna rotation and ingress of the default build
+unit-vec-rx4: $(VEC_BUILD)/rx4/llr_vectors.txt
+	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/rot.f --top tb_rot \
+	    +vectors=$(VEC_BUILD)/rx4/rot_vectors.txt
+	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/vinout.f --top tb_vinout
 
 # Same testbenches built by Verilator, for coverage runs
 unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt
