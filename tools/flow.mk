@@ -53,7 +53,9 @@ SYNTH_JOBS     ?= 1
 SYNTH_GLUE     := dmd_rst_sync dmd_qrd_delay
 SYNTH_DESCEND  := dmd_qrd
 SYNTH_LOCK     ?=
-SYNTH_TIMING_GB ?= 16
+# The whole-design timing run needs about 4.2 kB per cell (14.7 GB for 3.48
+# million cells), so its guard leaves 2 GB of a 24 GB machine to the system
+SYNTH_TIMING_GB ?= 22
 
 synth:
 	@mkdir -p $(BUILD)/synth
