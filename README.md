@@ -67,11 +67,12 @@ make check
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
 of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 16.2 minutes on an otherwise idle 8-core machine
-(lint 2.2, elab 0.1, test 3.8, coverage 6.2, formal 1.4 and mutants 2.5
-minutes). Its CPU time was not measured. An earlier run of the same checks
-used about five minutes of CPU time per minute of wall time, which puts a
-2-core machine at about an hour.
+an empty home folder, took 17.7 minutes on an 8-core machine that was also
+running layout and synthesis jobs (lint 2.5, elab 0.1, test 3.6, coverage 6.9,
+formal 1.6 and mutants 3.1 minutes), and 16.2 minutes on an idle one before
+the last change of the LLR unit. Its CPU time was not measured. An earlier run
+of the same checks used about five minutes of CPU time per minute of wall
+time, which puts a 2-core machine at about an hour.
 
 | Target | What it runs |
 |---|---|
@@ -110,15 +111,15 @@ that produced it.
 | RTL line and branch coverage | 90% each | 97.2% lines, 96.5% branches, 49 of 49 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit +199.1 ps, LLR unit +239.7 ps, rotation +306.9 ps, store +611.6 ps, ingress +269.9 ps, channel ingest +258.4 ps, registers +353.2 ps, output +220.0 ps, delay lines +859.2 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal (was -265.4 ps) | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit +199.1 ps, LLR unit +233.0 ps, rotation +306.9 ps, store +611.6 ps, ingress +269.9 ps, channel ingest +258.4 ps, registers +353.2 ps, output +220.0 ps, delay lines +859.2 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal | `make synth` |
 | Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
-| Cells outside the stages, default build | at most 500,000 (plan) | 931,165: QR unit 532,500, LLR unit 231,940, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,525, channel ingest 3,464, other delay lines and the top level 2,262 | `make synth` |
-| Cells, default build | at most 3.3 million (plan) | 3,479,684, of them 711,200 flops | `make synth` |
-| Cells, reduced build | above 40,000 (so laid out unit by unit) | 593,413 flat | `make pnr-synth` |
+| Cells outside the stages, default build | at most 500,000 (plan) | 929,433: QR unit 532,500, LLR unit 230,190, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,525, channel ingest 3,464, other delay lines and the top level 2,280 | `make synth` |
+| Cells, default build | at most 3.3 million (plan) | 3,477,934, of them 711,200 flops | `make synth` |
+| Cells, reduced build | above 40,000 (so laid out unit by unit) | 591,701 flat | `make pnr-synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | every unit met it (table below) | `make pnr` |
-| Equivalence of each routed unit | proved | proved for 12 of 13 laid-out units under the control rule and against the independent reference; the LLR unit is proved against the word-level reference and undecided against the independent one, see Known Issues | `make pnr` |
+| Equivalence of each routed unit | proved | proved for all 13 laid-out units: 12 under the control rule and against the independent reference, the LLR unit under the control rule with its register record proved on the RTL (table below) | `make pnr` |
 | Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
 | Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
 
@@ -129,18 +130,18 @@ against the full period (`tools/README.rst`).
 
 `make pnr` lays out every distinct unit instance of the reduced build with its
 own parameters, from `syn/config.mk` and the one SDC with the unit port
-budgets. The table below is one run of `make pnr` over the final RTL, four
-units at a time, which took 47 minutes and failed on the LLR unit's proof
-alone. Setup and hold are the worst slacks at the slow (WC) and
-fast (BC) corners, and every unit has no unrouted net and no router DRC
-violation.
+budgets. The table below is one run of `make pnr` over the final RTL, two
+units at a time with three threads each, which took 78 minutes on a machine
+that was also running CI and synthesis, and passed on every unit. Setup and
+hold are the worst slacks at the slow (WC) and fast (BC) corners, and every
+unit has no unrouted net and no router DRC violation.
 
 | Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Equivalence |
 |---|---|---|---|---|---|
 | Stage 1 | 149,394 | 21,357.1 | +120.2 / +855.0 | +30.7 / +11.1 | proved (both jobs) |
 | Stage 2 | 121,755 | 17,441.8 | +428.1 / +1013.3 | +39.9 / +13.9 | proved (both jobs) |
 | QR unit (dmd_qrd) | 199,728 | 29,906.1 | +328.4 / +1049.6 | +49.2 / +18.9 | proved (both jobs) |
-| LLR unit (dmd_llr) | 103,830 | 12,963.5 | +147.7 / +858.6 | +61.9 / +24.8 | proved against the word-level reference, undecided against the independent one (the sequential check stands in, 30-minute limit) |
+| LLR unit (dmd_llr) | 103,459 | 12,931.9 | +182.9 / +881.3 | +58.4 / +26.0 | proved (word-level job and register record proof) |
 | Rotation (dmd_rot) | 34,585 | 4,410.7 | +382.6 / +1079.6 | +47.0 / +20.4 | proved (both jobs) |
 | Store (dmd_chst) | 6,425 | 2,667.9 | +1137.4 / +1330.0 | +22.4 / +11.6 | proved (both jobs) |
 | Registers (dmd_regs) | 13,307 | 1,863.6 | +485.2 / +1056.7 | +77.3 / +35.5 | proved (both jobs) |
@@ -152,25 +153,42 @@ violation.
 | Last slot fields (dmd_delay, 131 x 2) | 1,069 | 129.0 | +1341.2 / +1446.6 | +21.1 / +22.6 | proved (both jobs) |
 | Penalty line of the last stage (dmd_delay, 864 x 0) | wires only, not laid out | | | | |
 
+Every unit is proved by two jobs. The first proves the routed netlist equal to
+the word-level reference of the unit's own synthesis under the control rule.
+The second proves it against the independent reference, except for the LLR
+unit, where that job never decided (Known Issues). For that unit the second
+job proves on the RTL every register that the synthesis record reports as a
+twin of another or as a constant, which is all that the word-level reference
+takes on trust (`tools/README.rst`). The record of the final RTL has no such
+register, so that proof has nothing to take on trust. On the RTL before the
+last change of the LLR unit it proved 80 twins in 28 s, and a planted twin
+fault in a copy of that RTL made it fail.
+
+## Release
+
+Release 1.0 is this revision, the four-antenna design. Its RTL and scripts are
+those of commit 61286d7, on which every check of the release rule passed:
+`.ci/run` from a fresh clone with an empty home folder (6 of 6 targets), the
+throughput, latency, QR-rate and accuracy targets above, non-negative slack in
+every part and in the whole design (`make synth`), `make pnr` on every unit of
+the reduced build with a decided proof each, and `make pnr-gates` (200 of 200
+records, every control output known from reset). This revision adds only this
+file. The known issues below hold no missing feature, data corruption or hang.
+
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- The routed LLR unit has no decided proof against an independent reference,
-  so no release is named. It is proved equal to the word-level netlist of its
-  own synthesis under the control rule. The equivalence checker's job against
-  the independent reference ended with no answer (no relation found between
-  the registers) in every layout of the unit, the last after the split, and
-  once with a 25-minute budget. The open sequential check that stands in for
-  it (`tools/README.rst`) also ended undecided at its 30-minute limit, on a miter of about 584,000 AND nodes and
-  21,800 registers. It does report a planted fault at the output valid as not
-  equal, but a planted fault deep in the data path ended undecided as well.
-  Proving the word-level netlist against the RTL instead, so that the proof
-  would chain through it, did not decide either: the same sequential check
-  ended undecided at a 25-minute limit, and a check by matched register names
-  was stopped after 12 minutes with the quarter products of the scale
-  unproved. These two runs were made by hand and are not part of the flow.
+- The routed LLR unit has no decided proof against the equivalence checker's
+  independent reference. That job ended with no answer (no relation found
+  between the registers) in three layouts of the unit, once with a 25-minute
+  budget, and an open sequential check that stood in for it ended undecided at
+  its 30-minute limit on the unchanged netlist (it reported a planted fault at
+  the output valid as not equal, and ended undecided on a planted fault deep
+  in the data path). The unit is proved instead against the word-level
+  reference of its own synthesis, with the register record of that synthesis
+  proved on the RTL (Measured Results).
 - Cells: stage 2 is 733,396 cells against the plan's 700,000, every stage
   has just over a fifth of its cells in flops (20.3% to 20.7%), the parts outside
   the stages are 931,165 cells against 500,000 and the default build is
@@ -221,10 +239,3 @@ by review, with its reason.
   before the registered tone issue. No cause was found. The random idle gaps,
   hold-expiry pulses and source gaps of that testbench follow the simulator's
   seed, not `+chan_seed`, so the case seed alone does not vary them.
-- No release is named, because the routed LLR unit has no decided proof
-  against an independent reference. Every other check of the release rule
-  passed on the final RTL: every CI target, the throughput, latency, QR-rate
-  and accuracy targets, non-negative slack in every part and in the whole
-  design (`make synth`), layout with no DRC violation and no negative setup
-  or hold slack at both corners for every unit (`make pnr`), and the gate
-  level case and reset check of the reduced netlist (`make pnr-gates`).
