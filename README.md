@@ -191,8 +191,8 @@ by review, with its reason.
   proved on the RTL (Measured Results).
 - Cells: stage 2 is 733,396 cells against the plan's 700,000, every stage
   has just over a fifth of its cells in flops (20.3% to 20.7%), the parts outside
-  the stages are 931,165 cells against 500,000 and the default build is
-  3,479,684 against 3.3 million (`make synth`).
+  the stages are 929,433 cells against 500,000 and the default build is
+  3,477,934 against 3.3 million (`make synth`).
 - The whole design meets 575 MHz before layout by 1.1 ps, on the path from the
   rotation unit's lattice register into stage 1's base multiples of the
   diagonal, and stage 1 alone by 4.7 ps on the same multiples. Stage 1 takes
