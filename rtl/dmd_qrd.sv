@@ -34,19 +34,16 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Frame phase
   // ---------------------------------------------------------------------------
-  logic [1:0] frame_phase_q;
-  logic [FRAME-1:0] frame_at;
+  // One-hot ring, so each phase strobe leaves a register for the enables of
+  // the parts' input registers
+  logic [FRAME-1:0] frame_at_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_phase_q <= '0;
+      frame_at_q <= FRAME'(1);
     end else begin
-      frame_phase_q <= frame_phase_q + 2'd1;
+      frame_at_q <= {frame_at_q[FRAME-2:0], frame_at_q[FRAME-1]};
     end
-  end
-
-  for (genvar f = 0; f < FRAME; f++) begin : g_frame_at
-    assign frame_at[f] = frame_phase_q == 2'(f);
   end
 
   // ---------------------------------------------------------------------------
@@ -64,8 +61,8 @@ module dmd_qrd
   dmd_qrd_front u_front (
       .clk              (clk),
       .rst_n            (rst_n),
-      .front_frame_start(frame_at[0]),
-      .front_frame_next (frame_at[FRAME-1]),
+      .front_frame_start(frame_at_q[0]),
+      .front_frame_next (frame_at_q[FRAME-1]),
       .chin_qrd_valid   (chin_qrd_valid),
       .chin_qrd_tone    (chin_qrd_tone),
       .front_h_valid    (front_h_valid),
@@ -115,7 +112,7 @@ module dmd_qrd
     ) u_perm_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at[PHASE_T0]),
+        .delay_strobe   (frame_at_q[PHASE_T0]),
         .delay_valid_in (perm_tap_valid[r-1]),
         .delay_data_in  (perm_tap[r-1]),
         .delay_valid_out(perm_tap_valid[r]),
@@ -128,7 +125,7 @@ module dmd_qrd
     ) u_row_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at[H_PHASE]),
+        .delay_strobe   (frame_at_q[H_PHASE]),
         .delay_valid_in (front_h_valid),
         .delay_data_in  ({front_h_live[r], front_h[r]}),
         .delay_valid_out(line_valid),
@@ -178,7 +175,7 @@ module dmd_qrd
 
     for (genvar i = 0; i < ROWS; i++) begin : g_slot
       localparam int PHASE = (PHASE_T0 + row_arrival(ELEM_ROWS * e + i)) % FRAME;
-      assign slot_at[i] = frame_at[PHASE];
+      assign slot_at[i] = frame_at_q[PHASE];
     end
 
     always_comb begin
@@ -231,7 +228,7 @@ module dmd_qrd
     ) u_sigma_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at[PHASE_T0]),
+        .delay_strobe   (frame_at_q[PHASE_T0]),
         .delay_valid_in (line_valid),
         .delay_data_in  (line_data),
         .delay_valid_out(sigma_tap_valid[p]),
@@ -385,7 +382,7 @@ module dmd_qrd
       ) u_done_r_delay (
           .clk            (clk),
           .rst_n          (rst_n),
-          .delay_strobe   (frame_at[STROBE_PHASE]),
+          .delay_strobe   (frame_at_q[STROBE_PHASE]),
           .delay_valid_in (pe_final),
           .delay_data_in  (pe_r[NELEM-1][p]),
           .delay_valid_out(done_valid[p]),
@@ -398,7 +395,7 @@ module dmd_qrd
       ) u_done_q_delay (
           .clk            (clk),
           .rst_n          (rst_n),
-          .delay_strobe   (frame_at[STROBE_Q_PHASE]),
+          .delay_strobe   (frame_at_q[STROBE_Q_PHASE]),
           .delay_valid_in (round_valid_q),
           .delay_data_in  (round_q),
           .delay_valid_out(done_z_valid[p]),
@@ -419,7 +416,7 @@ module dmd_qrd
   ) u_tag_delay (
       .clk            (clk),
       .rst_n          (rst_n),
-      .delay_strobe   (frame_at[PHASE_T0]),
+      .delay_strobe   (frame_at_q[PHASE_T0]),
       .delay_valid_in (front_valid),
       .delay_data_in  (front_tag),
       .delay_valid_out(tag_valid),

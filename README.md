@@ -1,7 +1,7 @@
 # Datca-MLD
 
 Datca-MLD is a soft-output K-best MIMO detector for one to four spatial streams
-on four receive antennas, QPSK through 4096-QAM per stream. It accepts one
+on one to eight receive antennas, QPSK through 4096-QAM per stream. It accepts one
 received subcarrier vector per clock and returns max-log bit LLRs and hard
 decisions for each, in order, with its tag. It is written in synthesizable
 SystemVerilog for one 575 MHz clock in ASAP7.
@@ -21,6 +21,8 @@ SystemVerilog for one 575 MHz clock in ASAP7.
                 ^                                                                    |
                 +-------------------- credits, in-flight counts ---------------------+
 
+ dmd_qrd:   dmd_qrd_front (masking at NRX, norms, sort), ceil(NRX_MAX / 4)
+            dmd_qrd_pe elements per state row, dmd_qrd_out (level units, Q1^H)
  dmd_stage: dmd_ked (dmd_kmult, one dmd_kenum with its dmd_zfl per parent axis,
             two dmd_ksel, dmd_kupd with dmd_candgen for the couplings)
 ```
@@ -29,8 +31,12 @@ SystemVerilog for one 575 MHz clock in ASAP7.
 
 - One to four streams, QPSK to 4096-QAM per stream, K from 1 to 16 and M
   zero-forcing layers set per context at run time.
-- MMSE-sorted QR decomposition by CORDIC Givens rotations, one tone every four
-  cycles, into a 2,048-tone channel store shared by four contexts.
+- One to eight receive antennas, set per context by its NRX register. Lanes
+  at or above NRX are ignored on both input streams.
+- MMSE-sorted QR decomposition of the tall stacked matrix by CORDIC Givens
+  rotations, folded into one array element per four incoming rows, one tone
+  every four cycles at every NRX, into a 2,048-tone channel store shared by
+  four contexts.
 - Exact Schnorr-Euchner enumeration from a two-step radix-8 slice, with one
   lane set per parent axis shared by the K-best children and the zero-forcing
   bit flips, and level multiples made once per stage.
@@ -49,12 +55,17 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers),
 ## Build Parameters
 
 The build is set by the macros `DMD_NSS_MAX` (1 to 4), `DMD_K_MAX` (2 to 16),
-`DMD_TONES` (64 to 2,048) and `DMD_LLR_W` (5 to 8). The default build is
-4, 16, 2,048 and 8. `make pnr` runs at reduced size from the same
-configuration and SDC: two streams, K_MAX of 4 and a 128-tone store. The
-reduced build is too large for one layout run on the project's machines, so
-`make pnr` lays it out unit by unit. `make synth` times the full size
-bottom-up, unit by unit, and then as one design.
+`DMD_TONES` (64 to 2,048), `DMD_LLR_W` (5 to 8) and `DMD_NRX_MAX` (NSS_MAX to
+8). The default build is 4, 16, 2,048, 8 and 8. `make pnr` runs at reduced
+size from the same configuration and SDC: two streams, K_MAX of 4, a 128-tone
+store and eight antennas. The reduced build is too large for one layout run on
+the project's machines, so `make pnr` lays it out unit by unit, with the QR
+unit's front, array elements and output stage as units of their own. `make
+synth` times the full size bottom-up, unit by unit with the same split of the
+QR unit, and then as one design. Besides the default and reduced builds, the
+builds of one stream on one antenna, two on three, four on five, four on four
+(the ports of release 1.0) and one on eight are linted and run a case set
+(`make top-test-antenna`).
 
 ## Running
 
@@ -67,12 +78,11 @@ make check
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
 of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 17.7 minutes on an 8-core machine that was also
-running layout and synthesis jobs (lint 2.5, elab 0.1, test 3.6, coverage 6.9,
-formal 1.6 and mutants 3.1 minutes), and 16.2 minutes on an idle one before
-the last change of the LLR unit. Its CPU time was not measured. An earlier run
-of the same checks used about five minutes of CPU time per minute of wall
-time, which puts a 2-core machine at about an hour.
+an empty home folder, took 25.2 minutes on an 8-core machine that was also
+running layout and synthesis jobs (lint 3.5, elab 0.1, test 7.1, coverage 9.8,
+formal 1.5 and mutants 3.2 minutes). Its CPU time was not measured. An earlier
+run of the four-antenna checks used about five minutes of CPU time per minute
+of wall time, which puts a 2-core machine at well over an hour.
 
 | Target | What it runs |
 |---|---|
@@ -81,7 +91,7 @@ time, which puts a 2-core machine at about an hour.
 | `make test` | Model tests, unit testbenches, top-level cases and random-initial-state runs |
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator |
 | `make formal` | SymbiYosys proofs at small builds |
-| `make mutants` | Thirty planted faults, each run against the test that should catch it |
+| `make mutants` | The planted faults of the table, each run against the test that should catch it |
 | `make snr` | Floating-point BER sweep that fixed the accuracy SNRs |
 | `make synth` | Bottom-up synthesis of the default build and one timing run of the whole design |
 | `make synth-unit UNIT=dmd_stage STAGE=2` | One unit alone, with the same port budgets as in `make synth` |
@@ -96,84 +106,53 @@ in `tools/README.rst`.
 
 ## Measured Results
 
-The results below were measured in this repository. Each names the make target
-that produced it.
+The results below were measured in this repository on the eight-antenna RTL.
+Each names the make target that produced it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts, every cycle counted) | `make top-test` (four_ctx_throughput) |
-| Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5001 (3,000 vectors) | `make top-test` (two_slot_throughput) |
-| Latency | at most 100, constant | 98 on every record (18 modes in latency_every_mode, 10,000 records in four_ctx_throughput, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 47 in the reduced build | `make top-test` |
-| Records against the fixed-point model | bit-exact | every record of every case | `make top-test` |
-| 64-QAM, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
-| 256-QAM, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
-| QR rate | 2,048 tones in 8,192 cycles plus latency | 2,048 tones issued in 8,192 cycles; at the top, first beat of a 2,048-tone write to READY in 8,422 cycles against 8,425 | `make unit-chan`, `make unit-qrd`, `make top-test` (chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.2% lines, 96.5% branches, 49 of 49 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1, every cycle counted; the same over four contexts of NRX 8) | `make top-test` (nrx_four_ctx_throughput, four_ctx_throughput) |
+| Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1), 0.5001 (3,000 vectors at NRX 8) | `make top-test` (nrx_two_slot_throughput, two_slot_throughput) |
+| Latency | at most 100, constant | 99 on every record at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each throughput case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 48 in the reduced build | `make top-test` |
+| Records against the fixed-point model | bit-exact | every record of every case, in every build | `make top-test` |
+| 64-QAM 4x4, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
+| 256-QAM 4x4, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
+| 64-QAM 8x4, K 8, M 2, 12.5 dB | fixed BER at most 1.10 x float | 1.122e-2 against 1.118e-2 (ratio 1.003), signs agree on 100.000% of 466,187 bits | `make model-test` |
+| 256-QAM 8x4, K 16, M 2, 18.5 dB | fixed BER at most 1.10 x float | 9.739e-3 against 9.720e-3 (ratio 1.002), signs agree on 100.000% of 623,701 bits | `make model-test` |
+| QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,505 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
+| RTL line and branch coverage | 90% each | 97.4% lines, 96.7% branches, 62 of 62 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 33 rows: 28 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit +199.1 ps, LLR unit +233.0 ps, rotation +306.9 ps, store +611.6 ps, ingress +269.9 ps, channel ingest +258.4 ps, registers +353.2 ps, output +220.0 ps, delay lines +859.2 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +254.1 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +709.3 ps, LLR unit +233.0 ps, rotation +260.8 ps, store +814.3 ps, ingress +324.1 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | @WHOLE@ | `make synth` |
+| Cells, QR unit, default build | at most 1.33 million (plan) | 1,252,352: front 55,875, elements 68,224 to 188,825 (eight), output stage 34,969, glue 132,903 | `make synth` |
+| Cells, rotation, default build | at most 130,000 (plan) | 117,067 | `make synth` |
 | Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
-| Cells outside the stages, default build | at most 500,000 (plan) | 929,433: QR unit 532,500, LLR unit 230,190, rotation 61,523, penalty lines in RAM 26,589, LLR side line 20,960, store 19,132, output 16,048, registers 10,222, ingress 6,525, channel ingest 3,464, other delay lines and the top level 2,280 | `make synth` |
-| Cells, default build | at most 3.3 million (plan) | 3,477,934, of them 711,200 flops | `make synth` |
-| Cells, reduced build | above 40,000 (so laid out unit by unit) | 591,701 flat | `make pnr-synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners | every unit met it (table below) | `make pnr` |
-| Equivalence of each routed unit | proved | proved for all 13 laid-out units: 12 under the control rule and against the independent reference, the LLR unit under the control rule with its register record proved on the RTL (table below) | `make pnr` |
-| Reduced netlist from unknown state | every control output known | known in reset and for 64 cycles after release | `make pnr-gates-reset` |
-| Reduced netlist, one top-level case | passes | `reduced_qpsk_2ss`: 200 of 200 records bit-exact on the flat synthesized netlist | `make pnr-gates-test` |
+| Cells, default build | at most 4.5 million (plan) | 4,269,641 | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | not run on the eight-antenna RTL (Known Issues) | `make pnr` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
 reaches 16 or more data pins, and every part and the whole design are timed
-against the full period (`tools/README.rst`).
-
-`make pnr` lays out every distinct unit instance of the reduced build with its
-own parameters, from `syn/config.mk` and the one SDC with the unit port
-budgets. The table below is one run of `make pnr` over the final RTL, two
-units at a time with three threads each, which took 78 minutes on a machine
-that was also running CI and synthesis, and passed on every unit. Setup and
-hold are the worst slacks at the slow (WC) and fast (BC) corners, and every
-unit has no unrouted net and no router DRC violation.
-
-| Unit | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | Equivalence |
-|---|---|---|---|---|---|
-| Stage 1 | 149,394 | 21,357.1 | +120.2 / +855.0 | +30.7 / +11.1 | proved (both jobs) |
-| Stage 2 | 121,755 | 17,441.8 | +428.1 / +1013.3 | +39.9 / +13.9 | proved (both jobs) |
-| QR unit (dmd_qrd) | 199,728 | 29,906.1 | +328.4 / +1049.6 | +49.2 / +18.9 | proved (both jobs) |
-| LLR unit (dmd_llr) | 103,459 | 12,931.9 | +182.9 / +881.3 | +58.4 / +26.0 | proved (word-level job and register record proof) |
-| Rotation (dmd_rot) | 34,585 | 4,410.7 | +382.6 / +1079.6 | +47.0 / +20.4 | proved (both jobs) |
-| Store (dmd_chst) | 6,425 | 2,667.9 | +1137.4 / +1330.0 | +22.4 / +11.6 | proved (both jobs) |
-| Registers (dmd_regs) | 13,307 | 1,863.6 | +485.2 / +1056.7 | +77.3 / +35.5 | proved (both jobs) |
-| Channel ingest (dmd_chin) | 4,152 | 472.8 | +591.2 / +1066.7 | +28.0 / +23.5 | proved (both jobs) |
-| Ingress (dmd_vin) | 8,842 | 1,084.2 | +451.7 / +1004.0 | +29.1 / +17.4 | proved (both jobs) |
-| Output (dmd_out) | 13,470 | 3,183.1 | +523.9 / +1040.7 | +37.1 / +5.0 | proved (both jobs) |
-| Penalty line of stage 1 (dmd_delay, 864 x 15) | 35,023 | 5,246.5 | +1202.2 / +1356.2 | +40.9 / +15.5 | proved (both jobs) |
-| LLR side line (dmd_delay, 121 x 29) | 8,016 | 1,277.6 | +1280.1 / +1402.7 | +46.7 / +17.7 | proved (both jobs) |
-| Last slot fields (dmd_delay, 131 x 2) | 1,069 | 129.0 | +1341.2 / +1446.6 | +21.1 / +22.6 | proved (both jobs) |
-| Penalty line of the last stage (dmd_delay, 864 x 0) | wires only, not laid out | | | | |
-
-Every unit is proved by two jobs. The first proves the routed netlist equal to
-the word-level reference of the unit's own synthesis under the control rule.
-The second proves it against the independent reference, except for the LLR
-unit, where that job never decided (Known Issues). For that unit the second
-job proves on the RTL every register that the synthesis record reports as a
-twin of another or as a constant, which is all that the word-level reference
-takes on trust (`tools/README.rst`). The record of the final RTL has no such
-register, so that proof has nothing to take on trust. On the RTL before the
-last change of the LLR unit it proved 80 twins in 28 s, and a planted twin
-fault in a copy of that RTL made it fail.
+against the full period (`tools/README.rst`). The largest part is stage 2, as
+in release 1.0; the largest QR part is the second element of the first state
+row (188,825 cells).
 
 ## Release
 
-Release 1.0 is this revision, the four-antenna design. Its RTL and scripts are
-those of commit 61286d7, on which every check of the release rule passed:
-`.ci/run` from a fresh clone with an empty home folder (6 of 6 targets), the
-throughput, latency, QR-rate and accuracy targets above, non-negative slack in
-every part and in the whole design (`make synth`), `make pnr` on every unit of
-the reduced build with a decided proof each, and `make pnr-gates` (200 of 200
-records, every control output known from reset). This revision adds only this
-file. The known issues below hold no missing feature, data corruption or hang.
+Release 1.0 is the four-antenna design, tagged `release-1.0` (commit 48e75b6,
+whose RTL and scripts are those of commit 61286d7). On that RTL every check of
+the release rule passed: `.ci/run` from a fresh clone with an empty home folder
+(6 of 6 targets, 17.7 minutes), the throughput, latency (98 cycles), QR-rate
+and accuracy targets, non-negative slack in every part and in the whole design
+(`make synth`, +1.1 ps, 3,477,934 cells), `make pnr` on every unit of the
+reduced build with a decided proof each (13 laid-out units, the LLR unit by
+the word-level job and the proof of its register record), and `make pnr-gates`
+(200 of 200 records, every control output known from reset).
+
+This revision adds one to eight receive antennas. It is not a release: its
+layout has not been run (Known Issues).
 
 ## Known Issues
 
@@ -189,10 +168,19 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: stage 2 is 733,396 cells against the plan's 700,000, every stage
-  has just over a fifth of its cells in flops (20.3% to 20.7%), the parts outside
-  the stages are 929,433 cells against 500,000 and the default build is
-  3,477,934 against 3.3 million (`make synth`).
+- `make pnr` and `make pnr-gates` have not been run on the eight-antenna RTL,
+  so the layout of the reduced build (two streams, eight antennas) with the QR
+  unit's parts as units of their own, their proofs and the gate-level checks
+  are not measured. Synthesis of the reduced QR unit gives 487,542 cells flat
+  and 145,304 cells for its largest element (`make synth-unit` at the reduced
+  build), under the 199,728 cells of the largest unit laid out so far. The
+  part split of `make pnr` was laid out and proved once on the four-antenna QR
+  unit's glue only.
+- Cells: stage 2 is 733,396 cells against the plan's 700,000 and every stage
+  has just over a fifth of its cells in flops (20.3% to 20.7%). The parts
+  outside the stages are 1,721,122 cells at eight antennas against the
+  four-antenna plan's 500,000; the eight-antenna plan's budgets for the QR
+  unit, the rotation and the whole build are met (`make synth`).
 - The whole design meets 575 MHz before layout by 1.1 ps, on the path from the
   rotation unit's lattice register into stage 1's base multiples of the
   diagonal, and stage 1 alone by 4.7 ps on the same multiples. Stage 1 takes
@@ -211,10 +199,22 @@ by review, with its reason.
 - The two write errors of a beat that cuts a write and is not tone 0 are
   checked by the channel unit testbench and its proof, and no top-level case
   times them.
-- The Interface Specification does not give the cycle in which a tone enters
-  the QR unit after its last beat, so the channel port cases accept one or two
-  cycles there and a frame wait of up to three. The credit return after a
-  sink stall is checked to the rate rule, not to the cycle.
+- The channel port cases accept a window of a few cycles around the specified
+  cycle in which a tone enters the QR unit and is stored, not the exact cycle.
+  The channel unit test checks the exact issue cycle of every tone. The credit
+  return after a sink stall is checked to the rate rule, not to the cycle.
+- A build with NRX_MAX of 4 has the ports and timing of release 1.0 on the
+  vector and record streams, but its channel writes reach READY six cycles
+  later: a tone enters the QR unit two cycles after its last beat instead of
+  one, and the QR unit's registered part ports add five cycles.
+- The QR array element skips both rotation steps for a row at or above the
+  tone's NRX. The front already zeroes those rows, so no test exercises the
+  skip by itself, and a fault that removed it is not known to be caught.
+- The proof of the LLR unit's register record has nothing to prove on the
+  current RTL, because the record holds no twin and no constant. It still fails
+  on an unreadable record and on any twin or constant that appears later.
+- The mutant run counts a row as not failing when its unit's tests fail on the
+  unchanged RTL (pending); those unit tests then fail `make test` instead.
 - The selection network at two slots is proved in two parts, the fold with
   the merge tree's root cut (K_MAX 10 and 16) and the merge cell alone (8, 10
   and 16 entries), with keys narrowed to five bits. The whole network is
