@@ -59,20 +59,19 @@ module dmd_qrd
   qrd_tag_t               front_tag;
 
   dmd_qrd_front u_front (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .front_frame_start(frame_at_q[0]),
-      .front_frame_next (frame_at_q[FRAME-1]),
-      .chin_qrd_valid   (chin_qrd_valid),
-      .chin_qrd_tone    (chin_qrd_tone),
-      .front_h_valid    (front_h_valid),
-      .front_h          (front_h),
-      .front_h_live     (front_h_live),
-      .front_valid      (front_valid),
-      .front_live       (front_live),
-      .front_row        (front_row),
-      .front_sigma      (front_sigma),
-      .front_tag        (front_tag)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .front_frame_next(frame_at_q[FRAME-1]),
+      .chin_qrd_valid  (chin_qrd_valid),
+      .chin_qrd_tone   (chin_qrd_tone),
+      .front_h_valid   (front_h_valid),
+      .front_h         (front_h),
+      .front_h_live    (front_h_live),
+      .front_valid     (front_valid),
+      .front_live      (front_live),
+      .front_row       (front_row),
+      .front_sigma     (front_sigma),
+      .front_tag       (front_tag)
   );
 
   // ---------------------------------------------------------------------------

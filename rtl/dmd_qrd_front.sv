@@ -8,7 +8,6 @@ module dmd_qrd_front
 (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  logic                    front_frame_start,
     input  logic                    front_frame_next,
     input  logic                    chin_qrd_valid,
     input  qrd_tone_t               chin_qrd_tone,
@@ -58,24 +57,26 @@ module dmd_qrd_front
   // Input hold until the frame starts
   // ---------------------------------------------------------------------------
   // The input register takes the port in every cycle in which it holds no
-  // waiting tone. Its enable is a register decided a cycle ahead, so the
-  // input valid reaches two flops and no enable tree.
+  // waiting tone. Its enable and the launch are registers decided a cycle
+  // ahead, so neither the input valid nor the frame strobes reach an enable
+  // tree.
   logic      in_pending_q;
   logic      in_pending_d;
   logic      in_take_q;
   qrd_tone_t in_tone_q;
-  logic      in_launch;
+  logic      in_launch_q;
 
-  assign in_launch    = in_pending_q && front_frame_start;
-  assign in_pending_d = chin_qrd_valid || (in_pending_q && !in_launch);
+  assign in_pending_d = chin_qrd_valid || (in_pending_q && !in_launch_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_pending_q <= 1'b0;
       in_take_q    <= 1'b1;
+      in_launch_q  <= 1'b0;
     end else begin
       in_pending_q <= in_pending_d;
       in_take_q    <= !in_pending_d || front_frame_next;
+      in_launch_q  <= in_pending_d && front_frame_next;
     end
   end
 
@@ -98,12 +99,12 @@ module dmd_qrd_front
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= in_launch;
+      s1_valid_q <= in_launch_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_launch) begin
+    if (in_launch_q) begin
       s1_carry_q.ctx   <= in_tone_q.ctx;
       s1_carry_q.addr  <= in_tone_q.addr;
       s1_carry_q.last  <= in_tone_q.last;

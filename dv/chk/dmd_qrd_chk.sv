@@ -171,7 +171,7 @@ bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
     .rst_n            (rst_n),
     .chin_qrd_valid   (chin_qrd_valid),
     .qrd_chst_wr_valid(qrd_chst_wr_valid),
-    .hold_busy        (u_front.in_pending_q && !u_front.in_launch),
+    .hold_busy        (u_front.in_pending_q && !u_front.in_launch_q),
     .in_take          (u_front.in_take_q),
     .pe_valid         (pe_valid),
     .pe_meta          (pe_meta),
