@@ -78,9 +78,9 @@ make check
 It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
 each with as many parallel jobs as the machine has cores, and ends with a tally
 of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 25.2 minutes on an 8-core machine that was also
-running layout and synthesis jobs (lint 3.5, elab 0.1, test 7.1, coverage 9.8,
-formal 1.5 and mutants 3.2 minutes). Its CPU time was not measured. An earlier
+an empty home folder, took 26.3 minutes on an 8-core machine that was also
+running synthesis (lint 3.3, elab 0.1, test 6.2, coverage 11.2, formal 1.8 and
+mutants 3.7 minutes). Its CPU time was not measured. An earlier
 run of the four-antenna checks used about five minutes of CPU time per minute
 of wall time, which puts a 2-core machine at well over an hour.
 
@@ -123,13 +123,13 @@ Each names the make target that produced it.
 | RTL line and branch coverage | 90% each | 97.4% lines, 96.7% branches, 62 of 62 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 33 rows: 28 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +254.1 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +709.3 ps, LLR unit +233.0 ps, rotation +260.8 ps, store +814.3 ps, ingress +324.1 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | @WHOLE@ | `make synth` |
-| Cells, QR unit, default build | at most 1.33 million (plan) | 1,252,352: front 55,875, elements 68,224 to 188,825 (eight), output stage 34,969, glue 132,903 | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +256.0 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +604.3 ps, LLR unit +233.0 ps, rotation +260.8 ps, store +814.3 ps, ingress +324.1 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal, as in release 1.0 (the first two runs at eight antennas missed by 75.1 and 43.0 ps on the QR unit's frame strobe into the enables of its front, fixed by registering the strobe and the launch a cycle ahead) | `make synth` |
+| Cells, QR unit, default build | at most 1.33 million (plan) | 1,252,495: front 55,441, elements 68,224 to 188,825 (eight), output stage 34,969, glue 133,480 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 117,067 | `make synth` |
 | Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
-| Cells, default build | at most 4.5 million (plan) | 4,269,641 | `make synth` |
+| Cells, default build | at most 4.5 million (plan) | 4,269,784, of them 901,072 flops; the whole-design timing run took 18.9 GB | `make synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | not run on the eight-antenna RTL (Known Issues) | `make pnr` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
@@ -178,7 +178,7 @@ by review, with its reason.
   unit's glue only.
 - Cells: stage 2 is 733,396 cells against the plan's 700,000 and every stage
   has just over a fifth of its cells in flops (20.3% to 20.7%). The parts
-  outside the stages are 1,721,122 cells at eight antennas against the
+  outside the stages are 1,721,265 cells at eight antennas against the
   four-antenna plan's 500,000; the eight-antenna plan's budgets for the QR
   unit, the rotation and the whole build are met (`make synth`).
 - The whole design meets 575 MHz before layout by 1.1 ps, on the path from the
