@@ -2156,10 +2156,10 @@ def mixed_tail(case, links, count):
         case.vec_raw(ctx, int(draws[index][0][i]), gen_, draws[index][1][i], used[index] == remaining[index])
 
 
-def chan_full_store_rate(name, build=top.DEFAULT):
+def chan_full_store_rate(name, build=top.DEFAULT, nrx=None):
     case = Case(name, build)
     length = build.tones
-    link = Link(case, 4, [QAM16] * 4, 18.0, length)
+    link = Link(case, 4, [QAM16] * 4, 18.0, length, nrx=nrx)
     case.program(0, link, k=6, m=2, base=0, arm_gen=0)
     case.apb_post("configured")
     case.chan_wait("configured")
@@ -2806,24 +2806,7 @@ def nrx_full_coverage(name, build=top.DEFAULT):
 
 def nrx_chan_full_store_rate(name, build=top.DEFAULT):
     """Every store entry written on every antenna with no source gap, at one tone per four cycles."""
-    case = Case(name, build)
-    length = build.tones
-    link = Link(case, 4, [QAM16] * 4, 18.0, length, nrx=build.nrx_max)
-    case.program(0, link, k=6, m=2, base=0, arm_gen=0)
-    case.apb_post("configured")
-    case.chan_wait("configured")
-    timed_write(case, 0, 0, link, "full")
-    case.vec_wait("configured")
-    every_tone(case, 0, 0, link, "full_ready", last=True)
-    ready_check(case, "full", "full_ready", length)
-    from_last, from_commit = ready_bounds(build, length)
-    case.cycles("full_first", "full_ready", COMMIT_DELAY + write_span(build, length)[0] + from_last,
-                COMMIT_DELAY + from_commit)
-    case.apb_count("REC", case.vector_count())
-    case.read_counters()
-    case.orders = 1
-    case.check_latency = True
-    return case
+    return chan_full_store_rate(name, build, nrx=build.nrx_max)
 
 
 def nrx_reset_mid_traffic(name, build=top.DEFAULT):
