@@ -83,6 +83,9 @@ synth-unit:
 	@grep -E "^(cells|registers|worst slack|peak memory) " $(UNIT_OUT)/results.rpt
 	@test $$(grep -cE "^(cells|registers|worst slack) " $(UNIT_OUT)/results.rpt) = 3
 	@cat $(UNIT_OUT)/groups.rpt
+	@awk '$$1 == "worst" && $$2 == "slack" { slack = $$3 } END { \
+	  if (slack !~ /^[-+]?[0-9.]+$$/ || slack < 0) { print "synth: worst slack " slack ", not met"; exit 1 } }' \
+	  $(UNIT_OUT)/results.rpt
 
 # ------------------------------------------------------------------------------
 # Layout of the reduced build under the stock flow, outside CI
@@ -155,13 +158,15 @@ pnr-all:
 # even where sign-off fails, as long as a routed netlist was written. A unit
 # with no register and no macro (a delay line of depth zero) is only wires
 # with port buffers, which leave too little core for its pins, so it is not
-# laid out.
+# laid out. Its synthesized netlist goes through the same equivalence jobs
+# instead, and the unit passes only if both prove it.
 pnr-one:
 	@rm -f $(PNR_LINE)
 	@$(SUBMAKE) pnr-synth || { echo "$(PNR_UNIT): synthesis failed fail" > $(PNR_LINE); cat $(PNR_LINE); exit 1; }
 	@if grep -q "^registers 0$$" $(PNR_SYNTH)/results.rpt && ! grep -q "fakeregfile" $(PNR_SYNTH)/$(PNR_TOP).v; then \
-	  echo "$(PNR_UNIT): no register or macro, wires only, not laid out pass" > $(PNR_LINE); \
-	  cat $(PNR_LINE); exit 0; fi; \
+	  $(SUBMAKE) pnr-prove PNR_NETLIST=$(PNR_SYNTH)/$(PNR_DESIGN).v; \
+	  $(PYTHON) syn/pnr_summary.py --wires --line $(PNR_UNIT) --verdicts $(PNR_EQUIV)/verdicts.txt > $(PNR_LINE); \
+	  rc=$$?; cat $(PNR_LINE); exit $$rc; fi; \
 	$(ORFS); layout=$$?; \
 	[ $$layout -ne 0 ] || $(SUBMAKE) pnr-signoff; \
 	[ ! -f $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v ] || $(SUBMAKE) pnr-prove; \
@@ -212,8 +217,11 @@ pnr-equiv: pnr-check
 # flip-flop cells for the rule to pair. For the units in TRUST_UNITS the second
 # job is the trust proof below in place of eqcheck. verdicts.txt names the
 # jobs of the unit, then holds each job's exit code, and only 0 passes.
-EQUIV_LIBS = $(foreach lib,$(WC_LIBS),'$(lib)',)
+# PNR_NETLIST is the routed netlist, or the synthesized one of a unit that is
+# not laid out.
+EQUIV_LIBS  = $(foreach lib,$(WC_LIBS),'$(lib)',)
 PNR_JOBS_2  = $(if $(filter $(PNR_TOP),$(TRUST_UNITS)),trust,reference)
+PNR_NETLIST ?= $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v
 
 pnr-prove:
 	rm -f $(PNR_EQUIV)/verdicts.txt
@@ -221,7 +229,7 @@ pnr-prove:
 	$(SYNTH) ref --top $(PNR_TOP) $(addprefix --lib ,$(WC_LIBS)) $(addprefix -D,$(BUILD_$(PNR_CONFIG))) \
 	  $(addprefix -G,$(PNR_PARAMS)) $(PNR_BOX_FLAGS) --findings $(PNR_EQUIV)/in/findings.txt \
 	  -o $(PNR_EQUIV)/in/ref.v -f rtl/dmd_top.f
-	cat $(PNR_FLOW)/results/$(PNR_RUN)/6_final.v $(if $(PNR_BOXES),$(PNR_SYNTH)/wrapper.v) > $(PNR_EQUIV)/in/net.v
+	cat $(PNR_NETLIST) $(if $(PNR_BOXES),$(PNR_SYNTH)/wrapper.v) > $(PNR_EQUIV)/in/net.v
 	rm -rf $(PNR_EQUIV)/in/stages && cp -r $(PNR_SYNTH)/stages $(PNR_EQUIV)/in/stages
 	@failed=0; for job in words $(PNR_JOBS_2); do \
 	  if [ $$job = trust ]; then \

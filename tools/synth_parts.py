@@ -6,6 +6,7 @@
 import argparse
 import collections
 import concurrent.futures
+import math
 import os
 import re
 import subprocess
@@ -245,6 +246,19 @@ def path_units(report, instances):
     return units
 
 
+def slack_misses(figures):
+    """Parts, and the whole design, whose worst slack is negative or no number."""
+    misses = []
+    for name, part in figures.items():
+        try:
+            slack = float(part["worst slack"])
+        except ValueError:
+            slack = None
+        if slack is None or not math.isfinite(slack) or slack < 0:
+            misses.append(f"{name} worst slack {part['worst slack']}")
+    return misses
+
+
 def path_ends(report):
     start = re.search(r"^Startpoint ([^\s,]+)", report, re.M)
     end = re.search(r"^Endpoint (\S+), slack (\S+)", report, re.M)
@@ -402,6 +416,12 @@ def main():
         lines.append(f"worst path between parts: none among the worst {args.endpoints} endpoints")
     summary.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
+
+    # Every part and the whole design must meet the clock; "none" means that
+    # gatesyn found no timed path, which is no pass either
+    misses = slack_misses({**figures, "whole design": whole})
+    if misses:
+        fail("clock not met: " + ", ".join(misses))
 
 
 if __name__ == "__main__":
