@@ -9,6 +9,11 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# Static timing gives a corner with no constrained path an infinite slack
+# (1e30), which would read as met. No real slack of a 1.739 ns clock comes
+# near this bound, in ps.
+SLACK_LIMIT = 1.0e6
+
 # The word-level job runs for every unit. The second job is the proof against
 # the independent reference, or for some units the proof of the register
 # record that the word-level reference takes on trust.
@@ -25,6 +30,7 @@ def read_signoff(path):
 
     values = {}
     unread = []
+    drc_errors = []
     for line in path.read_text().splitlines():
         words = line.split()
         if not words:
@@ -37,16 +43,22 @@ def read_signoff(path):
             values["area"] = float(words[1])
         elif words[0] == "result" and len(words) == 2:
             values["result"] = words[1]
+        elif words[0] == "unread_drc" and len(words) > 1:
+            drc_errors.append(f"router DRC report not read ({line.split(None, 1)[1]})")
         elif words[0] != "open":
             unread.append(line)
 
     # Every section must be there, and every line must be understood
     needed = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
     needed += ["faults", "open_nets", "cells", "area", "result"]
-    errors = [f"unread line: {line}" for line in unread]
+    errors = drc_errors + [f"unread line: {line}" for line in unread]
     missing = [key for key in needed if key not in values]
     if missing:
         errors.append(f"{path} lacks {', '.join(missing)}")
+    for key in needed:
+        if key.startswith(("setup", "hold")) and key in values \
+                and not abs(values[key]) < SLACK_LIMIT:
+            errors.append(f"{path}: {key} slack {values[key]} means no timed path")
     if errors:
         return None, errors
 
@@ -117,17 +129,33 @@ def line(unit, values, errors, proved, equivalence):
     return passed
 
 
+def wires_line(unit, proved, equivalence):
+    print(f"{unit}: no register or macro, wires only, not laid out, "
+          f"equivalence {equivalence} {'pass' if proved is True else 'fail'}")
+    return proved is True
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("report")
+    parser.add_argument("report", nargs="?")
     parser.add_argument("--line", metavar="UNIT", help="one summary line for the unit")
     parser.add_argument("--verdicts", help="equivalence exit codes, one job a line")
+    parser.add_argument("--wires", action="store_true",
+                        help="the unit was not laid out, so only its proof is read")
     args = parser.parse_args()
+
+    if args.line and not args.verdicts:
+        sys.exit("pnr: --line needs --verdicts")
+    if args.wires:
+        if not args.line or args.report:
+            sys.exit("pnr: --wires needs --line and takes no report")
+        proved, equivalence = read_verdicts(Path(args.verdicts))
+        sys.exit(0 if wires_line(args.line, proved, equivalence) else 1)
+    if not args.report:
+        sys.exit("pnr: no sign-off report named")
 
     values, errors = read_signoff(Path(args.report))
     if args.line:
-        if not args.verdicts:
-            sys.exit("pnr: --line needs --verdicts")
         proved, equivalence = read_verdicts(Path(args.verdicts))
         sys.exit(0 if line(args.line, values, errors, proved, equivalence) else 1)
 

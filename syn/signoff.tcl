@@ -2,6 +2,7 @@
 # signoff.tcl : routed slack per corner, router faults and open nets
 # ==============================================================================
 
+source [file join [file dirname [file normalize [info script]]] route_drc.tcl]
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -26,17 +27,18 @@ foreach corner $::env(CORNERS) {
 # ------------------------------------------------------------------------------
 # Faults left by the detailed router
 # ------------------------------------------------------------------------------
-set faults 0
-set drc_file [open $::env(REPORTS_DIR)/5_route_drc.rpt]
-foreach line [split [read $drc_file] "\n"] {
-  if {[string match "violation type:*" $line]} {
-    incr faults
-  }
-}
-close $drc_file
-puts $report [format "%-10s %10d" faults $faults]
-if {$faults > 0} {
+# A report that is missing, cut or in a format not read here leaves no faults
+# line but the reason, so the summary fails the unit.
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+set route_log  $::env(LOG_DIR)/5_2_route.log
+if {[catch {route_drc_faults $drc_report $route_log} faults]} {
+  puts $report "unread_drc $faults"
   incr failures
+} else {
+  puts $report [format "%-10s %10d" faults $faults]
+  if {$faults > 0} {
+    incr failures
+  }
 }
 
 # ------------------------------------------------------------------------------
