@@ -159,7 +159,9 @@ all NRX_MAX antennas:
 
 The lanes r at or above the tone's NRX contribute nothing, because their Q1^H
 columns are exactly zero (section 4.2), so the rotation takes no NRX of its
-own and y in those lanes may hold any value.
+own and y in those lanes may hold any value. The vector ingress still zeroes
+those lanes, by the context's NRX at admission, so that an unknown value on an
+ignored lane cannot reach a record in simulation.
 
 The formats are listed in the table below for NRX_MAX of 8.
 

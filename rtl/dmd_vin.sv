@@ -353,6 +353,7 @@ module dmd_vin
   logic                 s1_second_q;
   logic                 s1_two_slot_q;
   logic                 s1_read_q;
+  logic   [NRX_MAX-1:0] s1_lane_q;
   vtag_t                s1_tag_q;
   cpx16_t [NRX_MAX-1:0] s1_y_q;
 
@@ -375,6 +376,9 @@ module dmd_vin
     if (vec_tvalid && !slot_busy_q) begin
       s1_two_slot_q    <= head_two_slot;
       s1_read_q        <= head_ok;
+      for (int r = 0; r < NRX_MAX; r++) begin
+        s1_lane_q[r] <= head_ok && (NRX_W'(r) < head_mode.nrx);
+      end
       s1_tag_q.ctx     <= head_ctx;
       s1_tag_q.tone    <= head_tone;
       s1_tag_q.gen     <= head_gen;
@@ -439,10 +443,13 @@ module dmd_vin
   end
 
   // The second slot keeps the y of the first, and an error record carries
-  // none
+  // none. Lanes at or above NRX are zeroed so that unknown values there never
+  // reach a record in simulation.
   always_ff @(posedge clk) begin
     if (s1_valid_q && !s1_second_q) begin
-      s2_y_q <= s1_read_q ? s1_y_q : '0;
+      for (int r = 0; r < NRX_MAX; r++) begin
+        s2_y_q[r] <= s1_lane_q[r] ? s1_y_q[r] : '0;
+      end
     end
   end
 

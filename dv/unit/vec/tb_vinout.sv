@@ -236,8 +236,11 @@ module tb_vinout;
       end
       if (!slot_meta.second) begin
         y_first = y_q.pop_front();
+        for (int r = 0; r < NRX_MAX; r++) begin
+          if (r >= int'(m.nrx)) y_first[r] = '0;
+        end
         if (ok && (slot_y != y_first)) begin
-          fail("slot y differs from the accepted tdata");
+          fail("slot y differs from the accepted tdata, lanes at or above NRX zeroed");
         end
       end else if (slot_y != y_first) begin
         fail("second slot y differs from the first");
