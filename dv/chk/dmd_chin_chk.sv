@@ -25,7 +25,9 @@ module dmd_chin_chk
     input logic                                 chin_regs_err_mode,
     input logic                                 chin_qrd_valid,
     input qrd_tone_t                            chin_qrd_tone,
-    input logic      [       NCTX-1:0][LEN_W:0] qcnt_q
+    input logic      [       NCTX-1:0][LEN_W:0] qcnt_q,
+    input logic      [    NSS_MAX-1:0]          load,
+    input logic                                 fire
 );
 
   // ---------------------------------------------------------------------------
@@ -119,6 +121,91 @@ module dmd_chin_chk
         (qrd_chst_wr_valid && qrd_chst_wr_ctx == CTX_W'(c)) |-> (qcnt_q[c] != '0));
   end
 
+  // ---------------------------------------------------------------------------
+  // Column loads
+  // ---------------------------------------------------------------------------
+  // A load writes its column at the end of its cycle. The issued tone is taken
+  // at the end of the issue cycle, the cycle after the fire, so a load in the
+  // fire cycle lands in the issued tone and one in the issue cycle does not.
+  localparam logic [NSS_MAX-1:0] LOAD_LAST = NSS_MAX'(1) << (NSS_MAX - 1);
+
+  a_load_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load));
+
+  // The last column completes a tone, which then waits for its fire. A
+  // refused one-stream write leaves its first tone behind, and the error
+  // that refuses it discards that tone.
+  logic held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= (held_q || load[NSS_MAX-1]) && !fire && !chin_error_valid;
+    end
+  end
+
+  // A load in the fire cycle can only complete the fired tone
+  a_fire_load_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) (fire && (|load)) |-> load == LOAD_LAST);
+
+  // No column of a later tone is written over a complete tone before its
+  // fire, the fire cycle included
+  a_held_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> load == '0);
+
+  // ---------------------------------------------------------------------------
+  // Antecedent counts
+  // ---------------------------------------------------------------------------
+  // A one-stream build loads no column in a fire cycle. A complete tone waits
+  // for its fire only where a tone has fewer columns than the four cycles
+  // between fires, so a four-stream build never holds one.
+  localparam string KIND = "dmd_chin_chk";
+
+  int unsigned count_loads;
+  int unsigned count_fires;
+  int unsigned count_fire_loads;
+  int unsigned count_held;
+  int unsigned count_issue_loads;
+
+  string fire_path;
+
+  initial begin
+    count_loads       = 0;
+    count_fires       = 0;
+    count_fire_loads  = 0;
+    count_held        = 0;
+    count_issue_loads = 0;
+
+    fire_path = $sformatf("%m");
+    dmd_chk_pkg::fire_open(KIND, "channel inputs", fire_path);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_loads       <= count_loads + 32'(|load);
+      count_fires       <= count_fires + 32'(fire);
+      count_fire_loads  <= count_fire_loads + 32'(fire && (|load));
+      count_held        <= count_held + 32'(held_q);
+      count_issue_loads <= count_issue_loads + 32'(chin_qrd_valid && (|load));
+    end
+  end
+
+  final begin
+    bit traffic;
+
+    traffic = dmd_chk_pkg::fire_required("fires");
+
+    dmd_chk_pkg::fire_count(KIND, fire_path, 0, "loads", count_loads, traffic);
+    dmd_chk_pkg::fire_count(KIND, fire_path, 0, "fires", count_fires, traffic);
+    dmd_chk_pkg::fire_count(KIND, fire_path, 0, "fires with a load", count_fire_loads,
+                            dmd_chk_pkg::fire_required("fire_loads"));
+    dmd_chk_pkg::fire_count(KIND, fire_path, 0, "held cycles", count_held,
+                            dmd_chk_pkg::fire_required("held"));
+    dmd_chk_pkg::fire_count(KIND, fire_path, 0, "issue loads", count_issue_loads, 1'b0);
+    dmd_chk_pkg::fire_close(KIND, fire_path);
+  end
+
 endmodule
 
 bind dmd_chin dmd_chin_chk u_dmd_chin_chk (
@@ -142,5 +229,7 @@ bind dmd_chin dmd_chin_chk u_dmd_chin_chk (
     .chin_regs_err_mode(chin_regs_err_mode),
     .chin_qrd_valid    (chin_qrd_valid),
     .chin_qrd_tone     (chin_qrd_tone),
-    .qcnt_q            (qcnt_q)
+    .qcnt_q            (qcnt_q),
+    .load              (load_q),
+    .fire              (fire_q)
 );

@@ -10,6 +10,7 @@ module dmd_qrd_chk
 (
     input logic                               clk,
     input logic                               rst_n,
+    input logic      [  FRAME-1:0]            frame_at,
     input logic                               chin_qrd_valid,
     input logic                               qrd_chst_wr_valid,
     input logic                               hold_busy,
@@ -32,6 +33,33 @@ module dmd_qrd_chk
     logic             valid;
     logic [ROW_W-1:0] row;
   } row_mark_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame ring
+  // ---------------------------------------------------------------------------
+  logic             ring_run_q;
+  logic [FRAME-1:0] frame_at_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_run_q <= 1'b0;
+    end else begin
+      ring_run_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frame_at_q <= frame_at;
+  end
+
+  // Written out rather than as $onehot, which the formal front end lacks
+  frame_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_at != '0 && (frame_at & (frame_at - 1'b1)) == '0);
+
+  frame_rotates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ring_run_q || frame_at == {frame_at_q[FRAME-2:0], frame_at_q[FRAME-1]});
 
   // ---------------------------------------------------------------------------
   // Input and output rate
@@ -164,11 +192,35 @@ module dmd_qrd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       done_z_valid[NSS_MAX-1] == done_last_q[2] && (!done_last_q[2] || (&done_z_valid)));
 
+  // ---------------------------------------------------------------------------
+  // Antecedent counts, printed at the end so an idle assertion shows
+  // ---------------------------------------------------------------------------
+  int unsigned count_ring;
+  int unsigned count_rotations;
+
+  initial begin
+    count_ring      = 0;
+    count_rotations = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_ring      <= count_ring + 1;
+      count_rotations <= count_rotations + 32'(ring_run_q);
+    end
+  end
+
+  final begin
+    $display("%m: frame ring one-hot in %0d cycles, rotation checked in %0d", count_ring,
+             count_rotations);
+  end
+
 endmodule
 
 bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .frame_at         (frame_at_q),
     .chin_qrd_valid   (chin_qrd_valid),
     .qrd_chst_wr_valid(qrd_chst_wr_valid),
     .hold_busy        (u_front.in_pending_q && !u_front.in_launch_q),

@@ -184,6 +184,110 @@ module tb_qrd;
   end
 
   // ---------------------------------------------------------------------------
+  // Unused rows forced into the array (+force_unused_rows)
+  // ---------------------------------------------------------------------------
+  // The front's rows at or above the tone's NRX are overridden with the tone's
+  // own input words there, which the generator fills at random. Only the skip
+  // in the elements then keeps them out of the entry, and the expected entries
+  // stay those of the model at the tone's NRX.
+  bit                  force_unused;
+  int                  launched;
+  dmd_qrd_pkg::hrows_t launched_rows;
+  dmd_qrd_pkg::hrows_t front_rows;
+  int                  forced_tones;
+  int                  forced_words;
+  int                  forced_nonzero;
+  int                  forced_by_nrx  [NRX_MAX+1];
+  int                  unused_pivots  [  NELEM_T] [NSS_MAX];
+  int                  errors_force;
+
+  // Input rows of the tone that the zeroing stage takes
+  always @(posedge clk) begin
+    if (rst_n && u_qrd.u_front.in_launch_q && launched < ntones) begin
+      for (int r = 0; r < NRX_MAX; r++) begin
+        for (int j = 0; j < NSS_MAX; j++) begin
+          launched_rows[r][j] <= tone[launched].h[j][r];
+        end
+      end
+      launched <= launched + 1;
+    end
+  end
+
+  always_comb begin
+    front_rows = u_qrd.u_front.s1_h_q;
+    for (int r = 0; r < NRX_MAX; r++) begin
+      if (!u_qrd.front_h_live[r]) front_rows[r] = launched_rows[r];
+    end
+  end
+
+  initial begin
+    launched = 0;
+    force_unused = $test$plusargs("force_unused_rows");
+    if (force_unused) force u_qrd.front_h = front_rows;
+  end
+
+  // Forced rows as the front presents them
+  always @(posedge clk) begin
+    if (rst_n && force_unused && u_qrd.front_h_valid && !(&u_qrd.front_h_live)) begin
+      forced_tones++;
+      forced_by_nrx[$countones(u_qrd.front_h_live)]++;
+      for (int r = 0; r < NRX_MAX; r++) begin
+        for (int j = 0; j < NSS_MAX; j++) begin
+          if (!u_qrd.front_h_live[r]) begin
+            forced_words++;
+            if (u_qrd.front_h[r][j] != '0) forced_nonzero++;
+          end
+        end
+      end
+    end
+  end
+
+  // Unused rows that reach an element with a nonzero pivot word
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < NELEM_T; e++) begin
+        for (int p = 0; p < NSS_MAX; p++) begin
+          if (u_qrd.pe_valid[e][p] && !u_qrd.pe_meta[e][p].live && u_qrd.pe_u[e][p][p] != '0) begin
+            unused_pivots[e][p]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Every tone with unused rows had them forced, every NRX below NRX_MAX was
+  // among them, and every element saw a nonzero pivot in an unused row
+  task automatic check_forced();
+    int want_tones;
+    string line;
+    want_tones = 0;
+    foreach (tone[n]) if (int'(tone[n].nrx) < NRX_MAX) want_tones++;
+    line = "";
+    for (int nrx = 1; nrx < NRX_MAX; nrx++) begin
+      line = {line, $sformatf(" %0d:%0d", nrx, forced_by_nrx[nrx])};
+      if (forced_by_nrx[nrx] == 0) begin
+        errors_force++;
+        $display("tb_qrd: no tone at NRX %0d had its unused rows forced", nrx);
+      end
+    end
+    $display("tb_qrd: unused rows forced in %0d of %0d tones with NRX below %0d", forced_tones,
+             want_tones, NRX_MAX);
+    $display("tb_qrd: %0d forced words, %0d of them nonzero", forced_words, forced_nonzero);
+    $display("tb_qrd: forced tones by NRX:%s", line);
+    if (forced_tones != want_tones) errors_force++;
+    for (int e = 0; e < NELEM_T; e++) begin
+      line = "";
+      for (int p = 0; p < NSS_MAX; p++) begin
+        line = {line, $sformatf(" %0d", unused_pivots[e][p])};
+        if (unused_pivots[e][p] == 0) errors_force++;
+      end
+      $display("tb_qrd: unused rows with a nonzero pivot, element column %0d, positions 0 up:%s",
+               e, line);
+    end
+    $display("tb_qrd: %0d forcing errors", errors_force);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Check
   // ---------------------------------------------------------------------------
   int got;
@@ -416,6 +520,12 @@ module tb_qrd;
     worst_rd = 0.0;
     worst_ro = 0.0;
     worst_q = 0.0;
+    forced_tones = 0;
+    forced_words = 0;
+    forced_nonzero = 0;
+    errors_force = 0;
+    foreach (forced_by_nrx[nrx]) forced_by_nrx[nrx] = 0;
+    foreach (unused_pivots[e, p]) unused_pivots[e][p] = 0;
     wait (drive_done);
     repeat (LAT_BASE + 2 * FRAME_WAIT_MAX + 20) @(posedge clk);
     $display("tb_qrd: NSS_MAX %0d NRX_MAX %0d, %0d tones, %0d entries, latency %0d to %0d cycles",
@@ -435,8 +545,12 @@ module tb_qrd;
     end
     $display("tb_qrd: %0d order/latency/tag errors, %0d rate breaks at four-cycle spacing",
              errors_frame, rate_breaks);
-    if (got != ntones) $error("tb_qrd: %0d entries for %0d tones", got, ntones);
-    if (errors_exact + errors_float + errors_frame + rate_breaks != 0) begin
+    if (force_unused) check_forced();
+    if (got != ntones) begin
+      $error("tb_qrd: %0d entries for %0d tones", got, ntones);
+      errors_frame++;
+    end
+    if (errors_exact + errors_float + errors_frame + rate_breaks + errors_force != 0) begin
       $error("tb_qrd: FAIL");
     end else begin
       $display("tb_qrd: PASS");
