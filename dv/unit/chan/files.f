@@ -9,6 +9,7 @@ rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
 rtl/dmd_chst.sv
+dv/chk/dmd_chk_pkg.sv
 dv/chk/dmd_regs_chk.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv

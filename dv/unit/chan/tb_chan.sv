@@ -671,6 +671,31 @@ module tb_chan;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stimulus trace
+  // ---------------------------------------------------------------------------
+  // With +chan_trace every input change that the testbench makes is printed
+  // with its cycle, so two runs can be compared line by line.
+  bit trace_on;
+  logic [NCTX-1:0] trace_idle;
+
+  function automatic void trace_stimulus();
+    if (!trace_on) return;
+    if (chan_tvalid && chan_tready) begin
+      $display("stim %0d beat ctx %0d gen %0d tone %0d last %0d data %h", cyc, chan_tuser[1:0],
+               chan_tuser[14:13], chan_tuser[12:2], chan_tlast, chan_tdata);
+    end
+    if (vin_chin_idle != trace_idle) $display("stim %0d idle %b", cyc, vin_chin_idle);
+    trace_idle = vin_chin_idle;
+    if (vin_chst_fail_valid) begin
+      $display("stim %0d expiry ctx %0d gen %0d", cyc, vin_chst_fail_ctx, vin_chst_fail_gen);
+    end
+    if (apb_psel && !apb_penable) begin
+      $display("stim %0d apb %s 0x%03h 0x%08h %b", cyc, apb_pwrite ? "wr" : "rd", apb_paddr,
+               apb_pwdata, apb_pstrb);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Reference model, evaluated on the values before each rising edge
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -713,6 +738,8 @@ module tb_chan;
       logic [31:0] exp_data;
       logic [31:0] pre_rdata;
       qrd_tone_t exp_tone;
+
+      trace_stimulus();
 
       // Read data as it stands before this edge
       pre_rdata = apb_expect_read(m_req_addr);
@@ -1191,6 +1218,47 @@ module tb_chan;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Case-seeded random streams
+  // ---------------------------------------------------------------------------
+  // Every random choice is drawn here (splitmix64) from +chan_seed alone, so
+  // a case seed repeats its run under any simulator seed. Each stream is drawn
+  // by one process only, so the order in which processes wake at an edge
+  // cannot move a number from one stream to another.
+  localparam int RNG_CASE = 0;
+  localparam int RNG_PAYLOAD = 1;
+  localparam int RNG_VECTOR = 2;
+  localparam int RNG_SOURCE = 3;
+  localparam int RNG_STREAMS = 4;
+
+  longint unsigned rng_state[RNG_STREAMS];
+
+  function automatic void rng_seed(int seed);
+    for (int s = 0; s < RNG_STREAMS; s++) rng_state[s] = {32'(seed), 32'(s)};
+  endfunction
+
+  function automatic longint unsigned rng_next(int s);
+    longint unsigned z;
+    rng_state[s] = rng_state[s] + 64'h9E37_79B9_7F4A_7C15;
+    z = rng_state[s];
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // Inclusive range, either bound first
+  function automatic int rng_range(int s, int bound_a, int bound_b);
+    longint lo = longint'(bound_a);
+    longint hi = longint'(bound_b);
+    longint unsigned span;
+    if (hi < lo) begin
+      lo = longint'(bound_b);
+      hi = longint'(bound_a);
+    end
+    span = 64'(hi - lo + 1);
+    return int'(lo + longint'(rng_next(s) % span));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Channel source
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -1216,23 +1284,22 @@ module tb_chan;
           vin_chin_idle[c] = 1'b0;
         end else begin
           vin_chin_idle[c] = 1'b1;
-          if ($urandom_range(0, 47) == 0) idle_hold[c] = $urandom_range(1, 24);
+          if (rng_range(RNG_VECTOR, 0, 47) == 0) idle_hold[c] = rng_range(RNG_VECTOR, 1, 24);
         end
       end
-      vin_chst_fail_valid = ($urandom_range(0, 149) == 0);
-      vin_chst_fail_ctx   = 2'($urandom_range(0, 3));
-      vin_chst_fail_gen   = 2'($urandom_range(0, 3));
+      vin_chst_fail_valid = (rng_range(RNG_VECTOR, 0, 149) == 0);
+      vin_chst_fail_ctx   = 2'(rng_range(RNG_VECTOR, 0, 3));
+      vin_chst_fail_gen   = 2'(rng_range(RNG_VECTOR, 0, 3));
     end
   end
 
   // Every lane carries random data, whatever the NRX of the write, so a lane
   // that the channel input dropped or masked would show in the tone
   function automatic logic [CHAN_DATA_W-1:0] beat_data(int seed, int tone, int col);
-    /* verilator no_inline_task */
     logic [CHAN_DATA_W-1:0] d;
     for (int r = 0; r < NRX_MAX; r++) begin
-      d[32*r+:16]    = 16'(seed * 977 + tone * 31 + col * 7 + r * 3) ^ 16'($urandom);
-      d[32*r+16+:16] = 16'($urandom);
+      d[32*r+:16]    = 16'(seed * 977 + tone * 31 + col * 7 + r * 3) ^ 16'(rng_next(RNG_PAYLOAD));
+      d[32*r+16+:16] = 16'(rng_next(RNG_PAYLOAD));
     end
     return d;
   endfunction
@@ -1262,7 +1329,7 @@ module tb_chan;
   always @(negedge clk) begin
     beat_t b;
     if (!chan_tvalid || beat_taken) begin
-      if (beat_q.size() > 0 && !src_hold && !(rnd_active && $urandom_range(0, 7) == 0)) begin
+      if (beat_q.size() > 0 && !src_hold && !(rnd_active && rng_range(RNG_SOURCE, 0, 7) == 0)) begin
         b = beat_q.pop_front();
         chan_tvalid = 1'b1;
         chan_tdata = b.data;
@@ -2155,7 +2222,7 @@ module tb_chan;
     for (int c = 0; c < NCTX; c++) gen_next[c] = (int'(m_gen[c]) + 1) % 4;
     rnd_active = 1;
     for (int it = 0; it < iters; it++) begin
-      int c = $urandom_range(0, NCTX - 1);
+      int c = rng_range(RNG_CASE, 0, NCTX - 1);
       int g = gen_next[c];
       int len;
       int kind;
@@ -2163,31 +2230,45 @@ module tb_chan;
       gen_next[c] = (g + 1) % 4;
 
       // Programming, mostly valid, after the channel path has settled
-      if ($urandom_range(0, 2) == 0) begin
-        int nss = $urandom_range(1, NSS_MAX);
-        logic [31:0] mode = mode_word(
-            nss, $urandom_range(0, 5), $urandom_range(1, K_MAX), $urandom_range(0, 2 * nss)
-        );
-        int plen = $urandom_range(1, rlen);
-        int pbase = ctx_base(c) + $urandom_range(0, TONES / 4 - plen);
-        int nrx = $urandom_range(nss, NRX_MAX);
-        if ($urandom_range(0, 9) == 0) mode[24:20] = 5'(K_MAX + 1);
-        if ($urandom_range(0, 11) == 0)
-          nrx = $urandom_range(0, 1) ? 0 : $urandom_range(nss - 1, 15);
+      if (rng_range(RNG_CASE, 0, 2) == 0) begin
+        int nss;
+        int mod;
+        int k;
+        int m;
+        logic [31:0] mode;
+        int plen;
+        int pbase;
+        int nrx;
+        logic [1:0] arm_gen;
+        nss   = rng_range(RNG_CASE, 1, NSS_MAX);
+        mod   = rng_range(RNG_CASE, 0, 5);
+        k     = rng_range(RNG_CASE, 1, K_MAX);
+        m     = rng_range(RNG_CASE, 0, 2 * nss);
+        mode  = mode_word(nss, mod, k, m);
+        plen  = rng_range(RNG_CASE, 1, rlen);
+        pbase = ctx_base(c) + rng_range(RNG_CASE, 0, TONES / 4 - plen);
+        nrx   = rng_range(RNG_CASE, nss, NRX_MAX);
+        if (rng_range(RNG_CASE, 0, 9) == 0) mode[24:20] = 5'(K_MAX + 1);
+        if (rng_range(RNG_CASE, 0, 11) == 0) begin
+          if (rng_range(RNG_CASE, 0, 1) != 0) nrx = 0;
+          else nrx = rng_range(RNG_CASE, nss - 1, 15);
+        end
         wait_quiet();
-        if ($urandom_range(0, 1) == 0) apb_write(ctx_addr(c, O_NRX), 32'(nrx));
+        if (rng_range(RNG_CASE, 0, 1) == 0) apb_write(ctx_addr(c, O_NRX), 32'(nrx));
         apb_write(ctx_addr(c, O_MODE), mode);
         apb_write(ctx_addr(c, O_STORE), store_word(pbase, plen));
-        if ($urandom_range(0, 1) == 0) apb_write(ctx_addr(c, O_N0), $urandom_range(16, 1 << 30));
-        apb_write(ctx_addr(c, O_ARM), {26'd0, 2'(($urandom_range(0, 3) == 0) ? g + 1 : g), 4'b0001
-                  });
+        if (rng_range(RNG_CASE, 0, 1) == 0) begin
+          apb_write(ctx_addr(c, O_N0), 32'(rng_range(RNG_CASE, 16, 1 << 30)));
+        end
+        arm_gen = 2'((rng_range(RNG_CASE, 0, 3) == 0) ? g + 1 : g);
+        apb_write(ctx_addr(c, O_ARM), {26'd0, arm_gen, 4'b0001});
       end
 
       // The write, sized for the mode it should take, sometimes malformed
       len = int'((m_arm[c] && int'(m_arm_gen[c]) == g) ? m_sh[c].store[27:16] :
                  m_act[c].store[27:16]);
       if (len == 0 || len > rlen) len = rlen;
-      kind = $urandom_range(0, 12);
+      kind = rng_range(RNG_CASE, 0, 12);
       if (kind == 12) begin
         push_beat(c, g, 0, 0, 1, seed);
         len = 0;
@@ -2206,17 +2287,18 @@ module tb_chan;
         end
       end
 
-      if ($urandom_range(0, 3) == 0) begin
-        logic [11:0] addr = ($urandom_range(
-            0, 1
-        ) == 0) ? 12'(4 * $urandom_range(
-            0, 20
-        )) : ctx_addr(
-            $urandom_range(0, 3), 4'($urandom_range(0, 12))
-        );
+      if (rng_range(RNG_CASE, 0, 3) == 0) begin
+        logic [11:0] addr;
+        if (rng_range(RNG_CASE, 0, 1) == 0) begin
+          addr = 12'(4 * rng_range(RNG_CASE, 0, 20));
+        end else begin
+          int read_ctx;
+          read_ctx = rng_range(RNG_CASE, 0, 3);
+          addr = ctx_addr(read_ctx, 4'(rng_range(RNG_CASE, 0, 12)));
+        end
         apb_read(addr, data);
       end
-      if ($urandom_range(0, 7) == 0) wait_quiet();
+      if (rng_range(RNG_CASE, 0, 7) == 0) wait_quiet();
     end
     wait_quiet();
     rnd_active = 0;
@@ -2326,11 +2408,14 @@ module tb_chan;
   initial begin
     if (!$value$plusargs("chan_iters=%d", random_iters)) random_iters = 300;
     if (!$value$plusargs("chan_seed=%d", random_seed)) random_seed = 1;
+    trace_on   = $test$plusargs("chan_trace");
+    trace_idle = '1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) begin
       watchdog_limit = WATCHDOG_BASE + WATCHDOG_PER_ITER * random_iters;
     end
     watchdog_count = 0;
-    void'($urandom(random_seed));
+    rng_seed(random_seed);
+    $display("unit-chan: case seed %0d, %0d random iterations", random_seed, random_iters);
     rnd_active = 0;
     for (int c = 0; c < NCTX; c++) idle_hold[c] = 0;
     cyc                    = 0;

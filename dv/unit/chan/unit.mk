@@ -11,8 +11,19 @@ CHAN_ONE     := +define+DMD_NSS_MAX=1 +define+DMD_K_MAX=2 +define+DMD_TONES=64
 CHAN_NRX4    := +define+DMD_NRX_MAX=4
 CHAN_SEED    ?= 1
 CHAN_ITERS   ?= 300
-CHAN_ARGS    := +chan_seed=$(CHAN_SEED) +chan_iters=$(CHAN_ITERS)
+# More plusargs, such as +chan_trace for the stimulus trace
+CHAN_PLUSARGS ?=
+CHAN_ARGS    := +chan_seed=$(CHAN_SEED) +chan_iters=$(CHAN_ITERS) $(CHAN_PLUSARGS)
+# Column-load antecedents that each build reaches. A load in the fire cycle
+# needs two streams or more, and a complete tone waits for its fire only with
+# fewer than four.
+CHAN_REQUIRE_DEFAULT := +dmd_require_fires +dmd_require_fire_loads
+CHAN_REQUIRE_SMALL   := +dmd_require_fires +dmd_require_fire_loads +dmd_require_held
+CHAN_REQUIRE_ONE     := +dmd_require_fires +dmd_require_held
+CHAN_REQUIRE_NRX4    := +dmd_require_fires +dmd_require_fire_loads
 VERILATOR    ?= verilator
+
+chan_upper    = $(shell echo $1 | tr a-z A-Z)
 
 .PHONY: unit-chan unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
 .PHONY: unit-chan-verilator
@@ -22,9 +33,10 @@ unit-chan: unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
 # Default, reduced, one-stream and four-antenna builds, each in the simulator
 unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4: unit-chan-%:
 	@mkdir -p $(CHAN_OUT)
-	@$(SIM_RUN) $(CHAN_$(shell echo $* | tr a-z A-Z)) -f $(CHAN_FILES) --top tb_chan $(CHAN_ARGS) \
-	    > $(CHAN_OUT)/$*.log 2>&1 || (tail -40 $(CHAN_OUT)/$*.log; exit 1)
-	@echo "unit-chan-$*: $$(tail -n 1 $(CHAN_OUT)/$*.log)"
+	@$(SIM_RUN) $(CHAN_$(call chan_upper,$*)) -f $(CHAN_FILES) --top tb_chan $(CHAN_ARGS) \
+	    $(CHAN_REQUIRE_$(call chan_upper,$*)) > $(CHAN_OUT)/$*.log 2>&1 \
+	    || (tail -40 $(CHAN_OUT)/$*.log; exit 1)
+	@echo "unit-chan-$*: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHAN_OUT)/$*.log | tail -n 1)"
 
 # Verilator build of the default testbench, for line and branch coverage
 unit-chan-verilator:
@@ -41,4 +53,5 @@ SBY          ?= sby
 
 formal-chan:
 	@mkdir -p $(CHAN_OUT)
-	$(SBY) -f --prefix $(CHAN_OUT)/formal dv/formal/chan/chin.sby
+	timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(CHAN_OUT)/formal dv/formal/chan/chin.sby
+	$(FORMAL_PROPS) $(CHAN_OUT)/formal dv/formal/chan/chin.sby
