@@ -9,6 +9,9 @@ FORMAL_JOBS  ?= $(shell nproc)
 # Seconds for one proof file; a proof cut off by the limit fails
 FORMAL_LIMIT ?= 900
 SBY          ?= sby
+# SymbiYosys passes a task with no assertion, or a cover task with no cover
+# statement, so each task's model is searched for its properties
+FORMAL_PROPS ?= $(PYTHON) dv/formal/props.py
 
 .PHONY: formal formal-runs $(FORMAL_RUNS)
 
@@ -27,3 +30,4 @@ $(FORMAL_RUNS): formal-%:
 	@timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(FORMAL_OUT)/$* $(FORMAL_SBY) \
 	    > $(FORMAL_OUT)/$*.log 2>&1 || { tail -n 30 $(FORMAL_OUT)/$*.log; exit 1; }
 	@grep -E 'summary: Elapsed clock time|DONE' $(FORMAL_OUT)/$*.log | sed 's/^SBY [0-9:]* //'
+	@$(FORMAL_PROPS) $(FORMAL_OUT)/$* $(FORMAL_SBY)

@@ -3,23 +3,25 @@
 # ==============================================================================
 
 [tasks]
-bmc
-prove
-prove_full
-prove_one
+bmc small
+prove small induction
+prove_full induction
+prove_one induction
+cover small
 
 [options]
 bmc: mode bmc
 bmc: depth 24
-~bmc: mode prove
-~bmc: depth 12
+induction: mode prove
+induction: depth 12
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DDMD_NSS_MAX=2 -DDMD_K_MAX=4 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_chin.sv chin_formal.sv --top chin_formal
-prove: read_slang -DDMD_NSS_MAX=2 -DDMD_K_MAX=4 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_chin.sv chin_formal.sv --top chin_formal
+small: read_slang -DDMD_NSS_MAX=2 -DDMD_K_MAX=4 -DDMD_TONES=128 -DFORMAL dmd_pkg.sv dmd_chin.sv chin_formal.sv --top chin_formal
 prove_full: read_slang -DFORMAL dmd_pkg.sv dmd_chin.sv chin_formal.sv --top chin_formal
 prove_one: read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=2 -DDMD_TONES=64 -DFORMAL dmd_pkg.sv dmd_chin.sv chin_formal.sv --top chin_formal
 prep -top chin_formal

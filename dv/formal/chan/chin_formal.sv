@@ -359,4 +359,89 @@ module chin_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  localparam logic [MOD_W-1:0] MOD_LAST = 3'd5;
+
+  ctx_mode_t            check_mode;
+  logic      [NCTX-1:0] check_overlap;
+  logic      [NCTX-1:0] check_shadow;
+  logic      [NCTX-1:0] tones_held;
+  logic                 fields_ok;
+  logic                 overlap_only;
+  logic                 shadow_new;
+  logic                 overlap_prev_q;
+  logic                 overlap_prev2_q;
+  logic                 taken_prev_q;
+  logic                 taken_prev2_q;
+  logic                 stream_prev_q;
+
+  // Overlap and ARM match of the candidate mode of each context
+  for (genvar c = 0; c < NCTX; c++) begin : g_reach
+    assign check_shadow[c] = u_dut.g_check[c].take_shadow;
+    assign check_overlap[c] = check_shadow[c] ? |u_dut.g_check[c].g_pair[1].overlap
+                                              : |u_dut.g_check[c].g_pair[0].overlap;
+    assign tones_held[c] = (tones_q[c] != '0);
+  end
+
+  // Field checks of the mode, repeated here so that a refusal with every
+  // field good can only come from an overlap
+  assign check_mode = u_dut.sel_mode;
+
+  always_comb begin
+    fields_ok = (check_mode.nss != '0) && (check_mode.nss <= NSS_W'(NSS_MAX))
+        && (check_mode.nrx != '0) && (check_mode.nrx <= NRX_W'(NRX_MAX))
+        && (NRX_W'(check_mode.nss) <= check_mode.nrx)
+        && (check_mode.k != '0) && (check_mode.k <= K_W'(K_MAX))
+        && (check_mode.m <= {check_mode.nss, 1'b0})
+        && (check_mode.length != '0)
+        && (int'(check_mode.base) + int'(check_mode.length) <= TONES);
+    for (int n = 0; n < 4; n++) begin
+      if (NSS_W'(n) < check_mode.nss && check_mode.mods[n] > MOD_LAST) begin
+        fields_ok = 1'b0;
+      end
+    end
+  end
+
+  assign overlap_only = fields_ok && check_overlap[u_dut.wr_ctx_q];
+  assign shadow_new   = check_shadow[u_dut.wr_ctx_q] &&
+      (regs_mode_shadow[u_dut.wr_ctx_q] != regs_mode_active[u_dut.wr_ctx_q]);
+
+  // The mode is checked two cycles ahead of its event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_prev_q  <= 1'b0;
+      overlap_prev2_q <= 1'b0;
+      taken_prev_q    <= 1'b0;
+      taken_prev2_q   <= 1'b0;
+      stream_prev_q   <= 1'b0;
+    end else begin
+      overlap_prev_q  <= overlap_only;
+      overlap_prev2_q <= overlap_prev_q;
+      taken_prev_q    <= shadow_new;
+      taken_prev2_q   <= taken_prev_q;
+      stream_prev_q   <= (u_dut.state_q == WR_STREAM);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Events
+      cover (chin_commit_valid);
+      cover (chin_commit_valid && taken_prev2_q);
+      cover (chin_commit_valid && |(tones_held & ~(NCTX'(1) << chin_commit_ctx)));
+      cover (chin_error_valid && chin_regs_err_chan);
+      cover (chin_error_valid && chin_regs_err_chan && stream_prev_q);
+      cover (bad_cut_prev2_q);
+      cover (chin_error_valid && chin_regs_err_mode);
+      cover (chin_error_valid && chin_regs_err_mode && overlap_prev2_q);
+
+      // Tones
+      cover (chin_qrd_valid && chin_qrd_tone.nrx < NRX_W'(NRX_MAX));
+      cover (chin_qrd_valid && chin_qrd_tone.last && chin_qrd_tone.addr != u_dut.par_base_q);
+      cover (u_dut.fire_q && fired_q && since_fire_q == CNT_W'(3));
+    end
+  end
+
 endmodule

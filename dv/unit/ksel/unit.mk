@@ -54,4 +54,5 @@ $(KSEL_VLT_RUNS): unit-ksel-vlt-%:
 # ------------------------------------------------------------------------------
 formal-ksel:
 	@mkdir -p $(KSEL_BUILD)
-	$(SBY) -f --prefix $(KSEL_BUILD)/formal dv/formal/ksel/ksel.sby
+	timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(KSEL_BUILD)/formal dv/formal/ksel/ksel.sby
+	$(FORMAL_PROPS) $(KSEL_BUILD)/formal dv/formal/ksel/ksel.sby
