@@ -77,9 +77,12 @@ check:
 model-test:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests
 
+# The unit makefiles are found by a wildcard, so an empty list fails
 unit-test: $(UNIT_TESTS)
+	@test -n "$(strip $(UNIT_TESTS))" || { echo "test: no unit test is listed"; exit 1; }
 
 top-test: $(TOP_TESTS)
+	@test -n "$(strip $(TOP_TESTS))" || { echo "test: no top-level test is listed"; exit 1; }
 
 test: model-test unit-test top-test
 

@@ -8,9 +8,11 @@ MUTANTS_IDS  ?=
 
 .PHONY: mutants
 
-# Every row whose unit passes its own tests on the unchanged RTL
+# Every row of the table. A kill is read from the simulator's status files, and
+# a row whose unit fails its own tests on the unchanged RTL fails the run.
 mutants:
-	dv/mutants/run.sh --build $(MUTANTS_OUT) --jobs $(MUTANTS_JOBS) $(MUTANTS_IDS)
+	SIM_VERDICT="$(SIM_VERDICT)" dv/mutants/run.sh --build $(MUTANTS_OUT) --jobs $(MUTANTS_JOBS) \
+	  $(MUTANTS_IDS)
 
 # ------------------------------------------------------------------------------
 # Tests added for mutants
