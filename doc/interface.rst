@@ -234,7 +234,10 @@ the same generation is dropped whole.
 
 The channel source must not start the write of a context's next generation
 before the vector carrying ``tlast`` of the current generation of that context
-has been accepted. Otherwise vectors of the old packet that are still queued
+has been accepted. Here the current generation is that of the context's last
+write, whether it committed or failed, so the packet of a failed write must
+also be closed by its ``tlast`` vector (answered NOCHAN) before the resend.
+Otherwise vectors of the old packet that are still queued
 become stale error records. A write that waits for this rule must not delay
 the writes of other contexts. A first beat on offer cannot be withdrawn, so
 the source must not raise ``chan_tvalid`` with the first beat of such a write
@@ -360,7 +363,9 @@ latency of the four-antenna design (98 at the default build).
 
 A vector admitted with status OK is in flight from its admission until the
 cycle after its record is written into the output buffer, at the end of which
-its context's in-flight count drops. The output buffer has D_OUT = LATENCY + 4
+its context's in-flight count drops. The record is written LATENCY - 1 cycles
+after the admission cycle A whatever the record stream does, so the vector is
+in flight up to and including cycle A + LATENCY. The output buffer has D_OUT = LATENCY + 4
 entries and one credit per entry. A credit is taken at admission and returned two cycles after its
 record leaves on the record stream. The pipeline never stalls. With
 ``rec_tready`` held high the detector accepts one vector per cycle for K up to

@@ -434,6 +434,7 @@ package dmd_tb_pkg;
     dmd_rand                             fill_rng;
     int                                  gap_percent;
     bit                                  fill_random;
+    bit                                  fill_unknown;
     int                                  position;
     bit                                  running;
     bit                                  at_marker;
@@ -570,15 +571,16 @@ package dmd_tb_pkg;
       end
     endfunction
 
-    // Lanes at or above the beat's antenna count carry zero or random data,
-    // never all zero, as the case asks
+    // Lanes at or above the beat's antenna count carry zero, random data
+    // (never all zero) or unknown values, as the case asks
     function logic [BEAT_W-1:0] fill_lanes(dmd_cmd cmd);
       logic [BEAT_W-1:0] data = cmd.data;
       logic [LANE_W-1:0] word;
-      if (!fill_random || cmd.lanes < 0) return data;
+      if (!(fill_random || fill_unknown) || cmd.lanes < 0) return data;
       for (int lane = cmd.lanes; lane < NRX_MAX; lane++) begin
         word = fill_rng.next();
         if (word == '0) word = 32'h8000_8000;
+        if (fill_unknown) word = 'x;
         data[lane*LANE_W+:LANE_W] = word;
       end
       return data;
@@ -764,6 +766,7 @@ package dmd_tb_pkg;
     longint config_records;
     longint config_latency;
     bit fill_random;
+    bit fill_unknown;
     string settings[string];
     dmd_stall stalls[$];
     string reset_after_name;
@@ -1024,9 +1027,11 @@ package dmd_tb_pkg;
       config_latency = config_number("latency", -1);
       if (settings.exists("ignored_lanes")) begin
         if (settings["ignored_lanes"] == "random") fill_random = 1;
+        else if (settings["ignored_lanes"] == "unknown") fill_unknown = 1;
         else if (settings["ignored_lanes"] != "zero")
           fail($sformatf(
-               "config.txt: ignored_lanes '%s' is not zero or random", settings["ignored_lanes"]));
+               "config.txt: ignored_lanes '%s' is not zero, random or unknown",
+               settings["ignored_lanes"]));
       end
       if (settings.exists("sink_stall")) load_stalls(settings["sink_stall"]);
       if (settings.exists("reset_after") && reset_at < 0) load_reset_after(settings["reset_after"]);
@@ -1293,8 +1298,10 @@ package dmd_tb_pkg;
       sink  = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
 
       load_config();
-      chan.fill_random = fill_random;
-      vec.fill_random  = fill_random;
+      chan.fill_random  = fill_random;
+      vec.fill_random   = fill_random;
+      chan.fill_unknown = fill_unknown;
+      vec.fill_unknown  = fill_unknown;
       load_apb(host.script);
       load_stream("chan.txt", chan.script, chan_beats);
       load_stream("vec.txt", vec.script, vec_beats);

@@ -17,6 +17,13 @@ TB_PLUSARGS  ?=
 # Random sink stalls and source gaps for the stress runs
 TB_STRESS    ?= +sink_ready_pct=60 +src_gap_pct=20
 
+# Default-build cases that require the checkers' antecedents to fire. Their
+# tones span NRX below and above each QR element column's rows, and a
+# four-stream build loads a column in the fire cycle but never holds a
+# complete tone.
+TB_FIRES_CASES ?= nrx_ignored_lanes
+TB_FIRES_ARGS  := +dmd_require_fires +dmd_require_nrx_mix +dmd_require_fire_loads
+
 # ------------------------------------------------------------------------------
 # Cases
 # ------------------------------------------------------------------------------
@@ -32,15 +39,19 @@ TB_CASES_NRX_DATAPATH ?= nrx_two_slot_throughput nrx_fullscale_4096qam nrx_rank_
                     nrx_full_coverage
 # Cases that place two operations in chosen cycles, so no random gap may move them
 TB_CASES_ALIGNED ?= arm_commit_race vec_in_commit_cycle commit_offset_sweep \
-                    gen_edges_ready_drain_write
+                    gen_edges_ready_drain_write drain_end_commit_sweep
 # Cases that check the cycles of channel port events, also free of stalls and gaps
 TB_CASES_CHAN    ?= chan_full_store_rate chan_four_ctx_back_to_back chan_rewrite_qr_wait \
                     chan_store_edges chan_reset_mid_write chan_error_cycles \
-                    chan_first_beat_not_tone0
+                    chan_first_beat_not_tone0 chan_cut_by_first_beat_not_tone0
 # Cases of the receive antenna count, run on the default and reduced builds
-TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
+TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_unknown_lanes nrx_drain_change \
                     nrx_invalid_commit nrx_legacy_mode nrx_chan_full_store_rate \
                     nrx_reset_mid_traffic
+# Seeded random soak of the antenna counts, run on the default, reduced, 4/5
+# and 1/8 builds. A long seed runs by hand, with WORD in DMD_NRX_SOAK_SEEDS
+# and this list set to nrx_soak_long_seed_WORD.
+TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -49,7 +60,7 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
-                    $(TB_CASES_NRX_DATAPATH)
+                    $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
                     $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH), $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
@@ -58,8 +69,9 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_drain_commit_cross_ctx reduced_stale_and_hold reduced_empty_ctx_hold \
                     reduced_commit_offset_sweep reduced_latency_mixed_slots \
                     reduced_credit_stall_recovery reduced_reset_credits_holds \
-                    reduced_gen_edges_ready_drain_write \
-                    $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX))
+                    reduced_gen_edges_ready_drain_write reduced_drain_end_commit_sweep \
+                    $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX)) \
+                    $(addprefix reduced_,$(TB_CASES_NRX_SOAK))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
@@ -75,10 +87,10 @@ TB_CASES_ss1_rx1 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode \
                     nrx_chan_full_store_rate
 TB_CASES_ss2_rx3 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change nrx_ignored_lanes
 TB_CASES_ss4_rx5 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change \
-                    nrx_chan_full_store_rate
+                    nrx_chan_full_store_rate $(TB_CASES_NRX_SOAK)
 TB_CASES_ss4_rx4 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode nrx_rank_deficient
 TB_CASES_ss1_rx8 ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
-                    nrx_fullscale_4096qam
+                    nrx_fullscale_4096qam $(TB_CASES_NRX_SOAK)
 tb_antenna_cases  = $(addprefix $1_,$(TB_CASES_$1))
 
 TB_RUNS_DEFAULT  := $(addprefix top-case-,$(TB_CASES_DEFAULT)) \
@@ -98,6 +110,7 @@ TOP_TESTS += top-test-default top-test-small top-test-antenna
 TB_JOBS ?= $(shell nproc)
 
 top-test-default:
+	@test -n "$(TB_CASES_DEFAULT)" || { echo "tb: no default-build case is listed"; exit 1; }
 	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-default
 
 top-test-small:
@@ -172,7 +185,7 @@ tb-build-small: $(TB_OUT)/small/built
 
 $(addprefix top-case-,$(TB_CASES_DEFAULT)): top-case-%: $(TB_OUT)/default/built \
     $(TB_CASE_OUT)/%/config.txt
-	$(call tb_run,default,,$*,,$@)
+	$(call tb_run,default,,$*,$(if $(filter $*,$(TB_FIRES_CASES)),$(TB_FIRES_ARGS)),$@)
 
 $(addprefix top-stress-,$(TB_CASES_STRESS)): top-stress-%: $(TB_OUT)/default/built \
     $(TB_CASE_OUT)/%/config.txt

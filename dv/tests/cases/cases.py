@@ -11,6 +11,8 @@ stream starts a context's next write only after the vector stream has posted
 that the last vector of the current generation was accepted.
 """
 
+import os
+
 import numpy as np
 
 from dmd_model import constellation as cst
@@ -271,6 +273,10 @@ class Case:
 
     def chan_wait(self, name):
         self.chan.append(("A", name))
+
+    def chan_pace(self, wait):
+        """Wait of the next beat: cycles offered with chan_tready low."""
+        self.chan.append(("P", wait, wait))
 
     # Vector stream
     def vectors(self, ctx, gen_, link, count, last="end", tones=None):
@@ -2563,6 +2569,12 @@ def nrx_ignored_lanes(name, build=top.DEFAULT):
     return case
 
 
+def nrx_unknown_lanes(name, build=top.DEFAULT):
+    case = nrx_ignored_lanes(name, build)
+    case.ignored_lanes = "unknown"
+    return case
+
+
 def nrx_drain_change(name, build=top.DEFAULT):
     """NRX from four to NRX_MAX at a rewrite behind a drain, and back, with the ignored lanes random.
 
@@ -2853,6 +2865,638 @@ def nrx_reset_mid_traffic(name, build=top.DEFAULT):
     return case
 
 
+# ----------------------------------------------------------------------------
+# Cut writes and commits at the end of a drain
+# ----------------------------------------------------------------------------
+CNT_CHAN = 0x03C
+CUT_STATE_MASK = 0x3FF
+
+
+def aligned_go(case, mark, offset):
+    """Host barrier ``{mark}_go``, after which the channel's next beat is accepted in a cycle H
+    and the host's next access has its cycle 2 in H + ``offset``.
+
+    The channel sees the barrier in the cycle in which the host posts it. With
+    no gap or idle cycles the beat is accepted one cycle later and the access
+    reaches its cycle 2 three cycles later.
+    """
+    gap = max(0, 2 - offset)
+    case.apb_post(f"{mark}_go")
+    if offset + gap - 2:
+        case.idle(offset + gap - 2)
+    case.chan_wait(f"{mark}_go")
+    if gap:
+        case.chan.append(("G", gap))
+
+
+def between_mask(count, model_after):
+    """Mask of a counter read that sees ``count + 1`` between two events that the model takes at once.
+
+    Under the mask ``count + 1`` equals the model's value (``count + 2`` after
+    both events, ``count`` before them) and differs from the other one.
+    """
+    low, middle, high = count, count + 1, count + 2
+    if model_after:
+        mask = (low ^ middle) & ~(middle ^ high)
+    else:
+        mask = (middle ^ high) & ~(low ^ middle)
+    if not mask:
+        raise top.CaseError(f"no mask separates {middle} from {low if model_after else high}")
+    return mask & MASK32
+
+
+def chan_cut_by_first_beat_not_tone0(name, build=top.DEFAULT):
+    """Open writes cut by another context's first beat at tone 1, at NRX_MAX and at a smaller NRX.
+
+    Such a beat ends two writes: the open one fails in the cycle after the
+    beat's handshake and the cutting one in the cycle after that. Each cut is
+    watched by one APB access placed in a chosen cycle around the two errors,
+    by the NOCHAN answers of a waiting vector of each write and by the wait of
+    the beat after the cut.
+    """
+    case = Case(name, build)
+    per_tone = build.nss_max
+    length = 8
+    pairs = [(0, 1, build.nrx_max), (3, 2, min(3, build.nrx_max - 1))]
+    links = {}
+    for a, b, nrx in pairs:
+        nss = min(2, nrx)
+        for ctx in (a, b):
+            links[ctx] = Link(case, nss, [QAM16, QAM64][:nss], 20.0, length, nrx=nrx)
+            case.program(ctx, links[ctx], k=4, m=1, base=length * ctx, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in links.items():
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in links.items():
+        every_tone(case, ctx, 0, link, last=True)
+    case.vec_post("written")
+    case.chan_wait("written")
+    case.apb_wait("written")
+
+    # generation last written, committed generation and failed generation of
+    # each context, and CHAN errors so far
+    written = dict.fromkeys(links, 0)
+    committed = dict.fromkeys(links, 0)
+    failed = dict.fromkeys(links)
+    errors = [0]
+
+    def state(ctx, code):
+        value = code | committed[ctx] << 4
+        if failed[ctx] is not None:
+            value |= 1 << 6 | failed[ctx] << 8
+        return value
+
+    def waiting_vector(ctx, gen_, mark):
+        _, y = links[ctx].draw(1)
+        case.vec_raw(ctx, 1, gen_, y[0], True, lanes=links[ctx].nrx)
+        case.vec_post(f"{mark}_nochan{ctx}")
+
+    def cutting_beats(b, gen_, mark, waits):
+        """Tones 1 and 2 of a write of ``b``, tlast on the last beat, with the given waits."""
+        beats = framed_beats(links[b], b, gen_)[per_tone : 3 * per_tone]
+        beats[-1] = beats[-1][:2] + (True,)
+        for index, (tone, data, tlast) in enumerate(beats):
+            if index < len(waits):
+                case.chan_pace(waits[index])
+            case.chan.append(("T", top.make_tuser(b, tone, gen_), int(tlast), data))
+            if index == 0:
+                case.chan_post(f"{mark}_cut")
+
+    def cut(mark, a, b, offset, model_after, access, later=(), prep=(), open_first=True):
+        """Context ``a``'s write, open after one tone and a beat, cut by ``b``'s first beat at tone 1.
+
+        ``access`` is the host access whose cycle 2 falls ``offset`` cycles
+        after the cut, ordered for the model before or after the cut, and
+        ``later`` follows it once both errors have taken effect.
+        """
+        gen_a, gen_b = (written[a] + 1) % 4, (written[b] + 1) % 4
+        for op in prep:
+            case.apb.append(op)
+        case.apb_wait(f"{mark}_open")
+        case.idle(8)
+
+        # open write, then the cut in the chosen cycle
+        opening = framed_beats(links[a], a, gen_a)[: per_tone + 1]
+        send_beats(case, a, gen_a, opening, {per_tone: f"{mark}_open"})
+        aligned_go(case, mark, offset)
+        if model_after:
+            case.apb_model_order(f"{mark}_cut")
+        else:
+            case.chan_model_order(f"{mark}_access")
+        case.apb.append(access)
+        if not model_after:
+            case.apb_post(f"{mark}_access")
+            case.apb_model_order(f"{mark}_cut")
+        for op in later:
+            case.apb.append(op)
+
+        # the beat after the cut waits out the cycle between the two errors
+        cutting_beats(b, gen_b, mark, [0, 1, 0] if per_tone == 4 else [0, 1])
+        case.chan_wait(f"{mark}_done")
+
+        # a vector of each write waits at the head
+        case.vec_wait(f"{mark}_open")
+        if open_first:
+            waiting_vector(a, gen_a, mark)
+            waiting_vector(b, gen_b, mark)
+        else:
+            waiting_vector(b, gen_b, mark)
+            waiting_vector(a, gen_a, mark)
+        case.vec_post(f"{mark}_answered")
+        case.cycles(f"{mark}_cut", f"{mark}_nochan{a}", 2 if open_first else 4, 2 if open_first else 4)
+        case.cycles(f"{mark}_cut", f"{mark}_nochan{b}", 3, 3)
+        case.apb_wait(f"{mark}_answered")
+        case.apb_post(f"{mark}_done")
+
+        written[a], written[b] = gen_a, gen_b
+        committed[a] = gen_a
+        failed[a], failed[b] = gen_a, gen_b
+        errors[0] += 2
+
+    def single(mark, b):
+        """A first beat at tone 1 with no write open: one error, a NOCHAN answer two cycles after it."""
+        gen_b = (written[b] + 1) % 4
+        case.chan_post(f"{mark}_open")
+        case.chan.append(("G", 4))
+        cutting_beats(b, gen_b, mark, [0, 0, 0] if per_tone == 4 else [0])
+        case.chan_wait(f"{mark}_done")
+        case.vec_wait(f"{mark}_open")
+        waiting_vector(b, gen_b, mark)
+        case.vec_post(f"{mark}_answered")
+        case.cycles(f"{mark}_cut", f"{mark}_nochan{b}", 2, 2)
+        case.apb_wait(f"{mark}_answered")
+        case.apb_post(f"{mark}_done")
+        written[b] = gen_b
+        failed[b] = gen_b
+        errors[0] += 1
+
+    def status_read(value):
+        return ("R", top.STATUS, value, top.ST_CHAN)
+
+    clear = ("W", top.STATUS, top.ST_CHAN)
+    for a, b, nrx in pairs:
+        at = f"rx{nrx}"
+
+        # STATUS.CHAN is set by the first error, visible two cycles after the cut
+        cut(f"{at}_status_clear", a, b, 1, False, status_read(0), prep=[clear])
+        cut(f"{at}_status_set", a, b, 2, True, status_read(top.ST_CHAN), prep=[clear], open_first=False)
+
+        # a W1C in the cycle of the second error leaves the bit set, one a cycle later clears it
+        cut(f"{at}_clear_with_second", a, b, 2, False, clear, [status_read(top.ST_CHAN)])
+        cut(f"{at}_clear_after_second", a, b, 3, True, clear, [status_read(0)], open_first=False)
+
+        # CNT_CHAN reads n, n + 1 and n + 2 two, three and four cycles after
+        # the cut. The model counts both errors at the cut, so the read
+        # between them is masked to the bits that part n + 1 from the value
+        # the model holds. The single error between the two masked reads
+        # turns the parity of n, so each one rules out the other neighbour.
+        cut(f"{at}_count_before", a, b, 2, False, ("R", CNT_CHAN, errors[0], MASK32))
+        model_after = errors[0] % 2 == 1
+        cut(f"{at}_count_between", a, b, 3, model_after,
+            ("R", CNT_CHAN, errors[0] + 1, between_mask(errors[0], model_after)), open_first=False)
+        single(f"{at}_single", b)
+        model_after = errors[0] % 2 == 1
+        cut(f"{at}_count_between_other_side", a, b, 3, model_after,
+            ("R", CNT_CHAN, errors[0] + 1, between_mask(errors[0], model_after)))
+        cut(f"{at}_count_both", a, b, 4, True, ("R", CNT_CHAN, errors[0] + 2, MASK32), open_first=False)
+
+        # each context's STATE shows its failed generation from the cycle after its error
+        gen_a = (written[a] + 1) % 4
+        cut(f"{at}_open_writing", a, b, 1, False,
+            ("R", ctx_addr(a, top.R_STATE), top.WRITE | gen_a << 4, CUT_STATE_MASK))
+        gen_a = (written[a] + 1) % 4
+        cut(f"{at}_open_failed", a, b, 2, True,
+            ("R", ctx_addr(a, top.R_STATE), top.EMPTY | gen_a << 4 | 1 << 6 | gen_a << 8, CUT_STATE_MASK),
+            open_first=False)
+        cut(f"{at}_cutter_before", a, b, 2, False,
+            ("R", ctx_addr(b, top.R_STATE), state(b, top.READY if failed[b] is None else top.EMPTY),
+             CUT_STATE_MASK))
+        gen_b = (written[b] + 1) % 4
+        cut(f"{at}_cutter_failed", a, b, 3, True,
+            ("R", ctx_addr(b, top.R_STATE), top.EMPTY | committed[b] << 4 | 1 << 6 | gen_b << 8,
+             CUT_STATE_MASK), open_first=False)
+
+    # every context written again with the mode it kept, and read at every tone
+    for ctx, link in links.items():
+        written[ctx] = (written[ctx] + 1) % 4
+        case.chan_write(ctx, written[ctx], link)
+    for ctx, link in links.items():
+        every_tone(case, ctx, written[ctx], link, last=True)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_NOCHAN | top.ST_CHAN)
+    case.read(CNT_CHAN, errors[0])
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+def drain_end_offsets(latency):
+    """Offsets of a rewrite's first beat from the acceptance of the last old vector, in cycles.
+
+    Every cycle is taken within eight of LATENCY, around which the last old
+    vector leaves, and two offsets early in the drain.
+    """
+    return [4, latency // 2] + list(range(latency - 8, latency + 5))
+
+
+def drain_end_commit_sweep(name, build=top.DEFAULT):
+    """A rewrite's first beat swept across the end of a drain, another context admitting every cycle.
+
+    A burst of context 0's old packet ends with its tlast vector, and the
+    first beat of the next generation follows it by each offset of
+    ``drain_end_offsets``. The commit then waits for the last old vector to
+    leave, or for nothing, and changes the mode and NRX armed for it.
+    """
+    case = Case(name, build)
+    latency = build.latency
+    drained = latency + 1 - top.LAT_OUTPUT
+    length = 8
+    burst = 6
+    high, low = build.nrx_max, min(4, build.nrx_max - 1)
+    modes = [(2, [QAM16, QAM16], 4, 1, 18.0, high), (1, [QAM64], 3, 0, 22.0, low)]
+
+    def write_of(index):
+        nss, mods, k, m, snr_db, nrx = modes[index % 2]
+        return Link(case, nss, mods, snr_db, length, nrx=nrx), k, m
+
+    old, k, m = write_of(0)
+    other = Link(case, 1, [QPSK], 12.0, length, nrx=high)
+    pacer = Paced(case)
+    case.program(0, old, k=k, m=m, base=0, arm_gen=0)
+    case.program(1, other, k=2, m=0, base=16, arm_gen=0)
+    pacer.set_k(0, old, k)
+    pacer.set_k(1, other, 2)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, old)
+    case.chan_write(1, 0, other)
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+
+    for index, offset in enumerate(drain_end_offsets(latency)):
+        old_gen, new_gen = index % 4, (index + 1) % 4
+        new, k, m = write_of(index + 1)
+
+        # next mode armed while the last write streams, then no access until the commit
+        if index:
+            case.apb_wait(f"commit{index - 1}")
+        case.program(0, new, k=k, m=m, base=0, arm_gen=new_gen)
+        case.apb_post(f"armed{index}")
+
+        # The old packet waits at the head until its write is stored, then
+        # goes one vector a cycle with context 1's. Context 1 goes on alone
+        # through the end of the drain and the commit.
+        if not index:
+            case.vec_wait("armed0")
+        pacer.pause()
+        old_tones, old_y = old.draw(burst)
+        other_tones, other_y = other.draw(burst - 1)
+        for i in range(burst):
+            pacer.send(0, int(old_tones[i]), old_gen, old_y[i], tlast=i == burst - 1)
+            if i < burst - 1:
+                pacer.send(1, int(other_tones[i]), 0, other_y[i])
+        case.vec_post(f"last_old{index}")
+        start = max(0, min(offset, latency) - 12)
+        count = max(offset, latency) + 16 - start
+        if start:
+            case.vec_gap(start)
+            pacer.pause()
+        other_tones, other_y = other.draw(count)
+        for i in range(count):
+            pacer.send(1, int(other_tones[i]), 0, other_y[i], tlast=i == count - 1)
+
+        # The first beat is accepted OFFSET cycles after the last old vector.
+        # That vector's record is written into the output buffer one output
+        # stage before its first valid cycle, so the vector leaves flight at
+        # the end of cycle LATENCY + 1 - LAT_OUTPUT after it, and the commit
+        # comes two cycles later or three after the beat, whichever is later.
+        beats = new.beats(0, new_gen)
+        case.chan_wait(f"armed{index}")
+        case.chan_wait(f"last_old{index}")
+        if offset > 2:
+            case.chan.append(("G", offset - 2))
+        case.chan_pace(0)
+        case.chan_beats(0, new_gen, beats[:1], tlast=False, lanes=new.nrx)
+        case.chan_post(f"first{index}")
+        case.chan_beats(0, new_gen, beats[1:2], tlast=False, lanes=new.nrx)
+        case.chan_post(f"commit{index}")
+        case.chan_beats(0, new_gen, beats[2:], lanes=new.nrx)
+        case.cycles(f"last_old{index}", f"first{index}", offset, offset)
+        commit = max(3, drained + 2 - offset)
+        case.cycles(f"first{index}", f"commit{index}", commit, commit)
+        old = new
+
+    # the last packet, held until its write is stored
+    pacer.pause()
+    old_tones, old_y = old.draw(burst)
+    for i in range(burst):
+        pacer.send(0, int(old_tones[i]), new_gen, old_y[i], tlast=i == burst - 1)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(0, top.R_STATE), top.READY | new_gen << 4, CUT_STATE_MASK)
+    case.read(ctx_addr(0, R_ACTIVE_NRX), old.nrx)
+    case.read_counters()
+    case.check_latency = True
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Antenna soak
+# ----------------------------------------------------------------------------
+SOAK_INVALID_CHANCE = 0.15
+SOAK_RANGE_CHANCE = 0.02
+SOAK_STALE_CHANCE = 0.02
+SOAK_TLAST_CHANCE = 0.03
+SOAK_SHORT_GAP_CHANCE = 0.04
+SOAK_LONG_GAP_CHANCE = 0.005
+SOAK_STALL_CHANCE = 0.006
+SOAK_CREDIT_STALL_CHANCE = 0.25
+SOAK_CHAN_GAP_CHANCE = 0.03
+SOAK_LENGTH_MAX = 40
+
+
+class SoakContext:
+    """What the three scripts of the soak know of one context."""
+
+    def __init__(self, gen_):
+        self.gen = gen_
+        self.valid = True
+        self.active_nrx = None
+        self.link = None
+        self.k = 1
+        self.held_off = 0
+        self.closed_by = None
+        self.written = None
+
+
+def soak_invalid_nrx(rng, build, nss):
+    """An NRX that the mode check refuses: zero, above NRX_MAX or below NSS."""
+    kinds = ["zero"]
+    if build.nrx_max < NRX_FIELD:
+        kinds.append("above")
+    if nss >= 2:
+        kinds.append("below")
+    kind = kinds[int(rng.integers(0, len(kinds)))]
+    if kind == "zero":
+        return 0
+    if kind == "above":
+        return int(rng.integers(build.nrx_max + 1, NRX_FIELD + 1))
+    return int(rng.integers(1, nss))
+
+
+def soak_write(case, ctx, previous_nrx, valid):
+    """Link, register settings and NRX of one random write of a context."""
+    rng = case.rng
+    build = case.build
+    quarter = build.tones // top.NCTX
+    nrx = int(rng.integers(1, build.nrx_max + 1))
+    if nrx == previous_nrx and build.nrx_max > 1:
+        nrx = int(rng.integers(1, build.nrx_max + 1))
+    nss = int(rng.integers(1, min(build.nss_max, nrx) + 1))
+    if not valid and nss == 1 and min(build.nss_max, build.nrx_max) >= 2 and rng.random() < 0.5:
+        nss = int(rng.integers(2, min(build.nss_max, build.nrx_max) + 1))
+    mods = [int(code) for code in rng.integers(0, 6, nss)]
+    snr_db = gen.DEFAULT_SNR_DB[max(mods) + 1] + float(rng.uniform(-4.0, 8.0))
+    length = int(rng.integers(4, min(SOAK_LENGTH_MAX, quarter) + 1))
+    base = ctx * quarter + int(rng.integers(0, quarter - length + 1))
+    rows = nrx if valid else int(rng.integers(1, build.nrx_max + 1))
+    channel, rank = "iid", 1
+    if nss >= 2 and rng.random() < 0.1:
+        channel, rank = "rank", int(rng.integers(1, nss))
+    link = Link(case, nss, mods, snr_db, length, channel=channel, rank=rank, rows=rows,
+                nrx=nrx if valid else None)
+    if build.k_max > build.par and rng.random() < 0.4:
+        k = int(rng.integers(build.par + 1, build.k_max + 1))
+    else:
+        k = int(rng.integers(1, build.par + 1))
+    settings = {
+        "k": k,
+        "m": int(rng.integers(0, 2 * nss + 1)),
+        "base": base,
+        "llr_scale": int(rng.integers(6, 48)),
+        "clip": int(rng.integers(16, 128)),
+        "label_map": [int(b) for b in rng.permutation(12)] if rng.random() < 0.3 else None,
+        "label_inv": int(rng.integers(0, 1 << 12)) if rng.random() < 0.3 else 0,
+        "nrx": nrx if valid else soak_invalid_nrx(rng, build, nss),
+    }
+    return link, settings, rows
+
+
+def soak_chan_write(case, ctx, gen_, link, lanes, mark):
+    """A write with random idle cycles between some of its beats, and barrier ``mark`` after it.
+
+    The host waits for the barrier before it polls the write's outcome. The
+    poll would pass without it, but the model's order replays would then
+    detect the records one poll at a time, which is far slower.
+    """
+    beats = link.beats(ctx, gen_)
+    for i, (tone, _, data) in enumerate(beats):
+        if i and case.rng.random() < SOAK_CHAN_GAP_CHANCE:
+            case.chan.append(("G", int(case.rng.integers(1, 7))))
+        case.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(i == len(beats) - 1), data, lanes))
+    case.chan_post(mark)
+
+
+def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
+    """Random antenna counts, modes and rewrites on four contexts, with random stalls and gaps.
+
+    Each round rewrites one context behind its tlast vector while the others
+    keep streaming, so the context drains and the write changes its NRX, and
+    about one write in seven is refused for its NRX. The sink stalls either
+    with the vector source idle, or from an empty output buffer until every
+    credit is taken. Every script order gives the same records, which
+    ``run_checked`` replays.
+    """
+    case = Case(name, build)
+    case.ignored_lanes = "random"
+    case.check_latency = True
+    rng = case.rng
+    d_out = build.latency + 4
+    contexts = [SoakContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
+    counter = {"stall": 0, "vectors": 0}
+
+    def vector(ctx, gen_, link, tone, tlast=False):
+        _, y = link.draw(1, [tone % link.length])
+        case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows)
+        counter["vectors"] += 1
+
+    def two_slot(state):
+        return state.k > build.par
+
+    def short_stall():
+        counter["stall"] += 1
+        mark = f"stall{counter['stall']}"
+        cycles = int(rng.integers(1, 3 * build.latency))
+        case.sink_stall(mark, cycles, 0)
+        case.vec_post(mark)
+        case.vec_gap(cycles + 8)
+        case.extra_cycles += cycles + 8
+
+    def traffic(count):
+        """Vectors over the live contexts, with error vectors, gaps and stalls between them."""
+        for _ in range(count):
+            live = [c for c, s in enumerate(contexts) if s.link is not None]
+            if not live:
+                return
+            ready = [c for c in live if contexts[c].held_off == 0] or live
+            ctx = int(rng.choice(ready))
+            state = contexts[ctx]
+            link = state.link
+            draw = rng.random()
+            if draw < SOAK_RANGE_CHANCE:
+                vector(ctx, state.gen, link, int(rng.integers(link.length, 1 << 11)))
+            elif draw < SOAK_RANGE_CHANCE + SOAK_STALE_CHANCE:
+                vector(ctx, (state.gen + 2) & 3, link, int(rng.integers(0, link.length)))
+            else:
+                tlast = rng.random() < SOAK_TLAST_CHANCE
+                vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
+            for other in live:
+                if other != ctx and contexts[other].held_off:
+                    contexts[other].held_off -= 1
+            draw = rng.random()
+            if draw < SOAK_SHORT_GAP_CHANCE:
+                case.vec_gap(int(rng.integers(1, 12)))
+            elif draw < SOAK_SHORT_GAP_CHANCE + SOAK_LONG_GAP_CHANCE:
+                gap = int(rng.integers(100, 800))
+                case.vec_gap(gap)
+                case.extra_cycles += gap
+            if rng.random() < SOAK_STALL_CHANCE:
+                short_stall()
+
+    def trailing_gap():
+        gap = 0
+        for op in reversed(case.vec):
+            if op[0] == "T":
+                break
+            if op[0] == "G":
+                gap += op[1]
+        return gap
+
+    def credit_stall(index):
+        """Every credit taken with the sink stalled, from an empty output buffer.
+
+        A source spends the idle cycles of its G lines only before its next
+        vector, so a gap drawn after the last vector delays the burst and
+        lengthens the stall.
+        """
+        after, mark = f"credit{index}_after", f"credit{index}"
+        live = [c for c, s in enumerate(contexts) if s.link is not None]
+        per_vector = 2 if any(two_slot(contexts[c]) for c in live) else 1
+        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
+        case.sink_stall(mark, cycles, d_out)
+        case.vec_post(after)
+        case.apb_wait(after)
+        for c in live:
+            settled(c, contexts[c])
+        case.apb_count("REC", counter["vectors"])
+        case.idle(4)
+        case.apb_post(mark)
+        case.vec_wait(mark)
+        case.vec_gap(4)
+        for _ in range(d_out + int(rng.integers(4, 40))):
+            ctx = int(rng.choice(live))
+            state = contexts[ctx]
+            tlast = rng.random() < SOAK_TLAST_CHANCE
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
+        for c in live:
+            contexts[c].held_off = 0
+
+    def settled(ctx, state):
+        """Host poll until the last write of the context is stored or refused."""
+        case.apb_wait(state.written)
+        if state.valid:
+            case.wait_ready(ctx, state.gen)
+        else:
+            case.poll(ctx_addr(ctx, top.R_STATE), top.EMPTY | 1 << 6 | state.gen << 8, 0x343)
+
+    def program(ctx, link, settings, gen_):
+        case.program(ctx, link, arm_gen=gen_, **settings)
+        case.read(ctx_addr(ctx, R_NRX), settings["nrx"] & NRX_FIELD)
+
+    # first write of each context
+    for ctx, state in enumerate(contexts):
+        link, settings, rows = soak_write(case, ctx, None, True)
+        program(ctx, link, settings, state.gen)
+        case.apb_post(f"init{ctx}")
+        case.chan_wait(f"init{ctx}")
+        state.written = f"init{ctx}_written"
+        soak_chan_write(case, ctx, state.gen, link, rows, state.written)
+        state.link, state.k, state.active_nrx = link, settings["k"], settings["nrx"]
+    traffic(chunk)
+
+    # at least one refused write
+    refused = int(rng.integers(rounds // 2, rounds))
+    for index in range(rounds):
+        ctx = int(rng.integers(0, top.NCTX))
+        state = contexts[ctx]
+        valid = index != refused and rng.random() >= SOAK_INVALID_CHANCE
+        new_gen = (state.gen + 1) & 3
+        previous_nrx = state.link.nrx if state.link is not None else None
+        link, settings, rows = soak_write(case, ctx, previous_nrx, valid)
+        armed, closed = f"armed{index}", f"closed{index}"
+
+        # host settles the last write and arms the next
+        settled(ctx, state)
+        case.read(ctx_addr(ctx, top.R_ARM), 0)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
+        if rng.random() < 0.5:
+            case.write(top.IRQ_ENABLE, int(rng.integers(0, 0x40)))
+        if rng.random() < 0.3:
+            case.idle(int(rng.integers(1, 300)))
+        program(ctx, link, settings, new_gen)
+        case.apb_post(armed)
+
+        # old packet closes behind mixed traffic
+        traffic(int(rng.integers(chunk // 2, chunk + 1)))
+        case.vec_wait(armed)
+        waits = [armed]
+        if state.link is not None:
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
+            case.vec_post(closed)
+            waits.append(closed)
+        else:
+            waits.append(state.closed_by)
+        state.gen, state.valid, state.closed_by = new_gen, valid, None
+        if valid:
+            state.link, state.k, state.active_nrx = link, settings["k"], settings["nrx"]
+            state.held_off = int(rng.integers(0, 3 * chunk))
+        else:
+            # The refused generation answers NOCHAN. The source rule counts a
+            # refused write as the current one, so its packet must close with
+            # a tlast vector before the next write of the context.
+            state.link = None
+            nochan = int(rng.integers(1, 4))
+            for i in range(nochan):
+                vector(ctx, new_gen, link, int(rng.integers(0, link.length)), i == nochan - 1)
+            state.closed_by = f"nochan{index}"
+            case.vec_post(state.closed_by)
+
+        # rewrite behind the tlast vector
+        for mark in waits:
+            case.chan_wait(mark)
+        if rng.random() < 0.5:
+            case.chan.append(("G", int(rng.integers(1, 40))))
+        state.written = f"written{index}"
+        soak_chan_write(case, ctx, new_gen, link, rows, state.written)
+
+        traffic(int(rng.integers(chunk // 2, chunk + 1)))
+        if rng.random() < SOAK_CREDIT_STALL_CHANCE and any(s.link is not None for s in contexts):
+            credit_stall(index)
+
+    # closing packets and final reads
+    for ctx, state in enumerate(contexts):
+        if state.link is not None:
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
+    case.apb_count("REC", counter["vectors"])
+    for ctx, state in enumerate(contexts):
+        settled(ctx, state)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
+    case.read(top.STATUS)
+    case.read_counters()
+    return case
+
+
 SCENARIOS = {
     "qpsk_1ss_smoke": qpsk_1ss_smoke,
     "paper_4ss_16qam_k6_m3": paper_4ss_16qam_k6_m3,
@@ -2903,6 +3547,7 @@ SCENARIOS = {
     "nrx_four_ctx_throughput": nrx_four_ctx_throughput,
     "nrx_two_slot_throughput": nrx_two_slot_throughput,
     "nrx_ignored_lanes": nrx_ignored_lanes,
+    "nrx_unknown_lanes": nrx_unknown_lanes,
     "nrx_drain_change": nrx_drain_change,
     "nrx_invalid_commit": nrx_invalid_commit,
     "nrx_legacy_mode": nrx_legacy_mode,
@@ -2911,6 +3556,8 @@ SCENARIOS = {
     "nrx_full_coverage": nrx_full_coverage,
     "nrx_chan_full_store_rate": nrx_chan_full_store_rate,
     "nrx_reset_mid_traffic": nrx_reset_mid_traffic,
+    "chan_cut_by_first_beat_not_tone0": chan_cut_by_first_beat_not_tone0,
+    "drain_end_commit_sweep": drain_end_commit_sweep,
 }
 
 
@@ -2946,11 +3593,14 @@ SCENARIOS.update(
             "chan_first_beat_not_tone0",
             "nrx_four_ctx_throughput",
             "nrx_ignored_lanes",
+            "nrx_unknown_lanes",
             "nrx_drain_change",
             "nrx_invalid_commit",
             "nrx_legacy_mode",
             "nrx_chan_full_store_rate",
             "nrx_reset_mid_traffic",
+            "chan_cut_by_first_beat_not_tone0",
+            "drain_end_commit_sweep",
         ]
     }
 )
@@ -2980,5 +3630,38 @@ SCENARIOS.update(
         f"{build_name}_{name}": on_build(SCENARIOS[name], build)
         for build_name, (build, names) in ANTENNA_BUILDS.items()
         for name in names
+    }
+)
+
+
+# ----------------------------------------------------------------------------
+# Antenna soak seeds
+# ----------------------------------------------------------------------------
+# The short seeds run in the suite on every build below. The long seeds run
+# by hand and are registered only when named in DMD_NRX_SOAK_SEEDS, because
+# the model tests replay every registered scenario.
+NRX_SOAK_SEEDS = ["amber"]
+NRX_SOAK_LONG_SEEDS = os.environ.get("DMD_NRX_SOAK_SEEDS", "").split()
+NRX_SOAK_ROUNDS = 8
+NRX_SOAK_LONG_ROUNDS = 100
+NRX_SOAK_BUILDS = {
+    "": top.DEFAULT,
+    "reduced_": REDUCED,
+    "ss4_rx5_": ANTENNA_BUILDS["ss4_rx5"][0],
+    "ss1_rx8_": ANTENNA_BUILDS["ss1_rx8"][0],
+}
+
+
+def soak_scenario(build, rounds):
+    return lambda name: nrx_soak(name, build, rounds)
+
+
+SCENARIOS.update(
+    {
+        f"{prefix}nrx_soak_{kind}seed_{word}": soak_scenario(build, rounds)
+        for prefix, build in NRX_SOAK_BUILDS.items()
+        for kind, words, rounds in [("", NRX_SOAK_SEEDS, NRX_SOAK_ROUNDS),
+                                    ("long_", NRX_SOAK_LONG_SEEDS, NRX_SOAK_LONG_ROUNDS)]
+        for word in words
     }
 )
