@@ -74,103 +74,111 @@ Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep 
 
 The top-level cases are listed below with what each one shows.
 
-=============================  ================================================================
-Case                           Purpose
-=============================  ================================================================
-qpsk_1ss_smoke                 One stream QPSK end to end through every unit
-paper_4ss_16qam_k6_m3          Reference setting: four streams, 16-QAM, K 6, M 3
-full_coverage_1ss              One stream with K at least the level count, exhaustive equality
-qpsk_2ss_k16                   Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
-mixed_mod_2ss_swap             Two modulations whose sort order swaps from tone to tone
-m_full_depth                   Every layer zero-forcing, the root keeps one child
-m_zero                         Every layer K-best
-m_odd_1ss                      One stream half K-best, half zero-forcing
-equal_peds                     Equal PEDs resolved by the tie rule
-fullscale_4096qam              Full-scale input at 4096-QAM, saturation without wrap
-near_singular_floor_n0         Near-singular channel at the N0 floor
-rank_deficient                 Rank-deficient channels
-nss_below_max_unused_cols      NSS below NSS_MAX with nonzero unused columns
-four_ctx_throughput            10,000 back-to-back vectors over four contexts, rate and latency
-two_slot_throughput            K 9 to 16 at one vector every two cycles
-ctx_rewrite_drain              Context rewritten while its last vectors drain
-stale_and_hold                 Stale records, hold expiry and the failed generation
-empty_ctx_hold                 Vectors sent before the first commit are held
-missing_tlast_next_gen         A write without tlast followed by the next generation's write
-malformed_writes               Each malformed channel write with traffic after it
-arm_gen_mismatch               An armed mode is not taken by a commit of another generation
-arm_late_and_pending           ARM for a write pending behind a drain, late ARMs refused, clears
-arm_commit_race                ARM for the committing generation in the commit cycle (refused)
-                               and one cycle earlier, in the decision cycle (commit deferred,
-                               ARM taken), ARM for the next one in the commit cycle
-vec_in_commit_cycle            Old-generation vector in the first beat's handshake cycle (taken),
-                               in the cycle after it and in the commit cycle of a drained context
-                               (held, then stale)
-apb_errors                     Reset values, PSLVERR cases, N0 below the floor
-reset_mid_traffic              Reset between two phases of traffic, reset values read back
-hiqam_4ss_positions            256-, 1024- and 4096-QAM at every stream position
-zf_4096qam_outer_levels        4096-QAM zero-forcing layers with c at, inside and past the outer
-                               levels and at zero
-latency_every_mode             Latency of every record against LATENCY over every modulation,
-                               NSS 1 to 4, one- and two-slot K, M of 0 and full depth
-drain_commit_cross_ctx         Arrival in DRAIN and a commit beside another context's admission
-source_rule_cross_ctx          Writes of two contexts pass a write that waits for its tlast vector
-commit_offset_sweep            A rewrite's first beat swept across a burst of old vectors and
-                               another context's vectors, then a reset and a write from the first
-                               cycle after it
-latency_mixed_slots            One- and two-slot contexts back to back with a context held until
-                               its write is stored and an expiring hold, latency and wait of
-                               every vector
-credit_stall_recovery          Every credit taken with the sink stalled, by one- and two-slot
-                               vectors, full rate after it, and a commit while the sink is stalled
-reset_credits_holds            Reset with every credit taken, a held head vector and a failed
-                               generation, then expiries at a new limit and every credit again
-gen_edges_ready_drain_write    Current, next and stale generations back to back to a context in
-                               READY, DRAIN and WRITE, with each outcome and wait
-chan_full_store_rate           A write of every store entry with no source gap: commit, one
-                               beat per cycle, READY within four cycles per tone plus the QR
-                               latency, and one vector per entry
-chan_four_ctx_back_to_back     Writes of four contexts with no gap between them, then one
-                               vector per tone of each
-chan_rewrite_qr_wait           A context written again right behind its own write, whose commit
-                               waits for the QR unit while another context streams
-chan_store_edges               A range one entry past the store (refused), then ranges ending
-                               at the last entry and starting at entry 0, written back to back
-chan_reset_mid_write           Reset while a write streams and another write's last tone is in
-                               the QR unit, then two writes from the first cycle after it
-chan_error_cycles              Each malformed write, a write refused at a tlast first beat and
-                               a write cut by another context's beat, with the NOCHAN answer
-                               and the cut-in commit timed
-chan_first_beat_not_tone0      A write whose first beat is not tone 0, with nothing pending,
-                               behind a drain and behind tones in the QR unit
-reduced_qpsk_2ss               Reduced build, two-stream QPSK
-reduced_16qam_k4_m1            Reduced build, three contexts, K 4 and M 1
-reduced_throughput             Reduced build, rate and latency over four contexts
-nrx_four_ctx_throughput        10,000 back-to-back vectors over four contexts of NRX 8, 4, 2
-                               and 1 at one slot, rate and latency of every vector
-nrx_two_slot_throughput        The same four NRX at K 9 to 16, one vector every two cycles
-nrx_ignored_lanes              Random data in the ignored lanes of both ports, four contexts of
-                               NRX 1, 3, 5 and 7
-nrx_drain_change               NRX 4 to 8 at a rewrite behind a drain, with channel rows in lanes
-                               4 to 7 of its first beat, then back to 4 with random data there
-nrx_invalid_commit             Every NRX committed in turn, and NRX 0, above NRX_MAX, 15 and
-                               below NSS refused between them, with NOCHAN answers
-nrx_legacy_mode                Modes written as four-antenna software writes them, NRX never
-                               written, every antenna in use
-nrx_fullscale_4096qam          Full-scale channels and vectors on all eight antennas,
-                               saturation without wrap
-nrx_rank_deficient             Rank-one and rank-two 8 by 4 channels
-nrx_full_coverage              K covering every leaf on eight antennas, exhaustive equality
-nrx_chan_full_store_rate       A write of every store entry on eight antennas at one tone per
-                               four cycles, with the cycles of chan_full_store_rate
-nrx_reset_mid_traffic          Reset with vectors of three contexts of NRX 8, 5 and 3 in flight,
-                               then a write and vectors from the first cycle after it
-=============================  ================================================================
+=================================  ================================================================
+Case                               Purpose
+=================================  ================================================================
+qpsk_1ss_smoke                     One stream QPSK end to end through every unit
+paper_4ss_16qam_k6_m3              Reference setting: four streams, 16-QAM, K 6, M 3
+full_coverage_1ss                  One stream with K at least the level count, exhaustive equality
+qpsk_2ss_k16                       Two-stream QPSK at K 16, two-slot vectors, exhaustive equality
+mixed_mod_2ss_swap                 Two modulations whose sort order swaps from tone to tone
+m_full_depth                       Every layer zero-forcing, the root keeps one child
+m_zero                             Every layer K-best
+m_odd_1ss                          One stream half K-best, half zero-forcing
+equal_peds                         Equal PEDs resolved by the tie rule
+fullscale_4096qam                  Full-scale input at 4096-QAM, saturation without wrap
+near_singular_floor_n0             Near-singular channel at the N0 floor
+rank_deficient                     Rank-deficient channels
+nss_below_max_unused_cols          NSS below NSS_MAX with nonzero unused columns
+four_ctx_throughput                10,000 back-to-back vectors over four contexts, rate and latency
+two_slot_throughput                K 9 to 16 at one vector every two cycles
+ctx_rewrite_drain                  Context rewritten while its last vectors drain
+stale_and_hold                     Stale records, hold expiry and the failed generation
+empty_ctx_hold                     Vectors sent before the first commit are held
+missing_tlast_next_gen             A write without tlast followed by the next generation's write
+malformed_writes                   Each malformed channel write with traffic after it
+arm_gen_mismatch                   An armed mode is not taken by a commit of another generation
+arm_late_and_pending               ARM for a write pending behind a drain, late ARMs refused, clears
+arm_commit_race                    ARM for the committing generation in the commit cycle (refused)
+                                   and one cycle earlier, in the decision cycle (commit deferred,
+                                   ARM taken), ARM for the next one in the commit cycle
+vec_in_commit_cycle                Old-generation vector in the first beat's handshake cycle (taken),
+                                   in the cycle after it and in the commit cycle of a drained context
+                                   (held, then stale)
+apb_errors                         Reset values, PSLVERR cases, N0 below the floor
+reset_mid_traffic                  Reset between two phases of traffic, reset values read back
+hiqam_4ss_positions                256-, 1024- and 4096-QAM at every stream position
+zf_4096qam_outer_levels            4096-QAM zero-forcing layers with c at, inside and past the outer
+                                   levels and at zero
+latency_every_mode                 Latency of every record against LATENCY over every modulation,
+                                   NSS 1 to 4, one- and two-slot K, M of 0 and full depth
+drain_commit_cross_ctx             Arrival in DRAIN and a commit beside another context's admission
+source_rule_cross_ctx              Writes of two contexts pass a write that waits for its tlast vector
+commit_offset_sweep                A rewrite's first beat swept across a burst of old vectors and
+                                   another context's vectors, then a reset and a write from the first
+                                   cycle after it
+latency_mixed_slots                One- and two-slot contexts back to back with a context held until
+                                   its write is stored and an expiring hold, latency and wait of
+                                   every vector
+credit_stall_recovery              Every credit taken with the sink stalled, by one- and two-slot
+                                   vectors, full rate after it, and a commit while the sink is stalled
+reset_credits_holds                Reset with every credit taken, a held head vector and a failed
+                                   generation, then expiries at a new limit and every credit again
+gen_edges_ready_drain_write        Current, next and stale generations back to back to a context in
+                                   READY, DRAIN and WRITE, with each outcome and wait
+chan_full_store_rate               A write of every store entry with no source gap: commit, one
+                                   beat per cycle, READY within four cycles per tone plus the QR
+                                   latency, and one vector per entry
+chan_four_ctx_back_to_back         Writes of four contexts with no gap between them, then one
+                                   vector per tone of each
+chan_rewrite_qr_wait               A context written again right behind its own write, whose commit
+                                   waits for the QR unit while another context streams
+chan_store_edges                   A range one entry past the store (refused), then ranges ending
+                                   at the last entry and starting at entry 0, written back to back
+chan_reset_mid_write               Reset while a write streams and another write's last tone is in
+                                   the QR unit, then two writes from the first cycle after it
+chan_error_cycles                  Each malformed write, a write refused at a tlast first beat and
+                                   a write cut by another context's beat, with the NOCHAN answer
+                                   and the cut-in commit timed
+chan_first_beat_not_tone0          A write whose first beat is not tone 0, with nothing pending,
+                                   behind a drain and behind tones in the QR unit
+chan_cut_by_first_beat_not_tone0   An open write cut by another context's first beat at tone 1, at
+                                   NRX 8 and 3: both errors timed by status, counter, state reads
+                                   and NOCHAN answers in chosen cycles after the cutting beat
+drain_end_commit_sweep             A rewrite's first beat swept cycle by cycle across the end of a
+                                   drain, with the commit cycle and another context's admission
+                                   checked in every cycle
+reduced_qpsk_2ss                   Reduced build, two-stream QPSK
+reduced_16qam_k4_m1                Reduced build, three contexts, K 4 and M 1
+reduced_throughput                 Reduced build, rate and latency over four contexts
+nrx_four_ctx_throughput            10,000 back-to-back vectors over four contexts of NRX 8, 4, 2
+                                   and 1 at one slot, rate and latency of every vector
+nrx_two_slot_throughput            The same four NRX at K 9 to 16, one vector every two cycles
+nrx_ignored_lanes                  Random data in the ignored lanes of both ports, four contexts of
+                                   NRX 1, 3, 5 and 7
+nrx_unknown_lanes                  The same with unknown values (X) in the ignored lanes
+nrx_drain_change                   NRX 4 to 8 at a rewrite behind a drain, with channel rows in lanes
+                                   4 to 7 of its first beat, then back to 4 with random data there
+nrx_invalid_commit                 Every NRX committed in turn, and NRX 0, above NRX_MAX, 15 and
+                                   below NSS refused between them, with NOCHAN answers
+nrx_legacy_mode                    Modes written as four-antenna software writes them, NRX never
+                                   written, every antenna in use
+nrx_fullscale_4096qam              Full-scale channels and vectors on all eight antennas,
+                                   saturation without wrap
+nrx_rank_deficient                 Rank-one and rank-two 8 by 4 channels
+nrx_full_coverage                  K covering every leaf on eight antennas, exhaustive equality
+nrx_chan_full_store_rate           A write of every store entry on eight antennas at one tone per
+                                   four cycles, with the cycles of chan_full_store_rate
+nrx_reset_mid_traffic              Reset with vectors of three contexts of NRX 8, 5 and 3 in flight,
+                                   then a write and vectors from the first cycle after it
+=================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
 fills the lanes at or above it with zero or, in nrx_ignored_lanes and
-nrx_drain_change, with random nonzero data. The expected records come from
-the beats without that data, so the records of these two cases are the ones
-that zero lanes give. The first beat of the wide write in nrx_drain_change
+nrx_drain_change, with random nonzero data. In nrx_unknown_lanes those lanes
+carry X, and every record must still be known and equal to the model's. The
+expected records come from the beats without that data, so the records of
+these cases are the ones that zero lanes give. The first beat of the wide write in nrx_drain_change
 is accepted while the vectors of the narrow packet are still in flight, so the
 context is in DRAIN and the beat is registered before the commit that sets
 NRX to 8. The case checks that lanes 4 to 7 of that beat are nonzero.
@@ -273,37 +281,40 @@ cases run on both builds too, and on the reduced build chan_full_store_rate
 writes all 128 entries. The three cases named reduced in the test list run
 on the reduced build only, and every other case on the default build only.
 
-===========================  =============  =============
-Case                         Default build  Reduced build
-===========================  =============  =============
-arm_gen_mismatch             yes            yes
-arm_late_and_pending         yes            yes
-arm_commit_race              yes            yes
-vec_in_commit_cycle          yes            yes
-source_rule_cross_ctx        yes            yes
-drain_commit_cross_ctx       yes            yes
-stale_and_hold               yes            yes
-empty_ctx_hold               yes            yes
-commit_offset_sweep          yes            yes
-latency_mixed_slots          yes            yes
-credit_stall_recovery        yes            yes
-reset_credits_holds          yes            yes
-gen_edges_ready_drain_write  yes            yes
-chan_full_store_rate         yes            yes
-chan_four_ctx_back_to_back   yes            yes
-chan_rewrite_qr_wait         yes            yes
-chan_store_edges             yes            yes
-chan_reset_mid_write         yes            yes
-chan_error_cycles            yes            yes
-chan_first_beat_not_tone0    yes            yes
-nrx_four_ctx_throughput      yes            yes
-nrx_ignored_lanes            yes            yes
-nrx_drain_change             yes            yes
-nrx_invalid_commit           yes            yes
-nrx_legacy_mode              yes            yes
-nrx_chan_full_store_rate     yes            yes
-nrx_reset_mid_traffic        yes            yes
-===========================  =============  =============
+=================================  =============  =============
+Case                               Default build  Reduced build
+=================================  =============  =============
+arm_gen_mismatch                   yes            yes
+arm_late_and_pending               yes            yes
+arm_commit_race                    yes            yes
+vec_in_commit_cycle                yes            yes
+source_rule_cross_ctx              yes            yes
+drain_commit_cross_ctx             yes            yes
+stale_and_hold                     yes            yes
+empty_ctx_hold                     yes            yes
+commit_offset_sweep                yes            yes
+latency_mixed_slots                yes            yes
+credit_stall_recovery              yes            yes
+reset_credits_holds                yes            yes
+gen_edges_ready_drain_write        yes            yes
+chan_full_store_rate               yes            yes
+chan_four_ctx_back_to_back         yes            yes
+chan_rewrite_qr_wait               yes            yes
+chan_store_edges                   yes            yes
+chan_reset_mid_write               yes            yes
+chan_error_cycles                  yes            yes
+chan_first_beat_not_tone0          yes            yes
+chan_cut_by_first_beat_not_tone0   yes            yes
+drain_end_commit_sweep             yes            yes
+nrx_four_ctx_throughput            yes            yes
+nrx_ignored_lanes                  yes            yes
+nrx_unknown_lanes                  yes            yes
+nrx_drain_change                   yes            yes
+nrx_invalid_commit                 yes            yes
+nrx_legacy_mode                    yes            yes
+nrx_chan_full_store_rate           yes            yes
+nrx_reset_mid_traffic              yes            yes
+=================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the
 antenna counts of the NRX cases are fitted to the build's NRX_MAX: the four
@@ -383,7 +394,8 @@ The unit testbenches are listed below.
 =========  =========================================================================
 Unit       Checks
 =========  =========================================================================
-QR         Bit-exact against the model's QR, tolerance against the floating-point QR
+QR         Bit-exact against the model's QR, tolerance against the floating-point QR,
+           also with random rows at or above NRX forced past the front into the array
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
 Stage      Enumeration, zero-forcing penalties and update against the model
 Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
