@@ -46,7 +46,9 @@ package dmd_tb_pkg;
     CMD_POLL,
     CMD_DELAY,
     CMD_COUNT,
-    CMD_PACE
+    CMD_PACE,
+    CMD_READ_ERR,
+    CMD_IRQ
   } cmd_kind_e;
 
   typedef struct packed {
@@ -70,6 +72,8 @@ package dmd_tb_pkg;
     logic      [          11:0] addr;
     logic      [          31:0] value;
     logic      [          31:0] mask;
+    logic      [           3:0] strb = 4'hF;
+    logic      [           2:0] prot = 3'b000;
     longint                     count;
     longint                     count_max;
     stream_e                    stream;
@@ -294,6 +298,24 @@ package dmd_tb_pkg;
                        ));
           end
         end
+        CMD_READ_ERR: begin
+          if (slverr !== 1'b1)
+            env.fail($sformatf(
+                     "apb.txt line %0d: read %03h: expected PSLVERR 1, seen %b",
+                     cmd.line,
+                     cmd.addr,
+                     slverr
+                     ));
+          if ((rdata & cmd.mask) !== (cmd.value & cmd.mask))
+            env.fail($sformatf(
+                     "apb.txt line %0d: refused read %03h mask %08h: expected %08h, seen %08h",
+                     cmd.line,
+                     cmd.addr,
+                     cmd.mask,
+                     cmd.value & cmd.mask,
+                     rdata & cmd.mask
+                     ));
+        end
         CMD_POLL: begin
           if (slverr !== 1'b0)
             env.fail($sformatf(
@@ -332,8 +354,8 @@ package dmd_tb_pkg;
       pwrite    = write;
       paddr     = cmd.addr;
       pwdata    = write ? cmd.value : 32'h0;
-      pstrb     = write ? 4'hF : 4'h0;
-      pprot     = 3'b000;
+      pstrb     = write ? cmd.strb : 4'h0;
+      pprot     = cmd.prot;
     endfunction
 
     // Consumes control lines and starts the next transfer, if any
@@ -345,9 +367,20 @@ package dmd_tb_pkg;
       while (position < script.size()) begin
         dmd_cmd cmd = script[position];
         case (cmd.kind)
-          CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_POLL: begin
+          CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_READ_ERR, CMD_POLL: begin
             begin_transfer(cmd);
             return;
+          end
+          // irq as seen in this cycle
+          CMD_IRQ: begin
+            if (env.sys.irq !== cmd.value[0])
+              env.fail($sformatf(
+                       "apb.txt line %0d: irq expected %b, seen %b",
+                       cmd.line,
+                       cmd.value[0],
+                       env.sys.irq
+                       ));
+            position++;
           end
           CMD_DELAY: begin
             if (cmd.count == 0) begin
@@ -1198,14 +1231,27 @@ package dmd_tb_pkg;
         cmd.line = numbers[i];
         cmd.mask = '1;
         ok = 1;
-        if ((words[0] == "W" || words[0] == "E") && words.size() == 3) begin
+        if ((words[0] == "W" || words[0] == "E") && words.size() >= 3 && words.size() <= 5) begin
           cmd.kind = words[0] == "W" ? CMD_WRITE : CMD_WRITE_ERR;
           ok &= parse_hex("apb.txt", cmd.line, words[1], 12, value);
           cmd.addr = value[11:0];
           ok &= parse_hex("apb.txt", cmd.line, words[2], 32, value);
           cmd.value = value[31:0];
-        end else if ((words[0] == "R" || words[0] == "P") && words.size() == 4) begin
-          cmd.kind = words[0] == "R" ? CMD_READ : CMD_POLL;
+          // optional strobes and protection
+          if (words.size() >= 4) begin
+            ok &= parse_hex("apb.txt", cmd.line, words[3], 4, value);
+            cmd.strb = value[3:0];
+          end
+          if (words.size() == 5) begin
+            ok &= parse_hex("apb.txt", cmd.line, words[4], 3, value);
+            cmd.prot = value[2:0];
+          end
+        end else if (words[0] == "I" && words.size() == 2) begin
+          cmd.kind = CMD_IRQ;
+          ok &= parse_hex("apb.txt", cmd.line, words[1], 1, value);
+          cmd.value = value[31:0];
+        end else if ((words[0] == "R" || words[0] == "P" || words[0] == "F") && words.size() == 4) begin
+          cmd.kind = words[0] == "R" ? CMD_READ : words[0] == "P" ? CMD_POLL : CMD_READ_ERR;
           ok &= parse_hex("apb.txt", cmd.line, words[1], 12, value);
           cmd.addr = value[11:0];
           ok &= parse_hex("apb.txt", cmd.line, words[2], 32, value);

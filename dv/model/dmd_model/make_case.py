@@ -33,9 +33,14 @@ def load_cases():
 def apb_line(op):
     kind = op[0]
     if kind in ("W", "E"):
-        return f"{kind} {op[1]:03x} {op[2] & top.MASK32:08x}"
-    if kind in ("R", "P"):
+        extra = "".join(f" {value:x}" for value in op[3:])
+        return f"{kind} {op[1]:03x} {op[2] & top.MASK32:08x}{extra}"
+    if kind in ("R", "P", "F"):
         return f"{kind} {op[1]:03x} {op[2] & op[3]:08x} {op[3]:08x}"
+    if kind == "S":
+        return f"R {op[1]:03x} {op[2] & op[3]:08x} {op[3]:08x}"
+    if kind == "I":
+        return f"I {op[1]:x}"
     if kind == "D":
         return f"D {op[1]}"
     if kind in ("A", "B"):

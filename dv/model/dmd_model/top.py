@@ -14,10 +14,15 @@ random orders.
 
 Script operations are tuples:
 
-* APB: ``("W", addr, data)``, ``("E", addr, data)``, ``("R", addr, data,
-  mask)`` with ``data`` None to take the model's value, ``("P", addr, data,
-  mask)``, ``("D", cycles)``, ``("B", name)``, ``("A", name)``, ``("C",
-  "CHAN" | "VEC" | "REC", count)``.
+* APB: ``("W", addr, data)``, ``("E", addr, data)``, either with the
+  strobes and the protection bits appended, ``("R", addr, data, mask)`` with
+  ``data`` None to take the model's value, ``("F", addr, data, mask)`` for a
+  read that completes with PSLVERR, ``("P", addr, data, mask)``, ``("D",
+  cycles)``, ``("B", name)``, ``("A", name)``, ``("C", "CHAN" | "VEC" |
+  "REC", count)``, ``("I", level)`` for the level of ``irq`` and ``("S",
+  addr, data, mask)``. ``S`` is a read whose value the case gives from the
+  cycles of the Interface Specification where the model, which has none,
+  would differ. It is written as an ``R`` line and not compared here.
 * Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
   ``("P", low, high)``, ``("A", name)`` and ``("B", name)``. ``P`` gives the
   testbench the wait of the next beat and is no operation here.
@@ -400,12 +405,14 @@ class Model:
             return c.count, False
         return 0, True
 
-    def apb_write(self, addr, data):
-        """Write with every strobe set. Returns the error flag."""
+    def apb_write(self, addr, data, strb=0xF):
+        """Write with strobes ``strb``. Returns the error flag."""
         self.flush()
         data &= MASK32
         if addr & 3:
             return True
+        if strb != 0xF:
+            return self._apb_write_bytes(addr, data, strb)
         if addr == CTRL:
             if data & 1:
                 self.counters = dict.fromkeys(self.counters, 0)
@@ -440,6 +447,31 @@ class Model:
         if offset in SHADOW_MASK:
             c.shadow[offset] = data & SHADOW_MASK[offset]
             return False
+        return True
+
+    def _apb_write_bytes(self, addr, data, strb):
+        """Write with some strobes low: the bytes whose strobe is low are kept."""
+        keep = sum(0xFF << (8 * i) for i in range(4) if not strb >> i & 1)
+        ctx, offset = self._ctx_reg(addr)
+        if addr in (ID, BUILD, LATENCY) or addr in COUNTERS:
+            return True
+        if addr in (CTRL, STATUS):
+            # a low strobe writes zero into a write-one register, which does nothing
+            return self.apb_write(addr, data & ~keep)
+        if addr in (IRQ_ENABLE, HOLD_LIMIT):
+            old, _ = self.apb_read(addr)
+            return self.apb_write(addr, old & keep | data & ~keep)
+        if ctx is None:
+            return True
+        if offset == R_ARM:
+            if not strb & 1:
+                return False
+            return self.apb_write(addr, data)
+        if offset == R_N0:
+            raise CaseError("N0 written with some strobes low")
+        if offset in SHADOW_MASK:
+            old, _ = self.apb_read(addr)
+            return self.apb_write(addr, old & keep | data & ~keep)
         return True
 
     # ------------------------------------------------------------------
@@ -759,7 +791,7 @@ class Runner:
         model = self.model
         kind = op[0]
         if kind in ("W", "E"):
-            error = model.apb_write(op[1], op[2])
+            error = model.apb_write(op[1], op[2], *op[3:4])
             if error != (kind == "E"):
                 raise CaseError(f"APB write {op[1]:03x} {op[2]:08x}: PSLVERR {int(error)}, case expects {int(kind == 'E')}")
             return True
@@ -770,6 +802,16 @@ class Runner:
             self.reads.append((op[1], data & op[3]))
             if op[2] is not None and (data & op[3]) != (op[2] & op[3]):
                 raise CaseError(f"APB read {op[1]:03x}: model {data:08x}, case expects {op[2]:08x}")
+            return True
+        if kind == "F":
+            data, error = model.apb_read(op[1])
+            if not error or (data & op[3]) != (op[2] & op[3]):
+                raise CaseError(f"APB read {op[1]:03x}: model {data:08x} PSLVERR {int(error)}, case expects a refusal")
+            return True
+        if kind == "S":
+            model.flush()
+            return True
+        if kind == "I":
             return True
         if kind == "P":
             data, _ = model.apb_read(op[1])
