@@ -171,6 +171,18 @@ nrx_chan_full_store_rate           A write of every store entry on eight antenna
                                    four cycles, with the cycles of chan_full_store_rate
 nrx_reset_mid_traffic              Reset with vectors of three contexts of NRX 8, 5 and 3 in flight,
                                    then a write and vectors from the first cycle after it
+apb_strobes_and_holes              Writes with some strobes low and PPROT set, unmapped reads
+                                   (PSLVERR, data 0), ARM and W1C with PSTRB[0] low
+irq_raise_mask_clear               irq for each STATUS source, masked, unmasked and cleared, one
+                                   cycle after each write
+status_w1c_same_cycle              A STALE event in the cycle of its W1C write (kept) and one cycle
+                                   earlier (cleared)
+cnt_clear_same_cycle               CNT_CLEAR in the cycle of an admission event, counted records
+                                   of vectors admitted before the clear
+store_overlap_states               Range overlap with a READY context refused, with an EMPTY one
+                                   and with its own range accepted, and the overlap edge
+arm_gen_reuse                      A write that reuses G_w keeps the active mode, ARM cleared by a
+                                   commit three generations on and by a failed armed write
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -314,6 +326,12 @@ nrx_invalid_commit                 yes            yes
 nrx_legacy_mode                    yes            yes
 nrx_chan_full_store_rate           yes            yes
 nrx_reset_mid_traffic              yes            yes
+apb_strobes_and_holes              yes            yes
+irq_raise_mask_clear               yes            yes
+status_w1c_same_cycle              yes            yes
+cnt_clear_same_cycle               yes            yes
+store_overlap_states               yes            yes
+arm_gen_reuse                      yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the

@@ -52,6 +52,10 @@ TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_unknown_lanes 
 # and 1/8 builds. A long seed runs by hand, with WORD in DMD_NRX_SOAK_SEEDS
 # and this list set to nrx_soak_long_seed_WORD.
 TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber
+# Register rules: strobes, refused reads, irq, store ranges and ARM generations
+TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_states arm_gen_reuse
+# Register events placed in the cycle of an APB write, so free of stalls and gaps
+TB_CASES_REGS_ALIGNED ?= status_w1c_same_cycle cnt_clear_same_cycle
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -60,9 +64,11 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
-                    $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK)
+                    $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK) $(TB_CASES_REGS) \
+                    $(TB_CASES_REGS_ALIGNED)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
-                    $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH), $(TB_CASES_DEFAULT))
+                    $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH) $(TB_CASES_REGS_ALIGNED), \
+                    $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
                     reduced_vec_in_commit_cycle reduced_source_rule_cross_ctx \
@@ -71,7 +77,8 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_credit_stall_recovery reduced_reset_credits_holds \
                     reduced_gen_edges_ready_drain_write reduced_drain_end_commit_sweep \
                     $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX)) \
-                    $(addprefix reduced_,$(TB_CASES_NRX_SOAK))
+                    $(addprefix reduced_,$(TB_CASES_NRX_SOAK)) \
+                    $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,

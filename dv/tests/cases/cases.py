@@ -3665,3 +3665,532 @@ SCENARIOS.update(
         for word in words
     }
 )
+
+
+# ----------------------------------------------------------------------------
+# Register rules: strobes, refused reads, irq, same-cycle events, ranges, ARM
+# ----------------------------------------------------------------------------
+ST_ALL = 0x3F
+CNT_VECTORS, CNT_RECORDS, CNT_WRITES, CNT_STALE, CNT_MODE = 0x020, 0x024, 0x028, 0x030, 0x040
+UNMAPPED = [0x01C, 0x04C, 0x0FC, 0x13C, 0x1FC, 0x200, 0x400, 0xFFC]
+
+
+def write_bytes(case, addr, data, strb, prot=0):
+    case.apb.append(("W", addr, data & MASK32, strb, prot))
+
+
+def write_bytes_error(case, addr, data, strb, prot=0):
+    case.apb.append(("E", addr, data & MASK32, strb, prot))
+
+
+def refused_read(case, addr):
+    case.apb.append(("F", addr, 0, MASK32))
+
+
+def irq_is(case, level):
+    case.apb.append(("I", level))
+
+
+def spec_read(case, addr, value, mask=MASK32):
+    case.apb.append(("S", addr, value & MASK32, mask))
+
+
+def irq_after_write(case, before, after):
+    """irq in the cycle that completes the last access, and one cycle later."""
+    irq_is(case, before)
+    case.idle(1)
+    irq_is(case, after)
+
+
+def apb_strobes_and_holes(name, build=top.DEFAULT):
+    case = Case(name, build)
+    nrx_max = build.nrx_max
+    link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
+
+    # holes read 0 with PSLVERR, CTRL reads 0
+    for addr in UNMAPPED:
+        refused_read(case, addr)
+    case.read(top.CTRL, 0)
+
+    # read-only registers refuse any strobes
+    for addr, strb in ((top.ID, 0x0), (top.BUILD, 0x1), (CNT_VECTORS, 0x8), (ctx_addr(1, top.R_STATE), 0x2),
+                       (ctx_addr(1, top.R_ACTIVE_MODE), 0x4)):
+        write_bytes_error(case, addr, 0xFFFFFFFF, strb)
+    write_bytes_error(case, 0x200, 0xFFFFFFFF, 0x1)
+    case.read(top.BUILD, build.build_register())
+
+    # shadow fields of context 0, each written in part with PPROT set
+    case.program(0, link, k=4, m=1, base=0, llr_scale=16)
+    write_bytes(case, ctx_addr(0, top.R_MODE), 0xFF30FFFF, 0x4, 7)
+    case.read(ctx_addr(0, top.R_MODE), mode_value(2, [QAM16, QPSK], 3, 1))
+    write_bytes(case, ctx_addr(0, top.R_LLR), 0xFFFFFF18, 0x1, 5)
+    case.read(ctx_addr(0, top.R_LLR), 0x7F18)
+    write_bytes(case, ctx_addr(0, top.R_LLR), 0xFFFF40FF, 0x2, 2)
+    case.read(ctx_addr(0, top.R_LLR), 0x4018)
+    write_bytes(case, ctx_addr(0, top.R_STORE), 0xFFFFFF04, 0x1)
+    case.read(ctx_addr(0, top.R_STORE), 4 | 8 << 16)
+    write_bytes(case, ctx_addr(0, top.R_LABEL0), 0xA5A5A5A5, 0x0)
+    case.read(ctx_addr(0, top.R_LABEL0), 0x76543210)
+    write_bytes(case, ctx_addr(0, top.R_LABEL1), 0x0FFFFF00, 0xC, 3)
+    case.read(ctx_addr(0, top.R_LABEL1), 0x0FFFBA98)
+    write_bytes(case, ctx_addr(0, top.R_LABEL1), 0x00000000, 0xC)
+    case.read(ctx_addr(0, top.R_LABEL1), 0x0000BA98)
+    write_bytes(case, ctx_addr(0, R_NRX), 0x00000101, 0x2)
+    case.read(ctx_addr(0, R_NRX), nrx_max)
+
+    # global read-write registers
+    write_bytes(case, top.HOLD_LIMIT, 0x00123456, 0x5)
+    case.read(top.HOLD_LIMIT, 0x00120056)
+    write_bytes(case, top.HOLD_LIMIT, 0xFFFFFF00, 0x2)
+    case.read(top.HOLD_LIMIT, 0x0012FF56)
+    case.write(top.HOLD_LIMIT, 0)
+    write_bytes(case, top.IRQ_ENABLE, 0xFFFFFFFF, 0xE)
+    case.read(top.IRQ_ENABLE, 0)
+
+    # ARM with PSTRB[0] low changes nothing and is not refused
+    write_bytes(case, ctx_addr(0, top.R_ARM), 0x01 | 3 << 4, 0xE)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    write_bytes(case, ctx_addr(0, top.R_ARM), 0x01, 0x1, 6)
+    case.read(ctx_addr(0, top.R_ARM), 0x01)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(2, [QAM16, QPSK], 3, 1))
+    case.read(ctx_addr(0, top.R_ARM), 0)
+
+    # G_w is 0: an ARM for generation 0 is refused unless PSTRB[0] is low
+    write_bytes(case, ctx_addr(0, top.R_ARM), 0x01, 0x2)
+    write_bytes(case, ctx_addr(0, top.R_ARM), 0x01, 0x0)
+    case.write_error(ctx_addr(0, top.R_ARM), 0x01)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.apb_post("ready0")
+
+    # records with the merged mode, then a stale and a range record
+    case.vec_wait("ready0")
+    case.vectors(0, 0, link, 12, last="none")
+    _, y = link.draw(2)
+    case.vec_raw(0, 1, 2, y[0])
+    case.vec_raw(0, 8, 0, y[1], True)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_STALE | top.ST_RANGE)
+
+    # STATUS and CTRL with their byte 0 strobe low do nothing
+    write_bytes(case, top.STATUS, 0xFFFFFFFF, 0xE)
+    case.read(top.STATUS, top.ST_STALE | top.ST_RANGE)
+    write_bytes(case, top.STATUS, 0xFFFFFF00 | top.ST_STALE, 0x1)
+    case.read(top.STATUS, top.ST_RANGE)
+    write_bytes(case, top.CTRL, 0xFFFFFFFF, 0xE)
+    case.write(top.CTRL, 0)
+    case.read(CNT_VECTORS, 14)
+    case.read(ctx_addr(0, top.R_CNT_CTX), 14)
+    write_bytes(case, top.CTRL, 0x00000001, 0x1, 1)
+    case.read(CNT_VECTORS, 0)
+    case.read(ctx_addr(0, top.R_CNT_CTX), 0)
+    case.read_counters()
+    return case
+
+
+def irq_raise_mask_clear(name, build=top.DEFAULT):
+    case = Case(name, build)
+    good = Link(case, 1, [QAM16], 16.0, 8)
+    bad = Link(case, 1, [QPSK], 10.0, 8)
+    irq_is(case, 0)
+    case.write(top.IRQ_ENABLE, ST_ALL)
+    case.idle(2)
+    irq_is(case, 0)
+    case.program(0, good, k=2, m=0, base=0, arm_gen=0)
+    case.program(1, bad, k=2, m=0, base=8, arm_gen=0)
+    case.program(2, bad, k=0, m=0, base=16, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, good)
+    case.wait_ready(0, 0)
+    case.apb_post("ready0")
+    case.vec_wait("ready0")
+    case.vectors(0, 0, good, 4, last="none")
+
+    # Each source in turn with IRQ_ENABLE set to its bit alone: irq rises,
+    # follows every write of IRQ_ENABLE and of STATUS one cycle after the
+    # write lands, and another bit's W1C leaves it high.
+    def source(bit, tag, records=None):
+        case.write(top.IRQ_ENABLE, bit)
+        case.apb_post(f"go_{tag}")
+        case.apb_wait(f"done_{tag}")
+        if records is not None:
+            case.apb_count("REC", records)
+        case.idle(4)
+        case.read(top.STATUS, bit)
+        irq_is(case, 1)
+        case.write(top.IRQ_ENABLE, ST_ALL & ~bit)
+        irq_after_write(case, 1, 0)
+        case.write(top.IRQ_ENABLE, ST_ALL)
+        irq_after_write(case, 0, 1)
+        case.write(top.STATUS, ST_ALL & ~bit)
+        case.idle(2)
+        irq_is(case, 1)
+        case.read(top.STATUS, bit)
+        case.write(top.STATUS, bit)
+        irq_after_write(case, 1, 0)
+        case.read(top.STATUS, 0)
+        case.write(top.IRQ_ENABLE, 0)
+
+    case.write(top.IRQ_ENABLE, 0)
+    case.write(top.STATUS, ST_ALL)
+
+    # STALE and RANGE records
+    for bit, tag, tone, gen_ in ((top.ST_STALE, "stale", 2, 2), (top.ST_RANGE, "range", 9, 0)):
+        case.vec_wait(f"go_{tag}")
+        _, y = good.draw(1)
+        case.vec_raw(0, tone, gen_, y[0])
+        case.vec_post(f"done_{tag}")
+        source(bit, tag, case.vector_count())
+
+    # a write whose first beat is not tone 0 (CHAN), then a vector of it (NOCHAN)
+    case.chan_wait("go_chan")
+    case.chan_beats(1, 0, bad.beats(1, 0, tones=range(1, 8)))
+    case.chan_post("done_chan")
+    source(top.ST_CHAN, "chan")
+    case.vec_wait("go_nochan")
+    _, y = bad.draw(1)
+    case.vec_raw(1, 0, 0, y[0], True)
+    case.vec_post("done_nochan")
+    source(top.ST_NOCHAN, "nochan", case.vector_count())
+
+    # a commit refused for K 0 (MODE)
+    case.chan_wait("go_mode")
+    case.chan_write(2, 0, bad)
+    case.chan_post("done_mode")
+    source(top.ST_MODE, "mode")
+
+    # a vector of a context never written expires (HOLD)
+    case.write(top.HOLD_LIMIT, 16)
+    case.vec_wait("go_hold")
+    _, y = bad.draw(1)
+    case.vec_raw(3, 0, 0, y[0], True)
+    case.vec_post("done_hold")
+    source(top.ST_HOLD, "hold", case.vector_count())
+    case.write(top.HOLD_LIMIT, 0)
+
+    # every bit at once, cleared by one W1C
+    case.vec_wait("go_all")
+    case.vectors(0, 0, good, 2)
+    _, y = good.draw(2)
+    case.vec_raw(0, 5, 3, y[0])
+    case.vec_raw(0, 12, 0, y[1], True)
+    case.apb_post("go_all")
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_STALE | top.ST_RANGE)
+    irq_is(case, 0)
+    case.write(top.IRQ_ENABLE, top.ST_RANGE)
+    irq_after_write(case, 0, 1)
+    case.write(top.STATUS, ST_ALL)
+    irq_after_write(case, 1, 0)
+    case.read_counters()
+    return case
+
+
+def burst(case, ctx, gen_, link, count, tone=0):
+    """``count`` vectors offered back to back, each accepted at once."""
+    _, y = link.draw(count)
+    for i in range(count):
+        case.vec_pace(0)
+        case.vec_raw(ctx, tone, gen_, y[i])
+
+
+def status_w1c_same_cycle(name, build=top.DEFAULT):
+    """A STALE event in the W1C write's cycle 2 keeps the bit, one cycle earlier does not.
+
+    The host posts ``goN`` in its step of cycle c and starts the write two
+    idle cycles later, so cycle 2 of the write is c + 5. The source's first
+    vector is accepted in c + 1 and vector i in c + 1 + i, and an admission
+    is an event of the next cycle, c + 2 + i. Vector 3 is then the event of
+    cycle c + 5 and vector 2 the one of c + 4.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    case.program(0, link, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+
+    for tag, count, kept in (("same", 4, True), ("before", 3, False)):
+        case.write(top.STATUS, ST_ALL)
+        case.read(top.STATUS, 0)
+        case.apb_post(f"go_{tag}")
+        case.idle(2)
+        case.apb_model_order(f"early_{tag}")
+        case.write(top.STATUS, top.ST_STALE)
+        case.apb_post(f"cleared_{tag}")
+        case.apb_count("REC", case.vector_count() + count)
+        case.read(top.STATUS, top.ST_STALE if kept else 0)
+
+        case.vec_wait(f"go_{tag}")
+        burst(case, 0, 2, link, 3)
+        case.vec_post(f"early_{tag}")
+        if kept:
+            case.vec.append(("O", f"cleared_{tag}"))
+            burst(case, 0, 2, link, 1)
+        case.vec_post(f"burst_{tag}")
+        case.cycles(f"go_{tag}", f"burst_{tag}", count, count)
+        case.vec_wait(f"cleared_{tag}")
+    case.read_counters()
+    return case
+
+
+def cnt_clear_same_cycle(name, build=top.DEFAULT):
+    """CNT_CLEAR in the cycle of an admission event clears it, the next one counts.
+
+    With the alignment of ``status_w1c_same_cycle``, vectors 0 to 3 of the
+    burst are events of cycles up to cycle 2 of the CTRL write and are
+    cleared, and vectors 4 to 7 count. Every record of the burst is sent
+    after the clear, so CNT_RECORDS counts all eight, a value given here
+    because the model counts a record when its vector is admitted.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    case.program(0, link, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+    case.apb_post("ready0")
+    case.vec_wait("ready0")
+    case.vectors(0, 0, link, 6)
+    case.apb_count("REC", 6)
+    case.read(CNT_VECTORS, 6)
+
+    for ctx, stale in ((0, True), (0, False)):
+        tag = "stale" if stale else "ok"
+        case.apb_post(f"go_{tag}")
+        case.idle(2)
+        case.apb_model_order(f"early_{tag}")
+        case.write(top.CTRL, 1)
+        case.apb_post(f"cleared_{tag}")
+        case.apb_count("REC", case.vector_count() + 8)
+        case.read(CNT_VECTORS, 4)
+        case.read(ctx_addr(ctx, top.R_CNT_CTX), 4)
+        case.read(CNT_STALE, 4 if stale else 0)
+        spec_read(case, CNT_RECORDS, 8)
+        case.read(top.STATUS, top.ST_STALE)
+
+        case.vec_wait(f"go_{tag}")
+        gen_ = 2 if stale else 0
+        burst(case, ctx, gen_, link, 4)
+        case.vec_post(f"early_{tag}")
+        case.vec.append(("O", f"cleared_{tag}"))
+        burst(case, ctx, gen_, link, 4)
+        case.vec_post(f"burst_{tag}")
+        case.cycles(f"go_{tag}", f"burst_{tag}", 8, 8)
+        case.vec_wait(f"cleared_{tag}")
+    return case
+
+
+def store_overlap_states(name, build=top.DEFAULT):
+    case = Case(name, build)
+    links = {key: Link(case, 1, [QAM16], 16.0, 16) for key in "abcdef"}
+    short = Link(case, 1, [QAM16], 16.0, 12)
+    case.program(0, links["a"], k=2, m=0, base=0, arm_gen=0)
+    case.program(1, links["b"], k=2, m=0, base=8, arm_gen=0)
+    case.apb_post("configured")
+
+    # context 1 overlaps READY context 0 and is refused
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links["a"])
+    case.chan_post("written0")
+    case.chan_wait("ready0")
+    case.chan_write(1, 0, links["b"])
+    case.chan_post("refused1")
+    case.wait_ready(0, 0)
+    case.apb_post("ready0")
+    case.apb_wait("refused1")
+    case.idle(4)
+    case.read(ctx_addr(1, top.R_STATE), 1 << 6, 0x3FF)
+    case.read(CNT_MODE, 1)
+    case.read(top.STATUS, top.ST_MODE, top.ST_MODE)
+    case.apb_post("checked1")
+
+    # context 0 fails, so its range no longer counts
+    case.vec_wait("ready0")
+    case.vectors(0, 0, links["a"], 6)
+    case.vec_raw(1, 0, 0, links["b"].draw(1)[1][0], True)
+    case.vec_post("closed0")
+    case.chan_wait("closed0")
+    case.chan_wait("checked1")
+    case.chan_beats(0, 1, links["c"].beats(0, 1, tones=range(1, 16)))
+    case.chan_post("failed0")
+    case.apb_wait("failed0")
+    case.idle(4)
+    case.read(ctx_addr(0, top.R_STATE), 1 << 6 | 1 << 8, 0x3FF)
+    case.arm(1, 1)
+    case.apb_post("armed1")
+    case.chan_wait("armed1")
+    case.chan_write(1, 1, links["b"])
+    case.wait_ready(1, 1)
+    case.apb_post("ready1")
+    case.vec_wait("failed0")
+    case.vec_raw(0, 0, 1, links["c"].draw(1)[1][0], True)
+    case.vec_post("closed_failed0")
+    case.vec_wait("ready1")
+    case.vectors(1, 1, links["b"], 6)
+    case.vec_post("closed1")
+
+    # context 1 moves over its own range, then context 0 is refused one
+    # entry into it and accepted up to its edge
+    case.apb_wait("closed1")
+    case.program(1, links["d"], k=2, m=0, base=12, arm_gen=2)
+    case.program(0, links["e"], k=2, m=0, base=0, length=13, arm_gen=2)
+    case.apb_post("armed2")
+    case.chan_wait("armed2")
+    case.chan_write(1, 2, links["d"])
+    case.chan_wait("ready2")
+    case.chan_wait("closed_failed0")
+    case.chan_write(0, 2, links["e"])
+    case.chan_post("refused0")
+    case.wait_ready(1, 2)
+    case.apb_post("ready2")
+    case.apb_wait("refused0")
+    case.idle(4)
+    case.read(ctx_addr(0, top.R_STATE), 1 << 6 | 2 << 8, 0x3FF)
+    case.read(CNT_MODE, 2)
+    case.program(0, short, k=2, m=0, base=0, arm_gen=3)
+    case.apb_post("armed3")
+    case.vec_wait("ready2")
+    case.vectors(1, 2, links["d"], 6)
+    case.vec_wait("refused0")
+    case.vec_raw(0, 0, 2, links["e"].draw(1)[1][0], True)
+    case.vec_post("closed2")
+    case.chan_wait("closed2")
+    case.chan_wait("armed3")
+    case.chan_write(0, 3, short)
+    case.wait_ready(0, 3)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_value(1, [QAM16], 2, 0))
+    case.apb_post("ready3")
+    case.vec_wait("ready3")
+    case.vectors(0, 3, short, 8)
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_MODE | top.ST_CHAN | top.ST_NOCHAN)
+    case.read_counters()
+    return case
+
+
+def arm_gen_reuse(name, build=top.DEFAULT):
+    case = Case(name, build)
+    first = Link(case, 2, [QAM16, QPSK], 18.0, 8)
+    links = [Link(case, 2, [QAM16, QPSK], 18.0, 8) for _ in range(5)]
+    mode_a = mode_value(2, [QAM16, QPSK], 4, 1)
+    mode_b = mode_value(1, [QAM64], 3, 2)
+    case.program(0, first, k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.wait_ready(0, 0)
+
+    # G_w is 0: ARMs for 0 and 3 are refused, the shadow changes unarmed
+    case.write_error(ctx_addr(0, top.R_ARM), 0x01)
+    case.write_error(ctx_addr(0, top.R_ARM), 0x31)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.program(0, nss=1, mods=[QAM64], k=3, m=2, n0=first.n0_int, base=0, length=8)
+    case.read(ctx_addr(0, top.R_MODE), mode_b)
+    case.apb_post("shadow_b")
+
+    # a write that reuses generation 0 keeps the active mode
+    case.vec_wait("shadow_b")
+    case.vectors(0, 0, first, 5)
+    case.vec_post("closed")
+    case.chan_wait("closed")
+    case.chan_write(0, 0, links[0])
+    # READY with generation 0 holds already, so the second write is awaited by count
+    case.apb_wait("closed")
+    case.poll(CNT_WRITES, 2, MASK32)
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0x3FF)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+
+    # ARM for 2 is cleared by the commit of 3 without a copy
+    case.arm(0, 2)
+    case.read(ctx_addr(0, top.R_ARM), 0x21)
+    case.apb_post("armed2")
+    case.vec_wait("armed2")
+    case.vectors(0, 0, links[0], 5)
+    case.vec_post("closed_reuse")
+    case.chan_wait("closed_reuse")
+    case.chan_write(0, 3, links[1])
+    case.apb_wait("closed_reuse")
+    case.wait_ready(0, 3)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+
+    # G_w is 3: ARM for 1 (G_w + 2) is kept through the commit of 0
+    case.write_error(ctx_addr(0, top.R_ARM), 0x31)
+    case.write_error(ctx_addr(0, top.R_ARM), 0x21)
+    case.arm(0, 1)
+    case.read(ctx_addr(0, top.R_ARM), 0x11)
+    case.apb_post("armed1")
+    case.vec_wait("armed1")
+    case.vectors(0, 3, links[1], 5)
+    case.vec_post("closed3")
+    case.chan_wait("closed3")
+    case.chan_write(0, 0, links[2])
+    case.apb_wait("closed3")
+    case.wait_ready(0, 0)
+    case.read(ctx_addr(0, top.R_ARM), 0x11)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+    case.apb_post("ready0")
+    case.vec_wait("ready0")
+    case.vectors(0, 0, links[2], 5)
+    case.vec_post("closed0")
+    case.chan_wait("closed0")
+    case.chan_write(0, 1, links[3])
+    case.apb_wait("closed0")
+    case.wait_ready(0, 1)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_b)
+
+    # a failed write of the armed generation clears ARM without a copy, and
+    # G_w becomes its generation
+    case.program(0, links[4], k=4, m=1, base=0)
+    case.arm(0, 2)
+    case.apb_post("armed_fail")
+    case.vec_wait("armed_fail")
+    case.vectors(0, 1, links[3], 5)
+    case.vec_post("closed1")
+    case.chan_wait("closed1")
+    case.chan_beats(0, 2, links[4].beats(0, 2, tones=range(1, 8)))
+    case.chan_post("failed2")
+    case.apb_wait("failed2")
+    case.idle(4)
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.read(ctx_addr(0, top.R_STATE), 1 << 6 | 2 << 8 | 1 << 4, 0x3FF)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_b)
+    case.write_error(ctx_addr(0, top.R_ARM), 0x21)
+    case.write_error(ctx_addr(0, top.R_ARM), 0x11)
+    case.arm(0, 3)
+    case.read(ctx_addr(0, top.R_ARM), 0x31)
+    case.apb_post("armed3")
+    case.vec_wait("armed3")
+    case.vec_raw(0, 0, 2, links[4].draw(1)[1][0], True)
+    case.vec_post("closed2")
+    case.chan_wait("closed2")
+    case.chan_write(0, 3, links[4])
+    case.apb_wait("closed2")
+    case.wait_ready(0, 3)
+    case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+    case.apb_post("ready3")
+    case.vec_wait("ready3")
+    case.vectors(0, 3, links[4], 6)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+REGISTER_CASES = {
+    "apb_strobes_and_holes": apb_strobes_and_holes,
+    "irq_raise_mask_clear": irq_raise_mask_clear,
+    "status_w1c_same_cycle": status_w1c_same_cycle,
+    "cnt_clear_same_cycle": cnt_clear_same_cycle,
+    "store_overlap_states": store_overlap_states,
+    "arm_gen_reuse": arm_gen_reuse,
+}
+SCENARIOS.update(REGISTER_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in REGISTER_CASES.items()})
