@@ -183,6 +183,11 @@ store_overlap_states               Range overlap with a READY context refused, w
                                    and with its own range accepted, and the overlap edge
 arm_gen_reuse                      A write that reuses G_w keeps the active mode, ARM cleared by a
                                    commit three generations on and by a failed armed write
+commit_defer_by_apb                A first beat placed so that a read, a refused write, a write of
+                                   another register, an N0 write's cycle 39 and a refused N0 fall
+                                   in its decision window, with the commit cycle of each
+arm_write_error_same_cycle         ARM writes in the cycle of a first-beat error (checked against
+                                   the failed generation) and one cycle before it (cleared)
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -332,6 +337,8 @@ status_w1c_same_cycle              yes            yes
 cnt_clear_same_cycle               yes            yes
 store_overlap_states               yes            yes
 arm_gen_reuse                      yes            yes
+commit_defer_by_apb                yes            yes
+arm_write_error_same_cycle         yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the

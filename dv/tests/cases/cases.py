@@ -4194,3 +4194,168 @@ REGISTER_CASES = {
 }
 SCENARIOS.update(REGISTER_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in REGISTER_CASES.items()})
+
+
+# ----------------------------------------------------------------------------
+# Commit decision and write errors against APB writes, cycle by cycle
+# ----------------------------------------------------------------------------
+# The host posts ``go`` in cycle c and starts its access two idle cycles
+# later, so cycle 2 of the access is c + 5 and cycle 39 is c + 42. A first
+# beat offered after ``gap`` idle cycles is accepted in c + gap + 1.
+ACCESS_CYCLE2 = 5
+ACCESS_CYCLE39 = 42
+N0_DEFER_FROM = 16
+
+
+def commit_span(gap, effects):
+    """Cycles from the first beat to the commit cycle, by the decision rule."""
+    handshake = gap + 1
+    decision = handshake + 2
+    while decision - 1 in effects or decision in effects:
+        decision += 1
+    return decision + 1 - handshake
+
+
+def commit_defer_by_apb(name, build=top.DEFAULT):
+    case = Case(name, build)
+    # access in the first beat's window: (kind, gap)
+    rounds = [("read", 2), ("refused", 2), ("refused", 3), ("other", 2), ("status", 3), ("n0", 39),
+              ("n0", 40), ("n0", 38), ("n0_floor", 2)]
+    links = [Link(case, 1, [QAM16], 16.0, 2) for _ in range(len(rounds) + 1)]
+    case.program(0, links[0], k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.wait_ready(0, 0)
+    case.apb_post("ready_0")
+
+    for k, (kind, gap) in enumerate(rounds):
+        previous, gen_ = k & 3, (k + 1) & 3
+        tag = f"{k}_{kind}"
+        case.vec_wait(f"ready_{k}")
+        case.vectors(0, previous, links[k], 1)
+        case.vec_post(f"closed_{k}")
+
+        case.apb_wait(f"closed_{k}")
+        case.apb_count("REC", k + 1)
+        case.apb_post(f"go_{tag}")
+        case.idle(2)
+        effects = {ACCESS_CYCLE2}
+        if kind == "read":
+            effects = set()
+            # the model has no pending flag, so DRAIN is given from the cycles
+            spec_read(case, ctx_addr(0, top.R_STATE), top.DRAIN | previous << 4, 0x7F)
+        elif kind == "refused":
+            case.write_error(top.ID, 0)
+        elif kind == "other":
+            case.write(ctx_addr(2, top.R_LLR), 0x4020)
+        elif kind == "status":
+            case.write(top.STATUS, 0)
+        elif kind == "n0":
+            effects.add(ACCESS_CYCLE39)
+            case.write(ctx_addr(3, top.R_N0), 1000 + k)
+        else:
+            case.write_error(ctx_addr(3, top.R_N0), N0_DEFER_FROM - 11)
+        case.wait_ready(0, gen_)
+        case.apb_post(f"ready_{k + 1}")
+
+        beats = links[k + 1].beats(0, gen_)
+        case.chan_wait(f"go_{tag}")
+        case.chan.append(("G", gap))
+        case.chan_beats(0, gen_, beats[:1], tlast=False)
+        case.chan_post(f"b0_{tag}")
+        case.chan_beats(0, gen_, beats[1:2], tlast=False)
+        case.chan_post(f"b1_{tag}")
+        case.chan_beats(0, gen_, beats[2:])
+        span = commit_span(gap, effects)
+        case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
+        case.cycles(f"b0_{tag}", f"b1_{tag}", span, span)
+
+    last = len(rounds)
+    case.vec_wait(f"ready_{last}")
+    case.vectors(0, last & 3, links[last], 4)
+    case.apb_count("REC", case.vector_count())
+    case.read(ctx_addr(2, top.R_LLR), 0x4020)
+    case.read(ctx_addr(3, top.R_N0), 1000 + 7)
+    case.read_counters()
+    return case
+
+
+def arm_write_error_same_cycle(name, build=top.DEFAULT):
+    """ARM writes in the cycle of a write error and one cycle before it.
+
+    A first beat that is not tone 0 fails in the cycle after its handshake,
+    so a gap of 3 puts the error in cycle 2 of the ARM write and a gap of 4
+    one cycle after it.
+    """
+    case = Case(name, build)
+    first = Link(case, 1, [QAM16], 16.0, 4)
+    bad = Link(case, 1, [QAM16], 16.0, 4)
+    case.program(0, first, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, first)
+    case.wait_ready(0, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    case.vectors(0, 0, first, 3)
+    case.vec_post("closed_0")
+
+    # (failing generation, ARM generation, gap, ARM accepted, ARM after)
+    rounds = [(1, 1, 3, False, 0), (2, 0, 3, True, 0x01), (3, 3, 4, True, 0)]
+    for gen_, arm_gen, gap, accepted, after in rounds:
+        tag = f"gen{gen_}"
+        case.apb_wait(f"closed_{gen_ - 1}")
+        case.write(ctx_addr(0, top.R_ARM), 0)
+        case.apb_post(f"go_{tag}")
+        case.idle(2)
+        if gap == 3:
+            case.apb_model_order(f"b0_{tag}")
+        if accepted:
+            case.arm(0, arm_gen)
+        else:
+            case.write_error(ctx_addr(0, top.R_ARM), 1 | arm_gen << 4)
+        case.apb_post(f"armed_{tag}")
+        case.apb_wait(f"dropped_{tag}")
+        case.read(ctx_addr(0, top.R_ARM), after)
+        case.read(ctx_addr(0, top.R_STATE), 1 << 6 | gen_ << 8, 0x3C3)
+        case.read(top.STATUS, top.ST_CHAN, top.ST_CHAN)
+        case.apb_post(f"checked_{tag}")
+
+        case.chan_wait(f"go_{tag}")
+        case.chan.append(("G", gap))
+        if gap == 4:
+            case.chan_model_order(f"armed_{tag}")
+        beats = bad.beats(0, gen_, tones=range(1, 4))
+        case.chan_beats(0, gen_, beats[:1], tlast=False)
+        case.chan_post(f"b0_{tag}")
+        case.chan_beats(0, gen_, beats[1:])
+        case.chan_post(f"dropped_{tag}")
+        case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
+
+        case.vec_wait(f"checked_{tag}")
+        case.vec_raw(0, 0, gen_, bad.draw(1)[1][0], True)
+        case.vec_post(f"closed_{gen_}")
+
+    # generation 0 is written again with the mode unchanged
+    case.apb_wait("closed_3")
+    case.read(ctx_addr(0, top.R_ARM), 0)
+    case.apb_post("rewrite")
+    case.chan_wait("rewrite")
+    case.chan_write(0, 0, first)
+    case.wait_ready(0, 0)
+    case.apb_post("ready_again")
+    case.vec_wait("ready_again")
+    case.vectors(0, 0, first, 4)
+    case.apb_count("REC", case.vector_count())
+    case.read(CNT_CHAN, 3)
+    case.read_counters()
+    return case
+
+
+TIMED_REGISTER_CASES = {
+    "commit_defer_by_apb": commit_defer_by_apb,
+    "arm_write_error_same_cycle": arm_write_error_same_cycle,
+}
+SCENARIOS.update(TIMED_REGISTER_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in TIMED_REGISTER_CASES.items()})
