@@ -188,6 +188,10 @@ commit_defer_by_apb                A first beat placed so that a read, a refused
                                    in its decision window, with the commit cycle of each
 arm_write_error_same_cycle         ARM writes in the cycle of a first-beat error (checked against
                                    the failed generation) and one cycle before it (cleared)
+inflight_edges                     The in-flight count of STATE read at chosen cycles of a burst,
+                                   on both sides of A + LATENCY, also with the sink stalled
+hold_limit_write_edges             HOLD_LIMIT raised under a held vector, and dropped to 0 one and
+                                   two cycles before the count reaches it
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -339,6 +343,8 @@ store_overlap_states               yes            yes
 arm_gen_reuse                      yes            yes
 commit_defer_by_apb                yes            yes
 arm_write_error_same_cycle         yes            yes
+inflight_edges                     yes            yes
+hold_limit_write_edges             yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the

@@ -4359,3 +4359,103 @@ TIMED_REGISTER_CASES = {
 }
 SCENARIOS.update(TIMED_REGISTER_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in TIMED_REGISTER_CASES.items()})
+
+
+# ----------------------------------------------------------------------------
+# In-flight count and hold limit against the cycle of an APB access
+# ----------------------------------------------------------------------------
+INFLIGHT_FIELD = 0xFF0000
+
+
+def inflight_at(read_cycle, admitted, latency):
+    """Vectors in flight in the read's cycle 2: admitted before it, record not yet written."""
+    return sum(1 for cycle in admitted if cycle < read_cycle <= cycle + latency)
+
+
+def inflight_edges(name, build=top.DEFAULT):
+    """STATE[23:16] read at chosen cycles of a burst of OK and STALE vectors.
+
+    With the alignment of ``status_w1c_same_cycle`` vector i of the burst is
+    accepted in c + 1 + i and an idle of d cycles puts the read's cycle 2 in
+    c + d + 3. A vector admitted in A is in flight up to and including
+    A + LATENCY whatever the sink does. Every read falls at least three
+    cycles after the last admission. The model has no in-flight count, so
+    the values are given here.
+    """
+    case = Case(name, build)
+    latency = build.latency
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    case.program(0, link, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+
+    kinds = ["ok"] * 4 + ["stale"] * 2 + ["ok"] * 4
+    admitted = [1 + i for i, kind in enumerate(kinds) if kind == "ok"]
+    idles = [10, latency - 2, latency - 1, latency + 6, latency + 6, latency + 12]
+    for r, idle in enumerate(idles):
+        tag = f"r{r}"
+        case.apb_post(f"go_{tag}")
+        case.idle(idle)
+        spec_read(case, ctx_addr(0, top.R_STATE), inflight_at(idle + 3, admitted, latency) << 16, INFLIGHT_FIELD)
+        case.apb_count("REC", case.vector_count() + len(kinds))
+        case.read(ctx_addr(0, top.R_STATE), top.READY, INFLIGHT_FIELD | STATE_MASK)
+        # the sink sees the barrier one step late, so the first vector falls before the stall
+        if r == 4:
+            case.sink_stall(f"go_{tag}", latency + 30, len(kinds) - 1)
+
+        case.vec_wait(f"go_{tag}")
+        _, y = link.draw(len(kinds))
+        for i, kind in enumerate(kinds):
+            case.vec_pace(0)
+            case.vec_raw(0, i % 8, 0 if kind == "ok" else 2, y[i])
+        case.vec_post(f"burst_{tag}")
+        case.cycles(f"go_{tag}", f"burst_{tag}", len(kinds), len(kinds))
+    case.read_counters()
+    return case
+
+
+def hold_limit_write_edges(name, build=top.DEFAULT):
+    """HOLD_LIMIT writes against the expiry of a held head vector.
+
+    A write with cycle 2 in c + d + 3 holds its new value from c + d + 4 and
+    reaches the rule in c + d + 5. A head vector first offered in c + 1 has
+    a hold count of j in c + 1 + j.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    _, y = link.draw(3)
+
+    # raised from 0 after 30 cycles: expires two cycles after cycle 2
+    # dropped to 0 in the cycle before the count reaches 8: still expires
+    # dropped two cycles before it: held until 8 is written again
+    rounds = [("raised", 0, [(30, 3)], 35), ("late_drop", 8, [(5, 0)], 9), ("early_drop", 8, [(4, 0), (20, 8)], 33)]
+    for gen_, (tag, limit, writes, span) in enumerate(rounds):
+        case.write(top.HOLD_LIMIT, limit)
+        case.apb_post(f"go_{tag}")
+        for idle, value in writes:
+            case.idle(idle)
+            if tag == "late_drop":
+                case.apb_model_order(f"held_{tag}")
+            case.write(top.HOLD_LIMIT, value)
+        case.apb_count("REC", gen_ + 1)
+        case.read(ctx_addr(1, top.R_STATE), 1 << 6 | gen_ << 8, 0x3FF)
+
+        case.vec_wait(f"go_{tag}")
+        case.vec_raw(1, 0, gen_, y[gen_], True)
+        case.vec_post(f"held_{tag}")
+        case.cycles(f"go_{tag}", f"held_{tag}", span, span)
+    case.read(top.STATUS, top.ST_HOLD)
+    case.read_counters()
+    return case
+
+
+CYCLE_REGISTER_CASES = {
+    "inflight_edges": inflight_edges,
+    "hold_limit_write_edges": hold_limit_write_edges,
+}
+SCENARIOS.update(CYCLE_REGISTER_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in CYCLE_REGISTER_CASES.items()})
