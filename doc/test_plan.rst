@@ -191,7 +191,10 @@ arm_write_error_same_cycle         ARM writes in the cycle of a first-beat error
 inflight_edges                     The in-flight count of STATE read at chosen cycles of a burst,
                                    on both sides of A + LATENCY, also with the sink stalled
 hold_limit_write_edges             HOLD_LIMIT raised under a held vector, and dropped to 0 one and
-                                   two cycles before the count reaches it
+                                   two cycles before the count reaches it, then ARMs of every
+                                   generation on a context that only expired
+n0_write_commit_copy               An armed commit in cycle 39 of an N0 write (old N0 copied) and
+                                   decisions on cycles 39 and 40 (commit in cycle 42, new N0)
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -345,6 +348,7 @@ commit_defer_by_apb                yes            yes
 arm_write_error_same_cycle         yes            yes
 inflight_edges                     yes            yes
 hold_limit_write_edges             yes            yes
+n0_write_commit_copy               yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the

@@ -4449,6 +4449,11 @@ def hold_limit_write_edges(name, build=top.DEFAULT):
         case.vec_post(f"held_{tag}")
         case.cycles(f"go_{tag}", f"held_{tag}", span, span)
     case.read(top.STATUS, top.ST_HOLD)
+
+    # expiries leave G_w without a value, so every ARM_GEN is accepted
+    for arm_gen in (2, 1, 0, 3):
+        case.arm(1, arm_gen)
+        case.read(ctx_addr(1, top.R_ARM), 1 | arm_gen << 4)
     case.read_counters()
     return case
 
@@ -4459,3 +4464,70 @@ CYCLE_REGISTER_CASES = {
 }
 SCENARIOS.update(CYCLE_REGISTER_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in CYCLE_REGISTER_CASES.items()})
+
+
+def n0_write_commit_copy(name, build=top.DEFAULT):
+    """An armed commit in cycle 39 of an N0 write copies the old N0, later ones the new.
+
+    With the alignment of ``commit_defer_by_apb`` a gap of 38 puts the
+    commit in cycle 39. Gaps of 39 and 40 put the decision on cycle 39 or
+    the cycle after it, so the commit moves to cycle 42 and copies the N0
+    just written.
+    """
+    case = Case(name, build)
+    rounds = [(38, False), (39, True), (40, True)]
+    links = [Link(case, 2, [QAM16, QPSK], 18.0, 4) for _ in range(len(rounds) + 1)]
+    case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.wait_ready(0, 0)
+    case.apb_post("ready_0")
+
+    for k, (gap, copies_new) in enumerate(rounds):
+        tag = f"gap{gap}"
+        old, new = 400 + 100 * k, 3000 + 1000 * k
+        case.vec_wait(f"ready_{k}")
+        case.vectors(0, k, links[k], 3)
+        case.vec_post(f"closed_{k}")
+
+        case.apb_wait(f"closed_{k}")
+        case.apb_count("REC", case.vector_count())
+        case.write(ctx_addr(0, top.R_N0), old)
+        case.arm(0, k + 1)
+        case.apb_post(f"go_{tag}")
+        case.idle(2)
+        if not copies_new:
+            case.apb_model_order(f"b0_{tag}")
+        case.write(ctx_addr(0, top.R_N0), new)
+        case.apb_post(f"n0_{tag}")
+        case.wait_ready(0, k + 1)
+        case.read(ctx_addr(0, top.R_ACTIVE_N0), new if copies_new else old)
+        case.read(ctx_addr(0, top.R_N0), new)
+        case.read(ctx_addr(0, top.R_ARM), 0)
+        case.apb_post(f"ready_{k + 1}")
+
+        beats = links[k + 1].beats(0, k + 1)
+        case.chan_wait(f"go_{tag}")
+        case.chan.append(("G", gap))
+        if copies_new:
+            case.chan_model_order(f"n0_{tag}")
+        case.chan_beats(0, k + 1, beats[:1], tlast=False)
+        case.chan_post(f"b0_{tag}")
+        case.chan_beats(0, k + 1, beats[1:2], tlast=False)
+        case.chan_post(f"b1_{tag}")
+        case.chan_beats(0, k + 1, beats[2:])
+        case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
+        case.cycles(f"b0_{tag}", f"b1_{tag}", commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}),
+                    commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}))
+
+    last = len(rounds)
+    case.vec_wait(f"ready_{last}")
+    case.vectors(0, last, links[last], 6)
+    case.apb_count("REC", case.vector_count())
+    case.read_counters()
+    return case
+
+
+SCENARIOS.update({"n0_write_commit_copy": n0_write_commit_copy,
+                  "reduced_n0_write_commit_copy": on_reduced(n0_write_commit_copy)})
