@@ -195,6 +195,8 @@ hold_limit_write_edges             HOLD_LIMIT raised under a held vector, and dr
                                    generation on a context that only expired
 n0_write_commit_copy               An armed commit in cycle 39 of an N0 write (old N0 copied) and
                                    decisions on cycles 39 and 40 (commit in cycle 42, new N0)
+hold_expiry_write_error_race       A first-beat error in the cycle of a hold expiry and in the
+                                   cycle after it, which leaves the write's generation failed
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -349,6 +351,7 @@ arm_write_error_same_cycle         yes            yes
 inflight_edges                     yes            yes
 hold_limit_write_edges             yes            yes
 n0_write_commit_copy               yes            yes
+hold_expiry_write_error_race       yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the

@@ -4531,3 +4531,53 @@ def n0_write_commit_copy(name, build=top.DEFAULT):
 
 SCENARIOS.update({"n0_write_commit_copy": n0_write_commit_copy,
                   "reduced_n0_write_commit_copy": on_reduced(n0_write_commit_copy)})
+
+
+def hold_expiry_write_error_race(name, build=top.DEFAULT):
+    """A write error in the cycle of a hold expiry, and in the cycle after it, wins.
+
+    A head vector first offered in c + 1 expires in c + 11 under a limit of
+    10. A first beat that is not tone 0, accepted in c + 10 or c + 11, fails
+    in c + 11 or c + 12, before the expired generation would become the
+    failed one at the end of c + 12. The write's generation is then the
+    failed one, so a vector of it is answered NOCHAN, and a further vector
+    of the expired generation is held and expires again, which makes that
+    generation the failed one.
+    """
+    case = Case(name, build)
+    bad = Link(case, 1, [QPSK], 10.0, 4)
+    limit = 10
+    case.write(top.HOLD_LIMIT, limit)
+    for ctx, write_gen, gap in ((0, 2, limit - 1), (2, 3, limit)):
+        tag = f"ctx{ctx}"
+        _, y = bad.draw(3)
+        case.vec_wait(f"go_{tag}")
+        case.vec_raw(ctx, 0, 1, y[0])
+        case.vec_post(f"held_{tag}")
+        # the expired generation fails only after the write error has landed
+        case.vec.append(("O", f"b0_{tag}"))
+        case.vec_raw(ctx, 2, write_gen, y[2], True)
+        case.vec_raw(ctx, 1, 1, y[1], True)
+        case.vec_post(f"done_{tag}")
+        case.cycles(f"go_{tag}", f"held_{tag}", limit + 1, limit + 1)
+
+        case.apb_post(f"go_{tag}")
+        case.apb_wait(f"done_{tag}")
+        case.apb_count("REC", case.vector_count())
+        case.read(ctx_addr(ctx, top.R_STATE), 1 << 6 | 1 << 8, 0x3FF)
+
+        case.chan_wait(f"go_{tag}")
+        case.chan.append(("G", gap))
+        case.chan_model_order(f"held_{tag}")
+        beats = bad.beats(ctx, write_gen, tones=range(1, 4))
+        case.chan_beats(ctx, write_gen, beats[:1], tlast=False)
+        case.chan_post(f"b0_{tag}")
+        case.chan_beats(ctx, write_gen, beats[1:])
+        case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
+    case.read(top.STATUS, top.ST_HOLD | top.ST_CHAN | top.ST_NOCHAN)
+    case.read_counters()
+    return case
+
+
+SCENARIOS.update({"hold_expiry_write_error_race": hold_expiry_write_error_race,
+                  "reduced_hold_expiry_write_error_race": on_reduced(hold_expiry_write_error_race)})
