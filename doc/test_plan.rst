@@ -182,7 +182,8 @@ cnt_clear_same_cycle               CNT_CLEAR in the cycle of an admission event,
 store_overlap_states               Range overlap with a READY context refused, with an EMPTY one
                                    and with its own range accepted, and the overlap edge
 arm_gen_reuse                      A write that reuses G_w keeps the active mode, ARM cleared by a
-                                   commit three generations on and by a failed armed write
+                                   commit three generations on and by a failed armed write, and a
+                                   clear ARM kept and never taken
 commit_defer_by_apb                A first beat placed so that a read, a refused write, a write of
                                    another register, an N0 write's cycle 39 and a refused N0 fall
                                    in its decision window, with the commit cycle of each

@@ -4176,9 +4176,27 @@ def arm_gen_reuse(name, build=top.DEFAULT):
     case.apb_wait("closed2")
     case.wait_ready(0, 3)
     case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+
+    # a clear ARM keeps ARM_GEN through commits and is never taken, even
+    # when ARM_GEN names the committing generation
+    case.program(0, nss=1, mods=[QAM64], k=3, m=2, n0=first.n0_int, base=0, length=8)
+    case.write(ctx_addr(0, top.R_ARM), 1 << 4)
+    case.read(ctx_addr(0, top.R_ARM), 0x10)
     case.apb_post("ready3")
     case.vec_wait("ready3")
     case.vectors(0, 3, links[4], 6)
+    case.vec_post("closed3_again")
+    for gen_, link, mark in ((0, links[0], "closed3_again"), (1, links[1], "closed0_again")):
+        case.chan_wait(mark)
+        case.chan_write(0, gen_, link)
+        case.apb_wait(mark)
+        case.wait_ready(0, gen_)
+        case.read(ctx_addr(0, top.R_ARM), 0x10)
+        case.read(ctx_addr(0, top.R_ACTIVE_MODE), mode_a)
+        case.apb_post(f"ready{gen_}_again")
+        case.vec_wait(f"ready{gen_}_again")
+        case.vectors(0, gen_, link, 4)
+        case.vec_post(f"closed{gen_}_again")
     case.apb_count("REC", case.vector_count())
     case.read_counters()
     return case
