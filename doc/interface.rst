@@ -377,8 +377,9 @@ record leaves on the record stream. The pipeline never stalls. With
 7.1 Access
 ----------
 
-Registers are 32 bits wide on word addresses. A write with some strobes low
-keeps the bytes whose strobe is low. An access to an unmapped address, a write
+Registers are 32 bits wide on word addresses, and an address with either of
+its two low bits set is unmapped. A write with some strobes low keeps the
+bytes whose strobe is low. The write-only CTRL reads 0 without error. An access to an unmapped address, a write
 to a read-only register, or a refused write (section 7.3) completes with
 ``PSLVERR`` and has no effect, and a read of an unmapped address returns 0.
 Fields not listed read 0 and ignore writes. The offsets, fields and fixed
@@ -433,7 +434,10 @@ Offset  Name           Acc  Fields
 ======  =============  ===  ==============================================================
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
-STATUS AND IRQ_ENABLE, registered. An admission reaches the registers in the
+STATUS AND IRQ_ENABLE, registered, so it follows a change of either register
+one cycle later. CNT_NOCHAN, CNT_STALE, CNT_RANGE and CNT_HOLD count at the
+admission of the vector whose record carries that status, not when the record
+is sent. An admission reaches the registers in the
 cycle after the vector is accepted, and is an event of that cycle below. A
 channel write error is an event of the cycle in which it takes effect (section
 5.1). An event and a W1C write of the same STATUS bit in one cycle leave the
@@ -478,7 +482,8 @@ of the reset N0 are valid from reset.
 
 A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
 derived, then writes N0 and its derived terms to the shadow at the edge that
-ends cycle 39 of the access. A value below 16 completes in cycle 3 with
+ends cycle 39 of the access. The floor and the wait states apply to the value
+after the strobe merge. A value below 16 completes in cycle 3 with
 ``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 39 or earlier
 copies the old shadow, and one in cycle 42 or later the new shadow. No commit
 falls in cycles 40 and 41 (section 5.1).
@@ -506,7 +511,8 @@ write that reuses its generation value four packets later.
 * At a commit or write error of generation G, a set ARM whose ARM_GEN is not
   G + 1 or G + 2 clears, and ARM_GEN reads 0. The copy of the shadow happens
   only at a commit with ARM_GEN equal to G. A failed write of the armed
-  generation therefore clears ARM without a copy. G_w then becomes G.
+  generation therefore clears ARM without a copy. G_w then becomes G. A clear
+  ARM keeps its ARM_GEN.
 * A commit or write error in the cycle of an ARM write is applied first, and
   the write is checked against the new G_w. An ARM for the generation that
   commits in that cycle is refused, and an ARM for the next generation is
