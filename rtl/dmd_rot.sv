@@ -72,6 +72,11 @@ module dmd_rot
   // Stage 1: input register
   // ---------------------------------------------------------------------------
   logic                                               s1_valid_q;
+  // Each stream's stage 2 products load on a valid copy of their own, so one
+  // enable drives under a thousand flops. The copies are kept because
+  // synthesis would merge them back into one register.
+  (* keep *)
+  logic       [NSS_MAX-1:0]                           s1_stream_valid_q;
   slot_meta_t                                         s1_meta_q;
   lattice_t                                           s1_lat_q;
   qh_t        [NSS_MAX-1:0][NRX_MAX-1:0]              s1_qh_q;
@@ -83,9 +88,11 @@ module dmd_rot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q        <= 1'b0;
+      s1_stream_valid_q <= '0;
     end else begin
-      s1_valid_q <= vin_rot_meta.valid;
+      s1_valid_q        <= vin_rot_meta.valid;
+      s1_stream_valid_q <= {NSS_MAX{vin_rot_meta.valid}};
     end
   end
 
@@ -142,8 +149,15 @@ module dmd_rot
     if (s1_valid_q) begin
       s2_meta_q <= s1_meta_q;
       s2_lat_q  <= s1_lat_q;
-      s2_lo_q   <= s2_lo;
-      s2_hi_q   <= s2_hi;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if (s1_stream_valid_q[p]) begin
+        s2_lo_q[p] <= s2_lo[p];
+        s2_hi_q[p] <= s2_hi[p];
+      end
     end
   end
 
