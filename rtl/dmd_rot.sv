@@ -111,6 +111,9 @@ module dmd_rot
   part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_lo;
   part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_hi;
   logic                                       s2_valid_q;
+  // Stream copies, kept as in stage 1
+  (* keep *)
+  logic       [NSS_MAX-1:0]                   s2_stream_valid_q;
   slot_meta_t                                 s2_meta_q;
   lattice_t                                   s2_lat_q;
   part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_lo_q;
@@ -139,9 +142,11 @@ module dmd_rot
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      s2_valid_q        <= 1'b0;
+      s2_stream_valid_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q        <= s1_valid_q;
+      s2_stream_valid_q <= s1_stream_valid_q;
     end
   end
 
@@ -212,8 +217,8 @@ module dmd_rot
     sum_t     [NSS_MAX-1:0][1:0] s3_hi_q;
 
     always_ff @(posedge clk) begin
-      if (s2_valid_q) begin
-        for (int p = 0; p < NSS_MAX; p++) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (s2_stream_valid_q[p]) begin
           for (int a = 0; a < 2; a++) begin
             s3_lo_keep_q[p][a] <= s3_lo[p][a][0][SUM_W-1:Y_LO_W];
             s3_hi_q[p][a]      <= s3_hi[p][a][0];
@@ -237,9 +242,11 @@ module dmd_rot
     sum_t       [NSS_MAX-1:0][1:0]             s4_hi_q;
 
     always_ff @(posedge clk) begin
-      if (s2_valid_q) begin
-        s3_lo_q <= s3_lo;
-        s3_hi_q <= s3_hi;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (s2_stream_valid_q[p]) begin
+          s3_lo_q[p] <= s3_lo[p];
+          s3_hi_q[p] <= s3_hi[p];
+        end
       end
     end
 
