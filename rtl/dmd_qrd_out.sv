@@ -63,10 +63,10 @@ module dmd_qrd_out
     q_in_q   <= out_q_in;
   end
 
-  // Only the upper triangle of R is kept
+  // Upper triangle of R, the diagonal without its Im word
   for (genvar i = 0; i < NSS_MAX; i++) begin : g_r_row
     for (genvar j = 0; j < NSS_MAX; j++) begin : g_r_word
-      if (j >= i) begin : g_word
+      if (j > i) begin : g_word
         rcpx_t word_q;
 
         always_ff @(posedge clk) begin
@@ -74,6 +74,15 @@ module dmd_qrd_out
         end
 
         assign r_in_q[i][j] = word_q;
+      end else if (j == i) begin : g_diag
+        rword_t diag_q;
+
+        always_ff @(posedge clk) begin
+          diag_q <= out_r_in[i][j].re;
+        end
+
+        assign r_in_q[i][j].re = diag_q;
+        assign r_in_q[i][j].im = '0;
       end else begin : g_zero
         assign r_in_q[i][j] = '0;
       end
@@ -85,23 +94,21 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   function automatic dval_t level_step(input logic [MOD_W-1:0] code);
     case (code)
-      3'd0:    level_step = 17'd46341;
-      3'd1:    level_step = 17'd20724;
-      3'd2:    level_step = 17'd10112;
-      3'd3:    level_step = 17'd5026;
-      3'd4:    level_step = 17'd2510;
-      3'd5:    level_step = 17'd1254;
-      default: level_step = '0;
+      MOD_W'(0): level_step = D_W'(46341);
+      MOD_W'(1): level_step = D_W'(20724);
+      MOD_W'(2): level_step = D_W'(10112);
+      MOD_W'(3): level_step = D_W'(5026);
+      MOD_W'(4): level_step = D_W'(2510);
+      MOD_W'(5): level_step = D_W'(1254);
+      default:   level_step = '0;
     endcase
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Words to scale: diagonals first, then Re and Im of the couplings
+  // Words to scale
   // ---------------------------------------------------------------------------
-  // The tag arrives one cycle ahead of the R words, so each word's step is
-  // decoded into a register of its own. The steps of one position are equal,
-  // so they are kept to stop synthesis from joining them into one net that
-  // loads up to seven multipliers.
+  // Diagonals first, then Re and Im of the couplings. The steps of one
+  // position are equal, and are kept apart so no net loads seven multipliers.
   qrd_tag_t tag_q;
   (* keep *) dval_t [NRE-1:0] lvl_step_q;
 
@@ -145,8 +152,7 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Stage 1: partial products
   // ---------------------------------------------------------------------------
-  // The step is cut into parts of D_PART_W bits, so each product has at most
-  // D_PART_W rows
+  // Steps cut into D_PART_W-bit parts
   logic               s1_valid_q;
   qrd_tag_t           s1_tag_q;
   parts_t   [NRE-1:0] s1_part_q;
@@ -218,8 +224,7 @@ module dmd_qrd_out
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // NSS is only needed for the level steps of stage 1, and the diagonal has
-  // no Im word
+  // NSS only sets the steps, and the diagonal has no Im word
   logic unused_nss;
   assign unused_nss = ^{s3_tag_q.nss, out_r_in, r_in_q};
   // verilator lint_on UNUSEDSIGNAL
