@@ -41,26 +41,26 @@ package dmd_qrd_pkg;
   localparam int D_PARTS = 6;
   localparam int D_PART_W = 3;
   localparam int D_F = 16;
-  localparam logic [D_W-1:0] D_INACTIVE = 17'd65536;
+  localparam logic [D_W-1:0] D_INACTIVE = D_W'(1 << D_F);
 
   // ---------------------------------------------------------------------------
   // Schedule
   // ---------------------------------------------------------------------------
   localparam int FRAME = 4;
+  // Flops that one strobe copy may enable
+  localparam int STROBE_LOAD = 512;
   localparam int FRONT_LAT = 8;
   localparam int STEP_LAT = CORDIC_LAT + 1;
-  // Input register, both steps, and the words after the pivot that trail it
-  // by one cycle, the next element's pivot among them
+  // Input register, both steps and the trailing words
   localparam int PE_LAT = 2 * STEP_LAT + 2;
   localparam int ROW_LAST = NRX_MAX - 1;
   localparam int ROW_W = (NRX_MAX > 4) ? 3 : 2;
+  localparam int POS_W = 2;
 
   // Elements per state row, each taking up to four consecutive rows
   localparam int ELEM_ROWS = 4;
   localparam int NELEM = (NRX_MAX + ELEM_ROWS - 1) / ELEM_ROWS;
-  // Row 4e reaches element column e this long after row 4e - 4 reached
-  // column e - 1: the handed over state row crosses an output and an input
-  // register, and its later words one more register
+  // Step from column e - 1 to e, over two registers for the state row
   localparam int ELEM_SHIFT = ELEM_ROWS * STEP_LAT + 2;
 
   // Frame phase of a tone's row 0 at the array input
@@ -105,7 +105,7 @@ package dmd_qrd_pkg;
     logic [ADDR_W-1:0]             addr;
     logic                          last;
     logic [NSS_W-1:0]              nss;
-    logic [NSS_MAX-1:0][1:0]       perm;
+    logic [NSS_MAX-1:0][POS_W-1:0] perm;
     logic [NSS_MAX-1:0][MOD_W-1:0] mods;
   } qrd_tag_t;
 

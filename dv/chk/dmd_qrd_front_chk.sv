@@ -5,9 +5,14 @@
 module dmd_qrd_front_chk
   import dmd_pkg::*;
   import dmd_qrd_pkg::*;
-(
+#(
+    parameter int COPIES = 1
+) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic [     COPIES-1:0]  in_pending,
+    input logic [     COPIES-1:0]  in_take,
+    input logic [     COPIES-1:0]  in_launch,
     input logic                    chin_qrd_valid,
     input logic      [  NSS_W-1:0] tone_nss,
     input logic      [  NRX_W-1:0] tone_nrx,
@@ -61,6 +66,15 @@ module dmd_qrd_front_chk
 
   out_tone_presented :
   assert property (@(posedge clk) disable iff (!rst_n) !front_valid || out_pop_q != rows_pop_q);
+
+  // ---------------------------------------------------------------------------
+  // Hold state copies
+  // ---------------------------------------------------------------------------
+  // Every word group's copy of the hold state is the first copy
+  hold_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_pending == {COPIES{in_pending[0]}} && in_take == {COPIES{in_take[0]}}
+      && in_launch == {COPIES{in_launch[0]}});
 
   // ---------------------------------------------------------------------------
   // Live rows
@@ -136,9 +150,14 @@ module dmd_qrd_front_chk
 
 endmodule
 
-bind dmd_qrd_front dmd_qrd_front_chk u_dmd_qrd_front_chk (
+bind dmd_qrd_front dmd_qrd_front_chk #(
+    .COPIES(IN_COPIES)
+) u_dmd_qrd_front_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .in_pending    (in_pending_q),
+    .in_take       (in_take_q),
+    .in_launch     (in_launch_q),
     .chin_qrd_valid(chin_qrd_valid),
     .tone_nss      (chin_qrd_tone.nss),
     .tone_nrx      (chin_qrd_tone.nrx),

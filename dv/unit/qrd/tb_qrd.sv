@@ -203,7 +203,7 @@ module tb_qrd;
 
   // Input rows of the tone that the zeroing stage takes
   always @(posedge clk) begin
-    if (rst_n && u_qrd.u_front.in_launch_q && launched < ntones) begin
+    if (rst_n && u_qrd.u_front.in_launch_q[0] && launched < ntones) begin
       for (int r = 0; r < NRX_MAX; r++) begin
         for (int j = 0; j < NSS_MAX; j++) begin
           launched_rows[r][j] <= tone[launched].h[j][r];
