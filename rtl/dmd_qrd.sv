@@ -17,8 +17,7 @@ module dmd_qrd
     output entry_t                 qrd_chst_wr_entry
 );
 
-  // Cycle, counted from row 0 at the array input, in which position p
-  // finishes and the entry is complete
+  // Last row and entry done, from row 0 at the array input
   localparam int ROWS_SPAN = row_arrival(ROW_LAST);
   localparam int DONE_LAT = ROWS_SPAN + NSS_MAX * PE_LAT;
 
@@ -34,15 +33,23 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Frame phase
   // ---------------------------------------------------------------------------
-  // One-hot ring, so each phase strobe leaves a register for the enables of
-  // the parts' input registers
-  logic [FRAME-1:0] frame_at_q;
+  // One-hot rings. The front and every element column have a copy of their
+  // own, and each delay line keeps its own copies, so no strobe register
+  // loads more than STROBE_LOAD flops.
+  logic [FRAME-1:0]            frame_at_q;
+  logic [NELEM-1:0][FRAME-1:0] col_frame_at_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_at_q <= FRAME'(1);
+      for (int e = 0; e < NELEM; e++) begin
+        col_frame_at_q[e] <= FRAME'(1);
+      end
     end else begin
       frame_at_q <= {frame_at_q[FRAME-2:0], frame_at_q[FRAME-1]};
+      for (int e = 0; e < NELEM; e++) begin
+        col_frame_at_q[e] <= {col_frame_at_q[e][FRAME-2:0], col_frame_at_q[e][FRAME-1]};
+      end
     end
   end
 
@@ -75,18 +82,17 @@ module dmd_qrd
   );
 
   // ---------------------------------------------------------------------------
-  // Later rows, each due at its own element column and slot
+  // Later rows
   // ---------------------------------------------------------------------------
-  // The rows wait unpermuted from the zeroing stage on, and the permutation of
-  // their tone is tapped from a frame-rate line one cycle before each row is
-  // due, so a register can apply it
+  // The rows wait unpermuted, and the permutation is tapped one cycle before
+  // each row is due, so a register can apply it
   localparam int H_PHASE = (PHASE_T0 + FRAME - (FRONT_LAT - 1) % FRAME) % FRAME;
 
-  logic   [NRX_MAX-1:0]                   row_valid;
-  logic   [NRX_MAX-1:0]                   row_live;
-  hrows_t                                 row_data;
-  logic   [NRX_MAX-1:0]                   perm_tap_valid;
-  logic   [NRX_MAX-1:0][NSS_MAX-1:0][1:0] perm_tap;
+  logic   [NRX_MAX-1:0]                         row_valid;
+  logic   [NRX_MAX-1:0]                         row_live;
+  hrows_t                                       row_data;
+  logic   [NRX_MAX-1:0]                         perm_tap_valid;
+  logic   [NRX_MAX-1:0][NSS_MAX-1:0][POS_W-1:0] perm_tap;
 
   assign row_valid[0]      = front_valid;
   assign row_live[0]       = front_live;
@@ -107,11 +113,11 @@ module dmd_qrd
 
     dmd_qrd_delay #(
         .WIDTH($bits(perm_tap[r])),
-        .DELAY(FRAME * (TAP - TAP_PREV))
+        .DELAY(FRAME * (TAP - TAP_PREV)),
+        .PHASE(PHASE_T0)
     ) u_perm_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at_q[PHASE_T0]),
         .delay_valid_in (perm_tap_valid[r-1]),
         .delay_data_in  (perm_tap[r-1]),
         .delay_valid_out(perm_tap_valid[r]),
@@ -120,11 +126,11 @@ module dmd_qrd
 
     dmd_qrd_delay #(
         .WIDTH(HROW_W + 1),
-        .DELAY(FRONT_LAT - 2 + DUE)
+        .DELAY(FRONT_LAT - 2 + DUE),
+        .PHASE(H_PHASE)
     ) u_row_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at_q[H_PHASE]),
         .delay_valid_in (front_h_valid),
         .delay_data_in  ({front_h_live[r], front_h[r]}),
         .delay_valid_out(line_valid),
@@ -144,7 +150,7 @@ module dmd_qrd
       for (int p = 0; p < NSS_MAX; p++) begin
         row_q[p] <= '0;
         for (int j = 0; j < NSS_MAX; j++) begin
-          if (perm_tap[r][p] == 2'(j)) begin
+          if (perm_tap[r][p] == POS_W'(j)) begin
             row_q[p] <= line_data[j*$bits(cpx16_t)+:$bits(cpx16_t)];
           end
         end
@@ -157,10 +163,9 @@ module dmd_qrd
   end
 
   // ---------------------------------------------------------------------------
-  // Element column inputs: the frame phase selects the row
+  // Element column inputs
   // ---------------------------------------------------------------------------
-  // Row 4e + i of a tone reaches column e row_arrival(4e + i) cycles after
-  // row 0, so each of the column's rows owns one phase of the frame
+  // Each row of a column owns one phase of the frame
   logic      [NELEM-1:0] col_valid;
   qrd_meta_t [NELEM-1:0] col_meta;
   rrow_t     [NELEM-1:0] col_u;
@@ -174,7 +179,7 @@ module dmd_qrd
 
     for (genvar i = 0; i < ROWS; i++) begin : g_slot
       localparam int PHASE = (PHASE_T0 + row_arrival(ELEM_ROWS * e + i)) % FRAME;
-      assign slot_at[i] = frame_at_q[PHASE];
+      assign slot_at[i] = col_frame_at_q[e][PHASE];
     end
 
     always_comb begin
@@ -198,11 +203,9 @@ module dmd_qrd
   end
 
   // ---------------------------------------------------------------------------
-  // Sigma of the tone, tapped where each position meets row 0
+  // Sigma taps
   // ---------------------------------------------------------------------------
-  // One shift line that moves once per frame. Element (p, 0) registers SIGMA
-  // STEP_LAT + p * PE_LAT cycles after row 0 enters the array, and reads the
-  // stage that holds the tone in that cycle.
+  // Element (p, 0) takes sigma STEP_LAT + p * PE_LAT cycles after row 0
   logic [NSS_MAX-1:0]              sigma_tap_valid;
   logic [NSS_MAX-1:0][SIGMA_W-1:0] sigma_tap;
 
@@ -223,11 +226,11 @@ module dmd_qrd
 
     dmd_qrd_delay #(
         .WIDTH(SIGMA_W),
-        .DELAY(FRAME * (TAP - TAP_PREV))
+        .DELAY(FRAME * (TAP - TAP_PREV)),
+        .PHASE(PHASE_T0)
     ) u_sigma_delay (
         .clk            (clk),
         .rst_n          (rst_n),
-        .delay_strobe   (frame_at_q[PHASE_T0]),
         .delay_valid_in (line_valid),
         .delay_data_in  (line_data),
         .delay_valid_out(sigma_tap_valid[p]),
@@ -238,8 +241,6 @@ module dmd_qrd
   // ---------------------------------------------------------------------------
   // Givens array
   // ---------------------------------------------------------------------------
-  // Rows run down an element column, and element (p, e) hands its state row
-  // over to element (p, e + 1)
   logic      [NELEM-1:0][  NSS_MAX:0] pe_valid;
   qrd_meta_t [NELEM-1:0][  NSS_MAX:0] pe_meta;
   rrow_t     [NELEM-1:0][  NSS_MAX:0] pe_u;
@@ -292,10 +293,9 @@ module dmd_qrd
   end
 
   // ---------------------------------------------------------------------------
-  // Finished state rows, held until the last position finishes
+  // Finished state rows
   // ---------------------------------------------------------------------------
-  // The Z row of a position is rounded into Q1^H as soon as it leaves the
-  // array, so it waits in the narrower store format
+  // Z is rounded into Q1^H first, so it waits in the narrower format
   logic  [NSS_MAX-1:0] done_valid;
   logic  [NSS_MAX-1:0] done_z_valid;
   rrow_t [NSS_MAX-1:0] done_r;
@@ -319,7 +319,6 @@ module dmd_qrd
     // Q1^H rounding
     always_ff @(posedge clk) begin
       // verilator lint_off UNUSEDSIGNAL
-      // Rounding drops the low bits
       logic signed [   QSUM_W-1:0] sum;
       // verilator lint_on UNUSEDSIGNAL
       logic signed [QSCALED_W-1:0] level;
@@ -342,8 +341,7 @@ module dmd_qrd
       end
     end
 
-    // The output stage takes Q1^H three cycles after R, two cycles after the
-    // rounding
+    // Q1^H two cycles behind the rounding
     if (p == NSS_MAX - 1) begin : g_last
       logic  [Q_HOLD-1:0] round_hold_valid_q;
       qrow_t              round_hold_q       [Q_HOLD];
@@ -377,11 +375,11 @@ module dmd_qrd
 
       dmd_qrd_delay #(
           .WIDTH($bits(rrow_t)),
-          .DELAY(DONE_LAT - FINISH)
+          .DELAY(DONE_LAT - FINISH),
+          .PHASE(STROBE_PHASE)
       ) u_done_r_delay (
           .clk            (clk),
           .rst_n          (rst_n),
-          .delay_strobe   (frame_at_q[STROBE_PHASE]),
           .delay_valid_in (pe_final),
           .delay_data_in  (pe_r[NELEM-1][p]),
           .delay_valid_out(done_valid[p]),
@@ -390,11 +388,11 @@ module dmd_qrd
 
       dmd_qrd_delay #(
           .WIDTH($bits(qrow_t)),
-          .DELAY(DONE_LAT - FINISH + Q_HOLD)
+          .DELAY(DONE_LAT - FINISH + Q_HOLD),
+          .PHASE(STROBE_Q_PHASE)
       ) u_done_q_delay (
           .clk            (clk),
           .rst_n          (rst_n),
-          .delay_strobe   (frame_at_q[STROBE_Q_PHASE]),
           .delay_valid_in (round_valid_q),
           .delay_data_in  (round_q),
           .delay_valid_out(done_z_valid[p]),
@@ -404,18 +402,18 @@ module dmd_qrd
   end
 
   // ---------------------------------------------------------------------------
-  // Tag of the tone, one cycle ahead of the entry
+  // Tag, one cycle ahead of the entry
   // ---------------------------------------------------------------------------
   logic     tag_valid;
   qrd_tag_t tag;
 
   dmd_qrd_delay #(
       .WIDTH(TAG_W),
-      .DELAY(DONE_LAT - 1)
+      .DELAY(DONE_LAT - 1),
+      .PHASE(PHASE_T0)
   ) u_tag_delay (
       .clk            (clk),
       .rst_n          (rst_n),
-      .delay_strobe   (frame_at_q[PHASE_T0]),
       .delay_valid_in (front_valid),
       .delay_data_in  (front_tag),
       .delay_valid_out(tag_valid),
@@ -440,10 +438,7 @@ module dmd_qrd
   );
 
   // verilator lint_off UNUSEDSIGNAL
-  // The rows leaving the last positions are fully annihilated, row 0 reaches
-  // the array through the front, the state rows of all but the last element
-  // column are handed over, and the held valids are checked by the bound
-  // checker only
+  // Annihilated rows, handed over state rows and valids for the checker
   logic unused_tail;
   assign unused_tail = ^{pe_u, pe_v, pe_r, pe_z, pe_valid, pe_meta, done_valid, done_z_valid,
                          tag_valid, sigma_tap_valid, perm_tap_valid, front_h[0],

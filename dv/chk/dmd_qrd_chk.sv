@@ -11,6 +11,7 @@ module dmd_qrd_chk
     input logic                               clk,
     input logic                               rst_n,
     input logic      [  FRAME-1:0]            frame_at,
+    input logic      [  NELEM-1:0][FRAME-1:0] col_frame_at,
     input logic                               chin_qrd_valid,
     input logic                               qrd_chst_wr_valid,
     input logic                               hold_busy,
@@ -60,6 +61,12 @@ module dmd_qrd_chk
   frame_rotates :
   assert property (@(posedge clk) disable iff (!rst_n)
       !ring_run_q || frame_at == {frame_at_q[FRAME-2:0], frame_at_q[FRAME-1]});
+
+  // Each element column's ring copy is the ring
+  for (genvar e = 0; e < NELEM; e++) begin : g_col_ring
+    col_ring_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) col_frame_at[e] == frame_at);
+  end
 
   // ---------------------------------------------------------------------------
   // Input and output rate
@@ -221,6 +228,7 @@ bind dmd_qrd dmd_qrd_chk u_dmd_qrd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .frame_at         (frame_at_q),
+    .col_frame_at     (col_frame_at_q),
     .chin_qrd_valid   (chin_qrd_valid),
     .qrd_chst_wr_valid(qrd_chst_wr_valid),
     .hold_busy        (u_front.in_pending_q[0] && !u_front.in_launch_q[0]),

@@ -6,17 +6,22 @@ module dmd_qrd_delay_chk
   import dmd_pkg::*;
   import dmd_qrd_pkg::*;
 #(
-    parameter int WIDTH = 8,
-    parameter int DELAY = 4
+    parameter int WIDTH  = 8,
+    parameter int DELAY  = 4,
+    parameter int COPIES = 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             delay_strobe,
-    input logic             delay_valid_in,
-    input logic [WIDTH-1:0] delay_data_in,
-    input logic             delay_valid_out,
-    input logic [WIDTH-1:0] delay_data_out
+    input logic              clk,
+    input logic              rst_n,
+    input logic [COPIES-1:0] delay_strobes,
+    input logic              delay_valid_in,
+    input logic [ WIDTH-1:0] delay_data_in,
+    input logic              delay_valid_out,
+    input logic [ WIDTH-1:0] delay_data_out
 );
+
+  logic delay_strobe;
+
+  assign delay_strobe = delay_strobes[0];
 
   localparam int PTR_W = (DELAY > 1) ? $clog2(DELAY) : 1;
   localparam int FILL_W = $clog2(DELAY + 1);
@@ -55,6 +60,11 @@ module dmd_qrd_delay_chk
   strobe_each_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(strobe_window) && (!(&strobe_run_q) || (|strobe_window)));
+
+  // Every stage group's strobe copy is the first
+  strobe_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_strobes == {COPIES{delay_strobe}});
 
   // ---------------------------------------------------------------------------
   // Take on the strobe
@@ -181,6 +191,15 @@ module dmd_qrd_delay_chk
 endmodule
 
 bind dmd_qrd_delay dmd_qrd_delay_chk #(
-    .WIDTH(WIDTH),
-    .DELAY(DELAY)
-) u_dmd_qrd_delay_chk (.*);
+    .WIDTH (WIDTH),
+    .DELAY (DELAY),
+    .COPIES(COPIES)
+) u_dmd_qrd_delay_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .delay_strobes  (strobe),
+    .delay_valid_in (delay_valid_in),
+    .delay_data_in  (delay_data_in),
+    .delay_valid_out(delay_valid_out),
+    .delay_data_out (delay_data_out)
+);
