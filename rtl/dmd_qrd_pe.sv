@@ -80,12 +80,11 @@ module dmd_qrd_pe
     end
   end
 
-  // Every word but the pivot of each step trails it by one cycle, so the
-  // rotation channels load their control copies from the vectoring channel's
-  // registers rather than from the sign bits of its adders
   // ===========================================================================
   // Phase step
   // ===========================================================================
+  // Words after the pivot trail it by one cycle, so the rotation channels take
+  // their directions from the vectoring channel's registers
 
   // ---------------------------------------------------------------------------
   // Pre-rotation
@@ -273,9 +272,8 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // Starting state row
   // ---------------------------------------------------------------------------
-  // The first row of this element starts from the sigma row, or from the state
-  // row that the element before hands over. The pivot is due a cycle ahead of
-  // the other words, so they take one more register.
+  // Sigma row or the handed over state row. The pivot is due a cycle ahead,
+  // so the other words take one more register.
   rrow_t start_r;
   zrow_t start_z;
   logic signed [RW_W-1:0] start_pivot;
@@ -351,8 +349,7 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // State select
   // ---------------------------------------------------------------------------
-  // Every later row takes the state that the previous row of the same tone
-  // leaves in this very cycle
+  // A later row takes the state its previous row leaves in this cycle
   logic  re_first;
   logic  re_first_q;
   logic  re_skip;
@@ -361,7 +358,7 @@ module dmd_qrd_pe
   rrow_t re_r_in;
   zrow_t re_z_in;
 
-  assign re_first = meta_pipe_q[STEP_LAT-1].row[1:0] == 2'd0;
+  assign re_first = meta_pipe_q[STEP_LAT-1].row[ELEM_ROW_W-1:0] == '0;
   assign re_skip  = !meta_pipe_q[STEP_LAT-1].live || (ph_u_out[POS].re == '0);
 
   always_ff @(posedge clk) begin
@@ -498,8 +495,7 @@ module dmd_qrd_pe
   // ---------------------------------------------------------------------------
   // State row out
   // ---------------------------------------------------------------------------
-  // The pivot word leaves one cycle after its vectoring channel, in step with
-  // the rotation words
+  // Pivot one cycle late, in step with the rotation words
   logic signed [RW_W-1:0] r_pivot_q;
 
   always_ff @(posedge clk) begin
@@ -514,9 +510,7 @@ module dmd_qrd_pe
   assign pe_z_out = state_z;
 
   // verilator lint_off UNUSEDSIGNAL
-  // The phase step leaves Im of the pivot at zero, the state row keeps no Im
-  // word on its diagonal, only the words after the pivot trail it, and the
-  // element takes only the Z columns it holds
+  // Zero Im words of the pivot and untaken words and columns
   logic unused_ph;
   assign unused_ph = ^{ph_u_out[POS].im, re_r_in[POS].im, pe_u_in, pe_v_in, u_in_q, v_in_q,
                        u_trail_q, v_trail_q, ph_v_in, ph_v_out, re_z_in,

@@ -59,6 +59,7 @@ package dmd_qrd_pkg;
 
   // Elements per state row, each taking up to four consecutive rows
   localparam int ELEM_ROWS = 4;
+  localparam int ELEM_ROW_W = $clog2(ELEM_ROWS);
   localparam int NELEM = (NRX_MAX + ELEM_ROWS - 1) / ELEM_ROWS;
   // Step from column e - 1 to e, over two registers for the state row
   localparam int ELEM_SHIFT = ELEM_ROWS * STEP_LAT + 2;
