@@ -46,15 +46,21 @@ include tools/flow.mk
 all: check
 
 # ------------------------------------------------------------------------------
-# Every CI check in turn, each with its own parallel jobs, then one tally
+# Every CI check, each with its own parallel jobs, then one tally
 # ------------------------------------------------------------------------------
 # Every parallel job set takes the machine's core count, so one rule serves
-# two cores and eight
-CHECKS     ?= lint elab test coverage formal mutants
-JOBS       ?= $(shell nproc)
-CHECK_JOBS ?= $(JOBS)
-LINT_JOBS  ?= $(JOBS)
-TEST_JOBS  ?= $(JOBS)
+# two cores and eight. The checks in CHECKS_BESIDE run in turn in a second
+# lane beside the others, because the coverage build's front end runs on one
+# core and the tail of each step leaves cores idle. Their output is held in
+# logs of their own and printed after the other checks, and a check that the
+# lane left without an exit status fails.
+CHECKS        ?= lint elab test coverage formal mutants
+CHECKS_BESIDE ?= coverage formal
+CHECK_OUT     := $(BUILD)/check
+JOBS          ?= $(shell nproc)
+CHECK_JOBS    ?= $(JOBS)
+LINT_JOBS     ?= $(JOBS)
+TEST_JOBS     ?= $(JOBS)
 
 # The Verilator runs of the selection network testbench check the network in
 # a second simulator. Their C++ takes longer to compile than to run, so it is
@@ -62,13 +68,34 @@ TEST_JOBS  ?= $(JOBS)
 KSEL_VLT_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 check:
-	@failed=""; \
-	for target in $(CHECKS); do \
-	  jobs=$(CHECK_JOBS); [ $$target = lint ] && jobs=$(LINT_JOBS); [ $$target = test ] && jobs=$(TEST_JOBS); \
-	  echo "=== make $$target"; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -k -j $$jobs $$target || failed="$$failed $$target"; \
-	  echo "=== make $$target: $$(( $$(date +%s) - start )) s"; \
+	@rm -rf $(CHECK_OUT); mkdir -p $(CHECK_OUT); \
+	start_all=$$(date +%s); \
+	beside="$(filter $(CHECKS_BESIDE),$(CHECKS))"; \
+	run() { \
+	  jobs=$(CHECK_JOBS); [ $$1 = lint ] && jobs=$(LINT_JOBS); [ $$1 = test ] && jobs=$(TEST_JOBS); \
+	  echo "=== make $$1"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j $$jobs $$1; rc=$$?; \
+	  echo "=== make $$1: $$(( $$(date +%s) - start )) s"; return $$rc; \
+	}; \
+	( for target in $$beside; do \
+	    run $$target > $(CHECK_OUT)/$$target.log 2>&1; \
+	    echo $$? > $(CHECK_OUT)/$$target.rc.new; mv $(CHECK_OUT)/$$target.rc.new $(CHECK_OUT)/$$target.rc; \
+	  done ) & lane=$$!; \
+	failed=""; \
+	for target in $(filter-out $(CHECKS_BESIDE),$(CHECKS)); do \
+	  run $$target || failed="$$failed $$target"; \
 	done; \
+	for target in $$beside; do \
+	  while [ ! -f $(CHECK_OUT)/$$target.rc ] && kill -0 $$lane 2>/dev/null; do sleep 2; done; \
+	  cat $(CHECK_OUT)/$$target.log 2>/dev/null; \
+	  if [ ! -f $(CHECK_OUT)/$$target.rc ]; then \
+	    echo "=== make $$target: ended without a verdict"; failed="$$failed $$target"; \
+	  elif [ "$$(cat $(CHECK_OUT)/$$target.rc)" != 0 ]; then \
+	    failed="$$failed $$target"; \
+	  fi; \
+	done; \
+	wait $$lane; \
+	echo "=== make check: $$(( $$(date +%s) - start_all )) s"; \
 	count=$$(echo $$failed | wc -w); \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
 	echo "$$(( $(words $(CHECKS)) - count )) passed, $$count failed"; \
