@@ -46,10 +46,17 @@ COVER_RUNS       := $(addprefix cover-case-,$(COVER_CASES)) \
 # is free before the compile starts. The generated C++ is large and is
 # compiled without optimization, which takes a fraction of the time and keeps
 # the runs short. The testbench, checkers and macro models carry no coverage.
+# Verilator joins its C++ files into as many groups as it has jobs unless told
+# otherwise, which leaves a few files of tens or hundreds of megabytes, each
+# taking minutes and gigabytes to compile. A fixed count of up to 32 groups
+# each of fast and slow code (5 to 17 MB a file) keeps every compile job busy
+# and the build the same on any core count.
 COVER_FILES      := dv/cover/cover.vlt -f rtl/dmd_top.f -f dv/tb/files.f $(TB_CHK_EXTRA) \
                     dv/cover/dmd_cover.sv
+COVER_CC_GROUPS  ?= 32
 COVER_VFLAGS     ?= --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                    --timescale 1ns/1ps --coverage-line --coverage-user -j $(COVER_JOBS)
+                    --timescale 1ns/1ps --coverage-line --coverage-user -j $(COVER_JOBS) \
+                    --output-groups $(COVER_CC_GROUPS)
 COVER_CC_JOBS    ?= $(COVER_JOBS)
 COVER_CC_OPT     ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
