@@ -49,11 +49,11 @@ all: check
 # Every CI check, each with its own parallel jobs, then one tally
 # ------------------------------------------------------------------------------
 # Every parallel job set takes the machine's core count, so one rule serves
-# two cores and eight. The checks in CHECKS_BESIDE run in turn in a second
-# lane beside the others, because the coverage build's front end runs on one
-# core and the tail of each step leaves cores idle. Their output is held in
-# logs of their own and printed after the other checks, and a check that the
-# lane left without an exit status fails.
+# two cores and eight. The checks in CHECKS_BESIDE each run in the background
+# beside the others, because the coverage build's front end runs on one core
+# for minutes and lint leaves most cores idle. Their output is held in logs of
+# their own and printed after the other checks, and one that ends without an
+# exit status fails.
 CHECKS        ?= lint elab test coverage formal mutants
 CHECKS_BESIDE ?= coverage formal
 CHECK_OUT     := $(BUILD)/check
@@ -77,16 +77,18 @@ check:
 	  $(MAKE) --no-print-directory -k -j $$jobs $$1; rc=$$?; \
 	  echo "=== make $$1: $$(( $$(date +%s) - start )) s"; return $$rc; \
 	}; \
-	( for target in $$beside; do \
-	    run $$target > $(CHECK_OUT)/$$target.log 2>&1; \
-	    echo $$? > $(CHECK_OUT)/$$target.rc.new; mv $(CHECK_OUT)/$$target.rc.new $(CHECK_OUT)/$$target.rc; \
-	  done ) & lane=$$!; \
+	for target in $$beside; do \
+	  ( run $$target > $(CHECK_OUT)/$$target.log 2>&1; \
+	    echo $$? > $(CHECK_OUT)/$$target.rc.new; mv $(CHECK_OUT)/$$target.rc.new $(CHECK_OUT)/$$target.rc ) & \
+	  echo $$! > $(CHECK_OUT)/$$target.pid; \
+	done; \
 	failed=""; \
 	for target in $(filter-out $(CHECKS_BESIDE),$(CHECKS)); do \
 	  run $$target || failed="$$failed $$target"; \
 	done; \
 	for target in $$beside; do \
-	  while [ ! -f $(CHECK_OUT)/$$target.rc ] && kill -0 $$lane 2>/dev/null; do sleep 2; done; \
+	  pid=$$(cat $(CHECK_OUT)/$$target.pid); \
+	  while [ ! -f $(CHECK_OUT)/$$target.rc ] && kill -0 $$pid 2>/dev/null; do sleep 2; done; \
 	  cat $(CHECK_OUT)/$$target.log 2>/dev/null; \
 	  if [ ! -f $(CHECK_OUT)/$$target.rc ]; then \
 	    echo "=== make $$target: ended without a verdict"; failed="$$failed $$target"; \
@@ -94,7 +96,7 @@ check:
 	    failed="$$failed $$target"; \
 	  fi; \
 	done; \
-	wait $$lane; \
+	wait; \
 	echo "=== make check: $$(( $$(date +%s) - start_all )) s"; \
 	count=$$(echo $$failed | wc -w); \
 	[ -z "$$failed" ] || echo "failed:$$failed"; \
