@@ -695,6 +695,7 @@ package dmd_tb_pkg;
                    held_beat.last,
                    beat.last
                    ));
+        env.check_offer(valid, valid && !presented);
         if (valid && !presented) begin
           presented  = 1;
           valid_edge = env.cycle;
@@ -818,6 +819,14 @@ package dmd_tb_pkg;
     longint latency_checked;
     longint latency_backlog;
     longint pace_checked;
+
+    // Record offers and output buffer credits
+    longint leave_edges[$];
+    int credits_back;
+    longint offers_fixed;
+    longint offers_queued;
+    longint credits_peak;
+    longint credit_checks;
 
     // Results
     int records_passed;
@@ -1025,6 +1034,7 @@ package dmd_tb_pkg;
       if (timeout <= 0) timeout = config_number("timeout", DEFAULT_TIMEOUT);
       if (reset_at < 0) reset_at = config_number("reset_at", -1);
       config_latency = config_number("latency", -1);
+      if (config_latency <= 0) fail("config.txt: no latency");
       if (settings.exists("ignored_lanes")) begin
         if (settings["ignored_lanes"] == "random") fill_random = 1;
         else if (settings["ignored_lanes"] == "unknown") fill_unknown = 1;
@@ -1349,6 +1359,7 @@ package dmd_tb_pkg;
       phase_count[stream]++;
       total_count[stream]++;
       if (stream == STREAM_VEC) begin
+        check_credit();
         foreach (stalls[i])
         if (stalls[i].started && cycle >= stalls[i].first && cycle <= stalls[i].last)
           stalls[i].accepted++;
@@ -1357,6 +1368,70 @@ package dmd_tb_pkg;
         last_accept = cycle;
         phase_vectors++;
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Record offers and credits
+    // -------------------------------------------------------------------------
+    // A record is written into the output buffer LATENCY - 1 cycles after its
+    // vector is accepted, whatever the sink does. It can be valid no earlier
+    // than LATENCY cycles after the acceptance, and exactly then when every
+    // record ahead of it has left. Later than that, behind a record still on
+    // offer, its first cycle is left open, so it is only bounded below.
+    function void check_offer(bit valid, bit first);
+      int index = phase_records;
+      longint due;
+      if (index >= accept_edges.size()) begin
+        if (first)
+          fail($sformatf(
+               "record %0d (phase %0d index %0d) valid before its vector was accepted",
+               total_count[STREAM_REC],
+               phase,
+               index
+               ));
+        return;
+      end
+      due = accept_edges[index] + config_latency;
+      if (first && cycle < due)
+        fail($sformatf(
+             "record %0d (phase %0d index %0d): valid %0d cycles after its vector, below LATENCY %0d",
+             total_count[STREAM_REC],
+             phase,
+             index,
+             cycle - accept_edges[index],
+             config_latency
+             ));
+      if (cycle == due) begin
+        offers_fixed++;
+        if (!valid)
+          fail($sformatf(
+               "record %0d (phase %0d index %0d): not valid LATENCY %0d cycles after its vector (cycle %0d) with every record ahead of it gone",
+               total_count[STREAM_REC],
+               phase,
+               index,
+               config_latency,
+               accept_edges[index]
+               ));
+      end
+    endfunction
+
+    // The output buffer has LATENCY + 4 credits. Each accepted vector takes
+    // one, and it comes back two cycles after its record leaves. A credit is
+    // counted back already in that second cycle, the earlier of the two
+    // readings of the return.
+    function void check_credit();
+      longint taken;
+      while (credits_back < leave_edges.size() && leave_edges[credits_back] <= cycle - 2)
+        credits_back++;
+      taken = phase_vectors - credits_back;
+      credit_checks++;
+      if (taken + 1 > credits_peak) credits_peak = taken + 1;
+      if (taken >= config_latency + 4)
+        fail($sformatf(
+             "vector accepted with %0d credits taken, the output buffer has %0d",
+             taken,
+             config_latency + 4
+             ));
     endfunction
 
     function void note_record(rec_beat_t beat, longint valid_edge);
@@ -1368,23 +1443,18 @@ package dmd_tb_pkg;
       phase_records++;
       phase_count[STREAM_REC]++;
       total_count[STREAM_REC]++;
+      leave_edges.push_back(cycle);
 
       // Latency from the vector's acceptance to the record's first valid edge
       if (index < accept_edges.size()) begin
         latency = valid_edge - accept_edges[index];
         if (latency < latency_min || latency_min < 0) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
+        if (latency > config_latency) offers_queued++;
+
+        // The lower bound behind a stall is part of the offer check
         if (check_latency && sink_ready_percent >= 100 && behind_stall(accept_edges[index])) begin
           latency_backlog++;
-          if (latency < latency_register)
-            fail($sformatf(
-                 "record %0d (phase %0d index %0d): latency %0d behind a sink stall, below LATENCY %0d",
-                 total_count[STREAM_REC] - 1,
-                 phase,
-                 index,
-                 latency,
-                 latency_register
-                 ));
         end else if (check_latency && sink_ready_percent >= 100) begin
           latency_checked++;
           if (!latency_read) fail("latency not checked: LATENCY register was not read");
@@ -1495,6 +1565,8 @@ package dmd_tb_pkg;
       phase_records = 0;
       phase_vectors = 0;
       accept_edges.delete();
+      leave_edges.delete();
+      credits_back = 0;
       barriers.delete();
       foreach (phase_count[i]) phase_count[i] = 0;
     endfunction
@@ -1725,10 +1797,16 @@ package dmd_tb_pkg;
       $display("tb: latency min %0d max %0d, %0d records checked against LATENCY %0d", latency_min,
                latency_max, latency_checked, latency_register);
       if (latency_backlog > 0)
-        $display(
-            "tb: %0d records behind a sink stall checked for latency at least LATENCY",
-            latency_backlog
-        );
+        $display("tb: %0d records behind a sink stall, exempt from the exact latency",
+                 latency_backlog);
+      $display("tb: %0d records offered in a fixed cycle, %0d later behind a record on offer",
+               offers_fixed, offers_queued);
+      $display("tb: %0d vectors checked for a free credit, at most %0d credits taken",
+               credit_checks, credits_peak);
+      if (total_count[STREAM_REC] > 0 && offers_fixed == 0)
+        fail("records seen but no record offer was checked");
+      if (total_count[STREAM_VEC] > 0 && credit_checks == 0)
+        fail("vectors accepted but no credit was checked");
       if (pace_lines > 0)
         $display("tb: %0d beat waits checked of %0d wait lines", pace_checked, pace_lines);
       $display("tb: %0d check failure(s) outside the record comparison", check_failures);
