@@ -1376,8 +1376,8 @@ package dmd_tb_pkg;
     // A record is written into the output buffer LATENCY - 1 cycles after its
     // vector is accepted, whatever the sink does. It can be valid no earlier
     // than LATENCY cycles after the acceptance, and exactly then when every
-    // record ahead of it has left. Later than that, behind a record still on
-    // offer, its first cycle is left open, so it is only bounded below.
+    // record ahead of it has left. Behind a record still on offer in that
+    // cycle its first valid cycle is left open, so it is only bounded below.
     function void check_offer(bit valid, bit first);
       int index = phase_records;
       longint due;
@@ -1405,7 +1405,7 @@ package dmd_tb_pkg;
         offers_fixed++;
         if (!valid)
           fail($sformatf(
-               "record %0d (phase %0d index %0d): not valid LATENCY %0d cycles after its vector (cycle %0d) with every record ahead of it gone",
+               "record %0d (phase %0d index %0d): not valid LATENCY %0d after its vector (cycle %0d)",
                total_count[STREAM_REC],
                phase,
                index,
