@@ -367,7 +367,10 @@ its context's in-flight count drops. The record is written LATENCY - 1 cycles
 after the admission cycle A whatever the record stream does, so the vector is
 in flight up to and including cycle A + LATENCY. The output buffer has D_OUT = LATENCY + 4
 entries and one credit per entry. A credit is taken at admission and returned two cycles after its
-record leaves on the record stream. The pipeline never stalls. With
+record leaves on the record stream, so a vector accepted in cycle L + 2 can take the credit of a
+record that left in cycle L. The record stream offers the oldest record of the buffer in every
+cycle from its cycle A + LATENCY on, so a record is first valid in cycle A + LATENCY or in the cycle
+after the record ahead of it leaves, whichever is later. The pipeline never stalls. With
 ``rec_tready`` held high the detector accepts one vector per cycle for K up to
 8 and one vector every two cycles for K from 9 to 16.
 
