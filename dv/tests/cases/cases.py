@@ -3215,6 +3215,16 @@ SOAK_CREDIT_STALL_CHANCE = 0.25
 SOAK_CHAN_GAP_CHANCE = 0.03
 SOAK_LENGTH_MAX = 40
 
+# rewrite kinds and hold limits of a round
+SOAK_AGAIN_CHANCE = 0.25
+SOAK_CUT_CHANCE = 0.25
+SOAK_REWRITE_GAP_CHANCE = 0.3
+SOAK_EXPIRY_CHANCE = 0.6
+SOAK_HOLD_SHORT_CHANCE = 0.3
+SOAK_HOLD_HIGH_CHANCE = 0.15
+SOAK_HOLD_FIELD = 0xFFFFFF
+SOAK_SPAN_OPEN = 1 << 30
+
 
 class SoakContext:
     """What the three scripts of the soak know of one context."""
@@ -3224,10 +3234,13 @@ class SoakContext:
         self.valid = True
         self.active_nrx = None
         self.link = None
+        self.active_link = None
         self.k = 1
         self.held_off = 0
         self.closed_by = None
         self.written = None
+        self.wait = None
+        self.closer = None
 
 
 def soak_invalid_nrx(rng, build, nss):
@@ -3283,29 +3296,76 @@ def soak_write(case, ctx, previous_nrx, valid):
     return link, settings, rows
 
 
-def soak_chan_write(case, ctx, gen_, link, lanes, mark):
+def soak_rechannel(case, link):
+    """The link with a new channel of the same shape, for a write that reuses the mode."""
+    again = Link(case, link.nss, link.mods[: link.nss], 0.0, link.length, nrx=link.nrx, rows=link.rows)
+    again.n0, again.n0_int = link.n0, link.n0_int
+    return again
+
+
+def soak_hold_limit(rng, build):
+    """A nonzero HOLD_LIMIT, and whether a round may wait for it to expire.
+
+    A high limit is never reached, because no hold of the soak counts except
+    the ones meant to expire.
+    """
+    if rng.random() < SOAK_HOLD_HIGH_CHANCE:
+        return int(rng.integers(16 * build.latency, SOAK_HOLD_FIELD + 1)), False
+    if rng.random() < SOAK_HOLD_SHORT_CHANCE:
+        return int(rng.integers(1, 9)), True
+    return int(rng.integers(9, 3 * build.latency)), True
+
+
+def soak_chan_write(case, ctx, gen_, link, lanes, mark, posts=None, cut=None):
     """A write with random idle cycles between some of its beats, and barrier ``mark`` after it.
 
-    The host waits for the barrier before it polls the write's outcome. The
-    poll would pass without it, but the model's order replays would then
-    detect the records one poll at a time, which is far slower.
+    ``posts`` names further barriers by the index of the beat they follow.
+    The second beat is accepted in the commit cycle or later. A write ``cut``
+    at a beat index ends there with an early tlast. The host waits for
+    ``mark`` before it polls the write's outcome. The poll would pass without
+    it, but the model's order replays would then detect the records one poll
+    at a time, which is far slower.
     """
+    posts = posts or {}
     beats = link.beats(ctx, gen_)
+    if cut is not None:
+        beats = beats[: cut + 1]
     for i, (tone, _, data) in enumerate(beats):
         if i and case.rng.random() < SOAK_CHAN_GAP_CHANCE:
             case.chan.append(("G", int(case.rng.integers(1, 7))))
         case.chan.append(("T", top.make_tuser(ctx, tone, gen_), int(i == len(beats) - 1), data, lanes))
+        if i in posts:
+            case.chan_post(posts[i])
     case.chan_post(mark)
 
 
+def soak_qr_wait(case, stored, commit):
+    """Barrier ``commit`` no earlier than the store write of the tone that posted ``stored``.
+
+    Only the lower bound is checked, because a write cut short has no READY
+    and the soak's gaps and APB writes may delay a commit further.
+    """
+    case.cycles(stored, commit, ENTRY_DELAY_MIN + qr_latency(case.build) + 1, SOAK_SPAN_OPEN)
+
+
 def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
-    """Random antenna counts, modes and rewrites on four contexts, with random stalls and gaps.
+    """Random antenna counts, modes, rewrites and hold limits on four contexts, with stalls and gaps.
 
     Each round rewrites one context behind its tlast vector while the others
     keep streaming, so the context drains and the write changes its NRX, and
-    about one write in seven is refused for its NRX. The sink stalls either
-    with the vector source idle, or from an empty output buffer until every
-    credit is taken. Every script order gives the same records, which
+    about one write in seven is refused for its NRX. A round may instead
+    write the same generation twice back to back, or cut an unarmed write
+    short with an early tlast and write the next generation right behind its
+    NOCHAN tlast vector, so that the commit waits for tones still in the QR
+    unit. Each round sets a nonzero hold limit, and in most rounds vectors of
+    the next generation expire before its write starts.
+
+    The limit must never decide a record by timing, so a context's vectors
+    of a new write are offered only once the write has committed, where the
+    hold count stays. The only holds that count are the ones meant to
+    expire, and the channel stream waits for their expiry. The sink stalls
+    either with the vector source idle, or from an empty output buffer until
+    every credit is taken. Every script order gives the same records, which
     ``run_checked`` replays.
     """
     case = Case(name, build)
@@ -3315,6 +3375,9 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     d_out = build.latency + 4
     contexts = [SoakContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
     counter = {"stall": 0, "vectors": 0}
+
+    def live():
+        return [c for c, s in enumerate(contexts) if s.link is not None and s.wait is None]
 
     def vector(ctx, gen_, link, tone, tlast=False):
         _, y = link.draw(1, [tone % link.length])
@@ -3336,10 +3399,10 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     def traffic(count):
         """Vectors over the live contexts, with error vectors, gaps and stalls between them."""
         for _ in range(count):
-            live = [c for c, s in enumerate(contexts) if s.link is not None]
-            if not live:
+            ctxs = live()
+            if not ctxs:
                 return
-            ready = [c for c in live if contexts[c].held_off == 0] or live
+            ready = [c for c in ctxs if contexts[c].held_off == 0] or ctxs
             ctx = int(rng.choice(ready))
             state = contexts[ctx]
             link = state.link
@@ -3351,7 +3414,7 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             else:
                 tlast = rng.random() < SOAK_TLAST_CHANCE
                 vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
-            for other in live:
+            for other in ctxs:
                 if other != ctx and contexts[other].held_off:
                     contexts[other].held_off -= 1
             draw = rng.random()
@@ -3381,13 +3444,13 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         lengthens the stall.
         """
         after, mark = f"credit{index}_after", f"credit{index}"
-        live = [c for c, s in enumerate(contexts) if s.link is not None]
-        per_vector = 2 if any(two_slot(contexts[c]) for c in live) else 1
+        ctxs = live()
+        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
         cycles = 3 * per_vector * d_out + 100 + trailing_gap()
         case.sink_stall(mark, cycles, d_out)
         case.vec_post(after)
         case.apb_wait(after)
-        for c in live:
+        for c in ctxs:
             settled(c, contexts[c])
         case.apb_count("REC", counter["vectors"])
         case.idle(4)
@@ -3395,11 +3458,11 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         case.vec_wait(mark)
         case.vec_gap(4)
         for _ in range(d_out + int(rng.integers(4, 40))):
-            ctx = int(rng.choice(live))
+            ctx = int(rng.choice(ctxs))
             state = contexts[ctx]
             tlast = rng.random() < SOAK_TLAST_CHANCE
             vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
-        for c in live:
+        for c in ctxs:
             contexts[c].held_off = 0
 
     def settled(ctx, state):
@@ -3409,6 +3472,30 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             case.wait_ready(ctx, state.gen)
         else:
             case.poll(ctx_addr(ctx, top.R_STATE), top.EMPTY | 1 << 6 | state.gen << 8, 0x343)
+
+    def release(ctx):
+        """The context's vectors resume once its write has committed, refused ones as NOCHAN."""
+        state = contexts[ctx]
+        if state.wait is None:
+            return
+        case.vec_wait(state.wait)
+        state.wait = None
+        if state.closer is not None:
+            gen_, link, mark = state.closer
+            count = int(rng.integers(1, 4))
+            for i in range(count):
+                vector(ctx, gen_, link, int(rng.integers(0, link.length)), i == count - 1)
+            case.vec_post(mark)
+            state.closer = None
+
+    def expiry(ctx, gen_, link, mark, limit):
+        """The head vector of a generation with no write expires, and any behind it answer NOCHAN."""
+        count = int(rng.integers(1, 4))
+        tlast = rng.random() < 0.5
+        for i in range(count):
+            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1)
+        case.vec_post(mark)
+        case.extra_cycles += limit + 4 * count
 
     def program(ctx, link, settings, gen_):
         case.program(ctx, link, arm_gen=gen_, **settings)
@@ -3422,8 +3509,15 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         case.chan_wait(f"init{ctx}")
         state.written = f"init{ctx}_written"
         soak_chan_write(case, ctx, state.gen, link, rows, state.written)
-        state.link, state.k, state.active_nrx = link, settings["k"], settings["nrx"]
+        state.link, state.active_link = link, link
+        state.k, state.active_nrx = settings["k"], settings["nrx"]
     traffic(chunk)
+
+    # The first vectors may wait for an empty context, so the limit is set
+    # only once every context is stored.
+    for ctx, state in enumerate(contexts):
+        settled(ctx, state)
+    expired = None
 
     # at least one refused write
     refused = int(rng.integers(rounds // 2, rounds))
@@ -3431,12 +3525,29 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         ctx = int(rng.integers(0, top.NCTX))
         state = contexts[ctx]
         valid = index != refused and rng.random() >= SOAK_INVALID_CHANCE
-        new_gen = (state.gen + 1) & 3
+        draw = rng.random()
+        if draw < SOAK_CUT_CHANCE:
+            kind = "cut"
+        elif draw < SOAK_CUT_CHANCE + SOAK_AGAIN_CHANCE and valid:
+            kind = "again"
+        else:
+            kind = "plain"
+        limit, reachable = soak_hold_limit(rng, build)
+        expire = reachable and rng.random() < SOAK_EXPIRY_CHANCE
+        next_gen = (state.gen + 1) & 3
+        new_gen = (state.gen + 2) & 3 if kind == "cut" else next_gen
         previous_nrx = state.link.nrx if state.link is not None else None
         link, settings, rows = soak_write(case, ctx, previous_nrx, valid)
         armed, closed = f"armed{index}", f"closed{index}"
+        cut, cut_closed = f"cut{index}", f"cut{index}_closed"
+        commit = f"commit{index}"
 
-        # host settles the last write and arms the next
+        # host sets the limit once the last expiry is over, settles the last
+        # write and arms the next, two generations ahead past a cut
+        if expired is not None:
+            case.apb_wait(expired)
+        case.write(top.HOLD_LIMIT, limit)
+        case.read(top.HOLD_LIMIT, limit)
         settled(ctx, state)
         case.read(ctx_addr(ctx, top.R_ARM), 0)
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
@@ -3457,41 +3568,77 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             waits.append(closed)
         else:
             waits.append(state.closed_by)
+
+        # vectors of the next generation expire before its write starts
+        expired = None
+        if expire:
+            expired = f"expired{index}"
+            expiry(ctx, next_gen, link, expired, limit)
+            waits.append(expired)
+        state.wait = commit
+
+        # rewrite as early as the source rule allows
+        for mark in waits:
+            case.chan_wait(mark)
+        if rng.random() < SOAK_REWRITE_GAP_CHANCE:
+            case.chan.append(("G", int(rng.integers(1, 40))))
+        state.written = f"written{index}"
+        if kind == "cut":
+            # The unarmed write keeps the active mode and fails with tones in
+            # the QR unit. Its NOCHAN tlast vector frees the next generation,
+            # whose commit then waits for those tones.
+            active = state.active_link
+            cut_beat = int(rng.integers(build.nss_max, active.length * build.nss_max - 1))
+            posts = {}
+            tone = cut_beat // build.nss_max - 2
+            if tone >= 0:
+                # a whole tone between this one and the cut, so it is surely in the QR unit
+                posts[(tone + 1) * build.nss_max - 1] = f"cut{index}_stored"
+                soak_qr_wait(case, f"cut{index}_stored", commit)
+            soak_chan_write(case, ctx, next_gen, active, active.rows, cut, posts=posts, cut=cut_beat)
+            case.chan_wait(cut_closed)
+            soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+            case.vec_wait(cut)
+            vector(ctx, next_gen, active, int(rng.integers(0, active.length)), True)
+            case.vec_post(cut_closed)
+        elif kind == "again":
+            # The same generation again right behind, on the active mode,
+            # commits once the first write's tones have left the QR unit
+            soak_chan_write(case, ctx, new_gen, link, rows, f"first{index}")
+            soak_qr_wait(case, f"first{index}", commit)
+            link = soak_rechannel(case, link)
+            soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+        else:
+            soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+
         state.gen, state.valid, state.closed_by = new_gen, valid, None
         if valid:
-            state.link, state.k, state.active_nrx = link, settings["k"], settings["nrx"]
+            state.link, state.active_link = link, link
+            state.k, state.active_nrx = settings["k"], settings["nrx"]
             state.held_off = int(rng.integers(0, 3 * chunk))
         else:
             # The refused generation answers NOCHAN. The source rule counts a
             # refused write as the current one, so its packet must close with
             # a tlast vector before the next write of the context.
             state.link = None
-            nochan = int(rng.integers(1, 4))
-            for i in range(nochan):
-                vector(ctx, new_gen, link, int(rng.integers(0, link.length)), i == nochan - 1)
             state.closed_by = f"nochan{index}"
-            case.vec_post(state.closed_by)
-
-        # rewrite behind the tlast vector
-        for mark in waits:
-            case.chan_wait(mark)
-        if rng.random() < 0.5:
-            case.chan.append(("G", int(rng.integers(1, 40))))
-        state.written = f"written{index}"
-        soak_chan_write(case, ctx, new_gen, link, rows, state.written)
+            state.closer = (new_gen, link, state.closed_by)
 
         traffic(int(rng.integers(chunk // 2, chunk + 1)))
-        if rng.random() < SOAK_CREDIT_STALL_CHANCE and any(s.link is not None for s in contexts):
+        release(ctx)
+        if rng.random() < SOAK_CREDIT_STALL_CHANCE and live():
             credit_stall(index)
 
     # closing packets and final reads
     for ctx, state in enumerate(contexts):
+        release(ctx)
         if state.link is not None:
             vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
     case.apb_count("REC", counter["vectors"])
     for ctx, state in enumerate(contexts):
         settled(ctx, state)
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
+    case.read(top.HOLD_LIMIT)
     case.read(top.STATUS)
     case.read_counters()
     return case
