@@ -51,7 +51,7 @@ TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_unknown_lanes 
 # Seeded random soak of the antenna counts, run on the default, reduced, 4/5
 # and 1/8 builds. A long seed runs by hand, with WORD in DMD_NRX_SOAK_SEEDS
 # and this list set to nrx_soak_long_seed_WORD.
-TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber
+TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber nrx_soak_seed_birch
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

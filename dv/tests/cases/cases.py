@@ -3787,7 +3787,7 @@ SCENARIOS.update(
 # The short seeds run in the suite on every build below. The long seeds run
 # by hand and are registered only when named in DMD_NRX_SOAK_SEEDS, because
 # the model tests replay every registered scenario.
-NRX_SOAK_SEEDS = ["amber"]
+NRX_SOAK_SEEDS = ["amber", "birch"]
 NRX_SOAK_LONG_SEEDS = os.environ.get("DMD_NRX_SOAK_SEEDS", "").split()
 NRX_SOAK_ROUNDS = 8
 NRX_SOAK_LONG_ROUNDS = 100
