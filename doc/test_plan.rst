@@ -314,6 +314,8 @@ nrx_invalid_commit                 yes            yes
 nrx_legacy_mode                    yes            yes
 nrx_chan_full_store_rate           yes            yes
 nrx_reset_mid_traffic              yes            yes
+nrx_soak_seed_amber                yes            yes
+nrx_soak_seed_birch                yes            yes
 =================================  =============  =============
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the
@@ -341,6 +343,27 @@ Build      Cases
 1/8        nrx_four_ctx_throughput, nrx_ignored_lanes, nrx_drain_change,
            nrx_fullscale_4096qam (one stream on eight antennas)
 =========  ==============================================================
+
+The soak cases nrx_soak_seed_amber and nrx_soak_seed_birch also run on the
+4/5 and 1/8 builds. Each draws its stimulus from the seed in its name. Four
+contexts stream vectors at random NRX, modes, K and label maps, with range,
+stale and tlast vectors, source gaps, sink stalls and every credit taken now
+and then. Eight rounds each rewrite one context in one of three ways: behind
+the tlast vector of its packet, twice back to back with one generation, or
+as an unarmed write cut short by an early tlast, followed right behind the
+NOCHAN answer to its tlast vector by the write of the next generation. In
+the last two the commit must fall no earlier than the store write of a tone
+that is still in the QR unit. About one write in seven is refused for its
+NRX.
+
+Each round also sets a nonzero HOLD_LIMIT, from 1 up to the top of the field,
+and in most rounds one to three vectors of the next generation wait for a
+write that the channel source starts only after they are answered. The head
+vector then expires as a HOLD record and the rest answer NOCHAN. Every other
+vector of a new write is offered only once that write has committed, so it
+is never held while its count advances and the limit decides no other
+record. Longer seeds of 100 rounds run by hand, with their words in
+``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
