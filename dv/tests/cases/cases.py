@@ -3493,6 +3493,9 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         count = int(rng.integers(1, 4))
         tlast = rng.random() < 0.5
         for i in range(count):
+            if i == 0:
+                # exactly the limit, unless the output buffer is short of credits
+                case.vec_pace(limit, limit + d_out)
             vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1)
         case.vec_post(mark)
         case.extra_cycles += limit + 4 * count
