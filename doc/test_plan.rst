@@ -359,11 +359,12 @@ NRX.
 Each round also sets a nonzero HOLD_LIMIT, from 1 up to the top of the field,
 and in most rounds one to three vectors of the next generation wait for a
 write that the channel source starts only after they are answered. The head
-vector then expires as a HOLD record and the rest answer NOCHAN. Every other
-vector of a new write is offered only once that write has committed, so it
-is never held while its count advances and the limit decides no other
-record. Longer seeds of 100 rounds run by hand, with their words in
-``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
+vector then expires as a HOLD record after a wait of exactly HOLD_LIMIT
+cycles, or longer only while the output buffer is short of credits, and the
+rest answer NOCHAN. Every other vector of a new write is offered only once
+that write has committed, so it is never held while its count advances and
+the limit decides no other record. Longer seeds of 100 rounds run by hand,
+with their words in ``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
