@@ -51,7 +51,7 @@ TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_unknown_lanes 
 # Seeded random soak of the antenna counts, run on the default, reduced, 4/5
 # and 1/8 builds. A long seed runs by hand, with WORD in DMD_NRX_SOAK_SEEDS
 # and this list set to nrx_soak_long_seed_WORD.
-TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber
+TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber nrx_soak_seed_birch
 # Register rules: strobes, refused reads, irq, store ranges and ARM generations
 TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_states arm_gen_reuse
 # Register events placed in the cycle of an APB write, so free of stalls and gaps
