@@ -396,3 +396,24 @@ The five findings below changed the plan.
      - Low
      - The named builds are one stream on one antenna, two on three, four on five, four on four (the four-antenna design) and one on eight, beside the default (four on eight) and the reduced build (two on eight).
      - make lint on every named build, make top-test-antenna (a case set on each)
+
+9.1 Enable Loads of the Eight-Antenna RTL
+-----------------------------------------
+
+A review of the eight-antenna RTL, before layout of the default build, found
+one further fault, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E6
+     - Single flops enable thousands of flops at the default build. Three bits of the QR unit's frame ring enable about 22,000, 19,000 and 14,000 flops of its delay lines, the QR front's take and launch registers about 1,100 and 2,100, and the rotation's input valid about 4,000. Synthesis buffers each net, but the tree and its skew grow with the build, and only the reduced build is laid out.
+     - Medium
+     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. A copy loaded from a common register would be merged back by synthesis, so the QR copies run from their own reset state. The LLR unit, the output buffer and the ingress's valid into the rotation still have such enables (Known Issues of the README).
+     - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec and the top-level cases (rotation bit-exact and cycle-exact), make synth-unit of the QR parts and the rotation, make synth, make pnr
