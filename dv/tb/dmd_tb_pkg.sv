@@ -1420,13 +1420,14 @@ package dmd_tb_pkg;
     // Record offers and credits
     // -------------------------------------------------------------------------
     // A record is written into the output buffer LATENCY - 1 cycles after its
-    // vector is accepted, whatever the sink does. It can be valid no earlier
-    // than LATENCY cycles after the acceptance, and exactly then when every
-    // record ahead of it has left. Behind a record still on offer in that
-    // cycle its first valid cycle is left open, so it is only bounded below.
+    // vector is accepted, whatever the sink does, and the oldest record is
+    // offered in every cycle from then on. A record is therefore first valid
+    // LATENCY cycles after its acceptance or in the cycle after the record
+    // ahead of it leaves, whichever is later.
     function void check_offer(bit valid, bit first);
       int index = phase_records;
       longint due;
+      bit queued;
       if (index >= accept_edges.size()) begin
         if (first)
           fail($sformatf(
@@ -1438,33 +1439,41 @@ package dmd_tb_pkg;
         return;
       end
       due = accept_edges[index] + config_latency;
+      queued = index > 0 && leave_edges[index - 1] + 1 > due;
+      if (queued) due = leave_edges[index - 1] + 1;
+
       if (first && cycle < due)
         fail($sformatf(
-             "record %0d (phase %0d index %0d): valid %0d cycles after its vector, below LATENCY %0d",
+             "record %0d (phase %0d index %0d): valid in cycle %0d, expected first in cycle %0d",
              total_count[STREAM_REC],
              phase,
              index,
-             cycle - accept_edges[index],
-             config_latency
+             cycle,
+             due
              ));
+      if (first && cycle > due)
+        $display("tb: record %0d (phase %0d index %0d) first valid in cycle %0d, expected %0d",
+                 total_count[STREAM_REC], phase, index, cycle, due);
       if (cycle == due) begin
-        offers_fixed++;
+        if (queued) offers_queued++;
+        else offers_fixed++;
         if (!valid)
           fail($sformatf(
-               "record %0d (phase %0d index %0d): not valid LATENCY %0d after its vector (cycle %0d)",
+               "record %0d (phase %0d index %0d): not valid in cycle %0d (accepted in %0d, %s)",
                total_count[STREAM_REC],
                phase,
                index,
-               config_latency,
-               accept_edges[index]
+               due,
+               accept_edges[index],
+               queued ? $sformatf("record ahead left in %0d", leave_edges[index - 1]) :
+                        "buffer otherwise empty"
                ));
       end
     endfunction
 
     // The output buffer has LATENCY + 4 credits. Each accepted vector takes
-    // one, and it comes back two cycles after its record leaves. A credit is
-    // counted back already in that second cycle, the earlier of the two
-    // readings of the return.
+    // one, and it can be taken again from the second cycle after its record
+    // leaves.
     function void check_credit();
       longint taken;
       while (credits_back < leave_edges.size() && leave_edges[credits_back] <= cycle - 2)
@@ -1496,9 +1505,8 @@ package dmd_tb_pkg;
         latency = valid_edge - accept_edges[index];
         if (latency < latency_min || latency_min < 0) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
-        if (latency > config_latency) offers_queued++;
 
-        // The lower bound behind a stall is part of the offer check
+        // The offer check times a record behind a stall
         if (check_latency && sink_ready_percent >= 100 && behind_stall(accept_edges[index])) begin
           latency_backlog++;
         end else if (check_latency && sink_ready_percent >= 100) begin
@@ -1845,12 +1853,15 @@ package dmd_tb_pkg;
       if (latency_backlog > 0)
         $display("tb: %0d records behind a sink stall, exempt from the exact latency",
                  latency_backlog);
-      $display("tb: %0d records offered in a fixed cycle, %0d later behind a record on offer",
-               offers_fixed, offers_queued);
+      $display("tb: %0d record offers checked, %0d at LATENCY, %0d after the record ahead left",
+               offers_fixed + offers_queued, offers_fixed, offers_queued);
       $display("tb: %0d vectors checked for a free credit, at most %0d credits taken",
                credit_checks, credits_peak);
-      if (total_count[STREAM_REC] > 0 && offers_fixed == 0)
+      if (total_count[STREAM_REC] > 0 && offers_fixed + offers_queued == 0)
         fail("records seen but no record offer was checked");
+      else if (offers_fixed + offers_queued < total_count[STREAM_REC])
+        fail($sformatf("%0d records seen, only %0d offers checked", total_count[STREAM_REC],
+                       offers_fixed + offers_queued));
       if (total_count[STREAM_VEC] > 0 && credit_checks == 0)
         fail("vectors accepted but no credit was checked");
       if (pace_lines > 0)
