@@ -60,7 +60,7 @@ Each K-best layer keeps exactly the K smallest PEDs          Model tests
 PEDs never decrease along a path                             Model tests
 Full-coverage cases equal the fixed-point exhaustive search  Model tests, full_coverage_1ss, qpsk_2ss_k16
 One record per accepted vector, in order, with its tag       Testbench scoreboard, bound checker
-Latency equal to the LATENCY register for every vector       Testbench, four_ctx_throughput,
+Record first valid at max(A + LATENCY, prior leave + 1)      Testbench (every run), four_ctx_throughput,
                                                              latency_every_mode, latency_mixed_slots
 Vector waits set by the slot, hold and credit rules alone    Testbench, latency_mixed_slots,
                                                              credit_stall_recovery,
