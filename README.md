@@ -75,14 +75,17 @@ The test command is:
 make check
 ```
 
-It runs `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` in turn,
-each with as many parallel jobs as the machine has cores, and ends with a tally
-of the targets that passed. A full run of `.ci/run` from a fresh clone, with
-an empty home folder, took 26.3 minutes on an 8-core machine that was also
-running synthesis (lint 3.3, elab 0.1, test 6.2, coverage 11.2, formal 1.8 and
-mutants 3.7 minutes). Its CPU time was not measured. An earlier
-run of the four-antenna checks used about five minutes of CPU time per minute
-of wall time, which puts a 2-core machine at well over an hour.
+It runs `lint`, `elab`, `test` and `mutants` in turn, with `coverage` and
+`formal` started beside them, each with as many parallel jobs as the machine
+has cores, and ends with a tally of the targets that passed. A full run of
+`.ci/run` from a fresh clone, with an empty home folder and an empty
+environment apart from the search path, took 19.0 minutes on an 8-core
+machine that ran nothing else (lint 4.6, elab 0.1, test 9.6 and mutants 4.4
+minutes in turn, coverage 15.8 and formal 2.8 minutes beside them). Its CPU
+time was not measured, and no 2-core machine was tried. An earlier run of the
+four-antenna checks used about five minutes of CPU time per minute of wall
+time, which would put a 2-core machine at about an hour or more. Setting `CHECKS_BESIDE=` runs the six targets one
+after another.
 
 | Target | What it runs |
 |---|---|
@@ -113,31 +116,65 @@ Each names the make target that produced it.
 |---|---|---|---|
 | Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1, every cycle counted; the same over four contexts of NRX 8) | `make top-test` (nrx_four_ctx_throughput, four_ctx_throughput) |
 | Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1), 0.5001 (3,000 vectors at NRX 8) | `make top-test` (nrx_two_slot_throughput, two_slot_throughput) |
-| Latency | at most 100, constant | 99 on every record at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each throughput case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 48 in the reduced build | `make top-test` |
+| Latency | at most 100, constant | 99 on every record at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each throughput case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 48 in the reduced build. Every run also checks each record's first valid cycle exactly, with the sink's ready random too | `make top-test` |
 | Records against the fixed-point model | bit-exact | every record of every case, in every build | `make top-test` |
 | 64-QAM 4x4, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM 4x4, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
 | 64-QAM 8x4, K 8, M 2, 12.5 dB | fixed BER at most 1.10 x float | 1.122e-2 against 1.118e-2 (ratio 1.003), signs agree on 100.000% of 466,187 bits | `make model-test` |
 | 256-QAM 8x4, K 16, M 2, 18.5 dB | fixed BER at most 1.10 x float | 9.739e-3 against 9.720e-3 (ratio 1.002), signs agree on 100.000% of 623,701 bits | `make model-test` |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,505 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.4% lines, 96.7% branches, 62 of 62 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 33 rows: 28 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 19 tasks pass: k-induction and one-step proofs, one bounded run of depth 24, and their cover tasks | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +256.0 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +604.3 ps, LLR unit +233.0 ps, rotation +260.8 ps, store +814.3 ps, ingress +324.1 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
+| RTL line and branch coverage | 90% each | 97.4% lines, 96.8% branches, 62 of 62 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 37 rows: 32 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Formal proofs | every task decided | 23 tasks pass: k-induction and one-step proofs, bounded runs, and cover tasks for every proof with state | `make formal` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +737.2 ps, LLR unit +233.0 ps, rotation +255.2 ps, store +814.3 ps, ingress +291.0 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal, as in release 1.0 (the first two runs at eight antennas missed by 75.1 and 43.0 ps on the QR unit's frame strobe into the enables of its front, fixed by registering the strobe and the launch a cycle ahead) | `make synth` |
-| Cells, QR unit, default build | at most 1.33 million (plan) | 1,252,495: front 55,441, elements 68,224 to 188,825 (eight), output stage 34,969, glue 133,480 | `make synth` |
-| Cells, rotation, default build | at most 130,000 (plan) | 117,067 | `make synth` |
+| Cells, QR unit, default build | at most 1.33 million (plan) | 1,255,216: front 55,817, elements 68,224 to 188,825 (eight), output stage 34,969, glue 135,825 | `make synth` |
+| Cells, rotation, default build | at most 130,000 (plan) | 116,794 | `make synth` |
 | Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
-| Cells, default build | at most 4.5 million (plan) | 4,269,784, of them 901,072 flops; the whole-design timing run took 18.9 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | not run on the eight-antenna RTL (Known Issues) | `make pnr` |
+| Cells, default build | at most 4.5 million (plan) | 4,272,245, of them 902,040 flops; the whole-design timing run took 18.6 GB | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 19 laid out (table below), no DRC violation, worst setup +120.2 ps at WC and +855.0 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +5.7 ps at BC (output), every proof decided; the delay line of depth zero proved without layout | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss bit-exact on the synthesized reduced netlist (910,392 cells), every control output known in reset and for 64 cycles after; 400 of 400 records of reduced_nrx_unknown_lanes, with unknown values on the ignored lanes (`make pnr-gates-test GATE_CASE=reduced_nrx_unknown_lanes`) | `make pnr-gates` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
 reaches 16 or more data pins, and every part and the whole design are timed
 against the full period (`tools/README.rst`). The largest part is stage 2, as
-in release 1.0; the largest QR part is the second element of the first state
-row (188,825 cells).
+in release 1.0, and the largest QR part is the second element of the first
+state row (188,825 cells).
+
+`make pnr` lays out the reduced build (two streams, eight antennas) unit by
+unit, each from its own synthesis with the same SDC, and proves each routed
+netlist equal to the RTL. The QR glue is laid out with its parts as black
+boxes. The units and their figures are listed in the table below (slack in ps,
+WC then BC).
+
+| Unit | Cells | Setup slack | Hold slack |
+|---|---|---|---|
+| dmd_chin | 6,423 | 586.6 / 1061.3 | 29.6 / 20.6 |
+| dmd_chst | 10,628 | 1070.3 / 1296.4 | 11.6 / 10.0 |
+| dmd_vin | 12,579 | 408.9 / 981.1 | 35.2 / 26.1 |
+| dmd_qrd (glue) | 59,298 | 736.8 / 1141.0 | 48.5 / 18.1 |
+| dmd_qrd_front | 33,701 | 390.6 / 1092.0 | 43.0 / 16.7 |
+| dmd_qrd_pe, POS 0, ELEM 0 | 94,668 | 367.9 / 1064.5 | 41.4 / 13.2 |
+| dmd_qrd_pe, POS 0, ELEM 1 | 160,555 | 329.9 / 1050.0 | 44.2 / 15.5 |
+| dmd_qrd_pe, POS 1, ELEM 0 | 71,822 | 334.2 / 1056.9 | 50.3 / 20.9 |
+| dmd_qrd_pe, POS 1, ELEM 1 | 134,083 | 330.9 / 1054.5 | 41.4 / 17.0 |
+| dmd_qrd_out | 15,045 | 418.6 / 1092.3 | 47.2 / 18.7 |
+| dmd_rot | 67,742 | 385.4 / 1074.8 | 51.4 / 19.0 |
+| dmd_stage, STAGE 1 | 149,394 | 120.2 / 855.0 | 30.7 / 11.1 |
+| dmd_stage, STAGE 2 | 121,755 | 428.1 / 1013.3 | 39.9 / 13.9 |
+| dmd_llr | 103,459 | 182.9 / 881.3 | 58.4 / 26.0 |
+| dmd_out | 13,652 | 512.9 / 1031.0 | 37.4 / 5.7 |
+| dmd_regs | 13,248 | 445.0 / 1087.0 | 70.5 / 33.9 |
+| dmd_delay, WIDTH 864, DEPTH 15 | 35,023 | 1202.2 / 1356.2 | 40.9 / 15.5 |
+| dmd_delay, WIDTH 121, DEPTH 29 | 8,016 | 1280.1 / 1402.7 | 46.7 / 17.7 |
+| dmd_delay, WIDTH 131, DEPTH 2 | 1,069 | 1341.2 / 1446.6 | 21.1 / 22.6 |
+
+Every routed netlist is proved equal to the word-level reference of its own
+synthesis and to the equivalence checker's independent reference of the RTL,
+except the LLR unit, which is proved against the word-level reference with the
+register record of its synthesis proved on the RTL (Known Issues).
 
 ## Release
 
@@ -151,14 +188,28 @@ reduced build with a decided proof each (13 laid-out units, the LLR unit by
 the word-level job and the proof of its register record), and `make pnr-gates`
 (200 of 200 records, every control output known from reset).
 
-This revision adds one to eight receive antennas. It is not a release: its
-layout has not been run (Known Issues).
+Release 1.1 adds one to eight receive antennas and is tagged `release-1.1`.
+On its RTL every check of the release rule passed: `.ci/run` from a fresh
+clone with an empty home folder (6 of 6 targets on commit f04a4cf, whose
+files other than this README are those of the tag, in 19.0 minutes), the
+throughput, latency (99 cycles), QR-rate and accuracy targets at eight
+antennas, non-negative slack in every part and in the whole design (`make
+synth`, +1.1 ps, 4,272,245 cells), `make pnr` on every unit of the reduced
+build with a decided proof each (19 laid-out units, among them the QR unit's
+front, four array elements, output stage and glue, and the delay line of depth
+zero proved without layout), and `make pnr-gates` (200 of 200 records, every
+control output known from reset). `make pnr` ran in two parts. The QR unit's
+parts, the rotation and the delay lines were laid out on the release RTL, and
+the other units on commit 0e5b4fd, whose sources of those units and whose
+layout scripts are those of the release.
 
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
+- `.ci/run` has been timed only on 8 cores. Its time on a 2-core machine is
+  estimated from CPU time, not measured.
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
@@ -168,14 +219,6 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- `make pnr` and `make pnr-gates` have not been run on the eight-antenna RTL,
-  so the layout of the reduced build (two streams, eight antennas) with the QR
-  unit's parts as units of their own, their proofs and the gate-level checks
-  are not measured. Synthesis of the reduced QR unit gives 487,542 cells flat
-  and 145,304 cells for its largest element (`make synth-unit` at the reduced
-  build), under the 199,728 cells of the largest unit laid out so far. The
-  part split of `make pnr` was laid out and proved once on the four-antenna QR
-  unit's glue only.
 - Cells: stage 2 is 733,396 cells against the plan's 700,000 and every stage
   has just over a fifth of its cells in flops (20.3% to 20.7%). The parts
   outside the stages are 1,721,265 cells at eight antennas against the
@@ -193,28 +236,60 @@ by review, with its reason.
   ingress would see each change a cycle late and alter the admission rules,
   and the store does not export a registered table.
 - The delay line of depth zero (the penalty band of the last stage) is only
-  wires with port buffers, so `make pnr` reports it as not laid out.
+  wires with port buffers, so `make pnr` does not lay it out. Its synthesized
+  netlist is proved equal to the RTL instead.
 - A failed channel write resent with the same generation is dropped whole. The
   source must resend with the next generation.
-- The two write errors of a beat that cuts a write and is not tone 0 are
-  checked by the channel unit testbench and its proof, and no top-level case
-  times them.
 - The channel port cases accept a window of a few cycles around the specified
   cycle in which a tone enters the QR unit and is stored, not the exact cycle.
-  The channel unit test checks the exact issue cycle of every tone. The credit
-  return after a sink stall is checked to the rate rule, not to the cycle.
+  The channel unit test checks the exact issue cycle of every tone.
 - A build with NRX_MAX of 4 has the ports and timing of release 1.0 on the
   vector and record streams, but its channel writes reach READY six cycles
   later: a tone enters the QR unit two cycles after its last beat instead of
   one, and the QR unit's registered part ports add five cycles.
-- The QR array element skips both rotation steps for a row at or above the
-  tone's NRX. The front already zeroes those rows, so no test exercises the
-  skip by itself, and a fault that removed it is not known to be caught.
+- The QR array element's skip of the phase step for a row at or above NRX
+  changes no output of the QR unit, because such a row is discarded after the
+  last element. Only the element's bound checker sees a fault there, and only
+  in the runs that force nonzero rows past the front (`make unit-qrd`).
+- Single flops still enable more than about 1,000 flops each in some units at
+  the default build, counted on their synthesized netlists: the LLR unit's
+  input valid in the top level (about 8,900) and several of its search and
+  scale valids (2,000 to 4,200), the output buffer's stored, slot and land
+  flags (1,000 to 3,100), the ingress's valid into the rotation (3,700) and the
+  QR unit's store write valid into the store (3,800). Synthesis builds their
+  buffer trees, and only the reduced build is laid out. Inside the QR unit
+  and the rotation no flop enables more than about 1,000 (design review, row
+  E6).
+- The QR front still adds two 35-bit words in one stage.
+- The antenna soak cases check only a lower bound on the cycle of a commit
+  that waits for the QR unit, and the stress runs skip that wait and the hold
+  expiry wait. A rewrite's first beat comes at the earliest one cycle after
+  the tlast vector is accepted, though the specification allows the same
+  cycle.
+- The credit return of the output buffer is checked on its early side only: a
+  vector that takes a credit before the second cycle after its record leaves
+  fails the run, but a late return does not.
+- No case checks a counter's wrap at 32 bits or the cycle in which CNT_RECORDS
+  counts a record, and none places a vector or a commit in the cycle of a hold
+  expiry.
+- The planted-fault script has no fault type for the rotation's stream valid
+  copies (a replicated bit or an enable without an operator), so no row tests
+  them. The rotation's records are checked bit-exact and cycle-exact in the
+  vector unit test and every top-level case.
+- The proofs behind the equivalent rows of the mutant table are run by `make
+  mutants-equiv`, not by `make check`, which checks only that the row names
+  its proof.
+- The antecedent counts of the QR unit's element, delay-line and front
+  checkers and of the channel input's column loads fail a run on a zero only
+  where the run requires them (`+dmd_require_fires` and the groups listed in
+  `dv/chk/dmd_chk_pkg.sv`). The QR and channel unit runs and the top-level
+  case nrx_ignored_lanes require them, and every other top-level run only
+  prints them. The number of delay lines that must see a word off the strobe
+  is taken from the QR unit's structure, so a change to its chained lines must
+  revisit it.
 - The proof of the LLR unit's register record has nothing to prove on the
   current RTL, because the record holds no twin and no constant. It still fails
   on an unreadable record and on any twin or constant that appears later.
-- The mutant run counts a row as not failing when its unit's tests fail on the
-  unchanged RTL (pending); those unit tests then fail `make test` instead.
 - The selection network at two slots is proved in two parts, the fold with
   the merge tree's root cut (K_MAX 10 and 16) and the merge cell alone (8, 10
   and 16 entries), with keys narrowed to five bits. The whole network is
@@ -226,16 +301,12 @@ by review, with its reason.
   the reduced build. The default-build proof did not finish. A planted fault
   in the QR unit's Q1^H clamp (m50) is equivalent by reasoning, but its proof
   did not finish, so it is one of the two waived rows.
-- `commit_offset_sweep` sweeps the first beat of a rewrite across a burst of
-  old vectors. The commit at the end of a drain is checked against the model
-  by the drain cases, not swept cycle by cycle.
 - One run of the channel unit testbench at the reduced build once reported
-  116 failed-flag mismatches and could not be repeated. On the final RTL,
-  `make unit-chan-small` was run twenty times, each from a deleted build
-  folder, on seed 1 (the only case seed it uses) with the simulator's default
-  seed, and all twenty passed with the same 1,135,334 checks. On the RTL
-  before the last change of the channel input, 20 such runs and 239 more with
-  both seeds varied from 1 to 200 passed, and so did 100 runs of the RTL
-  before the registered tone issue. No cause was found. The random idle gaps,
-  hold-expiry pulses and source gaps of that testbench follow the simulator's
-  seed, not `+chan_seed`, so the case seed alone does not vary them.
+  116 failed-flag mismatches and could not be repeated. No cause was found.
+  That testbench now draws every random choice from its case seed
+  (`+chan_seed`) and prints it, so a failing seed replays exactly, but the old
+  run's stimulus came from the simulator's seed and cannot be replayed. With
+  the seeded testbench, case seeds 1 to 2,000 at the reduced build and 1 to
+  300 at the default build passed, and so did 300 and 40 longer runs (3,000
+  iterations each), by `make unit-chan-small` and `make unit-chan-default`
+  with CHAN_SEED and CHAN_ITERS set. CI runs case seed 1 only.
