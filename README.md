@@ -82,10 +82,11 @@ has cores, and ends with a tally of the targets that passed. A full run of
 environment apart from the search path, took 19.0 minutes on an 8-core
 machine that ran nothing else (lint 4.6, elab 0.1, test 9.6 and mutants 4.4
 minutes in turn, coverage 15.8 and formal 2.8 minutes beside them). Its CPU
-time was not measured, and no 2-core machine was tried. An earlier run of the
-four-antenna checks used about five minutes of CPU time per minute of wall
-time, which would put a 2-core machine at about an hour or more. Setting `CHECKS_BESIDE=` runs the six targets one
-after another.
+time was not measured. The same run on commit c593a18, held to two of the
+machine's cores by its CPU affinity, took 55.5 minutes (lint 9.9, elab 0.2,
+test 30.6 and mutants 14.9 minutes in turn, coverage 52.6 and formal 10.8
+minutes beside them). Setting `CHECKS_BESIDE=` runs the six targets one after
+another.
 
 | Target | What it runs |
 |---|---|
@@ -208,8 +209,6 @@ layout scripts are those of the release.
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- `.ci/run` has been timed only on 8 cores. Its time on a 2-core machine is
-  estimated from CPU time, not measured.
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
