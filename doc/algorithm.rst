@@ -341,7 +341,7 @@ Vector ingress (store address at admission, store read 3)                       
 Rotation (NRX_MAX of 4 or less, or above 4)                                                4 or 5
 Stage 1 (enumerate 8, gather 2, select S, update 2)                                        12 + S
 Each later stage (enumerate 7 after 1 overlapped, select S, gather 2, select S, update 2)  11 + 2 S
-LLR                                                                                        9
+LLR                                                                                        10
 Output                                                                                     1
 =========================================================================================  ==========
 
@@ -372,7 +372,9 @@ in the macros and one in the registered row select. While the RAM of the output
 buffer holds no record, a record goes straight into its prefetch queue and is
 valid on the record stream in the next cycle.
 
-The LLR unit takes one cycle each for the labels and flipped sums, the keys
+The prior sums of the last stage's survivors trail them by one cycle
+(section 9.3), and the LLR unit takes one cycle for the totals, then one cycle each
+for the labels and hypotheses, the keys
 with the minimum of each group of up to four candidates, the last minimum of
 the slot, the merge of the two slots, the difference, the quarter products of
 the scale, their sums into two half products, rounding with saturation, and the
@@ -383,7 +385,126 @@ The results per build are listed in the table below.
 ==========================================  ===  ===============
 Build                                       S    Latency
 ==========================================  ===  ===============
-Default (4 streams, 8 antennas, K_MAX 16)   5    99
-Reduced (2 streams, 8 antennas, K_MAX 4)    2    48
-4 streams, 4 antennas, K_MAX 16             5    98
+Default (4 streams, 8 antennas, K_MAX 16)   5    100
+Reduced (2 streams, 8 antennas, K_MAX 4)    2    49
+4 streams, 4 antennas, K_MAX 16             5    99
 ==========================================  ===  ===============
+
+9 A Priori Input
+================
+
+A vector with PRIOR set carries one a priori LLR L_A for each output bit
+(Datca-MLD Interface Specification, section 5.4). The candidate list is formed
+without priors, exactly as in section 6, so every selection and every
+invariant of the list is unchanged. Priors enter only the LLRs and hard
+decisions of section 7 through the prior cost of each candidate's labels, in
+the max-log sense: a bit whose label value differs from the prior's hard
+decision h costs abs(L_A), brought to PED units, and a bit that agrees costs
+nothing. A vector with PRIOR clear has every P and h zero, and its record is
+the record of section 7.
+
+9.1 Prior Gain
+--------------
+
+The gain G converts LLR units into PED units. It is the inverse of the LLR
+factor F = N0_INV x LLR_SCALE of section 7.1:
+
+  G = min(2^18 - 1, floor(2^32 / F)), and G = 2^18 - 1 when F is 0.
+
+G is u18.8, from 0 to 2^18 - 1. It is derived per context by the register
+block at every write of N0 or LLR (Interface Specification, section 7.3) and
+committed with the mode. The reset mode (N0 256, LLR_SCALE 16) gives F = 2^20
+and G = 4096.
+
+9.2 Costs of the Natural Bits
+-----------------------------
+
+For an active position p with stream s = PERM(p) and B = MOD(p) + 1, natural
+bit n (0 to 2B - 1, section 7.2) takes its prior from the lowest output bit k
+with MAP(k) = n:
+
+  L = max(L_A(s, k), -(2^(LLR_W - 1) - 1)), negated when INV(k) is set,
+
+and L = 0 when no output bit maps to n. Then
+
+  h = 1 if L < 0, else 0,
+
+  P = (abs(L) x G + 2^7) >> 8.
+
+P is u17.0 in PED units, at most 130,047. Natural bit n is label bit j = n of
+the Re axis for n < B and label bit j = n - B of the Im axis otherwise. Label
+bits at or above B, every bit of an inactive position and every bit of a
+vector with PRIOR clear have P = 0 and h = 0.
+
+9.3 Prior Sum
+-------------
+
+The prior cost of level a on one axis of position p is
+
+  cost(a) = sum over j < B of P_j for every j with Gray label bit j of a
+  different from h_j.
+
+Every survivor carries a prior sum S beside its PED: 0 at the root, and at
+each stage the parent's S plus the costs of the Re and Im levels the stage
+decides, saturated at PED_MAX. The terms are never negative, so S is the
+exact sum over the decided layers clamped once at PED_MAX. S never enters a
+selection key.
+
+9.4 Totals and Hypotheses
+-------------------------
+
+The total of a final candidate is T = min(PED_MAX, PED + S). For a bit of a
+K-best layer the candidate offers T as the hypothesis for its own label
+value.
+
+For label bit j of a zero-forcing layer, with best child a0 and flipped level
+a_j (section 6.4),
+
+  delta_j = cost(a_j) - cost(a0),
+
+which is signed and counts every label bit in which a_j and a0 differ. The
+penalty band carries
+
+  b_j = PED_MAX if inc(a_j) = PED_MAX, else min(PED_MAX, pen_j + delta_j),
+
+a signed value of 21 bits. The candidate offers, for the flipped value of
+bit j,
+
+  PED_MAX if T = PED_MAX or b_j = PED_MAX, else max(0, T + b_j) limited to
+  PED_MAX.
+
+A term built from a saturated PED, prior sum or increment therefore takes the
+ceiling, so no difference of section 9.5 takes the sign opposite to that of
+the exact totals. With every P zero, T is the PED, b_j is pen_j and every
+hypothesis is that of section 7.1.
+
+9.5 Differences and LLRs
+------------------------
+
+L0 and L1 are the smallest hypotheses for the values 0 and 1 of a natural
+bit, and d = L1 - L0 is its a posteriori difference. The side whose value
+differs from h pays the bit's own P in every hypothesis, so the extrinsic
+difference removes it:
+
+  L0e = L0 - P if h = 1 and L0 < PED_MAX, else L0,
+
+  L1e = L1 - P if h = 0 and L1 < PED_MAX, else L1,
+
+  d_ext = L1e - L0e.
+
+With EXT clear the LLR is formed from d, with EXT set from d_ext, by the
+scale, rounding and saturation of section 7.1. A bit with only L0 or only L1
+present gives plus or minus CLIP as in section 7.1 in both output modes, and
+counts as clipped. The saturated and clipped counts follow section 7.2 for the
+LLR that is sent.
+
+9.6 Hard Decisions
+------------------
+
+The hard decision of a natural bit follows the sign of its a posteriori
+difference d, in both output modes: 0 for d > 0 and 1 for d < 0. Where d is
+zero or only one of L0 and L1 is present, it is the bit's value in the label
+of the candidate with the lowest total T, the lowest rank winning a tie. A
+zero-forcing hypothesis can fall below every candidate's total once delta_j
+is negative, so the best candidate's own bit would then contradict the LLR.
+With every P zero the rule gives the hard decisions of section 7.1.

@@ -49,41 +49,47 @@ four-antenna design, apart from the NRX fields of section 7.
 The ports of ``dmd_top`` are listed below. All signals are synchronous to
 ``clk`` except ``rst_n``.
 
-===========  ===  ==========  =========================================
-Port         Dir  Width       Description
-===========  ===  ==========  =========================================
-clk          in   1           Clock
-rst_n        in   1           Reset, active low, asynchronous assertion
-apb_psel     in   1           APB4 select
-apb_penable  in   1           APB4 enable
-apb_pwrite   in   1           APB4 write
-apb_paddr    in   12          APB4 byte address
-apb_pwdata   in   32          APB4 write data
-apb_pstrb    in   4           APB4 write strobes
-apb_pprot    in   3           APB4 protection, ignored
-apb_pready   out  1           APB4 ready
-apb_prdata   out  32          APB4 read data
-apb_pslverr  out  1           APB4 error
-chan_tvalid  in   1           Channel stream valid
-chan_tready  out  1           Channel stream ready
-chan_tdata   in   32 NRX_MAX  One column of H (section 5.1)
-chan_tlast   in   1           Last beat of a channel write
-chan_tuser   in   15          Context, tone, generation (section 5.1)
-vec_tvalid   in   1           Vector stream valid
-vec_tready   out  1           Vector stream ready
-vec_tdata    in   32 NRX_MAX  Received vector y (section 5.2)
-vec_tlast    in   1           Last vector of a packet of its context
-vec_tuser    in   15          Context, tone, generation (section 5.2)
-rec_tvalid   out  1           Record stream valid
-rec_tready   in   1           Record stream ready
-rec_tdata    out  REC_DATA_W  LLRs and hard decisions (section 5.3)
-rec_tlast    out  1           Copy of the vector's tlast
-rec_tuser    out  66          Tag, status and statistics (section 5.3)
-irq          out  1           Interrupt, active high, level
-===========  ===  ==========  =========================================
+============  ===  ==========  ==============================================
+Port          Dir  Width       Description
+============  ===  ==========  ==============================================
+clk           in   1           Clock
+rst_n         in   1           Reset, active low, asynchronous assertion
+apb_psel      in   1           APB4 select
+apb_penable   in   1           APB4 enable
+apb_pwrite    in   1           APB4 write
+apb_paddr     in   12          APB4 byte address
+apb_pwdata    in   32          APB4 write data
+apb_pstrb     in   4           APB4 write strobes
+apb_pprot     in   3           APB4 protection, ignored
+apb_pready    out  1           APB4 ready
+apb_prdata    out  32          APB4 read data
+apb_pslverr   out  1           APB4 error
+chan_tvalid   in   1           Channel stream valid
+chan_tready   out  1           Channel stream ready
+chan_tdata    in   32 NRX_MAX  One column of H (section 5.1)
+chan_tlast    in   1           Last beat of a channel write
+chan_tuser    in   15          Context, tone, generation (section 5.1)
+vec_tvalid    in   1           Vector stream valid
+vec_tready    out  1           Vector stream ready
+vec_tdata     in   32 NRX_MAX  Received vector y (section 5.2)
+vec_tlast     in   1           Last vector of a packet of its context
+vec_tuser     in   16          Context, tone, generation, PRIOR (section 5.2)
+prior_tvalid  in   1           Prior stream valid
+prior_tready  out  1           Prior stream ready
+prior_tdata   in   PRIOR_W     A priori LLRs of one vector (section 5.4)
+prior_tlast   in   1           Last beat of a packet's priors
+prior_tuser   in   15          Context, tone, generation (section 5.4)
+rec_tvalid    out  1           Record stream valid
+rec_tready    in   1           Record stream ready
+rec_tdata     out  REC_DATA_W  LLRs and hard decisions (section 5.3)
+rec_tlast     out  1           Copy of the vector's tlast
+rec_tuser     out  66          Tag, status and statistics (section 5.3)
+irq           out  1           Interrupt, active high, level
+============  ===  ==========  ==============================================
 
 REC_DATA_W is NSS_MAX x 12 x (LLR_W + 1) rounded up to a multiple of 8 (432 in
-the default build). The channel and vector data are 256 bits wide in the
+the default build). PRIOR_W is NSS_MAX x 12 x LLR_W (384 in the default
+build). The channel and vector data are 256 bits wide in the
 default build.
 
 4 Reset
@@ -92,8 +98,8 @@ default build.
 ``rst_n`` is asserted asynchronously and released through a two-flop
 synchronizer. The internal reset ends on the second rising edge of ``clk``
 after ``rst_n`` rises. While ``rst_n`` is low and up to that edge,
-``chan_tready``, ``vec_tready``, ``apb_pready``, ``rec_tvalid`` and ``irq``
-are low. The first transfer that any port can accept is on the third rising
+``chan_tready``, ``vec_tready``, ``prior_tready``, ``apb_pready``,
+``rec_tvalid`` and ``irq`` are low. The first transfer that any port can accept is on the third rising
 edge after ``rst_n`` rises. An APB access phase can start in that cycle and
 completes after the wait states of section 7.1.
 
@@ -101,13 +107,14 @@ Reset returns every context to EMPTY with no failed generation, clears every
 shadow and active mode to the values in section 7, clears ARM, the status,
 the interrupt enables, the hold limit and every counter, restarts the hold
 count of the vector at the head of the stream, returns every credit and
-empties every queue. Records that were in flight are lost. There is one
+empties every queue, the prior FIFO included, and ends any realignment of the
+prior stream (section 5.4). Records that were in flight are lost. There is one
 clock domain, so this is the only reset.
 
 5 Stream Formats
 ================
 
-All three streams follow AXI4-Stream: a transfer happens on a rising edge with
+All four streams follow AXI4-Stream: a transfer happens on a rising edge with
 ``tvalid`` and ``tready`` both high, and a source keeps ``tdata``, ``tuser``
 and ``tlast`` stable while ``tvalid`` is high and ``tready`` low.
 
@@ -145,8 +152,8 @@ first cycle D in which all of the following hold:
 * the context has no vector in flight at the start of cycle D,
 * no tone of an earlier write of the same context is still in the QR unit,
 * in neither D - 1 nor D does an APB write take effect, that is neither is
-  cycle 2 of a write access (any write, refused or not) or cycle 39 of an N0
-  write at 16 or above,
+  cycle 2 of a write access (any write, refused or not), cycle 77 of an N0
+  write at 16 or above or cycle 41 of an LLR write,
 * no commit or error of an earlier write takes effect in cycle D - 1.
 
 The decision uses the mode check of cycle D - 1. The commit takes effect in
@@ -260,6 +267,7 @@ tdata  32r+31:32r+16  Im of y(r), signed
 tuser  1:0            Context
 tuser  12:2           Tone index within the context's range
 tuser  14:13          Generation of the packet
+tuser  15             PRIOR, the vector takes a prior beat
 tlast                 Last vector of a packet of this context
 =====  =============  ========================================
 
@@ -299,15 +307,17 @@ as the failed one.
 
 A vector is accepted only in a cycle in which it is admitted, and no vector
 waits inside the detector. Within a cycle ``vec_tready`` depends only on the
-context and generation fields of ``vec_tuser`` and on registers (the credits,
-the slot, the hold count, and the states and flags of the contexts), not on
-``vec_tvalid``, the tone, ``vec_tdata`` or ``vec_tlast``. Admission needs a
+context, generation and PRIOR fields of ``vec_tuser`` and on registers (the
+credits, the slot, the hold count, the prior FIFO's head, and the states and
+flags of the contexts), not on ``vec_tvalid``, the tone, ``vec_tdata``,
+``vec_tlast`` or the prior stream's ports. Admission needs a
 free credit (section 6). A vector of K 9 to 16 admitted with status OK takes
 two consecutive slots, so ``vec_tready`` is low in the cycle after it is
 accepted. An error record takes one slot whatever the K of its context.
 Every admitted vector, error or not, yields exactly one record. Only vectors
 admitted with status OK count as in flight, because error records read
 neither the store nor the mode, so error records never delay a commit.
+Section 5.4 adds the rules of vectors with PRIOR set.
 
 5.3 Record Stream
 -----------------
@@ -348,18 +358,96 @@ Code  Name    Cause
 2     STALE   Generation neither current nor next
 3     RANGE   Tone at or beyond the context's LENGTH
 4     HOLD    Held for HOLD_LIMIT cycles
+5     PRIOR   Prior beat of another vector, realignment or prior wait
 ====  ======  ===========================================================
+
+5.4 Prior Stream
+----------------
+
+The prior stream carries the a priori LLRs of the vectors with PRIOR set, one
+beat per such vector, in the order of those vectors on the vector stream. A
+beat has exactly the layout, bit order and polarity of the LLR field of a
+record (section 5.3), so a decoder's output can be sent back unchanged. The
+fields are listed below.
+
+==================================  =============================================
+Field                               Meaning
+==================================  =============================================
+tdata[(12s+b)LLR_W +: LLR_W]        A priori LLR of output bit b of stream s, signed
+tuser[1:0]                          Context of the vector
+tuser[12:2]                         Tone of the vector
+tuser[14:13]                        Generation of the vector
+tlast                               Last beat of a packet's priors
+==================================  =============================================
+
+A positive LLR favours bit value 0. Fields of streams at or above the
+context's NSS and of output bits whose label map entry is 2B or more are
+ignored. The Datca-MLD Algorithm Specification, section 9, defines how the
+LLRs enter detection.
+
+Accepted beats wait in a FIFO. ``prior_tready`` is a register, high in cycle
+t + 1 exactly when the beats accepted up to and including cycle t, less those
+taken (by a vector or by the drop below) before cycle t, number fewer than
+four. The FIFO therefore holds at most four beats, and with a beat on offer
+in every cycle the stream sustains one beat per cycle while vectors take them
+at that rate. A beat accepted in cycle t can be taken in cycle t + 2 or later.
+The first beat that the port can accept after reset is on the third rising
+edge after ``rst_n`` rises, as on the other ports. A beat may be accepted any
+number of cycles before its vector.
+
+A vector with PRIOR set is paired at the head of the vector stream as
+follows, with the rules of section 5.2 applied after rule P1.
+
+P1. If the vector's context is realigning (below), the vector is admitted
+    with an error record ``PRIOR`` and takes no beat. A vector with PRIOR
+    clear is never affected by realignment.
+
+P2. Otherwise the vector can be admitted only in a cycle in which a beat can
+    be taken and no drop is in progress. It then takes the oldest beat,
+    whatever its outcome by the rules of section 5.2 (OK, NOCHAN, STALE,
+    RANGE or HOLD), so the two streams stay paired. In a cycle without a beat
+    the vector waits as a held vector does.
+
+The hold count of section 5.2 also advances in every cycle in which
+``vec_tvalid`` is high and a vector with PRIOR set waits under rule P2,
+whatever the state of its context. When the count expires (section 5.2)
+and no beat can be taken in that cycle, the vector is admitted with an error
+record ``PRIOR`` that takes no beat, and the context's generation does not
+fail. When a beat can be taken, an expiry is handled by section 5.2 (record
+``HOLD``, generation failed) and the vector takes the beat.
+
+A vector that takes a beat whose context, tone or generation differs from its
+own gets an error record ``PRIOR`` in place of the record of its own outcome.
+The beat is consumed. The mismatch changes only the record: the vector takes
+the slots, the credit and the in-flight count of its own outcome, and an
+expiry still fails the generation. Both streams are then realigned:
+
+* Unless the mismatched beat carried ``prior_tlast``, beats are dropped from
+  the head of the FIFO, at most one per cycle and from the cycle after the
+  mismatch on, up to and including the next beat with ``prior_tlast``. No
+  vector takes a beat while the drop is in progress.
+* Unless the mismatched vector carried ``vec_tlast``, its context is
+  realigning from the cycle after its admission up to and including the
+  admission of that context's next vector with ``vec_tlast``.
+
+A vector that gets a ``PRIOR`` record under rule P1 or at an expiry without a
+beat carries ``vec_tlast`` into its record as usual, and ends its context's
+realignment when it carries ``vec_tlast``. ``PRIOR`` records count as error
+records in the packet statistics, take one slot and are not in flight.
+Nothing on the prior stream interacts with channel writes, commits or the
+register block, so a beat accepted in the cycle of a commit or a drain rewrite
+waits in the FIFO like any other.
 
 6 Timing
 ========
 
 The latency from the cycle in which a vector is accepted to the first cycle in
 which its record is valid is the constant ``LATENCY`` of the build, readable in
-the ``LATENCY`` register, when the record stream is idle and ready. It is 99
-cycles in the default build and 48 in the reduced build, and is the same for
-every mode and every NRX. The rotation sums over NRX_MAX antennas and takes one
-cycle more when NRX_MAX is above 4, so a build with NRX_MAX of 4 keeps the
-latency of the four-antenna design (98 at the default build).
+the ``LATENCY`` register, when the record stream is idle and ready. It is 100
+cycles in the default build and 49 in the reduced build, and is the same for
+every mode and every NRX, with PRIOR set or clear. The rotation sums over
+NRX_MAX antennas and takes one cycle more when NRX_MAX is above 4, so a build
+with NRX_MAX of 4 has a latency one cycle shorter (99 at the default build).
 
 A vector admitted with status OK is in flight from its admission until the
 cycle after its record is written into the output buffer, at the end of which
@@ -398,9 +486,10 @@ cycle in which ``PREADY`` is high is given in the table below.
 Access                             PREADY high  Wait states
 =================================  ===========  ===========
 Read, any address                  Cycle 3      2
-Write, except N0                   Cycle 3      2
+Write, except N0 and LLR           Cycle 3      2
 Write of N0 below 16               Cycle 3      2
-Write of N0 at 16 or above         Cycle 40     39
+Write of N0 at 16 or above         Cycle 78     77
+Write of LLR                       Cycle 42     41
 =================================  ===========  ===========
 
 A write takes effect at the rising edge that ends cycle 2, and a read returns
@@ -420,7 +509,7 @@ Offset  Name           Acc  Fields
 0x004   BUILD          RO   [2:0] NSS_MAX, [7:4] NRX_MAX, [12:8] K_MAX, [27:16] TONES, [31:28] LLR_W
 0x008   LATENCY        RO   [7:0] LATENCY
 0x00C   CTRL           WO   [0] CNT_CLEAR, write 1 to clear every counter
-0x010   STATUS         W1C  [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE
+0x010   STATUS         W1C  [0] NOCHAN, [1] STALE, [2] RANGE, [3] HOLD, [4] CHAN, [5] MODE, [6] PRIOR
 0x014   IRQ_ENABLE     RW   Same bits as STATUS
 0x018   HOLD_LIMIT     RW   [23:0] cycles, 0 disables
 0x020   CNT_VECTORS    RO   Vectors accepted
@@ -434,11 +523,12 @@ Offset  Name           Acc  Fields
 0x040   CNT_MODE       RO   Commits refused for an invalid mode
 0x044   CNT_SATURATED  RO   LLRs saturated to the LLR range
 0x048   CNT_CLIPPED    RO   LLRs set to the clip magnitude
+0x04C   CNT_PRIOR      RO   PRIOR records
 ======  =============  ===  ==============================================================
 
 Counters are 32 bits and wrap. ``irq`` is the OR of
 STATUS AND IRQ_ENABLE, registered, so it follows a change of either register
-one cycle later. CNT_NOCHAN, CNT_STALE, CNT_RANGE and CNT_HOLD count at the
+one cycle later. CNT_NOCHAN, CNT_STALE, CNT_RANGE, CNT_HOLD and CNT_PRIOR count at the
 admission of the vector whose record carries that status, not when the record
 is sent. An admission reaches the registers in the
 cycle after the vector is accepted, and is an event of that cycle below. A
@@ -459,7 +549,7 @@ Offset  Name         Acc  Fields (shadow unless noted)
 ======  ===========  ===  ======================================================================================
 0x00    MODE         RW   [2:0] NSS, [6:4] MOD0, [10:8] MOD1, [14:12] MOD2, [18:16] MOD3, [24:20] K, [28:25] M
 0x04    N0           RW   [31:0] noise variance in y LSB squared
-0x08    LLR          RW   [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP
+0x08    LLR          RW   [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP, [16] EXT
 0x0C    LABEL0       RW   [4k+3:4k] MAP(k) for output bits k = 0 to 7
 0x10    LABEL1       RW   [4k+3:4k] MAP(8+k) for k = 0 to 3, [27:16] INV
 0x14    STORE        RW   [10:0] BASE, [27:16] LENGTH
@@ -472,6 +562,7 @@ Offset  Name         Acc  Fields (shadow unless noted)
 0x30    CNT_CTX      RO   Vectors accepted for this context
 0x34    NRX          RW   [3:0] NRX, receive antennas
 0x38    ACTIVE_NRX   RO   Active copy of NRX
+0x3C    PRIOR_GAIN   RO   [17:0] G of the shadow N0 and LLR_SCALE
 ======  ===========  ===  ======================================================================================
 
 MOD codes are 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM and 5
@@ -485,11 +576,24 @@ of the reset N0 are valid from reset.
 
 A write to N0 holds ``PREADY`` low until SIGMA, PED_SHIFT and N0_INV are
 derived, then writes N0 and its derived terms to the shadow at the edge that
-ends cycle 39 of the access. The floor and the wait states apply to the value
-after the strobe merge. A value below 16 completes in cycle 3 with
-``PSLVERR`` and leaves the shadow unchanged. A commit in cycle 39 or earlier
-copies the old shadow, and one in cycle 42 or later the new shadow. No commit
-falls in cycles 40 and 41 (section 5.1).
+ends cycle 77 of the access. The derived terms are SIGMA, PED_SHIFT, N0_INV
+and the prior gain G (Datca-MLD Algorithm Specification, sections 3 and 9.1),
+which is formed from the new N0_INV and the shadow LLR_SCALE. The floor and
+the wait states apply to the value after the strobe merge. A value below 16
+completes in cycle 3 with ``PSLVERR`` and leaves the shadow unchanged. A
+commit in cycle 77 or earlier copies the old shadow, and one in cycle 80 or
+later the new shadow. No commit falls in cycles 78 and 79 (section 5.1).
+
+A write to LLR likewise holds ``PREADY`` low while G is derived from the
+shadow N0_INV and the new LLR_SCALE, then writes LLR_SCALE, CLIP, EXT and G to
+the shadow at the edge that ends cycle 41 of the access, whatever its strobes.
+A commit in cycle 41 or earlier copies the old shadow, one in cycle 44 or
+later the new shadow, and none falls in cycles 42 and 43. EXT selects
+extrinsic LLRs for vectors with PRIOR set (Datca-MLD Algorithm Specification,
+section 9.5). Its reset value 0 selects a posteriori LLRs. Both give the same
+records for vectors with PRIOR clear, which are those of a block without the
+prior stream. The reset value of PRIOR_GAIN is 0x0000_1000 (G of the reset N0
+and LLR_SCALE).
 
 The host writes the shadow fields and writes ARM last, with ARM_GEN set to the
 generation of the channel write that is to take the mode. At the commit of a
@@ -567,6 +671,9 @@ Vector of a failed generation         Admitted, NOCHAN record
 Vector with a stale generation        Admitted, STALE record
 Vector tone at or beyond LENGTH       Admitted, RANGE record
 Vector held for HOLD_LIMIT cycles     Admitted, HOLD record, generation failed
+Prior beat of another vector          Admitted, PRIOR record, streams realigned
+PRIOR vector while realigning         Admitted, PRIOR record, no beat taken
+PRIOR vector expired without a beat   Admitted, PRIOR record, no beat taken
 Malformed channel write               Rest dropped, context EMPTY, generation failed
 Invalid mode at commit                Write dropped, context EMPTY, generation failed
 N0 below 16                           PSLVERR, shadow unchanged

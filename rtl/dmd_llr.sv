@@ -8,10 +8,15 @@ module dmd_llr
     input logic clk,
     input logic rst_n,
 
-    input slot_meta_t           stage_llr_meta,
-    input lattice_t             stage_llr_lat,
-    input surv_t      [PAR-1:0] stage_llr_surv,
-    input zfpen_t     [PAR-1:0] stage_llr_pen,
+    input slot_meta_t               stage_llr_meta,
+    input lattice_t                 stage_llr_lat,
+    input surv_t      [    PAR-1:0] stage_llr_surv,
+    input zfpen_t     [    PAR-1:0] stage_llr_pen,
+    // verilator lint_off UNUSEDSIGNAL
+    // Priors are not yet applied
+    input ped_t       [    PAR-1:0] stage_llr_prior,
+    input apri_pos_t  [NSS_MAX-1:0] stage_llr_pair,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic     llr_out_valid,
     output llr_rec_t llr_out_rec

@@ -165,7 +165,7 @@ module dmd_llr_min
           s1_none[c][p][a_x] = !offer;
           for (int j = 0; j < BITS_MAX; j++) begin
             logic [PED_W:0] total;
-            total = {1'b0, stage_llr_surv[c].ped} + {1'b0, stage_llr_pen[c][p][a_x][j]};
+            total = {1'b0, stage_llr_surv[c].ped} + {1'b0, PED_W'(stage_llr_pen[c][p][a_x][j])};
             s1_flip[c][p][a_x][j].sat = total[PED_W] || !offer;
             s1_flip[c][p][a_x][j].sum = total[PED_W-1:0];
           end

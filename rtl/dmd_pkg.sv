@@ -72,7 +72,14 @@ package dmd_pkg;
   localparam int CHAN_DATA_W = NRX_MAX * 2 * H_W;
   localparam int VEC_DATA_W = NRX_MAX * 2 * H_W;
   localparam int CHAN_USER_W = CTX_W + TONE_W + GEN_W;
-  localparam int VEC_USER_W = CTX_W + TONE_W + GEN_W;
+  localparam int VEC_USER_W = CTX_W + TONE_W + GEN_W + 1;
+  localparam int PRIOR_DATA_W = NSS_MAX * LABEL_BITS * LLR_W;
+  localparam int PRIOR_USER_W = CTX_W + TONE_W + GEN_W;
+  localparam int PRIOR_DEPTH = 4;
+  localparam int GAIN_W = 18;
+  localparam int GAIN_F = 8;
+  localparam int PCOST_W = 17;
+  localparam int BAND_W = 21;
   localparam int STAT_W = 16;
   localparam int KEY_W = PED_W + 1;
   localparam int SRC_PAR_W = $clog2(PAR);
@@ -123,6 +130,8 @@ package dmd_pkg;
   localparam int LAT_LEAD = 2;
   localparam int LAT_STAGE1 = LAT_ENUM + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   localparam int LAT_STAGE = LAT_ENUM - 1 + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE;
+  // Prior sums trail their survivors by LAT_PRIOR cycles at every stage
+  localparam int LAT_PRIOR = 1;
   localparam int LAT_LLR = 9;
   localparam int LAT_OUT = 1;
   localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
@@ -159,7 +168,8 @@ package dmd_pkg;
     ST_NOCHAN = 3'd1,
     ST_STALE  = 3'd2,
     ST_RANGE  = 3'd3,
-    ST_HOLD   = 3'd4
+    ST_HOLD   = 3'd4,
+    ST_PRIOR  = 3'd5
   } rec_status_e;
 
   // ---------------------------------------------------------------------------
@@ -199,6 +209,8 @@ package dmd_pkg;
     logic [INV_W-1:0]                 n0_inv;
     logic [SCALE_W-1:0]               llr_scale;
     logic [CLIP_W-1:0]                clip;
+    logic                             ext;
+    logic [GAIN_W-1:0]                gain;
     logic [LABEL_BITS-1:0][MAP_W-1:0] label_map;
     logic [LABEL_BITS-1:0]            label_inv;
     logic [ADDR_W-1:0]                base;
@@ -255,6 +267,7 @@ package dmd_pkg;
   typedef struct packed {
     logic [FACTOR_W-1:0]              llr_factor;
     logic [CLIP_W-1:0]                clip;
+    logic                             ext;
     logic [LABEL_BITS-1:0][MAP_W-1:0] label_map;
     logic [LABEL_BITS-1:0]            label_inv;
   } lmode_t;
@@ -289,11 +302,34 @@ package dmd_pkg;
     cterm_t [NSS_MAX-1:0][1:0] c;
   } surv_t;
 
-  // Zero-forcing penalties of one survivor, [position][axis][label bit, MSB first]
-  typedef ped_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] zfpen_t;
+  // Zero-forcing penalty plus prior change of one flipped bit, signed. PED_MAX
+  // or more stands for the ceiling.
+  typedef logic signed [BAND_W-1:0] band_t;
 
-  // Zero-forcing penalties of one stage, [survivor][axis][label bit]
-  typedef ped_t [PAR-1:0][1:0][BITS_MAX-1:0] pen_band_t;
+  // Penalty band of one survivor, [position][axis][label bit, MSB first]
+  typedef band_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] zfpen_t;
+
+  // Penalty band of one stage, [survivor][axis][label bit]
+  typedef band_t [PAR-1:0][1:0][BITS_MAX-1:0] pen_band_t;
+
+  // ---------------------------------------------------------------------------
+  // A priori input
+  // ---------------------------------------------------------------------------
+  // Tag fields in their tuser order, context in the low bits
+  typedef struct packed {
+    logic [GEN_W-1:0]  gen;
+    logic [TONE_W-1:0] tone;
+    logic [CTX_W-1:0]  ctx;
+  } prior_tag_t;
+
+  // Prior of one natural bit: hard decision and cost in PED units
+  typedef struct packed {
+    logic               h;
+    logic [PCOST_W-1:0] cost;
+  } apri_pair_t;
+
+  // Priors of one position, [axis][label bit, MSB first]
+  typedef apri_pair_t [1:0][BITS_MAX-1:0] apri_pos_t;
 
   // ---------------------------------------------------------------------------
   // LLR minimum search

@@ -61,7 +61,8 @@ module dmd_regs_ctx
   // ---------------------------------------------------------------------------
   // Reset mode
   // ---------------------------------------------------------------------------
-  // The derived terms of N0 = 256 are SIGMA = 256, E = 8 and N0_INV = 2^16.
+  // The derived terms of N0 = 256 are SIGMA = 256, E = 8 and N0_INV = 2^16,
+  // and with LLR_SCALE 16 the prior gain is 2^32 / 2^20.
   localparam ctx_mode_t MODE_RESET = '{
       nss: NSS_W'(1),
       nrx: NRX_W'(NRX_MAX),
@@ -74,6 +75,8 @@ module dmd_regs_ctx
       n0_inv: INV_W'(65536),
       llr_scale: SCALE_W'(16),
       clip: CLIP_W'(127),
+      ext: 1'b0,
+      gain: GAIN_W'(4096),
       label_map: {
         MAP_W'(11),
         MAP_W'(10),

@@ -19,6 +19,7 @@ rtl/dmd_qrd.sv
 rtl/dmd_chst.sv
 rtl/dmd_vin.sv
 rtl/dmd_rot.sv
+rtl/dmd_apri.sv
 rtl/dmd_sqr.sv
 rtl/dmd_candgen.sv
 rtl/dmd_kmult.sv

@@ -34,6 +34,13 @@ module dmd_top
     input  logic                  vec_tlast,
     input  logic [VEC_USER_W-1:0] vec_tuser,
 
+    // Prior stream
+    input  logic                    prior_tvalid,
+    output logic                    prior_tready,
+    input  logic [PRIOR_DATA_W-1:0] prior_tdata,
+    input  logic                    prior_tlast,
+    input  logic [PRIOR_USER_W-1:0] prior_tuser,
+
     // Record stream
     output logic                  rec_tvalid,
     input  logic                  rec_tready,
@@ -65,71 +72,78 @@ module dmd_top
   // ---------------------------------------------------------------------------
   // Inter-unit signals
   // ---------------------------------------------------------------------------
-  ctx_mode_t   [   NCTX-1:0]              regs_mode_active;
-  ctx_mode_t   [   NCTX-1:0]              regs_mode_shadow;
-  logic        [   NCTX-1:0]              regs_arm;
-  logic        [   NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
-  logic        [ HOLD_W-1:0]              regs_hold_limit;
-  logic                                   regs_chin_busy;
+  ctx_mode_t   [        NCTX-1:0]              regs_mode_active;
+  ctx_mode_t   [        NCTX-1:0]              regs_mode_shadow;
+  logic        [        NCTX-1:0]              regs_arm;
+  logic        [        NCTX-1:0][  GEN_W-1:0] regs_arm_gen;
+  logic        [      HOLD_W-1:0]              regs_hold_limit;
+  logic                                        regs_chin_busy;
 
-  logic        [   NCTX-1:0]              chin_pending;
-  logic                                   chin_commit_valid;
-  logic        [  CTX_W-1:0]              chin_commit_ctx;
-  logic        [  GEN_W-1:0]              chin_commit_gen;
-  logic                                   chin_error_valid;
-  logic        [  CTX_W-1:0]              chin_error_ctx;
-  logic        [  GEN_W-1:0]              chin_error_gen;
-  logic                                   chin_regs_err_chan;
-  logic                                   chin_regs_err_mode;
-  logic                                   chin_qrd_valid;
-  qrd_tone_t                              chin_qrd_tone;
+  logic        [        NCTX-1:0]              chin_pending;
+  logic                                        chin_commit_valid;
+  logic        [       CTX_W-1:0]              chin_commit_ctx;
+  logic        [       GEN_W-1:0]              chin_commit_gen;
+  logic                                        chin_error_valid;
+  logic        [       CTX_W-1:0]              chin_error_ctx;
+  logic        [       GEN_W-1:0]              chin_error_gen;
+  logic                                        chin_regs_err_chan;
+  logic                                        chin_regs_err_mode;
+  logic                                        chin_qrd_valid;
+  qrd_tone_t                                   chin_qrd_tone;
 
-  logic                                   qrd_chst_wr_valid;
-  logic        [  CTX_W-1:0]              qrd_chst_wr_ctx;
-  logic        [ ADDR_W-1:0]              qrd_chst_wr_addr;
-  logic                                   qrd_chst_wr_last;
-  entry_t                                 qrd_chst_wr_entry;
+  logic                                        qrd_chst_wr_valid;
+  logic        [       CTX_W-1:0]              qrd_chst_wr_ctx;
+  logic        [      ADDR_W-1:0]              qrd_chst_wr_addr;
+  logic                                        qrd_chst_wr_last;
+  entry_t                                      qrd_chst_wr_entry;
 
-  ctx_state_e  [   NCTX-1:0]              chst_state;
-  logic        [   NCTX-1:0][  GEN_W-1:0] chst_gen;
-  logic        [   NCTX-1:0]              chst_fail_valid;
-  logic        [   NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
-  logic                                   chst_regs_complete;
-  logic        [  CTX_W-1:0]              chst_regs_complete_ctx;
-  entry_t                                 chst_vin_rd_entry;
+  ctx_state_e  [        NCTX-1:0]              chst_state;
+  logic        [        NCTX-1:0][  GEN_W-1:0] chst_gen;
+  logic        [        NCTX-1:0]              chst_fail_valid;
+  logic        [        NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
+  logic                                        chst_regs_complete;
+  logic        [       CTX_W-1:0]              chst_regs_complete_ctx;
+  entry_t                                      chst_vin_rd_entry;
 
-  logic        [   NCTX-1:0]              vin_chin_idle;
-  logic                                   vin_chst_rd_en;
-  logic        [ ADDR_W-1:0]              vin_chst_rd_addr;
-  logic                                   vin_chst_fail_valid;
-  logic        [  CTX_W-1:0]              vin_chst_fail_ctx;
-  logic        [  GEN_W-1:0]              vin_chst_fail_gen;
-  logic                                   vin_regs_accept;
-  logic        [  CTX_W-1:0]              vin_regs_accept_ctx;
-  rec_status_e                            vin_regs_accept_status;
-  logic        [   NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
-  slot_meta_t                             vin_rot_meta;
-  cpx16_t      [NRX_MAX-1:0]              vin_rot_y;
-  entry_t                                 vin_rot_entry;
+  logic        [        NCTX-1:0]              vin_chin_idle;
+  logic                                        vin_chst_rd_en;
+  logic        [      ADDR_W-1:0]              vin_chst_rd_addr;
+  logic                                        vin_chst_fail_valid;
+  logic        [       CTX_W-1:0]              vin_chst_fail_ctx;
+  logic        [       GEN_W-1:0]              vin_chst_fail_gen;
+  logic                                        vin_regs_accept;
+  logic        [       CTX_W-1:0]              vin_regs_accept_ctx;
+  rec_status_e                                 vin_regs_accept_status;
+  logic        [        NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
+  slot_meta_t                                  vin_rot_meta;
+  cpx16_t      [     NRX_MAX-1:0]              vin_rot_y;
+  entry_t                                      vin_rot_entry;
+  logic        [PRIOR_DATA_W-1:0]              vin_apri_prior;
+  logic        [      GAIN_W-1:0]              vin_apri_gain;
 
-  slot_meta_t  [  NSS_MAX:0]              stage_meta;
+  apri_pos_t   [     NSS_MAX-1:0]              apri_pos;
+  apri_pos_t   [       NSS_MAX:1]              stage_pair;
+  ped_t        [       NSS_MAX:0][    PAR-1:0] stage_prior;
+  apri_pos_t   [     NSS_MAX-1:0]              llr_pair;
+
+  slot_meta_t  [       NSS_MAX:0]              stage_meta;
   // verilator lint_off UNUSEDSIGNAL
   // The last stage has shed every column.
-  lattice_t    [  NSS_MAX:0]              stage_lat;
+  lattice_t    [       NSS_MAX:0]              stage_lat;
   // verilator lint_on UNUSEDSIGNAL
-  surv_t       [  NSS_MAX:0][    PAR-1:0] stage_surv;
-  pen_band_t   [  NSS_MAX:1]              stage_pen;
-  slot_meta_t                             llr_meta;
-  lattice_t                               llr_lat;
-  zfpen_t      [    PAR-1:0]              llr_pen;
+  surv_t       [       NSS_MAX:0][    PAR-1:0] stage_surv;
+  pen_band_t   [       NSS_MAX:1]              stage_pen;
+  slot_meta_t                                  llr_meta;
+  lattice_t                                    llr_lat;
+  zfpen_t      [         PAR-1:0]              llr_pen;
 
-  logic                                   llr_out_valid;
-  llr_rec_t                               llr_out_rec;
+  logic                                        llr_out_valid;
+  llr_rec_t                                    llr_out_rec;
 
-  logic                                   out_vin_credit;
-  logic                                   out_vin_done;
-  logic        [  CTX_W-1:0]              out_vin_done_ctx;
-  logic                                   out_regs_sent;
+  logic                                        out_vin_credit;
+  logic                                        out_vin_done;
+  logic        [       CTX_W-1:0]              out_vin_done_ctx;
+  logic                                        out_regs_sent;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -260,6 +274,11 @@ module dmd_top
       .vec_tdata             (vec_tdata),
       .vec_tlast             (vec_tlast),
       .vec_tuser             (vec_tuser),
+      .prior_tvalid          (prior_tvalid),
+      .prior_tready          (prior_tready),
+      .prior_tdata           (prior_tdata),
+      .prior_tlast           (prior_tlast),
+      .prior_tuser           (prior_tuser),
       .regs_mode_active      (regs_mode_active),
       .regs_hold_limit       (regs_hold_limit),
       .chst_state            (chst_state),
@@ -283,7 +302,9 @@ module dmd_top
       .vin_regs_inflight     (vin_regs_inflight),
       .vin_rot_meta          (vin_rot_meta),
       .vin_rot_y             (vin_rot_y),
-      .vin_rot_entry         (vin_rot_entry)
+      .vin_rot_entry         (vin_rot_entry),
+      .vin_apri_prior        (vin_apri_prior),
+      .vin_apri_gain         (vin_apri_gain)
   );
 
   dmd_rot u_rot (
@@ -297,6 +318,44 @@ module dmd_top
       .rot_stage_surv(stage_surv[0])
   );
 
+  dmd_apri u_apri (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .vin_apri_meta (vin_rot_meta),
+      .vin_apri_entry(vin_rot_entry),
+      .vin_apri_prior(vin_apri_prior),
+      .vin_apri_gain (vin_apri_gain),
+      .apri_out_pos  (apri_pos)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Priors of each position, in line with the survivors of its stage
+  // ---------------------------------------------------------------------------
+  // The root carries no prior sum.
+  assign stage_prior[0] = '0;
+
+  for (genvar s = 1; s <= NSS_MAX; s++) begin : g_pair
+    dmd_delay #(
+        .WIDTH($bits(apri_pos_t)),
+        .DEPTH((s == 1) ? 0 : LAT_STAGE1 + (s - 2) * LAT_STAGE)
+    ) u_pair_delay (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .delay_in_data (apri_pos[NSS_MAX-s]),
+        .delay_out_data(stage_pair[s])
+    );
+  end
+
+  dmd_delay #(
+      .WIDTH($bits(apri_pos)),
+      .DEPTH(LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE)
+  ) u_llr_pair_delay (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .delay_in_data (apri_pos),
+      .delay_out_data(llr_pair)
+  );
+
   // ---------------------------------------------------------------------------
   // Detection stages, last stream position first
   // ---------------------------------------------------------------------------
@@ -304,15 +363,18 @@ module dmd_top
     dmd_stage #(
         .STAGE(s)
     ) u_stage (
-        .clk           (clk),
-        .rst_n         (rst_sync_n),
-        .stage_in_meta (stage_meta[s-1]),
-        .stage_in_lat  (stage_lat[s-1]),
-        .stage_in_surv (stage_surv[s-1]),
-        .stage_out_meta(stage_meta[s]),
-        .stage_out_lat (stage_lat[s]),
-        .stage_out_surv(stage_surv[s]),
-        .stage_out_pen (stage_pen[s])
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .stage_in_meta  (stage_meta[s-1]),
+        .stage_in_lat   (stage_lat[s-1]),
+        .stage_in_surv  (stage_surv[s-1]),
+        .stage_in_prior (stage_prior[s-1]),
+        .stage_in_pair  (stage_pair[s]),
+        .stage_out_meta (stage_meta[s]),
+        .stage_out_lat  (stage_lat[s]),
+        .stage_out_surv (stage_surv[s]),
+        .stage_out_prior(stage_prior[s]),
+        .stage_out_pen  (stage_pen[s])
     );
   end
 
@@ -411,14 +473,16 @@ module dmd_top
   // LLRs and output
   // ---------------------------------------------------------------------------
   dmd_llr u_llr (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .stage_llr_meta(llr_meta),
-      .stage_llr_lat (llr_lat),
-      .stage_llr_surv(stage_surv[NSS_MAX]),
-      .stage_llr_pen (llr_pen),
-      .llr_out_valid (llr_out_valid),
-      .llr_out_rec   (llr_out_rec)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .stage_llr_meta (llr_meta),
+      .stage_llr_lat  (llr_lat),
+      .stage_llr_surv (stage_surv[NSS_MAX]),
+      .stage_llr_prior(stage_prior[NSS_MAX]),
+      .stage_llr_pair (llr_pair),
+      .stage_llr_pen  (llr_pen),
+      .llr_out_valid  (llr_out_valid),
+      .llr_out_rec    (llr_out_rec)
   );
 
   dmd_out u_out (

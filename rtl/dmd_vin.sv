@@ -15,6 +15,16 @@ module dmd_vin
     input  logic                  vec_tlast,
     input  logic [VEC_USER_W-1:0] vec_tuser,
 
+    // Prior stream
+    // verilator lint_off UNUSEDSIGNAL
+    // Priors are not yet taken
+    input  logic                    prior_tvalid,
+    output logic                    prior_tready,
+    input  logic [PRIOR_DATA_W-1:0] prior_tdata,
+    input  logic                    prior_tlast,
+    input  logic [PRIOR_USER_W-1:0] prior_tuser,
+    // verilator lint_on UNUSEDSIGNAL
+
     // Context modes and states
     input ctx_mode_t  [  NCTX-1:0]            regs_mode_active,
     input logic       [HOLD_W-1:0]            regs_hold_limit,
@@ -48,8 +58,17 @@ module dmd_vin
     // Slot to the rotation
     output slot_meta_t               vin_rot_meta,
     output cpx16_t     [NRX_MAX-1:0] vin_rot_y,
-    output entry_t                   vin_rot_entry
+    output entry_t                   vin_rot_entry,
+
+    // Prior beat and gain of the slot, beside the rotation's inputs
+    output logic [PRIOR_DATA_W-1:0] vin_apri_prior,
+    output logic [      GAIN_W-1:0] vin_apri_gain
 );
+
+  assign prior_tready   = 1'b0;
+  assign vin_apri_prior = '0;
+  assign vin_apri_gain  = '0;
+
 
   localparam int KPAR_MAX = 8;
   localparam int SCALE_DIGIT = 2;
@@ -374,8 +393,8 @@ module dmd_vin
   // that is not admitted leaves no valid slot behind it.
   always_ff @(posedge clk) begin
     if (vec_tvalid && !slot_busy_q) begin
-      s1_two_slot_q    <= head_two_slot;
-      s1_read_q        <= head_ok;
+      s1_two_slot_q <= head_two_slot;
+      s1_read_q     <= head_ok;
       for (int r = 0; r < NRX_MAX; r++) begin
         s1_lane_q[r] <= head_ok && (NRX_W'(r) < head_mode.nrx);
       end

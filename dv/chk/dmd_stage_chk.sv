@@ -9,15 +9,15 @@ module dmd_stage_chk
 #(
     parameter int STAGE = 1
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input slot_meta_t                                         stage_in_meta,
-    input lattice_t                                           stage_in_lat,
-    input surv_t      [PAR-1:0]                               stage_in_surv,
-    input slot_meta_t                                         stage_out_meta,
-    input lattice_t                                           stage_out_lat,
-    input surv_t      [PAR-1:0]                               stage_out_surv,
-    input logic       [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] stage_out_pen
+    input logic                 clk,
+    input logic                 rst_n,
+    input slot_meta_t           stage_in_meta,
+    input lattice_t             stage_in_lat,
+    input surv_t      [PAR-1:0] stage_in_surv,
+    input slot_meta_t           stage_out_meta,
+    input lattice_t             stage_out_lat,
+    input surv_t      [PAR-1:0] stage_out_surv,
+    input pen_band_t            stage_out_pen
 );
 
   // Survivors enter LEAD_IN and leave LAT_LEAD cycles after the slot fields

@@ -9,52 +9,57 @@ module dmd_gate_reset_tb;
   localparam int RESET_CYCLES = 8;
   localparam int CHECK_CYCLES = 64;
 
-  logic                   clk = 1'b0;
-  logic                   rst_n;
-  logic                   apb_pready;
-  logic [           31:0] apb_prdata;
-  logic                   apb_pslverr;
-  logic                   chan_tready;
-  logic                   vec_tready;
-  logic                   rec_tvalid;
-  logic [ REC_DATA_W-1:0] rec_tdata;
-  logic                   rec_tlast;
-  logic [ REC_USER_W-1:0] rec_tuser;
-  logic                   irq;
-  logic [            5:0] controls;
-  int                     errors = 0;
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  logic                  apb_pready;
+  logic [          31:0] apb_prdata;
+  logic                  apb_pslverr;
+  logic                  chan_tready;
+  logic                  vec_tready;
+  logic                  rec_tvalid;
+  logic [REC_DATA_W-1:0] rec_tdata;
+  logic                  rec_tlast;
+  logic [REC_USER_W-1:0] rec_tuser;
+  logic                  irq;
+  logic [           5:0] controls;
+  int                    errors = 0;
 
   always #1ns clk = ~clk;
 
   dmd_top u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_psel   (1'b0),
-      .apb_penable(1'b0),
-      .apb_pwrite (1'b0),
-      .apb_paddr  ('0),
-      .apb_pwdata ('0),
-      .apb_pstrb  ('0),
-      .apb_pprot  ('0),
-      .apb_pready (apb_pready),
-      .apb_prdata (apb_prdata),
-      .apb_pslverr(apb_pslverr),
-      .chan_tvalid(1'b0),
-      .chan_tready(chan_tready),
-      .chan_tdata ('0),
-      .chan_tlast (1'b0),
-      .chan_tuser ('0),
-      .vec_tvalid (1'b0),
-      .vec_tready (vec_tready),
-      .vec_tdata  ('0),
-      .vec_tlast  (1'b0),
-      .vec_tuser  ('0),
-      .rec_tvalid (rec_tvalid),
-      .rec_tready (1'b1),
-      .rec_tdata  (rec_tdata),
-      .rec_tlast  (rec_tlast),
-      .rec_tuser  (rec_tuser),
-      .irq        (irq)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_psel    (1'b0),
+      .apb_penable (1'b0),
+      .apb_pwrite  (1'b0),
+      .apb_paddr   ('0),
+      .apb_pwdata  ('0),
+      .apb_pstrb   ('0),
+      .apb_pprot   ('0),
+      .apb_pready  (apb_pready),
+      .apb_prdata  (apb_prdata),
+      .apb_pslverr (apb_pslverr),
+      .chan_tvalid (1'b0),
+      .chan_tready (chan_tready),
+      .chan_tdata  ('0),
+      .chan_tlast  (1'b0),
+      .chan_tuser  ('0),
+      .vec_tvalid  (1'b0),
+      .vec_tready  (vec_tready),
+      .vec_tdata   ('0),
+      .vec_tlast   (1'b0),
+      .vec_tuser   ('0),
+      .prior_tvalid(1'b0),
+      .prior_tready(),
+      .prior_tdata ('0),
+      .prior_tlast (1'b0),
+      .prior_tuser ('0),
+      .rec_tvalid  (rec_tvalid),
+      .rec_tready  (1'b1),
+      .rec_tdata   (rec_tdata),
+      .rec_tlast   (rec_tlast),
+      .rec_tuser   (rec_tuser),
+      .irq         (irq)
   );
 
   // rec_tlast is read from the output buffer and qualified by rec_tvalid, as
