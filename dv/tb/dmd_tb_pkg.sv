@@ -622,7 +622,7 @@ package dmd_tb_pkg;
     // The wait is the number of cycles the beat was offered with tready low
     function void check_pace();
       string span;
-      if (!env.pace_checks_on()) return;
+      if (!env.pace_checks_on() || paced_min < 0) return;
       env.pace_checked++;
       span = $sformatf("%0d", paced_min);
       if (paced_max != paced_min) span = $sformatf("%0d to %0d", paced_min, paced_max);
@@ -654,6 +654,12 @@ package dmd_tb_pkg;
           position++;
         end else begin
           if (vif.tready !== 1'b0) env.fail($sformatf("%s: tready is %b", where(), vif.tready));
+          if (paced && paced_min < 0 && env.credit_free())
+            env.fail($sformatf(
+                     "%s line %0d: refused with a credit free, the credit came back late",
+                     file_name,
+                     paced_line
+                     ));
           waited++;
           if (first_check && env.release_edge >= RESET_WINDOW_EDGES + 1) begin
             env.fail($sformatf(
@@ -770,6 +776,13 @@ package dmd_tb_pkg;
     longint accepted;
   endclass
 
+  class dmd_deposit;
+    string       name;
+    logic [11:0] addr;
+    logic [31:0] value;
+    bit          done;
+  endclass
+
   // ---------------------------------------------------------------------------
   // Case, scoreboard and run control
   // ---------------------------------------------------------------------------
@@ -803,6 +816,7 @@ package dmd_tb_pkg;
     bit fill_unknown;
     string settings[string];
     dmd_stall stalls[$];
+    dmd_deposit deposits[$];
     string reset_after_name;
     longint reset_after_cycles;
     bit reset_after_armed;
@@ -970,6 +984,38 @@ package dmd_tb_pkg;
       end
     endfunction
 
+    // Counter values that the testbench deposits once a barrier is posted
+    function void load_deposits(string text);
+      string_q_t words = split_words(text);
+      logic [511:0] value;
+      if (words.size() == 0 || words.size() % 3 != 0) begin
+        fail($sformatf("config.txt: deposit '%s' is not NAME ADDR VALUE ...", text));
+        return;
+      end
+      for (int i = 0; i < words.size(); i += 3) begin
+        dmd_deposit deposit = new();
+        deposit.name = words[i];
+        if (!parse_hex("config.txt", 0, words[i+1], 12, value)) return;
+        deposit.addr = value[11:0];
+        if (!parse_hex("config.txt", 0, words[i+2], 32, value)) return;
+        deposit.value = value[31:0];
+        deposits.push_back(deposit);
+      end
+    endfunction
+
+    function bit take_deposit(output logic [11:0] addr, output logic [31:0] value);
+      foreach (deposits[i]) begin
+        if (!deposits[i].done && posted(deposits[i].name)) begin
+          deposits[i].done = 1;
+          addr  = deposits[i].addr;
+          value = deposits[i].value;
+          $display("tb: cycle %0d deposit %08h into %03h", cycle, value, addr);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     function void load_reset_after(string text);
       string_q_t words = split_words(text);
       longint value;
@@ -1078,11 +1124,12 @@ package dmd_tb_pkg;
       end
       if (settings.exists("sink_stall")) load_stalls(settings["sink_stall"]);
       if (settings.exists("reset_after") && reset_at < 0) load_reset_after(settings["reset_after"]);
+      if (settings.exists("deposit")) load_deposits(settings["deposit"]);
       foreach (settings[key]) begin
         if (key != "build" && key != "vectors" && key != "records" && key != "check_latency" &&
             key != "min_rate_num" && key != "min_rate_den" && key != "timeout" &&
             key != "reset_at" && key != "sink_stall" && key != "reset_after" &&
-            key != "latency" && key != "ignored_lanes")
+            key != "latency" && key != "ignored_lanes" && key != "deposit")
           $display("tb: config.txt key '%s' ignored", key);
       end
     endfunction
@@ -1201,6 +1248,12 @@ package dmd_tb_pkg;
           cmd.kind = CMD_GAP;
           if (!parse_decimal(name, cmd.line, words[1], number)) continue;
           cmd.count = number;
+        end else if (words.size() == 2 && words[0] == "P" && words[1] == "credit") begin
+          // The wait ends in the first cycle with a free credit
+          cmd.kind = CMD_PACE;
+          cmd.count = -1;
+          cmd.count_max = -1;
+          pace_lines++;
         end else if ((words.size() == 2 || words.size() == 3) && words[0] == "P") begin
           cmd.kind = CMD_PACE;
           if (!parse_decimal(name, cmd.line, words[1], number)) continue;
@@ -1487,6 +1540,13 @@ package dmd_tb_pkg;
              taken,
              config_latency + 4
              ));
+    endfunction
+
+    // Late side, for a vector whose wait only a credit can end
+    function bit credit_free();
+      while (credits_back < leave_edges.size() && leave_edges[credits_back] <= cycle - 2)
+        credits_back++;
+      return phase_vectors - credits_back < config_latency + 4;
     endfunction
 
     function void note_record(rec_beat_t beat, longint valid_edge);
@@ -1844,6 +1904,8 @@ package dmd_tb_pkg;
       end
       if (reset_after_name != "" && !reset_after_armed)
         fail($sformatf("reset_after barrier %s never posted", reset_after_name));
+      foreach (deposits[i])
+      if (!deposits[i].done) fail($sformatf("deposit at barrier %s never made", deposits[i].name));
       if (pace_lines > 0 && pace_checks_on() && pace_checked == 0)
         fail("wait lines given but no beat wait was checked");
       $display("tb: %0d cycles, %0d channel beats, %0d vectors, %0d records, %0d reset(s)", cycle,

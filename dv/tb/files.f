@@ -18,3 +18,4 @@ dv/chk/dmd_vin_chk.sv
 dv/tb/dmd_tb_if.sv
 dv/tb/dmd_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/dmd_tb_deposit.sv

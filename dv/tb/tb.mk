@@ -57,7 +57,7 @@ TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_sta
 # Register events placed in the cycle of an APB write, so free of stalls and gaps
 TB_CASES_REGS_ALIGNED ?= status_w1c_same_cycle cnt_clear_same_cycle commit_defer_by_apb \
                     arm_write_error_same_cycle inflight_edges hold_limit_write_edges n0_write_commit_copy \
-                    hold_expiry_write_error_race
+                    hold_expiry_write_error_race hold_expiry_commit_race cnt_records_cycle cnt_wrap_deposit
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

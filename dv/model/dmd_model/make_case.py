@@ -62,6 +62,8 @@ def stream_line(op, build):
         return text if lanes is None else f"{text} {lanes}"
     if kind == "G":
         return f"G {op[1]}"
+    if kind == "P" and op[1] == "credit":
+        return "P credit"
     if kind == "P":
         return f"P {op[1]}" if op[1] == op[2] else f"P {op[1]} {op[2]}"
     if kind in ("A", "B"):
@@ -144,6 +146,9 @@ def write_case(case, out_dir):
         config.append(("sink_stall", " ".join(f"{n} {c} {v}" for n, c, v in stalls)))
     if getattr(case, "reset_after", None):
         config.append(("reset_after", "{} {}".format(*case.reset_after)))
+    deposits = getattr(case, "deposits", [])
+    if deposits:
+        config.append(("deposit", " ".join(f"{n} {a:03x} {v:08x}" for n, a, v in deposits)))
     if getattr(case, "reset_at", None) is not None:
         config.append(("reset_at", case.reset_at))
     config.append(("timeout", case.timeout_cycles()))

@@ -1636,7 +1636,10 @@ class Paced:
         case = self.case
         if wait == "auto":
             wait = self.next_wait
-        if wait is not None:
+        if wait == "credit":
+            # accepted in the first cycle in which a credit is back
+            case.vec.append(("P", "credit", "credit"))
+        elif wait is not None:
             low, high = wait if isinstance(wait, tuple) else (wait, wait)
             case.vec_pace(low, high)
         case.vec_raw(ctx, tone, gen_, y, tlast)
@@ -1785,7 +1788,7 @@ def credit_stall_recovery(name, build=top.DEFAULT):
         case.vec_gap(4)
         for i in range(d_out + extra):
             tone, y = draws.take(ctx)
-            wait = 0 if i == 0 else None if i == d_out else "auto"
+            wait = 0 if i == 0 else "credit" if i == d_out else "auto"
             pacer.send(ctx, tone, 0, y, wait=wait)
         case.vec_gap(400)
         pacer.pause()
@@ -4749,3 +4752,189 @@ def hold_expiry_write_error_race(name, build=top.DEFAULT):
 
 SCENARIOS.update({"hold_expiry_write_error_race": hold_expiry_write_error_race,
                   "reduced_hold_expiry_write_error_race": on_reduced(hold_expiry_write_error_race)})
+
+
+# ----------------------------------------------------------------------------
+# Commits beside a hold expiry, counter wrap and the record count cycle
+# ----------------------------------------------------------------------------
+def hold_expiry_commit_race(name, build=top.DEFAULT):
+    """Commits of the expiring context and of another one around a hold expiry.
+
+    Under a limit of 10 a head vector first offered in c + 1 expires in
+    A = c + 11, that is it is admitted as HOLD then, and its generation
+    becomes the failed one at the end of A + 1.
+
+    Context 0 is READY and the held vector carries its next generation. The
+    first beat of that generation's write is accepted in A - 1 or A, so the
+    hold count stops only after it has reached the limit, the expiry still
+    falls in A and the commit in A + 2 or A + 3. A vector of the expired
+    generation offered in A + 1 is held, because the failed generation is not
+    yet set, and is answered NOCHAN in A + 2, also when A + 2 is the commit
+    cycle, since ingress sees the commit only from the cycle after it. The
+    commit then clears the failed generation, so a vector offered after the
+    commit cycle is held through WRITE and detected.
+
+    Context 1 is EMPTY and its head vector expires in A while context 2's
+    write commits in A or A + 1. Context 1's generation fails, and context 2
+    commits with no failed generation.
+    """
+    case = Case(name, build)
+    limit = 10
+    links = {ctx: Link(case, 1, [QPSK], 10.0, 4) for ctx in (0, 2)}
+    case.program(0, links[0], k=2, m=0, base=0, arm_gen=0)
+    case.program(2, links[2], k=2, m=0, base=16, arm_gen=0)
+    case.write(top.HOLD_LIMIT, limit)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, links[0])
+    case.chan_write(2, 0, links[2])
+    case.wait_ready(0, 0)
+    case.wait_ready(2, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    for ctx in (0, 2):
+        case.vectors(ctx, 0, links[ctx], 2)
+    case.vec_post("settled")
+    case.apb_wait("settled")
+
+    # (held context, its generation, writing context, write generation, gap)
+    rounds = [(0, 1, 0, 1, limit - 1), (0, 2, 0, 2, limit),
+              (1, 0, 2, 1, limit - 3), (1, 1, 2, 2, limit - 2)]
+    for held_ctx, held_gen, write_ctx, write_gen, gap in rounds:
+        tag = f"ctx{held_ctx}_gen{held_gen}_gap{gap}"
+        link = links[write_ctx]
+        tones, y = link.draw(3)
+
+        case.apb_count("REC", case.vector_count())
+        case.apb_post(f"go_{tag}")
+        case.apb_wait(f"done_{tag}")
+        case.apb_count("REC", case.vector_count() + 3)
+        case.read(ctx_addr(held_ctx, top.R_STATE), None, 0x3FF)
+        case.read(ctx_addr(write_ctx, top.R_STATE), top.READY | write_gen << 4, 0x3FF)
+
+        case.vec_wait(f"go_{tag}")
+        case.vec_raw(held_ctx, int(tones[0]), held_gen, y[0])
+        case.vec_post(f"held_{tag}")
+        case.vec_pace(1)
+        case.vec_raw(held_ctx, int(tones[1]), held_gen, y[1], held_ctx != write_ctx)
+        case.vec_post(f"nochan_{tag}")
+        # offered after the commit cycle, and after the commit in the model
+        case.vec_gap(3)
+        case.vec.append(("O", f"b0_{tag}"))
+        case.vec_raw(write_ctx, int(tones[2]), write_gen, y[2], True)
+        case.vec_post(f"done_{tag}")
+        case.cycles(f"go_{tag}", f"held_{tag}", limit + 1, limit + 1)
+
+        case.chan_wait(f"go_{tag}")
+        case.chan.append(("G", gap))
+        if held_ctx == write_ctx:
+            # the model expires a vector only with no write of its context open
+            case.chan_model_order(f"nochan_{tag}")
+        beats = link.beats(write_ctx, write_gen)
+        case.chan_beats(write_ctx, write_gen, beats[:1], tlast=False, lanes=link.nrx)
+        case.chan_post(f"b0_{tag}")
+        case.chan_beats(write_ctx, write_gen, beats[1:], lanes=link.nrx)
+        case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
+
+    # the failed generation of context 1 is the last one that expired
+    case.read(ctx_addr(1, top.R_STATE), top.EMPTY | 1 << 6 | 1 << 8, 0x3FF)
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 2 << 4, 0x3FF)
+    case.read(top.STATUS, top.ST_HOLD | top.ST_NOCHAN)
+    case.read_counters()
+    return case
+
+
+def cnt_records_cycle(name, build=top.DEFAULT):
+    """The cycle from which CNT_RECORDS reads a record sent in cycle L.
+
+    The host posts ``go`` in cycle c, and a read after D idle cycles has its
+    cycle 2 in c + 3 + D. The vector is accepted in c + 1 and, with the sink
+    ready and the buffer empty, its record leaves in L = c + 1 + LATENCY.
+    The send is an event of cycle L, which the counter takes at the end of
+    L + 1, so a read with cycle 2 in L + 1 returns the count before it and
+    one in L + 2 or later the count after it. The model counts a record at
+    its admission, so the values are given here.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    latency = build.latency
+    case.program(0, link, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    case.vectors(0, 0, link, 2)
+    case.vec_post("settled")
+    case.apb_wait("settled")
+
+    for tag, cycle_two, counted in (("l1", 1, False), ("l2", 2, True), ("l3", 3, True)):
+        sent = case.vector_count()
+        case.apb_count("REC", sent)
+        case.idle(8)
+        case.apb_post(f"go_{tag}")
+        case.idle(latency + cycle_two - 2)
+        spec_read(case, CNT_RECORDS, sent + int(counted))
+        case.apb_count("REC", sent + 1)
+        case.idle(8)
+        spec_read(case, CNT_RECORDS, sent + 1)
+
+        case.vec_wait(f"go_{tag}")
+        case.vec_pace(0)
+        tones, y = link.draw(1)
+        case.vec_raw(0, int(tones[0]), 0, y[0], True)
+        case.vec_post(f"sent_{tag}")
+        case.cycles(f"go_{tag}", f"sent_{tag}", 1, 1)
+    return case
+
+
+COUNTER_WRAP_START = {CNT_VECTORS: 0xFFFF_FFFD, CNT_RECORDS: 0xFFFF_FFFE}
+
+
+def cnt_wrap_deposit(name, build=top.DEFAULT):
+    """CNT_VECTORS and CNT_RECORDS wrap from 2^32 - 1 to 0.
+
+    The testbench deposits values just below the wrap into both counters
+    (config key ``deposit``), with no event in flight. Five vectors then take
+    them past 2^32, and every counter wraps modulo 2^32. The model knows no
+    deposit, so the counter values are given here.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 8)
+    count = 5
+    case.program(0, link, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.wait_ready(0, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    case.vectors(0, 0, link, 2)
+    case.vec_post("settled")
+    case.apb_wait("settled")
+    case.apb_count("REC", 2)
+    case.idle(8)
+
+    case.deposits = [("deposit", addr, value) for addr, value in COUNTER_WRAP_START.items()]
+    case.apb_post("deposit")
+    for addr, value in COUNTER_WRAP_START.items():
+        spec_read(case, addr, value)
+    case.apb_post("deposited")
+    case.vec_wait("deposited")
+    case.vectors(0, 0, link, count)
+    case.apb_count("REC", 2 + count)
+    case.idle(8)
+    for addr, value in COUNTER_WRAP_START.items():
+        spec_read(case, addr, (value + count) & MASK32)
+    case.read(ctx_addr(0, top.R_CNT_CTX))
+    return case
+
+
+EXPIRY_COUNTER_CASES = {
+    "hold_expiry_commit_race": hold_expiry_commit_race,
+    "cnt_records_cycle": cnt_records_cycle,
+    "cnt_wrap_deposit": cnt_wrap_deposit,
+}
+SCENARIOS.update(EXPIRY_COUNTER_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in EXPIRY_COUNTER_CASES.items()})
