@@ -198,6 +198,14 @@ n0_write_commit_copy               An armed commit in cycle 39 of an N0 write (o
                                    decisions on cycles 39 and 40 (commit in cycle 42, new N0)
 hold_expiry_write_error_race       A first-beat error in the cycle of a hold expiry and in the
                                    cycle after it, which leaves the write's generation failed
+hold_expiry_commit_race            Commits of the expiring context two and three cycles after its
+                                   hold expiry, with a vector of the expired generation answered
+                                   NOCHAN in the commit cycle, and another context's commit in the
+                                   expiry cycle and the one after it
+cnt_records_cycle                  CNT_RECORDS read with cycle 2 one, two and three cycles after a
+                                   record leaves (count before, after, after)
+cnt_wrap_deposit                   CNT_VECTORS and CNT_RECORDS deposited just below 2^32 by the
+                                   testbench and wrapped by five vectors
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -257,9 +265,12 @@ right behind it waits one cycle, because the failed generation holds only from
 the second cycle after the expiry. An error record takes one slot whatever
 the K of its context, so the vector after one waits no cycle. With the sink
 stalled, exactly D_OUT = LATENCY + 4 vectors are accepted, whatever their
-slots. A vector stops being in flight once its record is in the output
-buffer, so in credit_stall_recovery a context also commits and admits its
-next generation while the sink is stalled. The case gen_edges_ready_drain_write places the
+slots. The vector after the last credit must be accepted in the first cycle
+in which a credit is back, the second cycle after the first record leaves, so
+a credit that comes back late fails the run as one taken early does. A vector
+stops being in flight once its record is in the output buffer, so in
+credit_stall_recovery a context also commits and admits its next generation
+while the sink is stalled. The case gen_edges_ready_drain_write places the
 next write's first beat in a burst of context 0's vectors, so it has no stress
 run either.
 
@@ -353,6 +364,9 @@ inflight_edges                     yes            yes
 hold_limit_write_edges             yes            yes
 n0_write_commit_copy               yes            yes
 hold_expiry_write_error_race       yes            yes
+hold_expiry_commit_race            yes            yes
+cnt_records_cycle                  yes            yes
+cnt_wrap_deposit                   yes            yes
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
 =================================  =============  =============
