@@ -4,6 +4,8 @@ dv/models/fakeregfile_64x64.sv
 dv/chk/dmd_chk_pkg.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
+dv/chk/dmd_chfail_ref.sv
+dv/chk/dmd_chfail_chk.sv
 dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_out_chk.sv

@@ -13,5 +13,7 @@ dv/chk/dmd_chk_pkg.sv
 dv/chk/dmd_regs_chk.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
+dv/chk/dmd_chfail_ref.sv
+dv/chk/dmd_chfail_chk.sv
 dv/unit/chan/tb_chan_qrd.sv
 dv/unit/chan/tb_chan.sv

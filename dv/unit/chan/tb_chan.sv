@@ -274,6 +274,38 @@ module tb_chan;
       .chst_regs_complete_ctx(chst_regs_complete_ctx)
   );
 
+  // Write events and failed generations against the document's reference
+  dmd_chfail_chk u_dmd_chfail_chk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .chan_tvalid        (chan_tvalid),
+      .chan_tready        (chan_tready),
+      .chan_tuser         (chan_tuser),
+      .chan_tlast         (chan_tlast),
+      .regs_mode_active   (regs_mode_active),
+      .regs_mode_shadow   (regs_mode_shadow),
+      .regs_arm           (regs_arm),
+      .regs_arm_gen       (regs_arm_gen),
+      .regs_chin_busy     (regs_chin_busy),
+      .chst_state         (chst_state),
+      .vin_chin_idle      (vin_chin_idle),
+      .chin_qrd_valid     (chin_qrd_valid),
+      .chin_qrd_tone      (chin_qrd_tone),
+      .qrd_chst_wr_valid  (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx    (qrd_chst_wr_ctx),
+      .vin_chst_fail_valid(vin_chst_fail_valid),
+      .vin_chst_fail_ctx  (vin_chst_fail_ctx),
+      .vin_chst_fail_gen  (vin_chst_fail_gen),
+      .chin_commit_valid  (chin_commit_valid),
+      .chin_commit_ctx    (chin_commit_ctx),
+      .chin_commit_gen    (chin_commit_gen),
+      .chin_error_valid   (chin_error_valid),
+      .chin_error_ctx     (chin_error_ctx),
+      .chin_error_gen     (chin_error_gen),
+      .chst_fail_valid    (chst_fail_valid),
+      .chst_fail_gen      (chst_fail_gen)
+  );
+
   // ---------------------------------------------------------------------------
   // Check bookkeeping
   // ---------------------------------------------------------------------------
