@@ -441,7 +441,8 @@ STATUS AND IRQ_ENABLE, registered, so it follows a change of either register
 one cycle later. CNT_NOCHAN, CNT_STALE, CNT_RANGE and CNT_HOLD count at the
 admission of the vector whose record carries that status, not when the record
 is sent. An admission reaches the registers in the
-cycle after the vector is accepted, and is an event of that cycle below. A
+cycle after the vector is accepted, and a record sent on the record stream in
+the cycle after it leaves, and each is an event of that cycle below. A
 channel write error is an event of the cycle in which it takes effect (section
 5.1). An event and a W1C write of the same STATUS bit in one cycle leave the
 bit set. Every counter, CNT_CTX included,

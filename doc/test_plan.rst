@@ -202,7 +202,7 @@ hold_expiry_commit_race            Commits of the expiring context two and three
                                    hold expiry, with a vector of the expired generation answered
                                    NOCHAN in the commit cycle, and another context's commit in the
                                    expiry cycle and the one after it
-cnt_records_cycle                  CNT_RECORDS read with cycle 2 one, two and three cycles after a
+cnt_records_cycle                  CNT_RECORDS read with cycle 2 two, three and four cycles after a
                                    record leaves (count before, after, after)
 cnt_wrap_deposit                   CNT_VECTORS and CNT_RECORDS deposited just below 2^32 by the
                                    testbench and wrapped by five vectors

@@ -4850,10 +4850,11 @@ def cnt_records_cycle(name, build=top.DEFAULT):
     The host posts ``go`` in cycle c, and a read after D idle cycles has its
     cycle 2 in c + 3 + D. The vector is accepted in c + 1 and, with the sink
     ready and the buffer empty, its record leaves in L = c + 1 + LATENCY.
-    The send is an event of cycle L, which the counter takes at the end of
-    L + 1, so a read with cycle 2 in L + 1 returns the count before it and
-    one in L + 2 or later the count after it. The model counts a record at
-    its admission, so the values are given here.
+    The send reaches the registers in L + 1 and is an event of that cycle,
+    which the counter takes at the end of L + 2, so a read with cycle 2 in
+    L + 2 returns the count before it and one in L + 3 or later the count
+    after it. The model counts a record at its admission, so the values
+    follow from that rule here.
     """
     case = Case(name, build)
     link = Link(case, 1, [QPSK], 10.0, 8)
@@ -4869,7 +4870,7 @@ def cnt_records_cycle(name, build=top.DEFAULT):
     case.vec_post("settled")
     case.apb_wait("settled")
 
-    for tag, cycle_two, counted in (("l1", 1, False), ("l2", 2, True), ("l3", 3, True)):
+    for tag, cycle_two, counted in (("l2", 2, False), ("l3", 3, True), ("l4", 4, True)):
         sent = case.vector_count()
         case.apb_count("REC", sent)
         case.idle(8)
