@@ -4,6 +4,8 @@ dv/models/fakeregfile_64x64.sv
 dv/chk/dmd_chk_pkg.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
+dv/chk/dmd_chfail_ref.sv
+dv/chk/dmd_chfail_chk.sv
 dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_out_chk.sv
@@ -18,3 +20,4 @@ dv/chk/dmd_vin_chk.sv
 dv/tb/dmd_tb_if.sv
 dv/tb/dmd_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/dmd_tb_deposit.sv
