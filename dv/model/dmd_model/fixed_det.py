@@ -12,7 +12,15 @@ survivor width of a batch (the largest K in it).
 
 * ``nss``, ``k``, ``m``, ``ped_shift`` for the stages,
 * ``llr_factor`` (F = N0_INV x LLR_SCALE), ``clip``, ``label_map``
-  ``(n, 12)`` and ``label_inv`` ``(n, 12)`` for the LLR unit.
+  ``(n, 12)`` and ``label_inv`` ``(n, 12)`` for the LLR unit,
+* optionally ``priors`` ``(n, NSS_MAX, 12)``, the a priori LLR of output bit
+  b of original stream s as signed integers in the layout and polarity of
+  the record, with ``gain`` ``(n,)`` the prior gain G (``prior_gain``), and
+  ``ext`` ``(n,)`` 0 or 1. Without ``priors`` every vector is detected with
+  PRIOR clear, and without ``ext`` the LLRs are a posteriori,
+* ``pair_cost`` and ``pair_hard`` ``(n, P, 12)``, the (P, h) pair of every
+  natural bit by position, which ``detect`` adds from ``priors``
+  (``with_pairs``). Absent pairs are zero.
 
 ``lattice`` is a dict of the store entry terms:
 
@@ -28,7 +36,13 @@ survivor width of a batch (the largest K in it).
 * ``sym`` ``(n, S, P, 2)`` decided levels per position and axis (0 if not),
 * ``c`` ``(n, S, P, 2)`` s26.6 father terms per position and axis,
 * ``pen`` ``(n, S, P, 2, 6)`` zero-forcing penalties per label bit, MSB
-  first (0 outside zero-forcing layers).
+  first (0 outside zero-forcing layers),
+* ``prior`` ``(n, S)`` u18.0 prior sum,
+* ``band`` ``(n, S, P, 2, 6)`` signed penalty band b_j of the zero-forcing
+  layers (0 elsewhere).
+
+A survivor dict without ``prior`` or ``band`` is taken with a zero prior sum
+and a band equal to its penalties, which give the same hypotheses.
 
 Fields of invalid survivors carry no meaning and should not be compared.
 """
@@ -48,6 +62,9 @@ Q_W = 18
 N0_MIN = 16
 BITS_MAX = 6
 LABEL_BITS = 12
+GAIN_W = 18
+GAIN_MAX = (1 << GAIN_W) - 1
+GAIN_FRAC = 8
 RE = 0
 IM = 1
 
@@ -72,6 +89,19 @@ def noise_terms(n0):
     sigma = math.isqrt(n0 << 8)
     exponent = n0.bit_length() - 1
     return sigma, exponent - 4, (1 << (exponent + 16)) // n0
+
+
+def prior_gain_of_factor(factor):
+    """Prior gain G (u18.8) of an LLR factor F, ``min(2^18 - 1, 2^32 // F)``."""
+    factor = np.asarray(factor, dtype=np.int64)
+    gain = (np.int64(1) << 32) // np.maximum(factor, 1)
+    return np.where(factor > 0, np.minimum(GAIN_MAX, gain), GAIN_MAX)
+
+
+def prior_gain(n0, llr_scale):
+    """Prior gain G of an N0 value and an LLR_SCALE (u8.4), as the register block derives it."""
+    _, _, n0_inv = noise_terms(n0)
+    return int(prior_gain_of_factor(n0_inv * int(llr_scale)))
 
 
 def layer_index(position, axis, nss_max):
@@ -112,7 +142,97 @@ def root(c, width):
         "sym": np.zeros((n, width, nss_max, 2), dtype=np.int64),
         "c": np.broadcast_to(c[:, None], (n, width, nss_max, 2)).copy(),
         "pen": np.zeros((n, width, nss_max, 2, BITS_MAX), dtype=np.int64),
+        "prior": np.zeros((n, width), dtype=np.int64),
+        "band": np.zeros((n, width, nss_max, 2, BITS_MAX), dtype=np.int64),
     }
+
+
+# ----------------------------------------------------------------------------
+# A priori input
+# ----------------------------------------------------------------------------
+def prior_pairs(meta, lattice, llr_w=8):
+    """(P, h) of every natural bit by position, ``(n, P, 12)`` each.
+
+    Natural bit n of a position takes the prior of the lowest output bit k
+    of its stream with MAP(k) = n, limited to -(2^(LLR_W-1) - 1) and then
+    negated where INV(k) is set. Bits at or above 2B, inactive positions and
+    a meta without ``priors`` give zero pairs.
+    """
+    perm = np.asarray(lattice["perm"], dtype=np.int64)
+    n, nss_max = perm.shape
+    cost = np.zeros((n, nss_max, LABEL_BITS), dtype=np.int64)
+    hard = np.zeros((n, nss_max, LABEL_BITS), dtype=np.int64)
+    if meta.get("priors") is None:
+        return cost, hard
+
+    priors = np.asarray(meta["priors"], dtype=np.int64)
+    limit = (1 << (llr_w - 1)) - 1
+    if priors.shape != (n, nss_max, LABEL_BITS):
+        raise ValueError(f"priors have shape {priors.shape}, not {(n, nss_max, LABEL_BITS)}")
+    if np.any(priors < -limit - 1) or np.any(priors > limit):
+        raise ValueError(f"a prior lies outside the signed {llr_w}-bit range")
+    gain = np.asarray(meta["gain"], dtype=np.int64)
+    if np.any(gain < 0) or np.any(gain > GAIN_MAX):
+        raise ValueError("a prior gain lies outside u18")
+    nss = np.asarray(meta["nss"], dtype=np.int64)
+    label_map = np.asarray(meta["label_map"], dtype=np.int64)
+    label_inv = np.asarray(meta["label_inv"], dtype=np.int64)
+    rows = np.arange(n)
+
+    for natural in range(LABEL_BITS):
+        match = label_map == natural
+        found = np.any(match, axis=1)
+        first = np.argmax(match, axis=1)
+        invert = label_inv[rows, first] != 0
+        for position in range(nss_max):
+            bits = np.asarray(lattice["mods"][:, position], dtype=np.int64) + 1
+            used = found & (position >= nss_max - nss) & (natural < 2 * bits)
+            value = np.maximum(priors[rows, perm[:, position], first], -limit)
+            value = np.where(invert, -value, value)
+            value = np.where(used, value, 0)
+            hard[:, position, natural] = value < 0
+            cost[:, position, natural] = (np.abs(value) * gain + (1 << (GAIN_FRAC - 1))) >> GAIN_FRAC
+    return cost, hard
+
+
+def with_pairs(meta, lattice, llr_w=8):
+    """``meta`` with ``pair_cost`` and ``pair_hard`` added from its priors."""
+    if "pair_cost" in meta:
+        return meta
+    out = dict(meta)
+    out["pair_cost"], out["pair_hard"] = prior_pairs(meta, lattice, llr_w)
+    return out
+
+
+def axis_pairs(meta, position, axis, bits):
+    """Pairs of the label bits of one axis, ``(n, 6)`` MSB first, or ``None`` when all zero."""
+    cost = meta.get("pair_cost")
+    if cost is None or not np.any(cost[:, position]):
+        return None
+    j = np.arange(BITS_MAX)[None, :]
+    bits = np.asarray(bits, dtype=np.int64)[:, None]
+    natural = np.minimum(axis * bits + j, LABEL_BITS - 1)
+    used = j < bits
+    p = np.where(used, np.take_along_axis(np.asarray(cost)[:, position], natural, axis=1), 0)
+    h = np.where(used, np.take_along_axis(np.asarray(meta["pair_hard"])[:, position], natural, axis=1), 0)
+    return p, h
+
+
+def level_cost(level, bits, pairs):
+    """Prior cost of levels ``(n, ...)`` on one axis, summed over the label bits differing from h."""
+    level = np.asarray(level, dtype=np.int64)
+    if pairs is None:
+        return np.zeros_like(level)
+    p, h = pairs
+    extra = (1,) * (level.ndim - 1)
+    bits = np.asarray(bits, dtype=np.int64).reshape((-1,) + extra)
+    label = cst.gray_label(level, bits)
+    total = np.zeros_like(level)
+    for j in range(BITS_MAX):
+        shift = np.maximum(bits - 1 - j, 0)
+        bit = (label >> shift) & 1
+        total += np.where(bit != h[:, j].reshape((-1,) + extra), p[:, j].reshape((-1,) + extra), 0)
+    return total
 
 
 # ----------------------------------------------------------------------------
@@ -231,6 +351,28 @@ def zf_penalties(c, r, bits, a0, ped_shift):
     return out
 
 
+def zf_bands(c, r, bits, a0, ped_shift, pairs):
+    """Penalties and penalty bands ``(..., 6)`` of a zero-forcing axis.
+
+    The band of label bit j is PED_MAX where the flipped level's increment
+    saturates, else ``min(PED_MAX, pen_j + delta_j)`` with delta_j the prior
+    cost of the flipped level's label less that of ``a0``. Bits at or above
+    B are zero.
+    """
+    inc0 = increment(c, r, a0, ped_shift)
+    cost0 = level_cost(a0, bits, pairs)
+    pen = np.zeros(np.shape(a0) + (BITS_MAX,), dtype=np.int64)
+    band = np.zeros_like(pen)
+    for j in range(BITS_MAX):
+        used = j < bits
+        flipped = flip_level(c, r, a0, bits, j)
+        inc = increment(c, r, flipped, ped_shift)
+        delta = level_cost(flipped, bits, pairs) - cost0
+        pen[..., j] = np.where(used, inc - inc0, 0)
+        band[..., j] = np.where(used, np.where(inc == PED_MAX, PED_MAX, np.minimum(PED_MAX, pen[..., j] + delta)), 0)
+    return pen, band
+
+
 # ----------------------------------------------------------------------------
 # Layers
 # ----------------------------------------------------------------------------
@@ -252,11 +394,13 @@ def _gather(array, parent):
     return array[rows, parent]
 
 
-def kbest_layer(surv, position, axis, r, bits, k, ped_shift):
+def kbest_layer(surv, position, axis, r, bits, k, ped_shift, pairs=None):
     """One K-best layer over a survivor dict (rows of one batch).
 
-    ``r``, ``bits``, ``k`` and ``ped_shift`` are ``(n,)``. Returns the new
-    survivor dict, ordered by (validity, PED, parent rank, child rank).
+    ``r``, ``bits``, ``k`` and ``ped_shift`` are ``(n,)`` and ``pairs`` the
+    axis pairs of ``axis_pairs``. Returns the new survivor dict, ordered by
+    (validity, PED, parent rank, child rank). The prior sum never enters
+    the order.
     """
     n, width = surv["ped"].shape
     term = surv["c"][:, :, position, axis]
@@ -275,22 +419,29 @@ def kbest_layer(surv, position, axis, r, bits, k, ped_shift):
     out = {"sym": _gather(surv["sym"], parent), "c": _gather(surv["c"], parent)}
     # penalties are nonzero only from the first zero-forcing layer on
     out["pen"] = _gather(surv["pen"], parent) if np.any(surv["pen"]) else surv["pen"]
+    out["band"] = _gather(surv["band"], parent) if np.any(surv["band"]) else surv["band"]
     out["ped"] = np.take_along_axis(cand_ped, select, axis=1)
     out["valid"] = np.take_along_axis(cand_valid, select, axis=1) & (np.arange(width)[None, :] < _col(k))
-    out["sym"][:, :, position, axis] = np.take_along_axis(level.reshape(n, -1), select, axis=1)
+    chosen = np.take_along_axis(level.reshape(n, -1), select, axis=1)
+    out["sym"][:, :, position, axis] = chosen
+    out["prior"] = np.minimum(PED_MAX, _gather(surv["prior"], parent) + level_cost(chosen, bits, pairs))
     return out
 
 
-def zf_layer(surv, position, axis, r, bits, ped_shift):
+def zf_layer(surv, position, axis, r, bits, ped_shift, pairs=None):
     """One zero-forcing layer: every parent keeps its first child, in order."""
     term = surv["c"][:, :, position, axis]
     a0, _ = exact_slice(term, _col(r), _col(bits))
     out = dict(surv)
     out["ped"] = np.minimum(PED_MAX, surv["ped"] + increment(term, _col(r), a0, _col(ped_shift)))
+    out["prior"] = np.minimum(PED_MAX, surv["prior"] + level_cost(a0, bits, pairs))
     out["sym"] = surv["sym"].copy()
     out["sym"][:, :, position, axis] = a0
+    pen, band = zf_bands(term, _col(r), _col(bits), a0, _col(ped_shift), pairs)
     out["pen"] = surv["pen"].copy()
-    out["pen"][:, :, position, axis, :] = zf_penalties(term, _col(r), _col(bits), a0, _col(ped_shift))
+    out["pen"][:, :, position, axis, :] = pen
+    out["band"] = surv["band"].copy()
+    out["band"][:, :, position, axis, :] = band
     return out
 
 
@@ -339,13 +490,24 @@ def _pick(array, rows):
     return array if rows is None else array[rows]
 
 
+def complete(survivors):
+    """Survivor dict with a zero prior sum and a band equal to the penalties where absent."""
+    out = dict(survivors)
+    if "prior" not in out:
+        out["prior"] = np.zeros_like(out["ped"])
+    if "band" not in out:
+        out["band"] = np.asarray(out["pen"]).copy()
+    return out
+
+
 def stage(meta, lattice, survivors, index=None):
     """One detection stage, returning ``(survivors, penalties)``.
 
     ``index`` (1 to P, default ``meta["stage"]``) selects position
     ``P - index``. Vectors whose NSS leaves the position inactive pass
     through unchanged. ``penalties`` is ``(n, S, 2, 6)``, the zero-forcing
-    penalties of this position in the order of the returned survivors.
+    penalties of this position in the order of the returned survivors. The
+    prior sums take the pairs ``pair_cost`` and ``pair_hard`` of ``meta``.
     """
     if index is None:
         index = int(meta["stage"])
@@ -358,20 +520,23 @@ def stage(meta, lattice, survivors, index=None):
     r = np.asarray(lattice["rdiag"][:, position], dtype=np.int64)
     bits = np.asarray(lattice["mods"][:, position], dtype=np.int64) + 1
 
-    out = dict(survivors)
+    out = complete(survivors)
     active = position >= nss_max - nss
     for axis in (RE, IM):
         layer = layer_index(position, axis, nss_max)
         zf = active & (layer >= 2 * nss - m)
         kb = active & ~zf
+        pairs = axis_pairs(meta, position, axis, bits)
         if np.any(kb):
             rows = _subset(kb)
             args = [_pick(v, rows) for v in (r, bits, k, ped_shift)]
-            _put(out, rows, kbest_layer(_rows(out, rows), position, axis, *args))
+            sub_pairs = None if pairs is None else tuple(_pick(v, rows) for v in pairs)
+            _put(out, rows, kbest_layer(_rows(out, rows), position, axis, *args, sub_pairs))
         if np.any(zf):
             rows = _subset(zf)
             args = [_pick(v, rows) for v in (r, bits, ped_shift)]
-            _put(out, rows, zf_layer(_rows(out, rows), position, axis, *args))
+            sub_pairs = None if pairs is None else tuple(_pick(v, rows) for v in pairs)
+            _put(out, rows, zf_layer(_rows(out, rows), position, axis, *args, sub_pairs))
     if np.any(active):
         rows = _subset(active)
         sub = {"roff": _pick(lattice["roff"], rows)}
@@ -382,23 +547,45 @@ def stage(meta, lattice, survivors, index=None):
 # ----------------------------------------------------------------------------
 # LLR
 # ----------------------------------------------------------------------------
+def totals(survivors):
+    """Totals ``T = min(PED_MAX, PED + S)`` of a survivor dict."""
+    prior = survivors.get("prior")
+    if prior is None:
+        return np.asarray(survivors["ped"], dtype=np.int64)
+    return np.minimum(PED_MAX, np.asarray(survivors["ped"], dtype=np.int64) + prior)
+
+
+def flip_hypothesis(total, band):
+    """Counter-hypothesis of a zero-forcing bit, the ceiling for any saturated term."""
+    ceiling = (total == PED_MAX) | (band == PED_MAX)
+    return np.where(ceiling, PED_MAX, np.clip(total + band, 0, PED_MAX))
+
+
 def natural_llr(meta, lattice, survivors, llr_w):
     """Max-log LLRs and hard bits per position in natural bit order.
 
     Returns ``llr``, ``hard``, ``saturated`` and ``clipped`` arrays of shape
     ``(n, P, 12)``. Entries past ``2B`` and of inactive positions are 0.
+    The LLR is a posteriori, or extrinsic where ``ext`` is set, and the hard
+    decision follows the a posteriori difference.
     """
     valid = survivors["valid"]
-    ped = survivors["ped"]
-    n, width = ped.shape
+    total = totals(survivors)
+    band_all = survivors.get("band", survivors["pen"])
+    n, width = total.shape
     nss_max = lattice["rdiag"].shape[1]
     nss = np.asarray(meta["nss"], dtype=np.int64)
     m = np.asarray(meta["m"], dtype=np.int64)
     factor = _col(meta["llr_factor"])[:, 0]
     limit = (1 << (llr_w - 1)) - 1
     clip = np.minimum(np.asarray(meta["clip"], dtype=np.int64), limit)
+    ext = np.asarray(meta.get("ext", np.zeros(n)), dtype=np.int64) != 0
+    pair_cost = meta.get("pair_cost")
+    pair_hard = meta.get("pair_hard")
+    if pair_cost is None:
+        pair_cost = pair_hard = np.zeros((n, nss_max, LABEL_BITS), dtype=np.int64)
 
-    own = np.where(valid, ped, NONE)
+    own = np.where(valid, total, NONE)
     best = np.argmin(own, axis=1)
     rows = np.arange(n)
 
@@ -420,20 +607,29 @@ def natural_llr(meta, lattice, survivors, llr_w):
                 bit = (label >> shift) & 1
                 l0 = np.min(np.where(bit == 0, own, NONE), axis=1)
                 l1 = np.min(np.where(bit == 1, own, NONE), axis=1)
-                flipped = np.where(valid, np.minimum(PED_MAX, ped + survivors["pen"][:, :, position, axis, j]), NONE)
+                flipped = np.where(valid, flip_hypothesis(total, band_all[:, :, position, axis, j]), NONE)
                 l0 = np.where(zf, np.minimum(l0, np.min(np.where(bit == 1, flipped, NONE), axis=1)), l0)
                 l1 = np.where(zf, np.minimum(l1, np.min(np.where(bit == 0, flipped, NONE), axis=1)), l1)
 
+                # extrinsic: the side that differs from h pays the bit's own cost
+                column = np.minimum(axis * bits + j, LABEL_BITS - 1)
+                cost = pair_cost[rows, position, column]
+                prior_bit = pair_hard[rows, position, column]
+                l0e = np.where((prior_bit == 1) & (l0 < PED_MAX), l0 - cost, l0)
+                l1e = np.where((prior_bit == 0) & (l1 < PED_MAX), l1 - cost, l1)
+
                 both = (l0 < NONE) & (l1 < NONE)
-                diff = np.where(both, l1 - l0, 0)
+                post = np.where(both, l1 - l0, 0)
+                diff = np.where(both, np.where(ext, l1e - l0e, post), 0)
                 mag = (np.abs(diff) * factor + (1 << 23)) >> 24
                 value = np.sign(diff) * np.minimum(mag, limit)
                 value = np.where(l0 >= NONE, -clip, np.where(l1 >= NONE, clip, value))
+                decided = np.where(post > 0, 0, np.where(post < 0, 1, bit[rows, best]))
 
                 column = axis * bits + j
                 keep = used
                 llr[rows[keep], position, column[keep]] = value[keep]
-                hard[rows[keep], position, column[keep]] = bit[rows, best][keep]
+                hard[rows[keep], position, column[keep]] = decided[keep]
                 saturated[rows[keep], position, column[keep]] = (both & (mag > limit))[keep]
                 clipped[rows[keep], position, column[keep]] = (~both)[keep]
     return llr, hard, saturated, clipped
@@ -445,8 +641,9 @@ def llr(meta, lattice, survivors, llr_w=8):
     Returns a dict: ``llr`` and ``hard`` ``(n, P, 12)`` indexed by original
     stream and output bit, ``sat_count`` and ``clip_count`` ``(n,)`` over
     natural bits of active streams, and ``best`` ``(n,)`` the slot of the
-    minimum-PED candidate.
+    candidate with the lowest total (the lowest PED without priors).
     """
+    meta = with_pairs(meta, lattice, llr_w)
     nat_llr, nat_hard, saturated, clipped = natural_llr(meta, lattice, survivors, llr_w)
     n, nss_max, _ = nat_llr.shape
     nss = np.asarray(meta["nss"], dtype=np.int64)
@@ -472,7 +669,7 @@ def llr(meta, lattice, survivors, llr_w=8):
             out_llr[rows[present], stream[present], k] = value[present]
             out_hard[rows[present], stream[present], k] = bit[present]
 
-    own = np.where(survivors["valid"], survivors["ped"], NONE)
+    own = np.where(survivors["valid"], totals(survivors), NONE)
     return {
         "llr": out_llr,
         "hard": out_hard,
@@ -489,9 +686,12 @@ def detect(meta, lattice, qh, y, llr_w=8, width=None, keep_stages=False):
     """Rotation, every stage and the LLR unit for a batch.
 
     ``width`` is the survivor width (default the largest K of the batch).
-    Returns the ``llr`` dict with ``survivors`` (final list) added, and
-    ``stages`` (the list after each stage) when ``keep_stages`` is set.
+    The optional ``priors``, ``gain`` and ``ext`` of ``meta`` select the a
+    priori input. Returns the ``llr`` dict with ``survivors`` (final list)
+    added, and ``stages`` (the list after each stage) when ``keep_stages``
+    is set.
     """
+    meta = with_pairs(meta, lattice, llr_w)
     nss_max = lattice["rdiag"].shape[1]
     if width is None:
         width = int(np.max(meta["k"]))
@@ -508,12 +708,16 @@ def detect(meta, lattice, qh, y, llr_w=8, width=None, keep_stages=False):
     return result
 
 
-def uniform_meta(n, nss, k, m, n0, llr_scale=16, clip=127, label_map=None, label_inv=None):
-    """``meta`` for ``n`` vectors sharing one mode (identity labels by default)."""
+def uniform_meta(n, nss, k, m, n0, llr_scale=16, clip=127, label_map=None, label_inv=None, priors=None, ext=0):
+    """``meta`` for ``n`` vectors sharing one mode (identity labels by default).
+
+    ``priors`` ``(n, NSS_MAX, 12)`` adds the a priori input with the gain of
+    ``n0`` and ``llr_scale``.
+    """
     _, ped_shift, n0_inv = noise_terms(n0)
     label_map = np.arange(LABEL_BITS) if label_map is None else np.asarray(label_map)
     label_inv = np.zeros(LABEL_BITS, dtype=np.int64) if label_inv is None else np.asarray(label_inv)
-    return {
+    meta = {
         "nss": np.full(n, nss, dtype=np.int64),
         "k": np.full(n, k, dtype=np.int64),
         "m": np.full(n, m, dtype=np.int64),
@@ -522,4 +726,9 @@ def uniform_meta(n, nss, k, m, n0, llr_scale=16, clip=127, label_map=None, label
         "clip": np.full(n, clip, dtype=np.int64),
         "label_map": np.tile(label_map.astype(np.int64), (n, 1)),
         "label_inv": np.tile(label_inv.astype(np.int64), (n, 1)),
+        "ext": np.full(n, int(ext), dtype=np.int64),
     }
+    if priors is not None:
+        meta["priors"] = np.asarray(priors, dtype=np.int64)
+        meta["gain"] = np.full(n, prior_gain(n0, llr_scale), dtype=np.int64)
+    return meta
