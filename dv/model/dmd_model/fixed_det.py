@@ -351,26 +351,26 @@ def zf_penalties(c, r, bits, a0, ped_shift):
     return out
 
 
-def zf_bands(c, r, bits, a0, ped_shift, pairs):
-    """Penalties and penalty bands ``(..., 6)`` of a zero-forcing axis.
+def zf_bands(c, r, bits, a0, ped_shift, pen, pairs):
+    """Penalty bands ``(..., 6)`` of a zero-forcing axis from its penalties ``pen``.
 
     The band of label bit j is PED_MAX where the flipped level's increment
-    saturates, else ``min(PED_MAX, pen_j + delta_j)`` with delta_j the prior
-    cost of the flipped level's label less that of ``a0``. Bits at or above
-    B are zero.
+    (``inc(a0) + pen_j``) saturates, else ``min(PED_MAX, pen_j + delta_j)``
+    with delta_j the prior cost of the flipped level's label less that of
+    ``a0``. Bits at or above B are zero.
     """
     inc0 = increment(c, r, a0, ped_shift)
     cost0 = level_cost(a0, bits, pairs)
-    pen = np.zeros(np.shape(a0) + (BITS_MAX,), dtype=np.int64)
     band = np.zeros_like(pen)
     for j in range(BITS_MAX):
         used = j < bits
-        flipped = flip_level(c, r, a0, bits, j)
-        inc = increment(c, r, flipped, ped_shift)
-        delta = level_cost(flipped, bits, pairs) - cost0
-        pen[..., j] = np.where(used, inc - inc0, 0)
-        band[..., j] = np.where(used, np.where(inc == PED_MAX, PED_MAX, np.minimum(PED_MAX, pen[..., j] + delta)), 0)
-    return pen, band
+        if pairs is None:
+            delta = 0
+        else:
+            delta = level_cost(flip_level(c, r, a0, bits, j), bits, pairs) - cost0
+        saturated = inc0 + pen[..., j] == PED_MAX
+        band[..., j] = np.where(used, np.where(saturated, PED_MAX, np.minimum(PED_MAX, pen[..., j] + delta)), 0)
+    return band
 
 
 # ----------------------------------------------------------------------------
@@ -437,7 +437,8 @@ def zf_layer(surv, position, axis, r, bits, ped_shift, pairs=None):
     out["prior"] = np.minimum(PED_MAX, surv["prior"] + level_cost(a0, bits, pairs))
     out["sym"] = surv["sym"].copy()
     out["sym"][:, :, position, axis] = a0
-    pen, band = zf_bands(term, _col(r), _col(bits), a0, _col(ped_shift), pairs)
+    pen = zf_penalties(term, _col(r), _col(bits), a0, _col(ped_shift))
+    band = zf_bands(term, _col(r), _col(bits), a0, _col(ped_shift), pen, pairs)
     out["pen"] = surv["pen"].copy()
     out["pen"][:, :, position, axis, :] = pen
     out["band"] = surv["band"].copy()
