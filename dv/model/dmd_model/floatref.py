@@ -12,6 +12,11 @@ stream (an int for all streams, or a sequence of ``nss`` values).
 Bit arrays have shape ``(n, NSS_MAX, BITS_MAX)``. Stream ``s`` uses the
 first ``2 * b_s`` entries in natural order (Re label MSB first, then Im
 label MSB first) and the rest are zero.
+
+LLRs are ``(L1 - L0) / N0``, positive favouring 0. A priori LLRs ``priors``
+share that shape, order and unit and enter in the max-log sense: a symbol
+vector pays ``abs(L_A)`` for every bit that differs from the sign of its
+prior. The K-best list is formed without them.
 """
 
 from dataclasses import dataclass, field
@@ -216,6 +221,16 @@ def zf_penalties(father, r, b, a0, width):
     For each label bit, the increment of the nearest level whose bit
     differs from a0's, minus a0's increment. Bits at or past ``b`` are 0.
     """
+    return zf_flips(father, r, b, a0, width)[0]
+
+
+def zf_flips(father, r, b, a0, width):
+    """Per-bit penalties and flipped levels of a zero-forcing axis.
+
+    The flipped level of a bit is the level of smallest increment whose
+    label bit differs from a0's (the first on a tie). Bits at or past ``b``
+    have penalty 0 and the flipped level a0.
+    """
     top_all = (1 << int(np.max(b))) - 1
     grid = np.arange(-top_all, top_all + 1, 2, dtype=np.int64)
     b_full = np.broadcast_to(b, father.shape)[..., None]
@@ -226,14 +241,18 @@ def zf_penalties(father, r, b, a0, width):
     label_all = cst.gray_label(np.clip(grid, -top, top), b_full)
     label0 = cst.gray_label(a0, b_full[..., 0])
     out = np.zeros(father.shape + (width,))
+    flipped = np.zeros(father.shape + (width,), dtype=np.int64)
     for k in range(width):
         shift = b_full - 1 - k
         used = shift[..., 0] >= 0
         shift = np.maximum(shift, 0)
         differ = ((label_all >> shift) & 1) != ((label0[..., None] >> shift) & 1)
-        best = np.min(np.where(differ & inside, inc_all, np.inf), axis=-1)
+        options = np.where(differ & inside, inc_all, np.inf)
+        nearest = np.argmin(options, axis=-1)
+        best = np.take_along_axis(options, nearest[..., None], axis=-1)[..., 0]
         out[..., k] = np.where(used, best - inc0, 0.0)
-    return out
+        flipped[..., k] = np.where(used, grid[nearest], a0)
+    return out, flipped
 
 
 # ----------------------------------------------------------------------------
@@ -245,9 +264,10 @@ class Candidates:
 
     ``ped`` ``(n, S)``, ``valid`` ``(n, S)``, ``levels`` ``(n, S, NSS_MAX,
     2)`` per position (0 where undecided), ``penalty`` ``(n, S, NSS_MAX, 2,
-    B_MAX)`` for zero-forcing axes, ``ped_path`` ``(n, S, layers)`` the PED
-    after each layer along the survivor's path, and ``zf`` ``(NSS_MAX, 2)``
-    marking zero-forcing axes.
+    B_MAX)`` for zero-forcing axes with ``flipped`` the flipped level of
+    each penalty, ``ped_path`` ``(n, S, layers)`` the PED after each layer
+    along the survivor's path, and ``zf`` ``(NSS_MAX, 2)`` marking
+    zero-forcing axes.
     """
 
     ped: np.ndarray
@@ -257,6 +277,7 @@ class Candidates:
     ped_path: np.ndarray
     zf: np.ndarray
     father: np.ndarray = field(repr=False, default=None)
+    flipped: np.ndarray = field(repr=False, default=None)
 
 
 def detection_layers(nss):
@@ -301,6 +322,7 @@ def kbest_triangular(rt, yp, pos_bits, nss, k, m, trace=None):
     valid = np.ones((n, 1), dtype=bool)
     levels = np.zeros((n, 1, NSS_MAX, 2), dtype=np.int64)
     penalty = np.zeros((n, 1, NSS_MAX, 2, cst.B_MAX))
+    flipped = np.zeros((n, 1, NSS_MAX, 2, cst.B_MAX), dtype=np.int64)
     ped_path = np.zeros((n, 1, 0))
     father = yp[:, None, :].copy()
 
@@ -318,7 +340,8 @@ def kbest_triangular(rt, yp, pos_bits, nss, k, m, trace=None):
             levels[:, :, p, axis] = a0
             width = int(np.max(b))
             penalty = penalty.copy()
-            penalty[:, :, p, axis, :width] = zf_penalties(term, r, b, a0, width)
+            flipped = flipped.copy()
+            penalty[:, :, p, axis, :width], flipped[:, :, p, axis, :width] = zf_flips(term, r, b, a0, width)
             if trace is not None:
                 trace.append({"position": p, "axis": axis, "kind": "zf", "ped": ped.copy(), "valid": valid.copy()})
         else:
@@ -341,6 +364,7 @@ def kbest_triangular(rt, yp, pos_bits, nss, k, m, trace=None):
             levels = _gather(levels, parent)
             levels[:, :, p, axis] = _take_last(children.reshape(n, -1), select)
             penalty = _gather(penalty, parent)
+            flipped = _gather(flipped, parent)
             ped_path = _gather(ped_path, parent)
             father = _gather(father, parent)
             if trace is not None:
@@ -367,20 +391,46 @@ def kbest_triangular(rt, yp, pos_bits, nss, k, m, trace=None):
             symbol = levels[:, :, p, RE] + 1j * levels[:, :, p, IM]
             father = father - rt[:, None, :, p] * symbol[..., None] * (np.arange(NSS_MAX) < p)
 
-    return Candidates(ped, valid, levels, penalty, ped_path, zf, father)
+    return Candidates(ped, valid, levels, penalty, ped_path, zf, father, flipped)
 
 
-def max_log_llr(cands, pos_bits, n0, clip):
+def axis_priors(priors, b, axis, width):
+    """A priori LLRs ``(n, width)`` of one axis from natural-order ``(n, BITS_MAX)`` values.
+
+    Entries at or past ``b`` are zero.
+    """
+    n = priors.shape[0]
+    k = np.arange(width)[None, :]
+    column = np.minimum(axis * b[:, None] + k, BITS_MAX - 1)
+    values = priors[np.arange(n)[:, None], column]
+    return np.where(k < b[:, None], values, 0.0)
+
+
+def label_cost(bits, prior):
+    """Max-log prior cost of label bits ``(..., width)`` against priors ``(n, width)``."""
+    shape = (prior.shape[0],) + (1,) * (bits.ndim - 2) + (prior.shape[1],)
+    prior = prior.reshape(shape)
+    return np.sum(np.where(bits != (prior < 0), np.abs(prior), 0.0), axis=-1)
+
+
+def max_log_llr(cands, pos_bits, n0, clip, priors=None):
     """Max-log LLRs and hard bits per position, natural bit order.
 
-    Returns ``llr`` float ``(n, NSS_MAX, BITS_MAX)`` as ``(L1 - L0) / N0``
-    (positive favours 0) with a missing side giving ``+-clip``, and ``hard``
-    int8 bits of the minimum-PED candidate (lowest rank on a tie).
+    ``priors`` ``(n, NSS_MAX, BITS_MAX)`` holds the a priori LLRs by
+    position. Returns ``(llr, extrinsic, hard, best_levels)``: a posteriori
+    and extrinsic LLRs ``(n, NSS_MAX, BITS_MAX)``, a missing side giving
+    ``+-clip`` in both, and int8 hard bits. A hard bit follows the sign of
+    the a posteriori difference, and where it is zero or one side is
+    missing, the candidate with the lowest total (the lowest rank on a tie).
     """
     n = cands.ped.shape[0]
     n0 = _per_vector(n0, n)
-    ped = np.where(cands.valid, cands.ped, np.inf)
-    llr = np.zeros((n, NSS_MAX, BITS_MAX))
+    if priors is None:
+        priors = np.zeros((n, NSS_MAX, BITS_MAX))
+
+    # totals in LLR units: PED / N0 plus the cost of every decided label
+    metric = np.where(cands.valid, cands.ped / n0[:, None], np.inf)
+    cost = {}
     for p in range(NSS_MAX):
         b = pos_bits[:, p]
         if not np.any(b):
@@ -388,23 +438,54 @@ def max_log_llr(cands, pos_bits, n0, clip):
         width = int(b.max())
         b_safe = np.maximum(b, 1)
         for axis in (RE, IM):
+            prior = axis_priors(priors[:, p], b, axis, width)
             bits = cst.axis_bits(cands.levels[:, :, p, axis], b_safe[:, None], width)
-            l0 = np.min(np.where(bits == 0, ped[..., None], np.inf), axis=1)
-            l1 = np.min(np.where(bits == 1, ped[..., None], np.inf), axis=1)
+            cost[p, axis] = label_cost(bits, prior)
+            metric = metric + cost[p, axis]
+
+    llr = np.zeros((n, NSS_MAX, BITS_MAX))
+    extrinsic = np.zeros((n, NSS_MAX, BITS_MAX))
+    hard = np.zeros((n, NSS_MAX, BITS_MAX), dtype=np.int8)
+    best = np.argmin(metric, axis=1)
+    rows = np.arange(n)
+    for p in range(NSS_MAX):
+        b = pos_bits[:, p]
+        if not np.any(b):
+            continue
+        width = int(b.max())
+        b_safe = np.maximum(b, 1)
+        for axis in (RE, IM):
+            prior = axis_priors(priors[:, p], b, axis, width)
+            bits = cst.axis_bits(cands.levels[:, :, p, axis], b_safe[:, None], width)
+            l0 = np.min(np.where(bits == 0, metric[..., None], np.inf), axis=1)
+            l1 = np.min(np.where(bits == 1, metric[..., None], np.inf), axis=1)
             if cands.zf[p, axis]:
-                hyp = ped[..., None] + cands.penalty[:, :, p, axis, :width]
+                flipped = cands.flipped[:, :, p, axis, :width]
+                delta = np.stack(
+                    [label_cost(cst.axis_bits(flipped[..., j], b_safe[:, None], width), prior) for j in range(width)],
+                    axis=-1,
+                )
+                delta = delta - cost[p, axis][..., None]
+                hyp = metric[..., None] + cands.penalty[:, :, p, axis, :width] / n0[:, None, None] + delta
                 l0 = np.minimum(l0, np.min(np.where(bits == 1, hyp, np.inf), axis=1))
                 l1 = np.minimum(l1, np.min(np.where(bits == 0, hyp, np.inf), axis=1))
-            with np.errstate(invalid="ignore"):
-                value = (l1 - l0) / n0[:, None]
-            value = np.where(np.isinf(l1), clip, np.where(np.isinf(l0), -clip, value))
-            value = np.where((b > 0)[:, None], value, 0.0)
-            place_axis_bits(llr[:, p, :], value, b, axis)
+            both = np.isfinite(l0) & np.isfinite(l1)
+            post = np.where(both, l1 - np.where(both, l0, 0.0), 0.0)
+            own = np.abs(prior)
+            l0e = np.where(prior < 0, l0 - own, l0)
+            l1e = np.where(prior < 0, l1, l1 - own)
+            ext = np.where(both, l1e - np.where(both, l0e, 0.0), 0.0)
+            missing = np.where(np.isinf(l1), clip, np.where(np.isinf(l0), -clip, 0.0))
+            value = np.where(both, post, missing)
+            ext = np.where(both, ext, missing)
+            decided = np.where(post > 0, 0, np.where(post < 0, 1, bits[rows, best]))
+            active = (b > 0)[:, None]
+            place_axis_bits(llr[:, p, :], np.where(active, value, 0.0), b, axis)
+            place_axis_bits(extrinsic[:, p, :], np.where(active, ext, 0.0), b, axis)
+            place_axis_bits(hard[:, p, :], np.where(active, decided, 0).astype(np.int8), b, axis)
 
-    best = np.argmin(ped, axis=1)
-    best_levels = cands.levels[np.arange(n), best]
-    hard = levels_to_bits(best_levels, pos_bits)
-    return llr, hard, best_levels
+    best_levels = cands.levels[rows, best]
+    return llr, extrinsic, hard, best_levels
 
 
 # ----------------------------------------------------------------------------
@@ -414,12 +495,14 @@ def max_log_llr(cands, pos_bits, n0, clip):
 class Detection:
     """Result of ``kbest_detect``.
 
-    ``llr``, ``hard`` ``(n, NSS_MAX, BITS_MAX)`` and ``levels`` ``(n,
-    NSS_MAX, 2)`` are in original stream order. ``candidates`` and
-    ``qr`` keep position order for tests, with ``yp`` the rotated vector.
+    ``llr`` (a posteriori), ``extrinsic``, ``hard`` ``(n, NSS_MAX,
+    BITS_MAX)`` and ``levels`` ``(n, NSS_MAX, 2)`` of the lowest total are in
+    original stream order. ``candidates`` and ``qr`` keep position order for
+    tests, with ``yp`` the rotated vector.
     """
 
     llr: np.ndarray
+    extrinsic: np.ndarray
     hard: np.ndarray
     levels: np.ndarray
     candidates: Candidates
@@ -434,12 +517,20 @@ def _to_stream_order(array, perm):
     return np.take_along_axis(array, index, axis=1)
 
 
-def kbest_detect(h, y, n0, nss, mod_bits, k, m, clip, trace=False):
+def to_positions(array, perm):
+    """Stream-order array ``(n, NSS_MAX, ...)`` in position order."""
+    index = perm.reshape(perm.shape + (1,) * (array.ndim - 2))
+    return np.take_along_axis(array, np.broadcast_to(index, perm.shape + array.shape[2:]), axis=1)
+
+
+def kbest_detect(h, y, n0, nss, mod_bits, k, m, clip, trace=False, priors=None):
     """Floating-point K-best detection of a batch.
 
     Runs the sorted MMSE QR, rotates ``y``, searches with ``k`` survivors
     and ``m`` zero-forcing layers, and returns a ``Detection`` with LLRs,
-    hard bits and levels in original stream order.
+    hard bits and levels in original stream order. ``priors`` ``(n,
+    NSS_MAX, BITS_MAX)`` are a priori LLRs in stream order and natural bit
+    order, applied after the list is formed.
     """
     h = np.asarray(h, dtype=np.complex128)
     y = np.asarray(y, dtype=np.complex128)
@@ -447,9 +538,16 @@ def kbest_detect(h, y, n0, nss, mod_bits, k, m, clip, trace=False):
     yp = np.einsum("nij,nj->ni", qr.q1h, y)
     layers = [] if trace else None
     cands = kbest_triangular(qr.rt, yp, qr.pos_bits, nss, k, m, layers)
-    llr, hard, best = max_log_llr(cands, qr.pos_bits, n0, clip)
+    return detection_of(cands, qr, yp, n0, clip, priors, layers)
+
+
+def detection_of(cands, qr, yp, n0, clip, priors=None, layers=None):
+    """``Detection`` of a formed list, with priors applied to its LLRs."""
+    by_position = None if priors is None else to_positions(np.asarray(priors, dtype=np.float64), qr.perm)
+    llr, extrinsic, hard, best = max_log_llr(cands, qr.pos_bits, n0, clip, by_position)
     return Detection(
         llr=_to_stream_order(llr, qr.perm),
+        extrinsic=_to_stream_order(extrinsic, qr.perm),
         hard=_to_stream_order(hard, qr.perm),
         levels=_to_stream_order(best, qr.perm),
         candidates=cands,
@@ -519,3 +617,72 @@ def exhaustive_search(h, y, n0, nss, mod_bits, block=1 << 22):
     bits_per_stream = np.broadcast_to(stream_bits, (n, NSS_MAX))
     hard = levels_to_bits(levels, bits_per_stream)
     return hard, levels, metric
+
+
+def exhaustive_max_log(h, y, n0, nss, mod_bits, priors=None, clip=np.inf, block=1 << 22):
+    """Max-log LLRs over every symbol vector, with a priori LLRs.
+
+    ``priors`` ``(n, NSS_MAX, BITS_MAX)`` are in stream and natural bit
+    order. Returns ``(llr, extrinsic, hard)`` in the same layout: a
+    posteriori and extrinsic LLRs (``+-clip`` for a bit with one value
+    only) and hard bits by the sign of the a posteriori LLR, the symbol
+    vector of the lowest total deciding a zero. Meant for the small cases
+    of ``exhaustive_search``.
+    """
+    h = np.asarray(h, dtype=np.complex128)
+    y = np.asarray(y, dtype=np.complex128)
+    n = y.shape[0]
+    n0 = _per_vector(n0, n)
+    stream_bits = _stream_bits_array(nss, mod_bits)
+    if priors is None:
+        priors = np.zeros((n, NSS_MAX, BITS_MAX))
+    priors = np.asarray(priors, dtype=np.float64)
+
+    axes = []
+    for s in range(nss):
+        lv = cst.levels(stream_bits[s])
+        re, im = np.meshgrid(lv, lv, indexing="ij")
+        axes.append(np.stack([re.reshape(-1), im.reshape(-1)], axis=-1))
+    sizes = [len(a) for a in axes]
+    total = int(np.prod(sizes))
+    if total > EXHAUSTIVE_LIMIT:
+        raise ValueError(f"{total} symbol vectors is too many for exhaustive search")
+    grid = np.stack(np.meshgrid(*[np.arange(z) for z in sizes], indexing="ij"), -1).reshape(-1, nss)
+    table = np.zeros((total, NSS_MAX, 2), dtype=np.int64)
+    for s in range(nss):
+        table[:, s, :] = axes[s][grid[:, s]]
+    x_all = np.zeros((total, NSS_MAX), dtype=np.complex128)
+    x_all[:, :nss] = cst.step(stream_bits[:nss]) * (table[:, :nss, 0] + 1j * table[:, :nss, 1])
+    bits_all = levels_to_bits(table, np.broadcast_to(stream_bits, (total, NSS_MAX))).reshape(total, -1)
+    used = np.zeros((NSS_MAX, BITS_MAX), dtype=bool)
+    for s in range(nss):
+        used[s, : 2 * stream_bits[s]] = True
+    used = used.reshape(-1)
+
+    flat_priors = priors.reshape(n, -1) * used
+    h_act = h[:, :, :nss]
+    energy = np.sum(np.abs(x_all) ** 2, axis=1)
+    chunk = max(1, block // (total * max(h.shape[1], BITS_MAX)))
+    llr = np.zeros((n, NSS_MAX * BITS_MAX))
+    extrinsic = np.zeros_like(llr)
+    hard = np.zeros((n, NSS_MAX * BITS_MAX), dtype=np.int8)
+    for start in range(0, n, chunk):
+        stop = min(n, start + chunk)
+        hx = np.einsum("nrs,cs->ncr", h_act[start:stop], x_all[:, :nss])
+        dist = np.sum(np.abs(y[start:stop, None, :] - hx) ** 2, axis=2)
+        metric = dist / n0[start:stop, None] + energy[None, :]
+        prior = flat_priors[start:stop]
+        differ = bits_all[None, :, :] != (prior < 0)[:, None, :]
+        metric = metric + np.sum(np.where(differ, np.abs(prior)[:, None, :], 0.0), axis=2)
+        one = bits_all[None, :, :] == 1
+        l0 = np.min(np.where(one, np.inf, metric[..., None]), axis=1)
+        l1 = np.min(np.where(one, metric[..., None], np.inf), axis=1)
+        both = np.isfinite(l0) & np.isfinite(l1)
+        post = np.where(both, l1 - np.where(both, l0, 0.0), 0.0)
+        missing = np.where(np.isinf(l1), clip, np.where(np.isinf(l0), -clip, 0.0))
+        best = bits_all[np.argmin(metric, axis=1)]
+        llr[start:stop] = np.where(both, post, missing)
+        extrinsic[start:stop] = np.where(both, post - prior, missing)
+        hard[start:stop] = np.where(post > 0, 0, np.where(post < 0, 1, best))
+    shape = (n, NSS_MAX, BITS_MAX)
+    return (llr * used).reshape(shape), (extrinsic * used).reshape(shape), (hard * used).reshape(shape)
