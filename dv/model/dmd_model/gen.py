@@ -15,6 +15,12 @@ is ``iid``, ``corr<rho>`` (Kronecker exponential correlation, ``p`` for the
 decimal point), ``rank<r>`` (rank ``r`` by construction) or ``nearsing``
 (one singular value 1e-3 of the smallest other one). The seed is the CRC-32
 of the name, so a name always yields the same stimulus.
+
+A priori LLRs come in three kinds: consistent Gaussian priors at a set
+mutual information, random priors over the whole LLR range, and the
+decoder's output in a closed loop of detection and decoding (``loop``).
+Priors are in nats until ``quantize_priors`` brings them to the record's
+LLR units.
 """
 
 import re
@@ -22,6 +28,7 @@ import zlib
 from dataclasses import dataclass
 
 import numpy as np
+from scipy.optimize import brentq
 
 from . import constellation as cst
 from .floatref import BITS_MAX, N_RX, NRX_MAX, NSS_MAX, levels_to_bits
@@ -302,11 +309,12 @@ def make_channel(rng, scenario, n):
     raise ValueError(f"unknown channel kind {scenario.channel!r}")
 
 
-def generate(name, n, snr_db=None, seed=None):
+def generate(name, n, snr_db=None, seed=None, levels=None):
     """Stimulus of ``n`` vectors for a scenario name.
 
     ``snr_db`` overrides the SNR of the name. ``seed`` defaults to the
-    CRC-32 of the name.
+    CRC-32 of the name. ``levels`` ``(n, NSS_MAX, 2)`` replaces the random
+    levels, for coded bits.
     """
     scenario = parse(name)
     if snr_db is not None:
@@ -315,7 +323,9 @@ def generate(name, n, snr_db=None, seed=None):
     rng = np.random.default_rng(seed)
 
     h = make_channel(rng, scenario, n)
-    levels = random_levels(rng, n, scenario.nss, scenario.mod_bits)
+    if levels is None:
+        levels = random_levels(rng, n, scenario.nss, scenario.mod_bits)
+    levels = np.asarray(levels, dtype=np.int64)
     x = symbols_of(levels, scenario.nss, scenario.mod_bits)
     n0 = n0_of_snr(scenario.snr_db)
     y = np.einsum("nrs,ns->nr", h, x) + complex_normal(rng, (n, scenario.nrx), n0)
@@ -337,3 +347,127 @@ def generate(name, n, snr_db=None, seed=None):
         y_int=quantize(y),
         n0_int=int(quantize_n0(n0)),
     )
+
+
+# ----------------------------------------------------------------------------
+# A priori LLRs
+# ----------------------------------------------------------------------------
+HERMITE_ORDER = 96
+SIGMA_MAX = 60.0
+_HERMITE = np.polynomial.hermite_e.hermegauss(HERMITE_ORDER)
+
+
+def j_function(sigma):
+    """Mutual information of a consistent Gaussian LLR of standard deviation ``sigma``.
+
+    The LLR of a bit sent as +1 is N(sigma^2 / 2, sigma^2), and
+    J = 1 - E[log2(1 + exp(-L))], taken by Gauss-Hermite quadrature.
+    """
+    nodes, weights = _HERMITE
+    sigma = float(sigma)
+    llr = sigma * sigma / 2.0 + sigma * nodes
+    return 1.0 - float(np.sum(weights * np.logaddexp(0.0, -llr))) / (np.sqrt(2.0 * np.pi) * np.log(2.0))
+
+
+def mean_of_information(information):
+    """Mean mu of consistent Gaussian priors (variance 2 mu) with mutual information ``information``."""
+    information = float(information)
+    if not 0.0 <= information < 1.0:
+        raise ValueError("the mutual information must lie in [0, 1)")
+    if information == 0.0:
+        return 0.0
+    sigma = brentq(lambda s: j_function(s) - information, 1e-9, SIGMA_MAX, xtol=1e-12)
+    return sigma * sigma / 2.0
+
+
+def used_bits(nss, mod_bits):
+    """Mask ``(NSS_MAX, BITS_MAX)`` of the natural bits that a mode carries."""
+    bits = np.broadcast_to(np.asarray(mod_bits, dtype=np.int64), (nss,))
+    mask = np.zeros((NSS_MAX, BITS_MAX), dtype=bool)
+    for s in range(nss):
+        mask[s, : 2 * int(bits[s])] = True
+    return mask
+
+
+def gaussian_priors(rng, bits, information, mask=None):
+    """Consistent Gaussian a priori LLRs in nats for natural-order ``bits``.
+
+    ``L = mu x + n`` with x = +1 for bit 0 and -1 for bit 1 (a positive LLR
+    favours 0) and n ~ N(0, 2 mu), mu from ``mean_of_information``. Bits
+    outside ``mask`` get 0.
+    """
+    bits = np.asarray(bits)
+    mu = mean_of_information(information)
+    sign = 1.0 - 2.0 * bits
+    llr = mu * sign + np.sqrt(2.0 * mu) * rng.standard_normal(bits.shape)
+    return llr if mask is None else np.where(mask, llr, 0.0)
+
+
+def quantize_priors(llr, llr_scale=16, llr_w=8):
+    """Priors in nats to integers in the record's LLR units.
+
+    One LLR LSB is 16 / LLR_SCALE nats. The value is rounded to the nearest
+    integer, a half away from zero, and saturated to +-(2^(LLR_W-1) - 1).
+    """
+    scaled = np.asarray(llr, dtype=np.float64) * (int(llr_scale) / 16.0)
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    limit = (1 << (llr_w - 1)) - 1
+    return np.clip(rounded, -limit, limit).astype(np.int64)
+
+
+def nats_of(values, llr_scale=16):
+    """Integer LLRs in the record's units back to nats."""
+    return np.asarray(values, dtype=np.float64) * (16.0 / int(llr_scale))
+
+
+def record_priors(natural, nss, mod_bits, label_map=None, label_inv=None):
+    """Natural-order priors ``(n, NSS_MAX, BITS_MAX)`` in the record's layout and polarity.
+
+    Output bit k of stream s takes natural bit MAP(k), negated where INV(k)
+    is set. Output bits whose MAP(k) is 2B or more and streams at or above
+    ``nss`` are 0.
+    """
+    natural = np.asarray(natural, dtype=np.int64)
+    label_map = np.arange(BITS_MAX) if label_map is None else np.asarray(label_map, dtype=np.int64)
+    label_inv = np.zeros(BITS_MAX, dtype=np.int64) if label_inv is None else np.asarray(label_inv, dtype=np.int64)
+    bits = np.broadcast_to(np.asarray(mod_bits, dtype=np.int64), (nss,))
+    out = np.zeros_like(natural)
+    for s in range(nss):
+        for k in range(BITS_MAX):
+            source = int(label_map[k])
+            if source < 2 * int(bits[s]):
+                value = natural[:, s, source]
+                out[:, s, k] = -value if label_inv[k] else value
+    return out
+
+
+def random_priors(rng, n, llr_w=8, nss_max=NSS_MAX, extreme=0.125):
+    """Random integer priors ``(n, nss_max, BITS_MAX)`` over the whole signed range.
+
+    Each field is uniform, and with probability ``extreme`` each it is set
+    to the largest magnitude of either sign or to -2^(LLR_W-1). The first
+    vector holds all three.
+    """
+    low = -(1 << (llr_w - 1))
+    top = (1 << (llr_w - 1)) - 1
+    out = rng.integers(low, top + 1, size=(n, nss_max, BITS_MAX))
+    pick = rng.random(out.shape)
+    out = np.where(pick < extreme, top, out)
+    out = np.where((pick >= extreme) & (pick < 2 * extreme), -top, out)
+    out = np.where((pick >= 2 * extreme) & (pick < 3 * extreme), low, out)
+    if n:
+        out[0, 0, :3] = (top, -top, low)
+    return out.astype(np.int64)
+
+
+def decoder_priors(codewords, snr_db, name=None):
+    """Stimulus and the decoder's priors of the second pass of a closed loop.
+
+    Runs the closed loop of ``loop.run`` and returns ``(stimulus, priors)``
+    with the integer priors ``(n, NSS_MAX, BITS_MAX)`` in the record's
+    layout that the second detection pass takes.
+    """
+    from . import loop
+
+    result = loop.run(codewords, snr_db, name=name)
+    return result.stimulus, result.priors
