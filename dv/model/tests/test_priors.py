@@ -450,3 +450,48 @@ def test_random_priors_cover_the_range():
         top = (1 << (llr_w - 1)) - 1
         assert priors.min() == -top - 1 and priors.max() == top
         assert np.any(priors == -top) and np.any(priors == 0)
+
+
+# ----------------------------------------------------------------------------
+# Datapath cover points
+# ----------------------------------------------------------------------------
+def best_total_bits(entry, result):
+    """Natural bits by original stream of the candidate with the lowest total."""
+    surv = result["survivors"]
+    n = len(result["best"])
+    out = np.zeros((n, 4, 12), dtype=np.int64)
+    levels = surv["sym"][np.arange(n), result["best"]]
+    for position in range(4):
+        bits = entry["mods"][:, position] + 1
+        for v in range(n):
+            b = int(bits[v])
+            natural = cst.stream_bits(np.array(levels[v, position, 0]), np.array(levels[v, position, 1]), b)
+            out[v, int(entry["perm"][v, position]), : 2 * b] = natural
+    return out
+
+
+def test_datapath_cover_points_are_hit():
+    n = 400
+    hits = dict.fromkeys(("prior_max", "total_max", "band_max", "band_negative", "hard_not_best", "side_max"), 0)
+    batches = [
+        ("nearsing_4096qam_4ss_40db", 4, 3, 1),
+        ("iid_64qam_4ss_16db", 2, 6, 16),
+        ("nearsing_4096qam_4ss_40db", 4, 3, 4),
+    ]
+    for name, k, m, scale in batches:
+        rng = np.random.default_rng(gen.seed_of(f"{name}/cover"))
+        stim, entry, meta = batch(name, n, k, m, llr_scale=scale, priors=gen.random_priors(rng, n))
+        result = run(meta, entry, stim)
+        surv = result["survivors"]
+        valid = surv["valid"]
+        hits["prior_max"] += int(np.sum(valid & (surv["prior"] == PED_MAX)))
+        hits["total_max"] += int(np.sum(valid & (fd.totals(surv) == PED_MAX)))
+        band = np.where(valid[..., None, None, None], surv["band"], 0)
+        hits["band_max"] += int(np.sum(band == PED_MAX))
+        hits["band_negative"] += int(np.sum(band < 0))
+        differ = (result["hard"] != best_total_bits(entry, result)) & (result["llr"] != 0)
+        hits["hard_not_best"] += int(np.sum(differ[:, :, :6]))
+        for (l0, l1) in wide_differences(meta, entry, result).values():
+            low, high = np.minimum(l0, l1), np.maximum(l0, l1)
+            hits["side_max"] += int(np.sum((low < PED_MAX) & (high >= PED_MAX) & (high < np.iinfo(np.int64).max)))
+    assert all(count > 0 for count in hits.values()), str(hits)
