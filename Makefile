@@ -41,7 +41,7 @@ include dv/formal/formal.mk
 include lint/lint.mk
 include tools/flow.mk
 
-.PHONY: all check test model-test unit-test top-test lint elab snr clean
+.PHONY: all check test model-test unit-test top-test lint elab snr loop-snr prior-accuracy clean
 
 all: check
 
@@ -117,6 +117,12 @@ test: model-test unit-test top-test
 
 snr:
 	cd dv/model && $(PYTHON) snr_sweep.py
+
+loop-snr:
+	cd dv/model && $(PYTHON) loop_sweep.py
+
+prior-accuracy:
+	cd dv/model && $(PYTHON) prior_accuracy.py
 
 clean:
 	rm -rf $(BUILD)
