@@ -47,6 +47,96 @@ most 1.10 times the floating-point BER and the LLR signs agree on at least 99%
 of the bits whose floating-point magnitude exceeds two LLR LSBs. The RTL is
 then held to bit-exactness against the fixed-point model.
 
+2.1 A Priori Input
+------------------
+
+The two four-antenna settings of the table above are also run with
+consistent Gaussian priors on 20,000 vectors each, at LLR_SCALE 16, CLIP 127
+and LLR_W 8. The a priori LLR of a bit is L_A = mu x + n, where x is +1 for
+bit value 0 and -1 for bit value 1, and n is Gaussian with variance 2 mu. The
+mean mu is set from the mutual information I_A through the J function,
+J(sigma) = 1 - E[log2(1 + exp(-L))] for L of mean sigma^2 / 2 and variance
+sigma^2, so mu = J^-1(I_A)^2 / 2. J is evaluated by Gauss-Hermite quadrature
+of order 96 and inverted by bracketing. The priors of each I_A are drawn from
+the seed of the name ``<scenario>/priors_ia<I_A>`` (``p`` for the decimal
+point).
+
+The priors are quantized to the record's LLR units before either model takes
+them. One LSB is 16 / LLR_SCALE nats, and the value is rounded to the nearest
+integer, a half away from zero, and saturated to plus or minus
+2^(LLR_W-1) - 1. The floating-point K-best takes the same quantized values in
+nats, so the figures measure the detector and not the quantization at the
+port.
+
+Mutual information is measured by histogram over every bit of every active
+stream. The bins are one LSB wide and centred on the integers from -127 to
+127. A floating-point LLR is taken in LSBs, rounded to the nearest bin, and
+put in an end bin beyond the range. With p(l | x) the histogram of the LLRs
+of the bits of value x, the measure is the sum over x and l of
+p(l | x) log2(2 p(l | x) / (p(l | 0) + p(l | 1))) / 2.
+
+The conditions are given in the table below. ``make prior-accuracy`` prints
+every figure, and ``make model-test`` checks them.
+
+=================================  ======================  ======================================
+Figure                             I_A                     Condition
+=================================  ======================  ======================================
+BER of the a posteriori hard bits  0.5                     At most 1.10 times the floating-point
+                                                           K-best's
+LLR signs, a posteriori            0.5                     The same sign as floating point on at
+                                                           least 99% of the bits whose
+                                                           floating-point magnitude exceeds two
+                                                           LSBs
+LLR signs, extrinsic               0.5                     As for the a posteriori LLRs
+Extrinsic mutual information       0, 0.25, 0.5, 0.75      Within 0.02 of the floating-point
+                                   and 0.95                K-best's
+Extrinsic mutual information       0.25 to 0.95            At least its value at the next lower
+                                                           I_A
+=================================  ======================  ======================================
+
+2.2 Closed Loop
+---------------
+
+The closed loop runs over the project's own rate-1/2 quasi-cyclic LDPC code,
+whose parameters are given below (dv/model/dmd_model/ldpc.py).
+
+====================  ==========================================================
+Parameter             Value
+====================  ==========================================================
+Base matrix           12 x 24, each entry a cyclic shift of the identity or zero
+Lifting size          27
+Block length          648 bits, the 324 information bits first
+Information columns   Weight 3, column c in rows c, c + 3 and c + 7 modulo 12
+Parity columns        One column of weight 3 (rows 0, 5 and 11, shifts 1, 0
+                      and 1), then a dual diagonal of shift 0
+Shifts                Drawn from the seed of ``ldpc_r12_z27_shifts`` and drawn
+                      again until the lifted graph has no 4-cycle
+Decoder               Flooding normalized min-sum, factor 0.75, at most 50
+                      iterations, each codeword stopping once every check holds
+====================  ==========================================================
+
+Each codeword is interleaved by one permutation drawn from the seed of
+``loop_interleaver_n648`` and carried by 27 vectors of four 64-QAM streams on
+i.i.d. Rayleigh 4x4 channels, 24 bits a vector in natural order under the
+identity label map. The first pass detects without priors at K 8, M 2,
+LLR_SCALE 16 and CLIP 127, and the decoder takes the LLRs in nats. The
+decoder's extrinsic output (its posterior less its input), quantized as in
+section 2.1, is the prior of the second pass, which runs with EXT set, and
+the second pass's LLRs are decoded again. The decoded BER of the information
+bits after the second pass must be lower than after the first.
+
+The SNR was fixed with ``make loop-snr`` before any RTL with priors was
+compared against the model. The sweep runs the loop with 400 codewords a
+point on a 0.5 dB grid from 12 to 20 dB and takes the point whose decoded BER
+after the first pass is nearest 1e-2, in the code's waterfall. The setting
+is given below.
+
+==========  ==  =  ========  =========
+Modulation  K   M  SNR (dB)  Codewords
+==========  ==  =  ========  =========
+64-QAM      8   2  15.5      400
+==========  ==  =  ========  =========
+
 3 Invariants
 ============
 
@@ -67,6 +157,13 @@ Vector waits set by the slot, hold and credit rules alone    Testbench, latency_
                                                              gen_edges_ready_drain_write
 Every parent's child list is sorted by key                   Model, in every K-best layer
 Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep and every case)
+Full coverage with priors equals the exhaustive search       Model tests, fixed-point max-log with priors,
+                                                             both output modes
+All-zero priors give the records of PRIOR clear              Model tests, testbench, at both EXT values
+Priors leave the list (validity, PEDs, levels) unchanged     Model tests
+Hard decisions follow the sign of the a posteriori LLR       Model tests
+Differences keep the sign of the unclamped sums              Model tests, near-singular and full-scale
+                                                             4096-QAM with the strongest priors
 ===========================================================  ============================================
 
 4 Test List
@@ -484,3 +581,35 @@ The cover points below are collected in the testbench.
 * A context's NRX changed at a commit from its previous write, and at a commit
   that ended a DRAIN.
 * A commit refused for NRX 0, for NRX above NRX_MAX and for NRX below NSS.
+
+The cover points of the a priori input are listed below. Those at the ports
+are collected in the testbench, and those inside the datapath are counted by
+the model over the prior cases.
+
+=====  ========================================================================
+Where  Cover point
+=====  ========================================================================
+Ports  PRIOR set and clear back to back on every context, at one and two slots
+Ports  EXT 0 and 1 on PRIOR vectors, and EXT changed at a commit
+Ports  A prior beat accepted before, in the cycle of and after its vector's
+       acceptance
+Ports  The prior FIFO full with ``prior_tready`` low, and a beat taken in the
+       cycle of its refill
+Ports  A tuser mismatch on the context, the tone and the generation
+Ports  A realignment dropping beats up to ``prior_tlast``, a PRIOR vector
+       admitted while realigning, and a realignment ended by ``vec_tlast``
+Ports  A PRIOR vector expiring without a beat
+Ports  PRIOR vectors answered NOCHAN, STALE, RANGE and HOLD, each taking a beat
+Ports  STATUS.PRIOR, CNT_PRIOR and ``irq`` from a PRIOR record
+Ports  A prior of -2^(LLR_W-1), of plus and minus 2^(LLR_W-1) - 1 and of 0 on
+       active bits, and nonzero priors on ignored fields
+Ports  A natural bit mapped from two output bits, and INV set on a prior bit
+Ports  G at 2^18 - 1 (LLR_SCALE 0) and an N0 or LLR write beside an armed
+       commit
+Ports  A reset with prior beats in the FIFO
+Ports  A saturated LLR and a clipped LLR in extrinsic mode
+Model  A prior sum and a total at PED_MAX
+Model  A band at PED_MAX from a saturated increment, and a negative band
+Model  A hard decision that differs from the bit of the lowest-total candidate
+Model  An extrinsic side left at PED_MAX
+=====  ========================================================================
