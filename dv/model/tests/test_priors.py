@@ -495,3 +495,31 @@ def test_datapath_cover_points_are_hit():
             low, high = np.minimum(l0, l1), np.maximum(l0, l1)
             hits["side_max"] += int(np.sum((low < PED_MAX) & (high >= PED_MAX) & (high < np.iinfo(np.int64).max)))
     assert all(count > 0 for count in hits.values()), str(hits)
+
+
+def test_decoder_priors_of_the_closed_loop():
+    stim, priors = gen.decoder_priors(4, 15.5)
+    assert priors.shape == (4 * 27, 4, 12) and len(stim.y_int) == 4 * 27
+    assert priors.min() >= -127 and priors.max() <= 127
+    assert np.all(priors[:, :, 6:] == 0)
+    strong = np.abs(priors[:, :, :6]) > 4
+    sent = stim.bits[:, :, :6]
+    assert np.mean((priors[:, :, :6] < 0)[strong] == (sent == 1)[strong]) > 0.9
+
+
+def test_band_takes_the_ceiling_where_the_flipped_increment_saturates():
+    # QPSK, PED_SHIFT 0: c = 40000 and r = 10000 slice to a0 = 1 with inc 219726.
+    # The flipped level -1 has e = 50000 and a saturated increment, so pen =
+    # PED_MAX - 219726 = 42417. A prior of P = 5000 on bit value 1 gives delta =
+    # -5000, and the band is PED_MAX, not 37417. With r = 1000 and c = 1500 the
+    # flipped increment (2500^2 >> 12 = 1525) is exact and the band is pen + delta.
+    pairs = (np.array([[5000, 0, 0, 0, 0, 0]]), np.array([[0, 0, 0, 0, 0, 0]]))
+    c = np.array([[40000, 1500]])
+    r = np.array([[10000, 1000]])
+    bits = np.array([[1]])
+    a0, _ = fd.exact_slice(c, r, bits)
+    pen = fd.zf_penalties(c, r, bits, a0, np.array([[0]]))
+    band = fd.zf_bands(c, r, bits, a0, np.array([[0]]), pen, pairs)
+    assert a0.tolist() == [[1, 1]]
+    assert pen[..., 0].tolist() == [[PED_MAX - 219726, 1525 - 61]]
+    assert band[..., 0].tolist() == [[PED_MAX, 1525 - 61 - 5000]]
