@@ -164,7 +164,7 @@ def report(result):
         lines.append(
             f"  {row['information']:5.2f} {row['prior_information']:9.4f} {row['fixed_ber']:10.3e} "
             f"{row['float_ber']:10.3e} {row['ratio']:6.3f} {100 * row['sign_post']:8.3f}% "
-            f"{100 * row['sign_ext']:8.3f}% {row['fixed_information']:9.4f} {row['float_information']:9.4f}"
+            f"{100 * row['sign_ext']:8.3f}% {row['fixed_information']:9.5f} {row['float_information']:9.5f}"
         )
     problems = failures(result)
     lines += [f"  FAIL: {text}" for text in problems] or ["  pass"]
