@@ -475,8 +475,9 @@ bit j,
 
 A term built from a saturated PED, prior sum or increment therefore takes the
 ceiling, so no difference of section 9.5 takes the sign opposite to that of
-the exact totals. With every P zero, T is the PED, b_j is pen_j and every
-hypothesis is that of section 7.1.
+the exact totals. With every P zero, T is the PED, b_j is pen_j or, where
+the flipped increment saturates, PED_MAX, and every hypothesis is that of
+section 7.1.
 
 9.5 Differences and LLRs
 ------------------------

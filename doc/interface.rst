@@ -381,8 +381,8 @@ tlast                               Last beat of a packet's priors
 ==================================  =============================================
 
 A positive LLR favours bit value 0. Fields of streams at or above the
-context's NSS and of output bits whose label map entry is 2B or more are
-ignored. The Datca-MLD Algorithm Specification, section 9, defines how the
+context's NSS, of output bits whose label map entry is 2B or more and of
+output bits whose entry repeats that of a lower output bit are ignored. The Datca-MLD Algorithm Specification, section 9, defines how the
 LLRs enter detection.
 
 Accepted beats wait in a FIFO. ``prior_tready`` is a register, high in cycle
