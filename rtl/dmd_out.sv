@@ -100,7 +100,7 @@ module dmd_out
   always_comb begin
     wr_entry.last        = llr_out_rec.tag.last;
     wr_entry.user.stats  = llr_out_rec.tag.last ? stats_next : '0;
-    wr_entry.user.status = llr_out_rec.tag.status;
+    wr_entry.user.status = record_status(llr_out_rec.tag.status);
     wr_entry.user.gen    = llr_out_rec.tag.gen;
     wr_entry.user.tone   = llr_out_rec.tag.tone;
     wr_entry.user.ctx    = llr_out_rec.tag.ctx;
@@ -224,7 +224,8 @@ module dmd_out
   // ---------------------------------------------------------------------------
   // Returns
   // ---------------------------------------------------------------------------
-  // Only records of vectors admitted OK were in flight
+  // Only records of vectors admitted OK were in flight, a mismatched prior
+  // beat included
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_vin_credit   <= 1'b0;
@@ -233,8 +234,9 @@ module dmd_out
       out_vin_done_ctx <= '0;
     end else begin
       out_vin_credit <= sent;
-      out_regs_sent  <= sent;
-      out_vin_done   <= llr_out_valid && (llr_out_rec.tag.status == ST_OK);
+      out_regs_sent <= sent;
+      out_vin_done   <= llr_out_valid &&
+          ((llr_out_rec.tag.status == ST_OK) || (llr_out_rec.tag.status == ST_PRIOR_LIVE));
       if (llr_out_valid) begin
         out_vin_done_ctx <= llr_out_rec.tag.ctx;
       end

@@ -164,13 +164,22 @@ package dmd_pkg;
   } ctx_state_e;
 
   typedef enum logic [STATUS_W-1:0] {
-    ST_OK     = 3'd0,
-    ST_NOCHAN = 3'd1,
-    ST_STALE  = 3'd2,
-    ST_RANGE  = 3'd3,
-    ST_HOLD   = 3'd4,
-    ST_PRIOR  = 3'd5
+    ST_OK         = 3'd0,
+    ST_NOCHAN     = 3'd1,
+    ST_STALE      = 3'd2,
+    ST_RANGE      = 3'd3,
+    ST_HOLD       = 3'd4,
+    ST_PRIOR      = 3'd5,
+    // Inside the pipeline only: the PRIOR record of a tuser mismatch on a
+    // vector that was admitted OK and is in flight. The output buffer shows
+    // it as PRIOR and returns its in-flight count.
+    ST_PRIOR_LIVE = 3'd6
   } rec_status_e;
+
+  // Status as the record stream shows it
+  function automatic rec_status_e record_status(rec_status_e status);
+    return (status == ST_PRIOR_LIVE) ? ST_PRIOR : status;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Scalars

@@ -42,7 +42,10 @@ module dmd_out_chk
   assign sent = rec_tvalid && rec_tready;
   assign written.last = llr_out_rec.tag.last;
   assign written.user = {
-    llr_out_rec.tag.status, llr_out_rec.tag.gen, llr_out_rec.tag.tone, llr_out_rec.tag.ctx
+    record_status(llr_out_rec.tag.status),
+    llr_out_rec.tag.gen,
+    llr_out_rec.tag.tone,
+    llr_out_rec.tag.ctx
   };
 
   // ---------------------------------------------------------------------------
@@ -117,7 +120,8 @@ module dmd_out_chk
   // The completion reaches admission a cycle after the buffer write
   a_done_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) (out_vin_done == $past(
-      llr_out_valid && (llr_out_rec.tag.status == ST_OK)
+      llr_out_valid &&
+      ((llr_out_rec.tag.status == ST_OK) || (llr_out_rec.tag.status == ST_PRIOR_LIVE))
   )) && (!$past(
       llr_out_valid
   ) || (out_vin_done_ctx == $past(

@@ -67,7 +67,10 @@ module dmd_out_formal_chk
   always_comb begin
     written.last = llr_out_rec.tag.last;
     written.tag = {
-      llr_out_rec.tag.status, llr_out_rec.tag.gen, llr_out_rec.tag.tone, llr_out_rec.tag.ctx
+      record_status(llr_out_rec.tag.status),
+      llr_out_rec.tag.gen,
+      llr_out_rec.tag.tone,
+      llr_out_rec.tag.ctx
     };
     written.data = REC_DATA_W'(llr_out_rec.data);
     seen.last = rec_tlast;

@@ -91,7 +91,8 @@ module out_formal
       done_q       <= 1'b0;
       done_ctx_q   <= '0;
     end else begin
-      done_q <= llr_out_valid && (llr_out_rec.tag.status == ST_OK);
+      done_q <= llr_out_valid &&
+          ((llr_out_rec.tag.status == ST_OK) || (llr_out_rec.tag.status == ST_PRIOR_LIVE));
       if (llr_out_valid) begin
         done_ctx_q <= llr_out_rec.tag.ctx;
       end
@@ -132,7 +133,10 @@ module out_formal
     written.last = llr_out_rec.tag.last;
     written.stats = u_dut.wr_entry.user.stats;
     written.tag = {
-      llr_out_rec.tag.status, llr_out_rec.tag.gen, llr_out_rec.tag.tone, llr_out_rec.tag.ctx
+      record_status(llr_out_rec.tag.status),
+      llr_out_rec.tag.gen,
+      llr_out_rec.tag.tone,
+      llr_out_rec.tag.ctx
     };
     written.data = REC_DATA_W'(llr_out_rec.data);
     seen.last = rec_tlast;
