@@ -121,6 +121,9 @@ package dmd_pkg;
   localparam int RAM_RD_LAT = 3;
   localparam int LAT_VIN = 1 + RAM_RD_LAT;
   localparam int LAT_ROT = (NRX_MAX > 4) ? 5 : 4;
+  // Load copies of the slot valid into the rotation: one per stream, one for
+  // the slot fields and lattice
+  localparam int ROT_LOADS = NSS_MAX + 1;
   localparam int LAT_ENUM = 8;
   localparam int LAT_GATHER = 2;
   localparam int LAT_UPDATE = 2;

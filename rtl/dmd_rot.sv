@@ -8,9 +8,10 @@ module dmd_rot
     input logic clk,
     input logic rst_n,
 
-    input slot_meta_t               vin_rot_meta,
-    input cpx16_t     [NRX_MAX-1:0] vin_rot_y,
-    input entry_t                   vin_rot_entry,
+    input slot_meta_t                 vin_rot_meta,
+    input logic       [ROT_LOADS-1:0] vin_rot_load,
+    input cpx16_t     [  NRX_MAX-1:0] vin_rot_y,
+    input entry_t                     vin_rot_entry,
 
     output slot_meta_t           rot_stage_meta,
     output lattice_t             rot_stage_lat,
@@ -96,12 +97,18 @@ module dmd_rot
     end
   end
 
+  // Each stream's inputs and the slot fields load on copies of the valid of
+  // their own, so no enable drives a thousand flops
   always_ff @(posedge clk) begin
-    if (vin_rot_meta.valid) begin
+    if (vin_rot_load[NSS_MAX]) begin
       s1_meta_q <= vin_rot_meta;
       s1_lat_q  <= vin_rot_entry.lat;
-      s1_qh_q   <= vin_rot_entry.qh;
-      s1_y_q    <= {(2 * NSS_MAX) {vin_rot_y}};
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if (vin_rot_load[p]) begin
+        s1_qh_q[p] <= vin_rot_entry.qh[p];
+        s1_y_q[p]  <= {2{vin_rot_y}};
+      end
     end
   end
 

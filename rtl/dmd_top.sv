@@ -116,6 +116,7 @@ module dmd_top
   rec_status_e                                 vin_regs_accept_status;
   logic        [        NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
   slot_meta_t                                  vin_rot_meta;
+  logic        [   ROT_LOADS-1:0]              vin_rot_load;
   cpx16_t      [     NRX_MAX-1:0]              vin_rot_y;
   entry_t                                      vin_rot_entry;
   logic        [PRIOR_DATA_W-1:0]              vin_apri_prior;
@@ -302,6 +303,7 @@ module dmd_top
       .vin_regs_inflight     (vin_regs_inflight),
       .vin_rot_meta          (vin_rot_meta),
       .vin_rot_y             (vin_rot_y),
+      .vin_rot_load          (vin_rot_load),
       .vin_rot_entry         (vin_rot_entry),
       .vin_apri_prior        (vin_apri_prior),
       .vin_apri_gain         (vin_apri_gain)
@@ -311,6 +313,7 @@ module dmd_top
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .vin_rot_meta  (vin_rot_meta),
+      .vin_rot_load  (vin_rot_load),
       .vin_rot_y     (vin_rot_y),
       .vin_rot_entry (vin_rot_entry),
       .rot_stage_meta(stage_meta[0]),

@@ -16,14 +16,11 @@ module dmd_vin
     input  logic [VEC_USER_W-1:0] vec_tuser,
 
     // Prior stream
-    // verilator lint_off UNUSEDSIGNAL
-    // Priors are not yet taken
     input  logic                    prior_tvalid,
     output logic                    prior_tready,
     input  logic [PRIOR_DATA_W-1:0] prior_tdata,
     input  logic                    prior_tlast,
     input  logic [PRIOR_USER_W-1:0] prior_tuser,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Context modes and states
     input ctx_mode_t  [  NCTX-1:0]            regs_mode_active,
@@ -55,20 +52,16 @@ module dmd_vin
     output rec_status_e                          vin_regs_accept_status,
     output logic        [ NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
 
-    // Slot to the rotation
-    output slot_meta_t               vin_rot_meta,
-    output cpx16_t     [NRX_MAX-1:0] vin_rot_y,
-    output entry_t                   vin_rot_entry,
+    // Slot to the rotation, with load copies of its valid
+    output slot_meta_t                 vin_rot_meta,
+    output logic       [ROT_LOADS-1:0] vin_rot_load,
+    output cpx16_t     [  NRX_MAX-1:0] vin_rot_y,
+    output entry_t                     vin_rot_entry,
 
     // Prior beat and gain of the slot, beside the rotation's inputs
     output logic [PRIOR_DATA_W-1:0] vin_apri_prior,
     output logic [      GAIN_W-1:0] vin_apri_gain
 );
-
-  assign prior_tready   = 1'b0;
-  assign vin_apri_prior = '0;
-  assign vin_apri_gain  = '0;
-
 
   localparam int KPAR_MAX = 8;
   localparam int SCALE_DIGIT = 2;
@@ -101,14 +94,22 @@ module dmd_vin
   logic                     head_held;
   logic                     head_counts;
   logic                     head_in_range;
+  rec_status_e              head_own_status;
   rec_status_e              head_status;
+  rec_status_e              head_record_status;
+  rec_status_e              head_accept_status;
   logic                     head_two_slot;
   logic                     head_ok;
+  logic                     head_prior;
+  logic                     head_take;
+  logic                     head_void;
+  logic                     head_mismatch;
 
-  assign head_ctx  = vec_tuser[CTX_W-1:0];
-  assign head_tone = vec_tuser[CTX_W+:TONE_W];
-  assign head_gen  = vec_tuser[CTX_W+TONE_W+:GEN_W];
-  assign head_mode = regs_mode_active[head_ctx];
+  assign head_ctx   = vec_tuser[CTX_W-1:0];
+  assign head_tone  = vec_tuser[CTX_W+:TONE_W];
+  assign head_gen   = vec_tuser[CTX_W+TONE_W+:GEN_W];
+  assign head_mode  = regs_mode_active[head_ctx];
+  assign head_prior = vec_tuser[VEC_USER_W-1];
 
   // ---------------------------------------------------------------------------
   // Admission rules of every context and generation
@@ -120,6 +121,10 @@ module dmd_vin
   rule_e [NCTX-1:0][NGEN-1:0] rule;
   logic  [NCTX-1:0][NGEN-1:0] rule_open;
   logic  [NCTX-1:0][NGEN-1:0] rule_counts;
+  logic  [NCTX-1:0][NGEN-1:0] prior_open;
+  logic  [NCTX-1:0][NGEN-1:0] prior_counts;
+  logic  [NCTX-1:0]           realign_q;
+  logic                       beat_ok_q;
   logic  [NCTX-1:0]           drained;
   logic  [NCTX-1:0]           idle_q;
   logic  [NCTX-1:0]           in_range;
@@ -166,24 +171,69 @@ module dmd_vin
       // progress, so the hold limit bounds only waits that no write will end
       assign rule_counts[c][g] = (rule[c][g] == RULE_HOLD) && !chin_pending[c] &&
           (chst_state[c] != CTX_WRITE);
+
+      // A vector with PRIOR set goes at once while its context realigns.
+      // Otherwise it needs a beat, and without one it waits and counts
+      // whatever its context does, until the expiry lets it go.
+      always_comb begin
+        if (realign_q[c]) begin
+          prior_open[c][g]   = 1'b1;
+          prior_counts[c][g] = 1'b0;
+        end else if (beat_ok_q) begin
+          prior_open[c][g]   = rule_open[c][g];
+          prior_counts[c][g] = rule_counts[c][g];
+        end else begin
+          prior_open[c][g]   = expired_q;
+          prior_counts[c][g] = 1'b1;
+        end
+      end
     end
 
     assign in_range[c] = (LEN_W'(head_tone) < regs_mode_active[c].length);
   end
 
-  // Head selection
-  assign head_rule     = rule[head_ctx][head_gen];
-  assign head_held     = !rule_open[head_ctx][head_gen];
-  assign head_counts   = rule_counts[head_ctx][head_gen];
+  // Head selection. The PRIOR bit picks between two registered terms.
+  assign head_rule = rule[head_ctx][head_gen];
+  assign head_held = head_prior ? !prior_open[head_ctx][head_gen] : !rule_open[head_ctx][head_gen];
+  assign head_counts = head_prior ? prior_counts[head_ctx][head_gen] :
+      rule_counts[head_ctx][head_gen];
   assign head_in_range = in_range[head_ctx];
 
   always_comb begin
     case (head_rule)
-      RULE_NOCHAN:  head_status = ST_NOCHAN;
-      RULE_HOLD:    head_status = ST_HOLD;
-      RULE_CURRENT: head_status = head_in_range ? ST_OK : ST_RANGE;
-      default:      head_status = ST_STALE;
+      RULE_NOCHAN:  head_own_status = ST_NOCHAN;
+      RULE_HOLD:    head_own_status = ST_HOLD;
+      RULE_CURRENT: head_own_status = head_in_range ? ST_OK : ST_RANGE;
+      default:      head_own_status = ST_STALE;
     endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pairing with the prior stream
+  // ---------------------------------------------------------------------------
+  // A vector with PRIOR set takes the head beat unless its context realigns
+  // or no beat can be taken, in which case it leaves a PRIOR record without
+  // one. The void case decides the slots, the store read, the credit and the
+  // in-flight count. The tuser compare changes only the record's status.
+  prior_tag_t head_tag;
+  prior_tag_t prior_head_tag;
+  logic       prior_head_last;
+  logic       prior_take;
+  logic       prior_drop;
+
+  assign head_tag      = vec_tuser[PRIOR_USER_W-1:0];
+  assign head_take     = head_prior && !realign_q[head_ctx] && beat_ok_q;
+  assign head_void     = head_prior && (realign_q[head_ctx] || !beat_ok_q);
+  assign head_mismatch = head_take && (prior_head_tag != head_tag);
+  assign head_status   = head_void ? ST_PRIOR : head_own_status;
+
+  always_comb begin
+    head_record_status = head_status;
+    head_accept_status = head_status;
+    if (head_mismatch) begin
+      head_record_status = (head_status == ST_OK) ? ST_PRIOR_LIVE : ST_PRIOR;
+      head_accept_status = ST_PRIOR;
+    end
   end
 
   assign head_ok = (head_status == ST_OK);
@@ -223,6 +273,44 @@ module dmd_vin
       open_q      <= admit ? ((credit_take != '0) && !head_two_slot) : (credit_keep != '0);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Prior FIFO and realignment
+  // ---------------------------------------------------------------------------
+  assign prior_take = admit && head_take;
+  assign prior_drop = admit && head_mismatch && !prior_head_last;
+
+  // A mismatch realigns its context up to the context's next tlast vector,
+  // which ends any realignment of the context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_q <= '0;
+    end else begin
+      for (int c = 0; c < NCTX; c++) begin
+        if (admit && (head_ctx == CTX_W'(c))) begin
+          realign_q[c] <= (realign_q[c] || head_mismatch) && !vec_tlast;
+        end
+      end
+    end
+  end
+
+  logic [PRIOR_DATA_W-1:0] prior_taken_data;
+
+  dmd_vin_prior u_prior (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .prior_tvalid        (prior_tvalid),
+      .prior_tready        (prior_tready),
+      .prior_tdata         (prior_tdata),
+      .prior_tlast         (prior_tlast),
+      .prior_tuser         (prior_tuser),
+      .vin_prior_take      (prior_take),
+      .vin_prior_drop      (prior_drop),
+      .prior_vin_beat_ok   (beat_ok_q),
+      .prior_vin_head_tag  (prior_head_tag),
+      .prior_vin_head_last (prior_head_last),
+      .prior_vin_taken_data(prior_taken_data)
+  );
 
   // ---------------------------------------------------------------------------
   // Hold limit
@@ -273,10 +361,12 @@ module dmd_vin
     logic               idle_next;
 
     // Error records read neither the store nor the mode, so only vectors
-    // admitted OK are in flight. A current-generation vector is never held,
-    // so its admission needs only the open flag.
+    // admitted OK are in flight. A current-generation vector is never held
+    // unless it waits for a beat, so its admission needs only the open flag
+    // and the registered pairing terms.
     assign admit_ctx[c] = vec_tvalid && rst_n && open_q && (head_ctx == CTX_W'(c)) &&
-        (rule[c][head_gen] == RULE_CURRENT) && in_range[c];
+        (rule[c][head_gen] == RULE_CURRENT) && in_range[c] &&
+        !(head_prior && (realign_q[c] || !beat_ok_q));
     assign done_ctx[c] = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
 
     // The next idle flag comes from the present count, not the next one, to
@@ -323,7 +413,7 @@ module dmd_vin
   always_ff @(posedge clk) begin
     if (admit) begin
       vin_regs_accept_ctx    <= head_ctx;
-      vin_regs_accept_status <= head_status;
+      vin_regs_accept_status <= head_accept_status;
       vin_chst_fail_ctx      <= head_ctx;
       vin_chst_fail_gen      <= head_gen;
     end
@@ -372,6 +462,7 @@ module dmd_vin
   logic                 s1_second_q;
   logic                 s1_two_slot_q;
   logic                 s1_read_q;
+  logic                 s1_prior_ok_q;
   logic   [NRX_MAX-1:0] s1_lane_q;
   vtag_t                s1_tag_q;
   cpx16_t [NRX_MAX-1:0] s1_y_q;
@@ -395,6 +486,7 @@ module dmd_vin
     if (vec_tvalid && !slot_busy_q) begin
       s1_two_slot_q <= head_two_slot;
       s1_read_q     <= head_ok;
+      s1_prior_ok_q <= head_take && !head_mismatch && head_ok;
       for (int r = 0; r < NRX_MAX; r++) begin
         s1_lane_q[r] <= head_ok && (NRX_W'(r) < head_mode.nrx);
       end
@@ -402,7 +494,7 @@ module dmd_vin
       s1_tag_q.tone    <= head_tone;
       s1_tag_q.gen     <= head_gen;
       s1_tag_q.last    <= vec_tlast;
-      s1_tag_q.status  <= head_status;
+      s1_tag_q.status  <= head_record_status;
       vin_chst_rd_addr <= head_mode.base + ADDR_W'(head_tone);
     end
   end
@@ -416,13 +508,15 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   // Stage 2: mode fields of the slot
   // ---------------------------------------------------------------------------
-  logic                     s2_valid_q;
-  logic                     s2_read_q;
-  slot_meta_t               s2_meta_q;
-  cpx16_t     [NRX_MAX-1:0] s2_y_q;
+  logic                          s2_valid_q;
+  logic                          s2_read_q;
+  slot_meta_t                    s2_meta_q;
+  cpx16_t     [     NRX_MAX-1:0] s2_y_q;
+  logic       [PRIOR_DATA_W-1:0] s2_prior_q;
+  logic       [      GAIN_W-1:0] s2_gain_q;
   // Only the detection and LLR fields of the mode are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_mode_t                s2_mode;
+  ctx_mode_t                     s2_mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The mode is read a cycle after admission, from the registered context.
@@ -452,23 +546,27 @@ module dmd_vin
         s2_meta_q.dmode.ped_shift  <= s2_mode.ped_shift;
         s2_meta_q.lmode.llr_factor <= ctx_factor_q[s1_tag_q.ctx];
         s2_meta_q.lmode.clip       <= s2_mode.clip;
+        s2_meta_q.lmode.ext        <= s2_mode.ext;
         s2_meta_q.lmode.label_map  <= s2_mode.label_map;
         s2_meta_q.lmode.label_inv  <= s2_mode.label_inv;
+        s2_gain_q                  <= s2_mode.gain;
       end else begin
         s2_meta_q.dmode <= DMODE_ERROR;
         s2_meta_q.lmode <= '0;
+        s2_gain_q       <= '0;
       end
     end
   end
 
-  // The second slot keeps the y of the first, and an error record carries
-  // none. Lanes at or above NRX are zeroed so that unknown values there never
-  // reach a record in simulation.
+  // The second slot keeps the y and the beat of the first, and an error
+  // record carries neither. Lanes at or above NRX are zeroed so that unknown
+  // values there never reach a record in simulation.
   always_ff @(posedge clk) begin
     if (s1_valid_q && !s1_second_q) begin
       for (int r = 0; r < NRX_MAX; r++) begin
         s2_y_q[r] <= s1_lane_q[r] ? s1_y_q[r] : '0;
       end
+      s2_prior_q <= s1_prior_ok_q ? prior_taken_data : '0;
     end
   end
 
@@ -479,31 +577,51 @@ module dmd_vin
   // so the slot waits RAM_RD_LAT - 1 cycles more after stage 2.
   localparam int ALIGN = RAM_RD_LAT - 1;
 
-  logic                     align_valid_q[ALIGN];
-  logic                     align_read_q [ALIGN];
-  slot_meta_t               align_meta_q [ALIGN];
-  cpx16_t     [NRX_MAX-1:0] align_y_q    [ALIGN];
+  logic                          align_valid_q   [ALIGN];
+  logic                          align_read_q    [ALIGN];
+  slot_meta_t                    align_meta_q    [ALIGN];
+  cpx16_t     [     NRX_MAX-1:0] align_y_q       [ALIGN];
+  logic       [PRIOR_DATA_W-1:0] align_prior_q   [ALIGN];
+  logic       [      GAIN_W-1:0] align_gain_q    [ALIGN];
+  // The rotation loads some 3,700 flops on the slot valid at the default
+  // build, so each of its groups takes a copy of its own. The copies are kept
+  // because synthesis would merge them into one register.
+  (* keep *)
+  logic       [   ROT_LOADS-1:0] align_load_q;
+  logic                          align_last_next;
+
+  if (ALIGN > 1) begin : g_align_last
+    assign align_last_next = align_valid_q[ALIGN-2];
+  end else begin : g_align_first
+    assign align_last_next = s2_valid_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int a = 0; a < ALIGN; a++) align_valid_q[a] <= 1'b0;
+      align_load_q <= '0;
     end else begin
       align_valid_q[0] <= s2_valid_q;
       for (int a = 1; a < ALIGN; a++) align_valid_q[a] <= align_valid_q[a-1];
+      align_load_q <= {ROT_LOADS{align_last_next}};
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      align_read_q[0] <= s2_read_q;
-      align_meta_q[0] <= s2_meta_q;
-      align_y_q[0]    <= s2_y_q;
+      align_read_q[0]  <= s2_read_q;
+      align_meta_q[0]  <= s2_meta_q;
+      align_y_q[0]     <= s2_y_q;
+      align_prior_q[0] <= s2_prior_q;
+      align_gain_q[0]  <= s2_gain_q;
     end
     for (int a = 1; a < ALIGN; a++) begin
       if (align_valid_q[a-1]) begin
-        align_read_q[a] <= align_read_q[a-1];
-        align_meta_q[a] <= align_meta_q[a-1];
-        align_y_q[a]    <= align_y_q[a-1];
+        align_read_q[a]  <= align_read_q[a-1];
+        align_meta_q[a]  <= align_meta_q[a-1];
+        align_y_q[a]     <= align_y_q[a-1];
+        align_prior_q[a] <= align_prior_q[a-1];
+        align_gain_q[a]  <= align_gain_q[a-1];
       end
     end
   end
@@ -513,9 +631,12 @@ module dmd_vin
     vin_rot_meta.valid = align_valid_q[ALIGN-1];
   end
 
-  assign vin_rot_y = align_y_q[ALIGN-1];
+  assign vin_rot_y      = align_y_q[ALIGN-1];
+  assign vin_rot_load   = align_load_q;
+  assign vin_apri_prior = align_prior_q[ALIGN-1];
+  assign vin_apri_gain  = align_gain_q[ALIGN-1];
 
   // Error vectors never read the store
-  assign vin_rot_entry = align_read_q[ALIGN-1] ? chst_vin_rd_entry : '0;
+  assign vin_rot_entry  = align_read_q[ALIGN-1] ? chst_vin_rd_entry : '0;
 
 endmodule

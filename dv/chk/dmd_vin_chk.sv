@@ -21,6 +21,8 @@ module dmd_vin_chk
     input logic        [     CTX_W-1:0]              vin_chst_fail_ctx,
     input logic                                      admit,
     input rec_status_e                               head_status,
+    input rec_status_e                               head_record_status,
+    input rec_status_e                               head_accept_status,
     input logic                                      vin_regs_accept,
     input logic        [     CTX_W-1:0]              vin_regs_accept_ctx,
     input rec_status_e                               vin_regs_accept_status,
@@ -45,6 +47,7 @@ module dmd_vin_chk
     logic [TONE_W-1:0] tone;
     logic [GEN_W-1:0]  gen;
     rec_status_e       status;
+    rec_status_e       record;
   } adm_t;
 
   adm_t                                  adm_now;
@@ -84,6 +87,7 @@ module dmd_vin_chk
     adm_now.tone     = vec_tuser[CTX_W+:TONE_W];
     adm_now.gen      = vec_tuser[CTX_W+TONE_W+:GEN_W];
     adm_now.status   = adm_status;
+    adm_now.record   = head_record_status;
   end
 
   // ---------------------------------------------------------------------------
@@ -144,8 +148,22 @@ module dmd_vin_chk
   ) |-> ((vin_regs_accept_ctx == $past(
       adm_ctx
   )) && (vin_regs_accept_status == $past(
-      adm_status
+      head_accept_status
   ))));
+
+  // A tuser mismatch changes only the record, never the outcome that takes
+  // the slots, the credit and the in-flight count
+  a_record_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid |-> ((head_record_status == adm_status) ||
+                     ((head_accept_status == ST_PRIOR) &&
+                      (head_record_status == ((adm_status == ST_OK) ? ST_PRIOR_LIVE : ST_PRIOR)))));
+
+  a_record_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid |-> (head_accept_status == record_status(
+      head_record_status
+  )));
 
   a_hold_fail_event :
   assert property (@(posedge clk) disable iff (!rst_n) vin_chst_fail_valid == $past(
@@ -218,7 +236,7 @@ module dmd_vin_chk
       ((vin_rot_meta.tag.ctx == adm_hist_q[LAT_VIN-1].ctx) &&
        (vin_rot_meta.tag.tone == adm_hist_q[LAT_VIN-1].tone) &&
        (vin_rot_meta.tag.gen == adm_hist_q[LAT_VIN-1].gen) &&
-       (vin_rot_meta.tag.status == adm_hist_q[LAT_VIN-1].status)));
+       (vin_rot_meta.tag.status == adm_hist_q[LAT_VIN-1].record)));
 
   // The unit reads the mode a cycle after admission and the LLR factor from
   // the mode a cycle before it, so both must hold across an admission
@@ -252,6 +270,8 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_chst_fail_ctx     (vin_chst_fail_ctx),
     .admit                 (admit),
     .head_status           (head_status),
+    .head_record_status    (head_record_status),
+    .head_accept_status    (head_accept_status),
     .vin_regs_accept       (vin_regs_accept),
     .vin_regs_accept_ctx   (vin_regs_accept_ctx),
     .vin_regs_accept_status(vin_regs_accept_status),

@@ -24,7 +24,9 @@ module dmd_vin_formal_chk
     input logic        [     GEN_W-1:0]              vin_chst_fail_gen,
     input rec_status_e                               head_status,
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
-    input slot_meta_t                                vin_rot_meta
+    input slot_meta_t                                vin_rot_meta,
+    input logic                                      beat_ok_q,
+    input logic        [      NCTX-1:0]              realign_q
 );
 
   localparam int KPAR_MAX = 8;
@@ -52,6 +54,12 @@ module dmd_vin_formal_chk
   logic              in_range;
   logic              drained;
   logic              two_slot;
+  logic              prior_bit;
+  logic              realign;
+  logic              take;
+  logic              beatless;
+  logic              blocked;
+  logic              counts;
 
   assign ctx = vec_tuser[CTX_W-1:0];
   assign tone = vec_tuser[CTX_W+:TONE_W];
@@ -73,7 +81,19 @@ module dmd_vin_formal_chk
   // A drained context with a write pending holds its current vectors
   assign drained = chin_pending[ctx] && (vin_regs_inflight[ctx] == '0);
   assign rule_held = rule2 || (rule3 && drained) || rule4 || rule5;
-  assign two_slot = rule3 && in_range && !rule_held && (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
+
+  // Pairing rules P1 and P2 of a vector with PRIOR set. The beat and
+  // realignment terms are checked against a model of the prior stream in
+  // dmd_vin_prior_chk.
+  assign prior_bit = vec_tuser[VEC_USER_W-1];
+  assign realign = realign_q[ctx];
+  assign take = prior_bit && !realign && beat_ok_q;
+  assign beatless = prior_bit && !take;
+  assign blocked = prior_bit ? (!realign && (!beat_ok_q || rule_held)) : rule_held;
+  assign counts = (prior_bit && !realign && !beat_ok_q) ||
+      ((!prior_bit || take) && rule_held && !chin_pending[ctx] && (chst_state[ctx] != CTX_WRITE));
+  assign two_slot = !beatless && rule3 && in_range && !rule_held &&
+      (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and slot, kept apart from the design
@@ -103,8 +123,7 @@ module dmd_vin_formal_chk
     end else begin
       if (accept) begin
         hold_q <= '0;
-      end else if (vec_tvalid && rule_held && !chin_pending[ctx] &&
-                   (chst_state[ctx] != CTX_WRITE) && (hold_q != '1)) begin
+      end else if (vec_tvalid && counts && (hold_q != '1)) begin
         hold_q <= hold_q + 1'b1;
       end
       limit_q      <= regs_hold_limit;
@@ -118,27 +137,33 @@ module dmd_vin_formal_chk
   // ---------------------------------------------------------------------------
   a_rule_nochan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule1) |-> (head_status == ST_NOCHAN));
+      (accept && !beatless && rule1) |-> (head_status == ST_NOCHAN));
 
   a_rule_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (vec_tvalid && rule_held && !expired) |-> !vec_tready);
+      (vec_tvalid && blocked && !expired) |-> !vec_tready);
 
   a_rule_hold_expiry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule_held) |-> (expired && (head_status == ST_HOLD)));
+      (accept && !beatless && rule_held) |-> (expired && (head_status == ST_HOLD)));
 
   a_rule_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule3 && !rule_held) |-> (head_status == (in_range ? ST_OK : ST_RANGE)));
+      (accept && !beatless && rule3 && !rule_held) |->
+      (head_status == (in_range ? ST_OK : ST_RANGE)));
 
   a_rule_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && rule6) |-> (head_status == ST_STALE));
+      (accept && !beatless && rule6) |-> (head_status == ST_STALE));
+
+  // P1 at once, P2 without a beat only at the expiry
+  a_rule_prior_void :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accept && beatless) |-> ((head_status == ST_PRIOR) && (realign || expired)));
 
   a_ready_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (vec_tvalid && (credit_q != '0) && !second_due_q && !(rule_held && !expired)) |->
+      (vec_tvalid && (credit_q != '0) && !second_due_q && !(blocked && !expired)) |->
       vec_tready);
 
   // The expiry leaves registered, naming the head admitted a cycle earlier
@@ -212,5 +237,7 @@ bind dmd_vin dmd_vin_formal_chk u_dmd_vin_formal_chk (
     .vin_chst_fail_gen  (vin_chst_fail_gen),
     .head_status        (head_status),
     .vin_regs_inflight  (vin_regs_inflight),
-    .vin_rot_meta       (vin_rot_meta)
+    .vin_rot_meta       (vin_rot_meta),
+    .beat_ok_q          (beat_ok_q),
+    .realign_q          (realign_q)
 );

@@ -28,6 +28,7 @@ module tb_rot;
       .clk           (clk),
       .rst_n         (rst_n),
       .vin_rot_meta  (in_meta),
+      .vin_rot_load  ({ROT_LOADS{in_meta.valid}}),
       .vin_rot_y     (in_y),
       .vin_rot_entry (in_entry),
       .rot_stage_meta(out_meta),

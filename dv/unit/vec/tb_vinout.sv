@@ -71,6 +71,11 @@ module tb_vinout;
       .vec_tdata             (vec_tdata),
       .vec_tlast             (vec_tlast),
       .vec_tuser             (vec_tuser),
+      .prior_tvalid          (1'b0),
+      .prior_tready          (),
+      .prior_tdata           ('0),
+      .prior_tlast           (1'b0),
+      .prior_tuser           ('0),
       .regs_mode_active      (mode),
       .regs_hold_limit       (hold_limit),
       .chst_state            (state),
@@ -93,8 +98,11 @@ module tb_vinout;
       .vin_regs_accept_status(accept_status),
       .vin_regs_inflight     (inflight),
       .vin_rot_meta          (slot_meta),
+      .vin_rot_load          (),
       .vin_rot_y             (slot_y),
-      .vin_rot_entry         (slot_entry)
+      .vin_rot_entry         (slot_entry),
+      .vin_apri_prior        (),
+      .vin_apri_gain         ()
   );
 
   dmd_out u_out (
