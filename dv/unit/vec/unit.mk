@@ -35,6 +35,7 @@ unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/rot.f --top tb_rot +vectors=$(VEC_BUILD)/default/rot_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/llr.f --top tb_llr +vectors=$(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/vinout.f --top tb_vinout
+	$(SIM_RUN) -f $(VEC_DIR)/vinprior.f --top tb_vinprior
 	$(SIM_RUN) -f $(VEC_DIR)/top_chk.f --top tb_top_chk +dmd_no_source_rule
 
 unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt
@@ -43,6 +44,7 @@ unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/llr.f --top tb_llr \
 	    +vectors=$(VEC_BUILD)/small/llr_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/vinout.f --top tb_vinout
+	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/vinprior.f --top tb_vinprior
 
 unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/rot.f --top tb_rot \
@@ -50,16 +52,18 @@ unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/llr.f --top tb_llr \
 	    +vectors=$(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/vinout.f --top tb_vinout
+	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/vinprior.f --top tb_vinprior
 
 # The four-antenna rotation and ingress of the default build
 unit-vec-rx4: $(VEC_BUILD)/rx4/llr_vectors.txt
 	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/rot.f --top tb_rot \
 	    +vectors=$(VEC_BUILD)/rx4/rot_vectors.txt
 	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/vinout.f --top tb_vinout
+	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/vinprior.f --top tb_vinprior
 
 # Same testbenches built by Verilator, for coverage runs
 unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt
-	for tb in rot llr vinout top_chk; do \
+	for tb in rot llr vinout vinprior top_chk; do \
 	  $(VEC_VL) --top-module tb_$$tb -f $(VEC_DIR)/$$tb.f -Mdir $(VEC_BUILD)/vl_$$tb \
 	      -o tb_$$tb || exit 1; \
 	  $(VEC_BUILD)/vl_$$tb/tb_$$tb +vectors=$(VEC_BUILD)/default/$${tb}_vectors.txt \
