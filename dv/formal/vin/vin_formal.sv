@@ -5,43 +5,51 @@
 module vin_formal
   import dmd_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   vec_tvalid,
-    input logic       [VEC_DATA_W-1:0]            vec_tdata,
-    input logic                                   vec_tlast,
-    input logic       [VEC_USER_W-1:0]            vec_tuser,
-    input ctx_mode_t  [      NCTX-1:0]            regs_mode_active,
-    input logic       [    HOLD_W-1:0]            regs_hold_limit,
-    input ctx_state_e [      NCTX-1:0]            chst_state,
-    input logic       [      NCTX-1:0][GEN_W-1:0] chst_gen,
-    input logic       [      NCTX-1:0]            chst_fail_valid,
-    input logic       [      NCTX-1:0][GEN_W-1:0] chst_fail_gen,
-    input logic       [      NCTX-1:0]            chin_pending,
-    input entry_t                                 chst_vin_rd_entry,
-    input logic                                   out_vin_credit,
-    input logic                                   out_vin_done,
-    input logic       [     CTX_W-1:0]            out_vin_done_ctx
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     vec_tvalid,
+    input logic       [  VEC_DATA_W-1:0]            vec_tdata,
+    input logic                                     vec_tlast,
+    input logic       [  VEC_USER_W-1:0]            vec_tuser,
+    input logic                                     prior_tvalid,
+    input logic       [PRIOR_DATA_W-1:0]            prior_tdata,
+    input logic                                     prior_tlast,
+    input logic       [PRIOR_USER_W-1:0]            prior_tuser,
+    input ctx_mode_t  [        NCTX-1:0]            regs_mode_active,
+    input logic       [      HOLD_W-1:0]            regs_hold_limit,
+    input ctx_state_e [        NCTX-1:0]            chst_state,
+    input logic       [        NCTX-1:0][GEN_W-1:0] chst_gen,
+    input logic       [        NCTX-1:0]            chst_fail_valid,
+    input logic       [        NCTX-1:0][GEN_W-1:0] chst_fail_gen,
+    input logic       [        NCTX-1:0]            chin_pending,
+    input entry_t                                   chst_vin_rd_entry,
+    input logic                                     out_vin_credit,
+    input logic                                     out_vin_done,
+    input logic       [       CTX_W-1:0]            out_vin_done_ctx
 );
 
   localparam int KPAR_MAX = 8;
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
-  logic                                   vec_tready;
-  logic        [   NCTX-1:0]              vin_chin_idle;
-  logic                                   vin_chst_rd_en;
-  logic        [ ADDR_W-1:0]              vin_chst_rd_addr;
-  logic                                   vin_chst_fail_valid;
-  logic        [  CTX_W-1:0]              vin_chst_fail_ctx;
-  logic        [  GEN_W-1:0]              vin_chst_fail_gen;
-  logic                                   vin_regs_accept;
-  logic        [  CTX_W-1:0]              vin_regs_accept_ctx;
-  rec_status_e                            vin_regs_accept_status;
-  logic        [   NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
-  slot_meta_t                             vin_rot_meta;
-  cpx16_t      [NRX_MAX-1:0]              vin_rot_y;
-  entry_t                                 vin_rot_entry;
+  logic                                        vec_tready;
+  logic        [        NCTX-1:0]              vin_chin_idle;
+  logic                                        vin_chst_rd_en;
+  logic        [      ADDR_W-1:0]              vin_chst_rd_addr;
+  logic                                        vin_chst_fail_valid;
+  logic        [       CTX_W-1:0]              vin_chst_fail_ctx;
+  logic        [       GEN_W-1:0]              vin_chst_fail_gen;
+  logic                                        vin_regs_accept;
+  logic        [       CTX_W-1:0]              vin_regs_accept_ctx;
+  rec_status_e                                 vin_regs_accept_status;
+  logic        [        NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight;
+  slot_meta_t                                  vin_rot_meta;
+  cpx16_t      [     NRX_MAX-1:0]              vin_rot_y;
+  entry_t                                      vin_rot_entry;
+  logic                                        prior_tready;
+  logic        [   ROT_LOADS-1:0]              vin_rot_load;
+  logic        [PRIOR_DATA_W-1:0]              vin_apri_prior;
+  logic        [      GAIN_W-1:0]              vin_apri_gain;
 
   dmd_vin u_dut (
       .clk                   (clk),
@@ -51,6 +59,11 @@ module vin_formal
       .vec_tdata             (vec_tdata),
       .vec_tlast             (vec_tlast),
       .vec_tuser             (vec_tuser),
+      .prior_tvalid          (prior_tvalid),
+      .prior_tready          (prior_tready),
+      .prior_tdata           (prior_tdata),
+      .prior_tlast           (prior_tlast),
+      .prior_tuser           (prior_tuser),
       .regs_mode_active      (regs_mode_active),
       .regs_hold_limit       (regs_hold_limit),
       .chst_state            (chst_state),
@@ -73,8 +86,11 @@ module vin_formal
       .vin_regs_accept_status(vin_regs_accept_status),
       .vin_regs_inflight     (vin_regs_inflight),
       .vin_rot_meta          (vin_rot_meta),
+      .vin_rot_load          (vin_rot_load),
       .vin_rot_y             (vin_rot_y),
-      .vin_rot_entry         (vin_rot_entry)
+      .vin_rot_entry         (vin_rot_entry),
+      .vin_apri_prior        (vin_apri_prior),
+      .vin_apri_gain         (vin_apri_gain)
   );
 
   // ---------------------------------------------------------------------------
@@ -86,8 +102,12 @@ module vin_formal
     started_q <= 1'b1;
   end
 
+  // Vectors with PRIOR set are paired by the rules of the prior harness
+  // (prior_formal.sv); this one proves the table for PRIOR clear, with the
+  // prior port driven freely
   always_comb begin
     assume (rst_n == started_q);
+    assume (!vec_tuser[VEC_USER_W-1]);
   end
 
   // ---------------------------------------------------------------------------
