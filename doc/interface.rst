@@ -399,8 +399,9 @@ A vector with PRIOR set is paired at the head of the vector stream as
 follows, with the rules of section 5.2 applied after rule P1.
 
 P1. If the vector's context is realigning (below), the vector is admitted
-    with an error record ``PRIOR`` and takes no beat. A vector with PRIOR
-    clear is never affected by realignment.
+    with an error record ``PRIOR`` and takes no beat, whatever the state of
+    its context. A vector with PRIOR clear is never affected by
+    realignment.
 
 P2. Otherwise the vector can be admitted only in a cycle in which a beat can
     be taken and no drop is in progress. It then takes the oldest beat,
@@ -420,12 +421,15 @@ A vector that takes a beat whose context, tone or generation differs from its
 own gets an error record ``PRIOR`` in place of the record of its own outcome.
 The beat is consumed. The mismatch changes only the record: the vector takes
 the slots, the credit and the in-flight count of its own outcome, and an
-expiry still fails the generation. Both streams are then realigned:
+expiry still fails the generation. The STATUS bits and counters follow the
+record's status, so only STATUS.PRIOR and CNT_PRIOR take the event. Both
+streams are then realigned:
 
 * Unless the mismatched beat carried ``prior_tlast``, beats are dropped from
-  the head of the FIFO, at most one per cycle and from the cycle after the
-  mismatch on, up to and including the next beat with ``prior_tlast``. No
-  vector takes a beat while the drop is in progress.
+  the head of the FIFO from the cycle after the mismatch on, one in every
+  cycle in which a beat can be taken, up to and including the next beat with
+  ``prior_tlast``. No vector takes a beat while the drop is in progress, and
+  a dropped beat counts as taken in the ready rule above.
 * Unless the mismatched vector carried ``vec_tlast``, its context is
   realigning from the cycle after its admission up to and including the
   admission of that context's next vector with ``vec_tlast``.
