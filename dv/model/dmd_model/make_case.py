@@ -50,13 +50,13 @@ def apb_line(op):
     raise ValueError(f"unknown APB operation {op!r}")
 
 
-def stream_line(op, build):
+def stream_line(op, build, digits=None):
     """One line of a stream file. A beat may give the NRX of its write last."""
     kind = op[0]
     if kind == "T":
-        digits = 8 * build.nrx_max
+        digits = digits or 8 * build.nrx_max
         if op[3] >> (4 * digits):
-            raise top.CaseError(f"beat {op[3]:x} is wider than {build.nrx_max} lanes")
+            raise top.CaseError(f"beat {op[3]:x} is wider than {4 * digits} bits")
         lanes = op[4] if len(op) > 4 else None
         text = f"{op[1]:04x} {int(op[2])} {op[3]:0{digits}x}"
         return text if lanes is None else f"{text} {lanes}"
@@ -67,6 +67,18 @@ def stream_line(op, build):
     if kind in ("A", "B"):
         return f"{kind} {op[1]}"
     raise ValueError(f"unknown stream operation {op!r}")
+
+
+def prior_line(op, build):
+    """One line of the prior stream file, its data in the width of the prior port."""
+    return stream_line(op, build, digits=build.prior_data_w // 4)
+
+
+def pairing_line(entry):
+    """What a vector does on the prior stream: ``-`` PRIOR clear, ``T`` takes its
+    beat, ``N`` takes none, ``M DROPS`` takes a mismatched beat and drops DROPS more."""
+    kind, drops = entry
+    return f"M {drops}" if kind == "M" else kind
 
 
 def record_line(record, build):
@@ -99,8 +111,9 @@ def resolve_reads(apb, reads):
 
 
 def case_phases(case):
-    """``[(apb, chan, vec)]`` of a case, one per reset phase."""
-    return list(getattr(case, "phases", [])) + [(case.apb, case.chan, case.vec)]
+    """``[(apb, chan, vec, prior)]`` of a case, one per reset phase."""
+    phases = list(getattr(case, "phases", [])) + [(case.apb, case.chan, case.vec, getattr(case, "prior", []))]
+    return [tuple(phase) + ((),) * (4 - len(phase)) for phase in phases]
 
 
 def write_case(case, out_dir):
@@ -109,17 +122,19 @@ def write_case(case, out_dir):
     Every phase starts from reset, so the model predicts each one alone and
     the files hold the phases split by ``reset`` lines.
     """
-    files = {"apb": [], "chan": [], "vec": [], "expect": []}
+    files = {"apb": [], "chan": [], "vec": [], "prior": [], "pairing": [], "expect": []}
     records = []
     vectors = 0
-    for index, (apb, chan, vec) in enumerate(case_phases(case)):
-        phase_records, reads, _ = top.run_checked(apb, chan, vec, case.build, case.orders)
+    for index, (apb, chan, vec, prior) in enumerate(case_phases(case)):
+        phase_records, reads, model = top.run_checked(apb, chan, vec, case.build, case.orders, prior)
         if index:
             for lines in files.values():
                 lines.append("reset")
         files["apb"] += [apb_line(op) for op in resolve_reads(apb, reads) if op[0] != "O"]
         files["chan"] += [stream_line(op, case.build) for op in chan if op[0] != "O"]
         files["vec"] += [stream_line(op, case.build) for op in vec if op[0] != "O"]
+        files["prior"] += [prior_line(op, case.build) for op in prior if op[0] != "O"]
+        files["pairing"] += [pairing_line(entry) for entry in model.pairing]
         files["expect"] += [record_line(r, case.build) for r in phase_records]
         records += phase_records
         vectors += sum(1 for op in vec if op[0] == "T")
@@ -137,6 +152,8 @@ def write_case(case, out_dir):
     lanes = getattr(case, "ignored_lanes", "zero")
     if lanes != "zero":
         config.append(("ignored_lanes", lanes))
+    if getattr(case, "prior_gaps", 0):
+        config.append(("prior_gap_pct", case.prior_gaps))
     if case.min_rate:
         config += [("min_rate_num", case.min_rate[0]), ("min_rate_den", case.min_rate[1])]
     stalls = getattr(case, "sink_stalls", [])

@@ -23,13 +23,18 @@ Script operations are tuples:
   addr, data, mask)``. ``S`` is a read whose value the case gives from the
   cycles of the Interface Specification where the model, which has none,
   would differ. It is written as an ``R`` line and not compared here.
-* Streams: ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
+* Streams (channel, vector and prior): ``("T", tuser, tlast, tdata)`` for a beat, ``("G", cycles)``,
   ``("P", low, high)``, ``("A", name)`` and ``("B", name)``. ``P`` gives the
   testbench the wait of the next beat and is no operation here.
 * Any script: ``("O", name)`` waits like ``("A", name)`` in the model only and
   is not written to the case files. It gives the model the order that the
   testbench reaches by cycle alignment, for a case that places two operations
   in chosen cycles.
+
+The prior stream's beats enter a FIFO of ``PRIOR_DEPTH`` beats, so its script
+stops while the FIFO is full. A drop after a mismatch is taken at once from
+the beats in the FIFO, and a vector with PRIOR set waits while the FIFO is
+empty or a drop still needs beats.
 """
 
 import random
@@ -51,10 +56,18 @@ STAT_MAX = 0xFFFF
 MASK32 = 0xFFFFFFFF
 
 EMPTY, READY, DRAIN, WRITE = 0, 1, 2, 3
-OK, NOCHAN, STALE, RANGE, HOLD = 0, 1, 2, 3, 4
+OK, NOCHAN, STALE, RANGE, HOLD, PRIOR = 0, 1, 2, 3, 4, 5
 
-ST_NOCHAN, ST_STALE, ST_RANGE, ST_HOLD, ST_CHAN, ST_MODE = (1 << i for i in range(6))
-STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD}
+ST_NOCHAN, ST_STALE, ST_RANGE, ST_HOLD, ST_CHAN, ST_MODE, ST_PRIOR = (1 << i for i in range(7))
+ST_FIELDS = 0x7F
+STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD, PRIOR: ST_PRIOR}
+COUNTER_OF_RECORD = {NOCHAN: "nochan", STALE: "stale", RANGE: "range", HOLD: "hold", PRIOR: "prior"}
+
+# prior stream: FIFO depth, the PRIOR bit of a vector tuser and the gain range
+PRIOR_DEPTH = 4
+VEC_PRIOR_BIT = 15
+GAIN_W = 18
+GAIN_MAX = (1 << GAIN_W) - 1
 
 # global register offsets
 ID, BUILD, LATENCY, CTRL, STATUS, IRQ_ENABLE, HOLD_LIMIT = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
@@ -70,6 +83,7 @@ COUNTERS = {
     0x040: "mode",
     0x044: "saturated",
     0x048: "clipped",
+    0x04C: "prior",
 }
 ID_VALUE = 0x444D4401
 
@@ -77,11 +91,11 @@ ID_VALUE = 0x444D4401
 CTX_BASE, CTX_STRIDE = 0x100, 0x40
 R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_ARM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 R_STATE, R_SIGMA, R_DERIVED, R_ACTIVE_MODE, R_ACTIVE_N0, R_CNT_CTX = 0x1C, 0x20, 0x24, 0x28, 0x2C, 0x30
-R_NRX, R_ACTIVE_NRX = 0x34, 0x38
+R_NRX, R_ACTIVE_NRX, R_PRIOR_GAIN = 0x34, 0x38, 0x3C
 SHADOW_MASK = {
     R_MODE: 0x1FF77777,
     R_N0: MASK32,
-    R_LLR: 0x00007FFF,
+    R_LLR: 0x00017FFF,
     R_LABEL0: MASK32,
     R_LABEL1: 0x0FFFFFFF,
     R_STORE: 0x0FFF07FF,
@@ -174,6 +188,10 @@ class Build:
             return "reduced"
         return f"custom {self.nss_max} {self.k_max} {self.tones} {self.llr_w} {self.nrx_max}"
 
+    @property
+    def prior_data_w(self):
+        return self.nss_max * LABEL_BITS * self.llr_w
+
     def build_register(self):
         return (
             (self.nss_max & 7)
@@ -209,8 +227,36 @@ def tuser_fields(tuser):
     return field(tuser, 0, 2), field(tuser, 2, 11), field(tuser, 13, 2)
 
 
-def make_tuser(ctx, tone, gen):
-    return (ctx & 3) | (tone & 0x7FF) << 2 | (gen & 3) << 13
+def make_tuser(ctx, tone, gen, prior=False):
+    """Channel, vector or prior tuser; ``prior`` sets the PRIOR bit of a vector."""
+    return (ctx & 3) | (tone & 0x7FF) << 2 | (gen & 3) << 13 | int(bool(prior)) << VEC_PRIOR_BIT
+
+
+def prior_gain(n0, llr_scale):
+    """G of an N0 and LLR_SCALE (Algorithm Specification, section 9.1)."""
+    factor = fd.noise_terms(n0)[2] * llr_scale
+    return GAIN_MAX if factor == 0 else min(GAIN_MAX, (1 << 32) // factor)
+
+
+def prior_llrs(tdata, build):
+    """A priori LLRs ``(NSS_MAX, 12)`` of a prior beat, in the record's layout."""
+    width = build.llr_w
+    out = np.zeros((build.nss_max, LABEL_BITS), dtype=np.int64)
+    for s in range(build.nss_max):
+        for b in range(LABEL_BITS):
+            raw = field(tdata, (LABEL_BITS * s + b) * width, width)
+            out[s, b] = raw - (1 << width) if raw >> (width - 1) else raw
+    return out
+
+
+def prior_word(llrs, build):
+    """Prior beat of ``(NSS_MAX, 12)`` LLRs, the inverse of ``prior_llrs``."""
+    width = build.llr_w
+    word = 0
+    for s in range(build.nss_max):
+        for b in range(LABEL_BITS):
+            word |= (int(llrs[s][b]) & ((1 << width) - 1)) << ((LABEL_BITS * s + b) * width)
+    return word
 
 
 def samples_of(tdata, lanes=NRX_MAX):
@@ -248,6 +294,7 @@ class Mode:
     base: int
     length: int
     nrx: int = 4
+    ext: int = 0
 
     @classmethod
     def of(cls, regs):
@@ -266,7 +313,12 @@ class Mode:
             base=field(regs[R_STORE], 0, 11),
             length=field(regs[R_STORE], 16, 12),
             nrx=field(regs.get(R_NRX, 4), 0, 4),
+            ext=field(regs[R_LLR], 16, 1),
         )
+
+    @property
+    def gain(self):
+        return prior_gain(self.n0, self.llr_scale)
 
 
 @dataclass
@@ -305,6 +357,7 @@ class Record:
     clipped: int = 0
     stats: tuple = (0, 0, 0)
     key: tuple = ()
+    prior: np.ndarray = None
 
 
 # ----------------------------------------------------------------------------
@@ -340,6 +393,11 @@ class Model:
         self.version = np.zeros(n, dtype=np.int64)
         self.writes = 0
         self.chin = {"state": "idle"}
+        self.prior_fifo = []
+        self.prior_beats = 0
+        self.dropping = False
+        self.realigning = [False] * NCTX
+        self.pairing = []
 
     # ------------------------------------------------------------------
     # Counters and status
@@ -403,6 +461,8 @@ class Model:
             return c.active[R_NRX], False
         if offset == R_CNT_CTX:
             return c.count, False
+        if offset == R_PRIOR_GAIN:
+            return prior_gain(c.shadow[R_N0], field(c.shadow[R_LLR], 0, 8)), False
         return 0, True
 
     def apb_write(self, addr, data, strb=0xF):
@@ -420,10 +480,10 @@ class Model:
                     c.count = 0
             return False
         if addr == STATUS:
-            self.status &= ~data & 0x3F
+            self.status &= ~data & ST_FIELDS
             return False
         if addr == IRQ_ENABLE:
-            self.irq_enable = data & 0x3F
+            self.irq_enable = data & ST_FIELDS
             return False
         if addr == HOLD_LIMIT:
             self.hold_limit = data & 0xFFFFFF
@@ -628,8 +688,43 @@ class Model:
     # ------------------------------------------------------------------
     # Vector stream
     # ------------------------------------------------------------------
+    def prior_ready(self):
+        """True when a beat can be taken: the FIFO holds one and no drop needs it."""
+        return bool(self.prior_fifo) and not self.dropping
+
+    def prior_beat(self, tuser, tlast, tdata):
+        """A prior beat accepted into the FIFO. Returns False while the FIFO is full."""
+        if len(self.prior_fifo) >= PRIOR_DEPTH:
+            return False
+        self.prior_fifo.append((tuser, int(tlast), tdata))
+        self.prior_beats += 1
+        self._drop()
+        return True
+
+    def _drop(self):
+        """Beats dropped after a mismatch, up to and including the next with tlast."""
+        while self.dropping and self.prior_fifo:
+            _, tlast, _ = self.prior_fifo.pop(0)
+            self.pairing[self.drop_owner][1] += 1
+            if tlast:
+                self.dropping = False
+
     def vec_decision(self, tuser):
-        """``"held"`` or the record status of the vector at the head."""
+        """``"held"`` or the record status of the vector at the head.
+
+        A vector with PRIOR set of a realigning context is answered ``PRIOR``
+        by rule P1, and otherwise waits for a beat (rule P2).
+        """
+        ctx = tuser_fields(tuser)[0]
+        if field(tuser, VEC_PRIOR_BIT, 1):
+            if self.realigning[ctx]:
+                return PRIOR
+            if not self.prior_ready():
+                return "held"
+        return self.rule_decision(tuser)
+
+    def rule_decision(self, tuser):
+        """``"held"`` or the record status by the rules of section 5.2 alone."""
         ctx, _, gen = tuser_fields(tuser)
         c = self.contexts[ctx]
         if c.failed and c.failed_gen == gen:
@@ -646,10 +741,35 @@ class Model:
             return "held"
         return STALE
 
-    def admit(self, tuser, tlast, tdata, status):
+    def admit(self, tuser, tlast, tdata, status, beat=True):
+        """Admission with ``status``. A vector with PRIOR set outside a
+        realignment takes the head beat unless ``beat`` is False (an expiry
+        without a beat)."""
         ctx, tone, gen = tuser_fields(tuser)
         c = self.contexts[ctx]
         record = Record(ctx, tone, gen, int(tlast), status)
+        wants = field(tuser, VEC_PRIOR_BIT, 1) and status != PRIOR and beat
+        mismatch = False
+        if not field(tuser, VEC_PRIOR_BIT, 1):
+            self.pairing.append(["-", 0])
+        elif not wants:
+            record.status = status = PRIOR
+            self.pairing.append(["N", 0])
+        else:
+            beat_user, beat_last, beat_data = self.prior_fifo.pop(0)
+            mismatch = tuser_fields(beat_user) != (ctx, tone, gen)
+            self.pairing.append(["M" if mismatch else "T", 0])
+            if mismatch:
+                if not beat_last:
+                    self.dropping = True
+                    self.drop_owner = len(self.pairing) - 1
+                    self._drop()
+            else:
+                record.prior = prior_llrs(beat_data, self.build)
+        if self.realigning[ctx] and tlast:
+            self.realigning[ctx] = False
+        elif mismatch and not tlast:
+            self.realigning[ctx] = True
         if status == OK:
             mode = Mode.of(c.active)
             if tone >= mode.length:
@@ -660,9 +780,15 @@ class Model:
                 record.entry = {name: value[addr].copy() for name, value in self.store.items()}
                 record.y = samples_of(tdata, self.build.nrx_max)
                 record.key = (tuple(vars(mode).values()), addr, int(self.version[addr]))
+                if record.prior is not None:
+                    record.key += (record.prior.tobytes(),)
+        # a mismatch keeps the effects of the vector's own outcome but its record
+        if mismatch:
+            record.status = PRIOR
+            record.prior = None
         if record.status != OK:
             self.flag(STATUS_OF_RECORD[record.status])
-            self.count({NOCHAN: "nochan", STALE: "stale", RANGE: "range", HOLD: "hold"}[record.status])
+            self.count(COUNTER_OF_RECORD[record.status])
         if status == HOLD:
             c.failed = True
             c.failed_gen = gen
@@ -700,6 +826,7 @@ class Model:
 def detect_records(records, build):
     """Fill ``llr``, ``hard``, ``saturated`` and ``clipped`` of records."""
     ok = [r for r in records if r.status == OK]
+    zero_priors = np.zeros((build.nss_max, LABEL_BITS), dtype=np.int64)
     groups = {}
     for record in ok:
         groups.setdefault(record.mode.k, []).append(record)
@@ -715,6 +842,9 @@ def detect_records(records, build):
             "clip": np.array([r.mode.clip for r in group]),
             "label_map": np.array([r.mode.label_map for r in group]),
             "label_inv": np.array([r.mode.label_inv for r in group]),
+            "priors": np.stack([r.prior if r.prior is not None else zero_priors for r in group]),
+            "gain": np.array([r.mode.gain for r in group]),
+            "ext": np.array([r.mode.ext if r.prior is not None else 0 for r in group]),
         }
         lattice = {name: np.stack([r.entry[name] for r in group]) for name in group[0].entry}
         y = np.stack([r.y for r in group])
@@ -748,11 +878,11 @@ def record_words(record, build):
 # Script runner
 # ----------------------------------------------------------------------------
 class Runner:
-    """Advances the three scripts against a model."""
+    """Advances the four scripts against a model."""
 
-    def __init__(self, apb, chan, vec, build=DEFAULT, order=None):
+    def __init__(self, apb, chan, vec, build=DEFAULT, order=None, prior=()):
         self.model = Model(build)
-        self.scripts = {"apb": list(apb), "chan": list(chan), "vec": list(vec)}
+        self.scripts = {"apb": list(apb), "chan": list(chan), "vec": list(vec), "prior": list(prior)}
         self.position = dict.fromkeys(self.scripts, 0)
         self.posted = set()
         self.reads = []
@@ -779,6 +909,9 @@ class Runner:
                 return False
         elif name == "chan":
             model.chan_beat(op[1], op[2], op[3])
+        elif name == "prior":
+            if not model.prior_beat(op[1], op[2], op[3]):
+                return False
         else:
             decision = model.vec_decision(op[1])
             if decision == "held":
@@ -825,7 +958,7 @@ class Runner:
         return all(self.position[n] >= len(s) for n, s in self.scripts.items())
 
     def run(self):
-        names = ["apb", "chan", "vec"]
+        names = ["apb", "chan", "vec", "prior"]
         while not self.done():
             if self.random is None:
                 progress = False
@@ -855,6 +988,8 @@ class Runner:
             return op[1] in self.posted
         if name == "vec" and op[0] == "T":
             return self.model.vec_decision(op[1]) != "held"
+        if name == "prior" and op[0] == "T":
+            return len(self.model.prior_fifo) < PRIOR_DEPTH
         if name == "apb" and op[0] in ("P", "C"):
             snapshot = self.position["apb"]
             if self._apb(op):
@@ -874,6 +1009,12 @@ class Runner:
         op = script[index]
         if model.vec_decision(op[1]) != "held":
             return False
+        # a vector with PRIOR set that waits for a beat expires without one,
+        # whatever its context does, and its generation does not fail
+        if field(op[1], VEC_PRIOR_BIT, 1) and not model.prior_ready():
+            model.admit(op[1], op[2], op[3], PRIOR, beat=False)
+            self.position["vec"] = index + 1
+            return True
         # the hold count stays while the context's write is pending or open
         if model.write_open(tuser_fields(op[1])[0]):
             return False
@@ -882,25 +1023,25 @@ class Runner:
         return True
 
 
-def run(apb, chan, vec, build=DEFAULT):
+def run(apb, chan, vec, build=DEFAULT, prior=()):
     """Records and APB read values of a case in the model's own order."""
-    runner = Runner(apb, chan, vec, build)
+    runner = Runner(apb, chan, vec, build, prior=prior)
     records = runner.run()
     return records, runner.reads, runner.model
 
 
-def signature(records, reads):
+def signature(records, reads, pairing=()):
     """What a timing-independent case must reproduce in every order."""
-    return [(r.ctx, r.tone, r.gen, r.last, r.status, r.key) for r in records], reads
+    return [(r.ctx, r.tone, r.gen, r.last, r.status, r.key) for r in records], reads, pairing
 
 
-def run_checked(apb, chan, vec, build=DEFAULT, orders=2):
+def run_checked(apb, chan, vec, build=DEFAULT, orders=2, prior=()):
     """``run`` plus replays in random orders, which must agree."""
-    records, reads, model = run(apb, chan, vec, build)
-    expected = signature(records, reads)
+    records, reads, model = run(apb, chan, vec, build, prior)
+    expected = signature(records, reads, model.pairing)
     for seed in range(1, orders + 1):
-        runner = Runner(apb, chan, vec, build, order=seed)
+        runner = Runner(apb, chan, vec, build, order=seed, prior=prior)
         got = runner.run()
-        if signature(got, runner.reads) != expected:
+        if signature(got, runner.reads, runner.model.pairing) != expected:
             raise CaseError(f"records depend on the order of the scripts (replay {seed})")
     return records, reads, model
