@@ -24,16 +24,18 @@ interface dmd_apb_if (
   logic        pslverr;
 endinterface
 
-// Channel and vector streams share one beat format
-interface dmd_axis_if (
+// Channel, vector and prior streams, each of its own widths
+interface dmd_axis_if #(
+    parameter int USER_W = dmd_pkg::VEC_USER_W,
+    parameter int DATA_W = dmd_pkg::VEC_DATA_W
+) (
     input logic clk
 );
-  import dmd_pkg::*;
-  logic                  tvalid;
-  logic                  tready;
-  logic [VEC_DATA_W-1:0] tdata;
-  logic                  tlast;
-  logic [VEC_USER_W-1:0] tuser;
+  logic              tvalid;
+  logic              tready;
+  logic [DATA_W-1:0] tdata;
+  logic              tlast;
+  logic [USER_W-1:0] tuser;
 endinterface
 
 interface dmd_rec_if (

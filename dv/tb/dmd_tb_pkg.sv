@@ -9,6 +9,9 @@ package dmd_tb_pkg;
   // Constants
   // ---------------------------------------------------------------------------
   localparam int BEAT_W = VEC_DATA_W;
+  localparam int CMD_DATA_W = PRIOR_DATA_W > VEC_DATA_W ? PRIOR_DATA_W : VEC_DATA_W;
+  localparam int PRIOR_FIFO_BEATS = 4;
+  localparam int PRIOR_TAKE_CYCLES = 2;
   localparam int LANE_W = 32;
   localparam logic [31:0] ID_VALUE = 32'h444D_4401;
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -20,18 +23,22 @@ package dmd_tb_pkg;
   localparam int DEFAULT_TIMEOUT = 2_000_000;
   localparam int DRAIN_EDGES = 2 * LATENCY + 64;
 
-  // APB wait states: every access, and an N0 write at or above the floor
+  // APB wait states: every access, an N0 write at or above the floor and an
+  // LLR write
   localparam int APB_WAITS = 2;
-  localparam int APB_N0_WAITS = 39;
+  localparam int APB_N0_WAITS = 77;
+  localparam int APB_LLR_WAITS = 41;
   localparam logic [11:0] CTX_REG_BASE = 12'h100;
   localparam logic [11:0] CTX_REG_LIMIT = 12'h200;
   localparam logic [5:0] CTX_N0_OFFSET = 6'h04;
+  localparam logic [5:0] CTX_LLR_OFFSET = 6'h08;
   localparam logic [31:0] N0_FLOOR = 32'd16;
 
   typedef enum int {
     STREAM_CHAN = 0,
     STREAM_VEC  = 1,
-    STREAM_REC  = 2
+    STREAM_REC  = 2,
+    STREAM_PRIOR = 3
   } stream_e;
 
   typedef enum int {
@@ -67,7 +74,7 @@ package dmd_tb_pkg;
     int                         line;
     logic      [VEC_USER_W-1:0] user;
     logic                       last;
-    logic      [    BEAT_W-1:0] data;
+    logic      [CMD_DATA_W-1:0] data;
     int                         lanes;
     logic      [          11:0] addr;
     logic      [          31:0] value;
@@ -336,11 +343,15 @@ package dmd_tb_pkg;
       if (!cmd.internal) position++;
     endfunction
 
-    // An N0 write at or above the floor waits for its derived terms
+    // An N0 write at or above the floor and an LLR write wait for their
+    // derived terms
     function int expected_waits(dmd_cmd cmd);
       bit write = cmd.kind == CMD_WRITE || cmd.kind == CMD_WRITE_ERR;
       bit n0 = cmd.addr >= CTX_REG_BASE && cmd.addr < CTX_REG_LIMIT &&
           cmd.addr[5:0] == CTX_N0_OFFSET;
+      bit llr = cmd.addr >= CTX_REG_BASE && cmd.addr < CTX_REG_LIMIT &&
+          cmd.addr[5:0] == CTX_LLR_OFFSET;
+      if (write && llr) return APB_LLR_WAITS;
       return write && n0 && cmd.value >= N0_FLOOR ? APB_N0_WAITS : APB_WAITS;
     endfunction
 
@@ -457,9 +468,15 @@ package dmd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Channel estimator and demodulator source
   // ---------------------------------------------------------------------------
-  class dmd_stream_source;
+  class dmd_stream_source #(
+      int USER_W = VEC_USER_W,
+      int DATA_W = VEC_DATA_W
+  );
     dmd_env                              env;
-    virtual dmd_axis_if                  vif;
+    virtual dmd_axis_if #(
+        .USER_W(USER_W),
+        .DATA_W(DATA_W)
+    )                                    vif;
     stream_e                             stream;
     string                               file_name;
     dmd_cmd                              script      [$];
@@ -488,12 +505,12 @@ package dmd_tb_pkg;
 
     // Values driven on the next cycle
     logic                                tvalid;
-    logic               [    BEAT_W-1:0] tdata;
-    logic               [VEC_USER_W-1:0] tuser;
+    logic               [    DATA_W-1:0] tdata;
+    logic               [    USER_W-1:0] tuser;
     logic                                tlast;
 
-    function new(dmd_env env, virtual dmd_axis_if vif, stream_e stream, string file_name,
-                 int unsigned seed, int gap_percent);
+    function new(dmd_env env, virtual dmd_axis_if #(.USER_W(USER_W), .DATA_W(DATA_W)) vif,
+                 stream_e stream, string file_name, int unsigned seed, int gap_percent);
       this.env         = env;
       this.vif         = vif;
       this.stream      = stream;
@@ -579,9 +596,10 @@ package dmd_tb_pkg;
             end
             if (!first_beat && rng.chance(gap_percent)) return;
 
-            // The first beat of the channel stream after a reset must go
-            // through on the first edge at which the port can accept
-            first_check = first_beat && stream == STREAM_CHAN && env.release_edge <= 1;
+            // The first beat of the channel or prior stream after a reset
+            // must go through on the first edge at which the port can accept
+            first_check = first_beat && stream inside {STREAM_CHAN, STREAM_PRIOR} &&
+                env.release_edge <= 1;
             first_beat  = 0;
             presenting  = 1;
             paced       = pace_next;
@@ -591,8 +609,8 @@ package dmd_tb_pkg;
             pace_next   = 0;
             waited      = 0;
             tvalid      = 1'b1;
-            tdata       = fill_lanes(cmd);
-            tuser       = cmd.user;
+            tdata       = DATA_W'(fill_lanes(cmd));
+            tuser       = USER_W'(cmd.user);
             tlast       = cmd.last;
             return;
           end
@@ -606,8 +624,8 @@ package dmd_tb_pkg;
 
     // Lanes at or above the beat's antenna count carry zero, random data
     // (never all zero) or unknown values, as the case asks
-    function logic [BEAT_W-1:0] fill_lanes(dmd_cmd cmd);
-      logic [BEAT_W-1:0] data = cmd.data;
+    function logic [CMD_DATA_W-1:0] fill_lanes(dmd_cmd cmd);
+      logic [CMD_DATA_W-1:0] data = cmd.data;
       logic [LANE_W-1:0] word;
       if (!(fill_random || fill_unknown) || cmd.lanes < 0) return data;
       for (int lane = cmd.lanes; lane < NRX_MAX; lane++) begin
@@ -776,13 +794,15 @@ package dmd_tb_pkg;
   class dmd_env;
     virtual dmd_sys_if sys;
     virtual dmd_apb_if apb_vif;
-    virtual dmd_axis_if chan_vif;
-    virtual dmd_axis_if vec_vif;
+    virtual dmd_axis_if #(.USER_W(CHAN_USER_W), .DATA_W(CHAN_DATA_W)) chan_vif;
+    virtual dmd_axis_if #(.USER_W(VEC_USER_W), .DATA_W(VEC_DATA_W)) vec_vif;
+    virtual dmd_axis_if #(.USER_W(PRIOR_USER_W), .DATA_W(PRIOR_DATA_W)) prior_vif;
     virtual dmd_rec_if rec_vif;
 
     dmd_apb_host host;
-    dmd_stream_source chan;
-    dmd_stream_source vec;
+    dmd_stream_source #(CHAN_USER_W, CHAN_DATA_W) chan;
+    dmd_stream_source #(VEC_USER_W, VEC_DATA_W) vec;
+    dmd_stream_source #(PRIOR_USER_W, PRIOR_DATA_W) prior;
     dmd_record_sink sink;
 
     // Plusargs and case settings
@@ -790,6 +810,7 @@ package dmd_tb_pkg;
     int unsigned seed;
     int sink_ready_percent;
     int src_gap_percent;
+    int prior_gap_percent;
     longint timeout;
     longint reset_at;
     bit check_latency;
@@ -836,8 +857,8 @@ package dmd_tb_pkg;
     bit finished;
     bit barriers[string];
     longint barrier_cycle[string];
-    longint phase_count[3];
-    longint total_count[3];
+    longint phase_count[4];
+    longint total_count[4];
 
     // Measurement
     longint accept_edges[$];
@@ -861,17 +882,36 @@ package dmd_tb_pkg;
     longint credits_peak;
     longint credit_checks;
 
+    // Prior stream: what each vector takes from it, from pairing.txt, and the
+    // beats accepted, taken and dropped in this phase
+    string pairing[$];
+    int pairing_first[$];
+    longint prior_accept_edges[$];
+    longint prior_take_edges[$];
+    int takes_before;
+    longint prior_consumed;
+    longint drops_known;
+    longint drops_pending;
+    longint drop_start;
+    longint prior_ready_checks;
+    longint prior_ready_open;
+    longint prior_age_checks;
+
     // Results
     int records_passed;
     int records_failed;
     int check_failures;
 
-    function new(virtual dmd_sys_if sys, virtual dmd_apb_if apb_vif, virtual dmd_axis_if chan_vif,
-                 virtual dmd_axis_if vec_vif, virtual dmd_rec_if rec_vif);
-      this.sys      = sys;
-      this.apb_vif  = apb_vif;
-      this.chan_vif = chan_vif;
-      this.vec_vif  = vec_vif;
+    function new(virtual dmd_sys_if sys, virtual dmd_apb_if apb_vif,
+                 virtual dmd_axis_if #(.USER_W(CHAN_USER_W), .DATA_W(CHAN_DATA_W)) chan_vif,
+                 virtual dmd_axis_if #(.USER_W(VEC_USER_W), .DATA_W(VEC_DATA_W)) vec_vif,
+                 virtual dmd_axis_if #(.USER_W(PRIOR_USER_W), .DATA_W(PRIOR_DATA_W)) prior_vif,
+                 virtual dmd_rec_if rec_vif);
+      this.sys       = sys;
+      this.apb_vif   = apb_vif;
+      this.chan_vif  = chan_vif;
+      this.vec_vif   = vec_vif;
+      this.prior_vif = prior_vif;
       this.rec_vif  = rec_vif;
     endfunction
 
@@ -898,7 +938,7 @@ package dmd_tb_pkg;
 
     // Waits are fixed only with every beat offered at once and the sink ready
     function bit pace_checks_on();
-      return sink_ready_percent >= 100 && src_gap_percent == 0;
+      return sink_ready_percent >= 100 && src_gap_percent == 0 && prior_gap_percent == 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1082,7 +1122,7 @@ package dmd_tb_pkg;
         if (key != "build" && key != "vectors" && key != "records" && key != "check_latency" &&
             key != "min_rate_num" && key != "min_rate_den" && key != "timeout" &&
             key != "reset_at" && key != "sink_stall" && key != "reset_after" &&
-            key != "latency" && key != "ignored_lanes")
+            key != "latency" && key != "ignored_lanes" && key != "prior_gap_pct")
           $display("tb: config.txt key '%s' ignored", key);
       end
     endfunction
@@ -1153,7 +1193,8 @@ package dmd_tb_pkg;
              ));
     endfunction
 
-    function void load_stream(string name, ref dmd_cmd script[$], output int beats);
+    function void load_stream(string name, ref dmd_cmd script[$], output int beats,
+                              input int user_w, input int data_w);
       string lines[$];
       int numbers[$];
       string_q_t words;
@@ -1170,17 +1211,21 @@ package dmd_tb_pkg;
         if ((words.size() == 3 || words.size() == 4) && words[0] != "P") begin
           cmd.kind  = CMD_BEAT;
           cmd.lanes = -1;
-          if (!parse_hex(name, cmd.line, words[0], VEC_USER_W, value)) continue;
+          if (!parse_hex(name, cmd.line, words[0], user_w, value)) continue;
           cmd.user = value[VEC_USER_W-1:0];
           if (words[1] != "0" && words[1] != "1") begin
             fail($sformatf("%s line %0d: tlast '%s' is not 0 or 1", name, cmd.line, words[1]));
             continue;
           end
           cmd.last = words[1] == "1";
-          if (!parse_hex(name, cmd.line, words[2], BEAT_W, value)) continue;
-          cmd.data = value[BEAT_W-1:0];
+          if (!parse_hex(name, cmd.line, words[2], data_w, value)) continue;
+          cmd.data = value[CMD_DATA_W-1:0];
 
           // Antenna count of the beat: only its lanes may carry data
+          if (words.size() == 4 && name == "prior.txt") begin
+            fail($sformatf("prior.txt line %0d: a prior beat has no antenna count", cmd.line));
+            continue;
+          end
           if (words.size() == 4) begin
             if (!parse_decimal(name, cmd.line, words[3], number)) continue;
             if (number < 1 || number > NRX_MAX) begin
@@ -1299,6 +1344,33 @@ package dmd_tb_pkg;
       end
     endfunction
 
+    // One line per vector: - PRIOR clear, T its beat, N no beat, M DROPS a
+    // mismatched beat and DROPS more dropped behind it
+    function void load_pairing();
+      string lines[$];
+      int numbers[$];
+      string_q_t words;
+      longint number;
+      pairing_first.push_back(0);
+      if (!read_lines("pairing.txt", lines, numbers)) return;
+      foreach (lines[i]) begin
+        words = split_words(lines[i]);
+        if (words.size() == 0) continue;
+        if (words.size() == 1 && words[0] == "reset") begin
+          pairing_first.push_back(pairing.size());
+          continue;
+        end
+        if (words.size() == 1 && (words[0] == "-" || words[0] == "T" || words[0] == "N")) begin
+          pairing.push_back(words[0]);
+        end else if (words.size() == 2 && words[0] == "M" &&
+                     parse_decimal("pairing.txt", numbers[i], words[1], number)) begin
+          pairing.push_back($sformatf("M %0d", number));
+        end else begin
+          fail($sformatf("pairing.txt line %0d: '%s' not understood", numbers[i], lines[i]));
+        end
+      end
+    endfunction
+
     function void load_expect();
       string lines[$];
       int numbers[$];
@@ -1332,6 +1404,7 @@ package dmd_tb_pkg;
 
     function void load();
       int chan_beats;
+      int prior_beats;
       seed = 1;
       sink_ready_percent = 100;
       src_gap_percent = 0;
@@ -1344,6 +1417,8 @@ package dmd_tb_pkg;
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("sink_ready_pct=%d", sink_ready_percent));
       void'($value$plusargs("src_gap_pct=%d", src_gap_percent));
+      prior_gap_percent = -1;
+      void'($value$plusargs("prior_gap_pct=%d", prior_gap_percent));
       void'($value$plusargs("watchdog=%d", timeout));
       void'($value$plusargs("reset_at=%d", reset_at));
       trace = $test$plusargs("trace");
@@ -1354,13 +1429,21 @@ package dmd_tb_pkg;
       sink  = new(this, rec_vif, seed * 3 + 3, sink_ready_percent);
 
       load_config();
+
+      // Prior beats keep their own gaps: the plusarg, else the case, else the
+      // gaps of the other sources
+      if (prior_gap_percent < 0)
+        prior_gap_percent = int'(config_number("prior_gap_pct", src_gap_percent));
+      prior = new(this, prior_vif, STREAM_PRIOR, "prior.txt", seed * 3 + 4, prior_gap_percent);
       chan.fill_random  = fill_random;
       vec.fill_random   = fill_random;
       chan.fill_unknown = fill_unknown;
       vec.fill_unknown  = fill_unknown;
       load_apb(host.script);
-      load_stream("chan.txt", chan.script, chan_beats);
-      load_stream("vec.txt", vec.script, vec_beats);
+      load_stream("chan.txt", chan.script, chan_beats, CHAN_USER_W, CHAN_DATA_W);
+      load_stream("vec.txt", vec.script, vec_beats, VEC_USER_W, VEC_DATA_W);
+      load_stream("prior.txt", prior.script, prior_beats, PRIOR_USER_W, PRIOR_DATA_W);
+      load_pairing();
       load_expect();
       if (config_vectors >= 0 && vec_beats != config_vectors)
         fail($sformatf("vec.txt holds %0d vectors, config.txt says %0d", vec_beats, config_vectors
@@ -1368,11 +1451,15 @@ package dmd_tb_pkg;
       if (config_records >= 0 && expected.size() != config_records)
         fail($sformatf(
              "expect.txt holds %0d records, config.txt says %0d", expected.size(), config_records));
-      $display("tb: case %s, seed %0d, sink ready %0d%%, source gaps %0d%%, watchdog %0d%s",
-               case_dir, seed, sink_ready_percent, src_gap_percent, timeout,
+      if (pairing.size() != vec_beats)
+        fail($sformatf("pairing.txt holds %0d vectors, vec.txt %0d", pairing.size(), vec_beats));
+      $display("tb: case %s, seed %0d, sink ready %0d%%, source gaps %0d%%, prior gaps %0d%%, %s%s",
+               case_dir, seed, sink_ready_percent, src_gap_percent, prior_gap_percent,
+               $sformatf("watchdog %0d", timeout),
                reset_at >= 0 ? $sformatf(", reset at cycle %0d", reset_at) : "");
-      $display("tb: %0d APB lines, %0d channel beats, %0d vectors, %0d records in %0d phase(s)",
-               host.script.size(), chan_beats, vec_beats, expected.size(), phase_first.size());
+      $display("tb: %0d APB lines, %0d channel beats, %0d vectors, %0d prior beats, %s",
+               host.script.size(), chan_beats, vec_beats, prior_beats,
+               $sformatf("%0d records in %0d phase(s)", expected.size(), phase_first.size()));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1404,7 +1491,9 @@ package dmd_tb_pkg;
       if (trace) $display("tb: cycle %0d %s line %0d accepted", cycle, stream.name(), line);
       phase_count[stream]++;
       total_count[stream]++;
+      if (stream == STREAM_PRIOR) prior_accept_edges.push_back(cycle);
       if (stream == STREAM_VEC) begin
+        note_pairing();
         check_credit();
         foreach (stalls[i])
         if (stalls[i].started && cycle >= stalls[i].first && cycle <= stalls[i].last)
@@ -1414,6 +1503,87 @@ package dmd_tb_pkg;
         last_accept = cycle;
         phase_vectors++;
       end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prior stream
+    // -------------------------------------------------------------------------
+    // The vector accepted in this cycle takes the beat after every beat taken
+    // or dropped before it, which must have been accepted two cycles earlier
+    // at least. A mismatch starts a drop in the next cycle, and the drop is
+    // over by the time a vector takes a beat again.
+    function void note_pairing();
+      int index = pairing_first[phase] + int'(phase_vectors);
+      int next_first = phase + 1 < pairing_first.size() ? pairing_first[phase+1] : pairing.size();
+      string_q_t words;
+      longint drops;
+      if (index >= next_first) begin
+        fail($sformatf("vector %0d of phase %0d has no pairing line", phase_vectors, phase));
+        return;
+      end
+      words = split_words(pairing[index]);
+      if (words[0] != "T" && words[0] != "M") return;
+      drops_known += drops_pending;
+      drops_pending = 0;
+      prior_age_checks++;
+      if (prior_consumed >= prior_accept_edges.size())
+        fail($sformatf(
+             "vector %0d of phase %0d takes prior beat %0d, only %0d accepted",
+             phase_vectors,
+             phase,
+             prior_consumed,
+             prior_accept_edges.size()
+             ));
+      else if (prior_accept_edges[prior_consumed] + PRIOR_TAKE_CYCLES > cycle)
+        fail($sformatf(
+             "vector %0d of phase %0d accepted in cycle %0d takes prior beat %0d of cycle %0d",
+             phase_vectors,
+             phase,
+             cycle,
+             prior_consumed,
+             prior_accept_edges[prior_consumed]
+             ));
+      prior_consumed++;
+      prior_take_edges.push_back(cycle);
+      if (words[0] == "M") begin
+        drops = words[1].atoi();
+        drops_pending = drops;
+        drop_start = cycle + 1;
+        prior_consumed += drops;
+      end
+    endfunction
+
+    // prior_tready in this cycle is high exactly when the beats accepted up
+    // to the cycle before, less those taken before that, are fewer than the
+    // FIFO's four. Drops are taken at most one a cycle, so only bounds on the
+    // beats held are known while one may be in progress.
+    function void check_prior_ready();
+      longint last = cycle - 1;
+      longint accepted = prior_accept_edges.size();
+      longint taken;
+      longint dropped;
+      longint held_low;
+      longint held_high;
+      bit ready;
+      while (takes_before < prior_take_edges.size() && prior_take_edges[takes_before] < last)
+        takes_before++;
+      taken = takes_before + drops_known;
+      dropped = last > drop_start ? last - drop_start : 0;
+      if (dropped > drops_pending) dropped = drops_pending;
+      held_high = accepted - taken;
+      held_low = accepted - taken - dropped;
+      if (held_low < 0) held_low = 0;
+      ready = prior_vif.tready === 1'b1;
+      if (prior_vif.tready !== 1'b0 && prior_vif.tready !== 1'b1) begin
+        fail($sformatf("prior_tready is %b", prior_vif.tready));
+        return;
+      end
+      if (held_low >= PRIOR_FIFO_BEATS && ready)
+        fail($sformatf("prior_tready high with %0d beats held", held_low));
+      else if (held_high < PRIOR_FIFO_BEATS && !ready)
+        fail($sformatf("prior_tready low with %0d beats held", held_high));
+      else if (held_low != held_high) prior_ready_open++;
+      else prior_ready_checks++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1600,7 +1770,7 @@ package dmd_tb_pkg;
       $display("tb: phase %0d: %0d vectors accepted in %0d cycles (%0.4f per cycle)", phase,
                phase_vectors, span, real'(phase_vectors) / real'(span));
       if (min_rate_num <= 0) return;
-      if (cut || sink_ready_percent < 100 || src_gap_percent > 0) begin
+      if (cut || !pace_checks_on()) begin
         $display("tb: rate not checked in phase %0d (reset cut, sink stall or source gaps)", phase);
         return;
       end
@@ -1621,6 +1791,13 @@ package dmd_tb_pkg;
       accept_edges.delete();
       leave_edges.delete();
       credits_back = 0;
+      prior_accept_edges.delete();
+      prior_take_edges.delete();
+      takes_before = 0;
+      prior_consumed = 0;
+      drops_known = 0;
+      drops_pending = 0;
+      drop_start = 0;
       barriers.delete();
       foreach (phase_count[i]) phase_count[i] = 0;
     endfunction
@@ -1632,6 +1809,7 @@ package dmd_tb_pkg;
       host.abort();
       chan.abort();
       vec.abort();
+      prior.abort();
       sink.clear();
       close_phase(cut);
       phase++;
@@ -1640,13 +1818,13 @@ package dmd_tb_pkg;
 
     // A stream without a reset line ends its part of the case at the first one
     function bit markers_reached();
-      bit any = host.at_marker || chan.at_marker || vec.at_marker;
+      bit any = host.at_marker || chan.at_marker || vec.at_marker || prior.at_marker;
       return any && (host.at_marker || host.finished()) && (chan.at_marker || chan.finished()) &&
-          (vec.at_marker || vec.finished());
+          (vec.at_marker || vec.finished()) && (prior.at_marker || prior.finished());
     endfunction
 
     function bit all_finished();
-      return host.finished() && chan.finished() && vec.finished();
+      return host.finished() && chan.finished() && vec.finished() && prior.finished();
     endfunction
 
     function bit phase_complete();
@@ -1658,6 +1836,8 @@ package dmd_tb_pkg;
     function void check_reset_outputs(string when);
       if (chan_vif.tready !== 1'b0) fail($sformatf("chan_tready is %b %s", chan_vif.tready, when));
       if (vec_vif.tready !== 1'b0) fail($sformatf("vec_tready is %b %s", vec_vif.tready, when));
+      if (prior_vif.tready !== 1'b0)
+        fail($sformatf("prior_tready is %b %s", prior_vif.tready, when));
       if (apb_vif.pready !== 1'b0) fail($sformatf("apb_pready is %b %s", apb_vif.pready, when));
       if (rec_vif.tvalid !== 1'b0) fail($sformatf("rec_tvalid is %b %s", rec_vif.tvalid, when));
       if (sys.irq !== 1'b0) fail($sformatf("irq is %b %s", sys.irq, when));
@@ -1686,15 +1866,18 @@ package dmd_tb_pkg;
       end
 
       // Models
+      if (rst_n && !in_reset_window()) check_prior_ready();
       sink.step();
       if (release_edge == 1) begin
         host.start(resets == 0);
         chan.start();
         vec.start();
+        prior.start();
       end else if (rst_n) begin
         host.step();
         chan.step();
         vec.step();
+        prior.step();
       end
 
       // A reset a given number of cycles after a barrier
@@ -1735,11 +1918,12 @@ package dmd_tb_pkg;
 
       if (cycle >= timeout && !finished) begin
         fail($sformatf(
-             "watchdog expired after %0d cycles: at %s, %s, %s, %0d of %0d records in phase %0d",
+             "watchdog expired after %0d cycles: at %s, %s, %s, %s, %0d of %0d records in phase %0d",
              cycle,
              host.where(),
              chan.where(),
              vec.where(),
+             prior.where(),
              phase_records,
              phase < phase_size.size() ? phase_size[phase] : 0,
              phase
@@ -1767,6 +1951,7 @@ package dmd_tb_pkg;
       host.drive_idle();
       chan.drive_idle();
       vec.drive_idle();
+      prior.drive_idle();
       sink.tready = 1'b0;
     endfunction
 
@@ -1788,7 +1973,7 @@ package dmd_tb_pkg;
           $display("tb: cycles %s not checked (phase cut by reset)", label);
           continue;
         end
-        if (sink_ready_percent < 100 || src_gap_percent > 0) begin
+        if (!pace_checks_on()) begin
           $display("tb: cycles %s not checked (sink stalls or source gaps)", label);
           continue;
         end
@@ -1857,6 +2042,12 @@ package dmd_tb_pkg;
                offers_fixed + offers_queued, offers_fixed, offers_queued);
       $display("tb: %0d vectors checked for a free credit, at most %0d credits taken",
                credit_checks, credits_peak);
+      $display("tb: prior_tready checked in %0d cycles, %0d more within a drop's bounds, %s",
+               prior_ready_checks, prior_ready_open,
+               $sformatf("%0d prior beats taken two cycles after acceptance or later",
+                         prior_age_checks));
+      if (prior_ready_checks == 0 && cycle > QUIET_RESET_EDGES)
+        fail("prior_tready was never checked");
       if (total_count[STREAM_REC] > 0 && offers_fixed + offers_queued == 0)
         fail("records seen but no record offer was checked");
       else if (offers_fixed + offers_queued < total_count[STREAM_REC])

@@ -17,8 +17,24 @@ module tb;
 
   dmd_sys_if sys_if (.clk(clk));
   dmd_apb_if apb_if (.clk(clk));
-  dmd_axis_if chan_if (.clk(clk));
-  dmd_axis_if vec_if (.clk(clk));
+  dmd_axis_if #(
+      .USER_W(CHAN_USER_W),
+      .DATA_W(CHAN_DATA_W)
+  ) chan_if (
+      .clk(clk)
+  );
+  dmd_axis_if #(
+      .USER_W(VEC_USER_W),
+      .DATA_W(VEC_DATA_W)
+  ) vec_if (
+      .clk(clk)
+  );
+  dmd_axis_if #(
+      .USER_W(PRIOR_USER_W),
+      .DATA_W(PRIOR_DATA_W)
+  ) prior_if (
+      .clk(clk)
+  );
   dmd_rec_if rec_if (.clk(clk));
 
   // ---------------------------------------------------------------------------
@@ -47,11 +63,11 @@ module tb;
       .vec_tdata   (vec_if.tdata),
       .vec_tlast   (vec_if.tlast),
       .vec_tuser   (vec_if.tuser),
-      .prior_tvalid(1'b0),
-      .prior_tready(),
-      .prior_tdata ('0),
-      .prior_tlast (1'b0),
-      .prior_tuser ('0),
+      .prior_tvalid(prior_if.tvalid),
+      .prior_tready(prior_if.tready),
+      .prior_tdata (prior_if.tdata),
+      .prior_tlast (prior_if.tlast),
+      .prior_tuser (prior_if.tuser),
       .rec_tvalid  (rec_if.tvalid),
       .rec_tready  (rec_if.tready),
       .rec_tdata   (rec_if.tdata),
@@ -85,6 +101,10 @@ module tb;
     vec_if.tdata   = env.vec.tdata;
     vec_if.tuser   = env.vec.tuser;
     vec_if.tlast   = env.vec.tlast;
+    prior_if.tvalid = env.prior.tvalid;
+    prior_if.tdata  = env.prior.tdata;
+    prior_if.tuser  = env.prior.tuser;
+    prior_if.tlast  = env.prior.tlast;
     rec_if.tready  = env.sink.tready;
   endtask
 
@@ -97,7 +117,7 @@ module tb;
       $finish;
     end
 
-    env = new(sys_if, apb_if, chan_if, vec_if, rec_if);
+    env = new(sys_if, apb_if, chan_if, vec_if, prior_if, rec_if);
     env.load();
     if (env.failed()) begin
       env.records_failed += env.expected.size() > 0 ? env.expected.size() : 1;
