@@ -1578,12 +1578,12 @@ package dmd_tb_pkg;
         fail($sformatf("prior_tready is %b", prior_vif.tready));
         return;
       end
+      if (held_low != held_high) prior_ready_open++;
+      else prior_ready_checks++;
       if (held_low >= PRIOR_FIFO_BEATS && ready)
         fail($sformatf("prior_tready high with %0d beats held", held_low));
       else if (held_high < PRIOR_FIFO_BEATS && !ready)
         fail($sformatf("prior_tready low with %0d beats held", held_high));
-      else if (held_low != held_high) prior_ready_open++;
-      else prior_ready_checks++;
     endfunction
 
     // -------------------------------------------------------------------------
