@@ -57,7 +57,17 @@ TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_sta
 # Register events placed in the cycle of an APB write, so free of stalls and gaps
 TB_CASES_REGS_ALIGNED ?= status_w1c_same_cycle cnt_clear_same_cycle commit_defer_by_apb \
                     arm_write_error_same_cycle inflight_edges hold_limit_write_edges n0_write_commit_copy \
-                    hold_expiry_write_error_race
+                    hold_expiry_write_error_race llr_write_commit_copy
+# A priori input: rate cases with every or half the vectors taking a beat, then
+# the pairing, realignment, expiry, datapath, mode and reset cases
+TB_CASES_PRIOR_RATE ?= prior_four_ctx_every prior_four_ctx_mixed prior_two_slot_every \
+                    prior_two_slot_mixed
+# Beats placed in chosen cycles relative to their vectors, so free of gaps
+TB_CASES_PRIOR_ALIGNED ?= prior_beat_timing
+TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat prior_lost_beat_mid \
+                    prior_lost_beat_end prior_error_records prior_zero_equals_clear prior_ext_and_app \
+                    prior_zf_contrary prior_saturation prior_exhaustive prior_ext_drain_rewrite \
+                    prior_reset_mid_traffic
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -67,9 +77,11 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
                     $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK) $(TB_CASES_REGS) \
-                    $(TB_CASES_REGS_ALIGNED)
+                    $(TB_CASES_REGS_ALIGNED) $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED) \
+                    $(TB_CASES_PRIOR)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
-                    $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH) $(TB_CASES_REGS_ALIGNED), \
+                    $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH) $(TB_CASES_REGS_ALIGNED) \
+                    $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED), \
                     $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
@@ -80,26 +92,33 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_gen_edges_ready_drain_write reduced_drain_end_commit_sweep \
                     $(addprefix reduced_,$(TB_CASES_CHAN)) $(addprefix reduced_,$(TB_CASES_NRX)) \
                     $(addprefix reduced_,$(TB_CASES_NRX_SOAK)) \
-                    $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED))
+                    $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED)) \
+                    $(addprefix reduced_,prior_four_ctx_every prior_four_ctx_mixed \
+                    $(TB_CASES_PRIOR_ALIGNED) $(TB_CASES_PRIOR))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
 # and nrx_four_ctx_throughput@3000 at full rate over contexts of NRX 8, 4, 2 and 1)
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620 \
-                    commit_offset_sweep@2000 nrx_four_ctx_throughput@3000
+                    commit_offset_sweep@2000 nrx_four_ctx_throughput@3000 prior_four_ctx_mixed@3000
 
 TB_SMALL_DEFINES := $(addprefix +define+,$(BUILD_reduced))
 
 # Stream and antenna builds, a few cases each, named BUILD_CASE
 TB_ANTENNA_BUILDS ?= $(ANTENNA_BUILDS)
 TB_CASES_ss1_rx1 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode \
-                    nrx_chan_full_store_rate
-TB_CASES_ss2_rx3 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change nrx_ignored_lanes
+                    nrx_chan_full_store_rate \
+                    prior_four_ctx_mixed
+TB_CASES_ss2_rx3 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change nrx_ignored_lanes \
+                    prior_four_ctx_mixed
 TB_CASES_ss4_rx5 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_drain_change \
-                    nrx_chan_full_store_rate $(TB_CASES_NRX_SOAK)
-TB_CASES_ss4_rx4 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode nrx_rank_deficient
+                    nrx_chan_full_store_rate $(TB_CASES_NRX_SOAK) \
+                    prior_four_ctx_mixed
+TB_CASES_ss4_rx4 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode nrx_rank_deficient \
+                    prior_four_ctx_mixed
 TB_CASES_ss1_rx8 ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
-                    nrx_fullscale_4096qam $(TB_CASES_NRX_SOAK)
+                    nrx_fullscale_4096qam $(TB_CASES_NRX_SOAK) \
+                    prior_four_ctx_mixed
 tb_antenna_cases  = $(addprefix $1_,$(TB_CASES_$1))
 
 TB_RUNS_DEFAULT  := $(addprefix top-case-,$(TB_CASES_DEFAULT)) \

@@ -21,8 +21,8 @@ CASES = make_case.load_cases()
 def run_case(name):
     case = CASES.SCENARIOS[name](name)
     records = []
-    for apb, chan, vec in make_case.case_phases(case):
-        records += top.run(apb, chan, vec, case.build)[0]
+    for apb, chan, vec, prior in make_case.case_phases(case):
+        records += top.run(apb, chan, vec, case.build, prior)[0]
     return case, records
 
 

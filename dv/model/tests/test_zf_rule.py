@@ -122,8 +122,8 @@ def test_flip_rule_on_every_case(monkeypatch):
         for name, scenario in cases.SCENARIOS.items():
             case = scenario(name)
             records = []
-            for apb, chan, vec in make_case.case_phases(case):
-                records += top.run(apb, chan, vec, case.build)[0]
+            for apb, chan, vec, prior in make_case.case_phases(case):
+                records += top.run(apb, chan, vec, case.build, prior)[0]
             out[name] = records
         return out
 

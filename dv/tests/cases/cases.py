@@ -124,6 +124,10 @@ class Link:
 
     def draw(self, count, tones=None):
         """``(tones, y_int)`` of ``count`` noisy vectors."""
+        return self.draw_bits(count, tones)[:2]
+
+    def draw_bits(self, count, tones=None):
+        """``(tones, y_int, bits)``, with the sent natural bits ``(count, NSS_MAX, 12)``."""
         rng = self.case.rng
         if tones is None:
             tones = rng.integers(0, self.length, count)
@@ -132,7 +136,11 @@ class Link:
         x = gen.symbols_of(levels, self.nss, bits)[:, : self.case.build.nss_max]
         y = np.einsum("nrs,ns->nr", self.h[tones][:, :, : x.shape[1]] * (np.arange(x.shape[1]) < self.nss), x)
         y = y + gen.complex_normal(rng, (count, self.rows), self.n0)
-        return np.asarray(tones), gen.quantize(y)
+        sent = np.zeros((count, self.case.build.nss_max, top.LABEL_BITS), dtype=np.int64)
+        for s in range(min(self.nss, self.case.build.nss_max)):
+            b = bits[s]
+            sent[:, s, : 2 * b] = cst.stream_bits(levels[:, s, 0], levels[:, s, 1], b)
+        return np.asarray(tones), gen.quantize(y), sent
 
     def place(self, tones, targets):
         """Noise-free y whose father terms sit near ``targets`` in level units.
@@ -164,6 +172,8 @@ class Case:
         self.apb = []
         self.chan = []
         self.vec = []
+        self.prior = []
+        self.prior_gaps = 0
         self.phases = []
         self.check_latency = False
         self.min_rate = None
@@ -212,7 +222,7 @@ class Case:
         self.chan.append(("O", name))
 
     def program(self, ctx, link=None, *, nss=None, mods=None, k=2, m=0, n0=None, base=0, length=None,
-                llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None, nrx=None):
+                llr_scale=16, clip=127, label_map=None, label_inv=0, arm_gen=None, nrx=None, ext=0):
         """Shadow registers of a context, then ARM when ``arm_gen`` is given.
 
         NRX is written when ``nrx`` or the link's NRX is given.
@@ -228,7 +238,7 @@ class Case:
         label1 = sum(label_map[8 + i] << (4 * i) for i in range(4)) | label_inv << 16
         self.write(ctx_addr(ctx, top.R_MODE), mode)
         self.write(ctx_addr(ctx, top.R_N0), n0)
-        self.write(ctx_addr(ctx, top.R_LLR), llr_scale | clip << 8)
+        self.write(ctx_addr(ctx, top.R_LLR), llr_scale | clip << 8 | ext << 16)
         self.write(ctx_addr(ctx, top.R_LABEL0), label0)
         self.write(ctx_addr(ctx, top.R_LABEL1), label1)
         self.write(ctx_addr(ctx, top.R_STORE), base | length << 16)
@@ -291,9 +301,9 @@ class Case:
                 tlast = (i + 1) % last == 0 or i == count - 1
             self.vec_raw(ctx, int(tones[i]), gen_, y[i], tlast, lanes=link.nrx)
 
-    def vec_raw(self, ctx, tone, gen_, y, tlast=False, lanes=None):
+    def vec_raw(self, ctx, tone, gen_, y, tlast=False, lanes=None, prior=False):
         """One vector; ``lanes`` as in ``chan_beats``, for the write it is detected against."""
-        self.vec.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), lane_word(y), lanes))
+        self.vec.append(("T", top.make_tuser(ctx, tone, gen_, prior), int(tlast), lane_word(y), lanes))
 
     def vec_post(self, name):
         self.vec.append(("B", name))
@@ -308,6 +318,20 @@ class Case:
         """Wait of the next vector: cycles offered with vec_tready low."""
         self.vec.append(("P", low, low if high is None else high))
 
+    # Prior stream
+    def prior_beat(self, ctx, tone, gen_, llrs, tlast=False):
+        """One prior beat of ``(NSS_MAX, 12)`` a priori LLRs in the record's layout."""
+        self.prior.append(("T", top.make_tuser(ctx, tone, gen_), int(tlast), top.prior_word(llrs, self.build)))
+
+    def prior_post(self, name):
+        self.prior.append(("B", name))
+
+    def prior_wait(self, name):
+        self.prior.append(("A", name))
+
+    def prior_gap(self, cycles):
+        self.prior.append(("G", cycles))
+
     def sink_stall(self, name, cycles, vectors):
         """Sink ready low for ``cycles`` from barrier ``name``, with ``vectors`` accepted meanwhile."""
         self.sink_stalls.append((name, cycles, vectors))
@@ -319,18 +343,18 @@ class Case:
 
     def next_phase(self):
         """Close the scripts of this phase; a reset separates it from the next."""
-        self.phases.append((self.apb, self.chan, self.vec))
-        self.apb, self.chan, self.vec = [], [], []
+        self.phases.append((self.apb, self.chan, self.vec, self.prior))
+        self.apb, self.chan, self.vec, self.prior = [], [], [], []
 
     def vector_count(self):
         """Vectors of the current phase."""
         return sum(1 for op in self.vec if op[0] == "T")
 
     def timeout_cycles(self):
-        scripts = self.phases + [(self.apb, self.chan, self.vec)]
-        beats = sum(len(chan) + len(vec) for _, chan, vec in scripts)
-        lines = sum(len(apb) for apb, _, _ in scripts)
-        waits = sum(op[1] for apb, _, _ in scripts for op in apb if op[0] == "D")
+        scripts = self.phases + [(self.apb, self.chan, self.vec, self.prior)]
+        beats = sum(len(chan) + len(vec) + len(prior) for _, chan, vec, prior in scripts)
+        lines = sum(len(apb) for apb, _, _, _ in scripts)
+        waits = sum(op[1] for apb, _, _, _ in scripts for op in apb if op[0] == "D")
         return 20000 * len(scripts) + 8 * beats + 4 * lines + waits + self.extra_cycles
 
 
@@ -3820,9 +3844,9 @@ SCENARIOS.update(
 # ----------------------------------------------------------------------------
 # Register rules: strobes, refused reads, irq, same-cycle events, ranges, ARM
 # ----------------------------------------------------------------------------
-ST_ALL = 0x3F
+ST_ALL = top.ST_FIELDS
 CNT_VECTORS, CNT_RECORDS, CNT_WRITES, CNT_STALE, CNT_MODE = 0x020, 0x024, 0x028, 0x030, 0x040
-UNMAPPED = [0x01C, 0x04C, 0x0FC, 0x13C, 0x1FC, 0x200, 0x400, 0xFFC]
+UNMAPPED = [0x01C, 0x050, 0x05C, 0x0FC, 0x200, 0x400, 0xFFC]
 
 
 def write_bytes(case, addr, data, strb, prot=0):
@@ -4368,10 +4392,13 @@ SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in 
 # Commit decision and write errors against APB writes, cycle by cycle
 # ----------------------------------------------------------------------------
 # The host posts ``go`` in cycle c and starts its access two idle cycles
-# later, so cycle 2 of the access is c + 5 and cycle 39 is c + 42. A first
+# later, so cycle 2 of the access is c + 5 and cycle n is c + 3 + n. A first
 # beat offered after ``gap`` idle cycles is accepted in c + gap + 1.
 ACCESS_CYCLE2 = 5
-ACCESS_CYCLE39 = 42
+N0_EFFECT_CYCLE = 77
+LLR_EFFECT_CYCLE = 41
+ACCESS_CYCLE_N0 = 3 + N0_EFFECT_CYCLE
+ACCESS_CYCLE_LLR = 3 + LLR_EFFECT_CYCLE
 N0_DEFER_FROM = 16
 
 
@@ -4387,8 +4414,8 @@ def commit_span(gap, effects):
 def commit_defer_by_apb(name, build=top.DEFAULT):
     case = Case(name, build)
     # access in the first beat's window: (kind, gap)
-    rounds = [("read", 2), ("refused", 2), ("refused", 3), ("other", 2), ("status", 3), ("n0", 39),
-              ("n0", 40), ("n0", 38), ("n0_floor", 2)]
+    rounds = [("read", 2), ("refused", 2), ("refused", 3), ("other", 2), ("status", 3),
+              ("n0", N0_EFFECT_CYCLE), ("n0", N0_EFFECT_CYCLE + 1), ("n0", N0_EFFECT_CYCLE - 1), ("n0_floor", 2)]
     links = [Link(case, 1, [QAM16], 16.0, 2) for _ in range(len(rounds) + 1)]
     case.program(0, links[0], k=2, m=0, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -4416,11 +4443,12 @@ def commit_defer_by_apb(name, build=top.DEFAULT):
         elif kind == "refused":
             case.write_error(top.ID, 0)
         elif kind == "other":
+            effects.add(ACCESS_CYCLE_LLR)
             case.write(ctx_addr(2, top.R_LLR), 0x4020)
         elif kind == "status":
             case.write(top.STATUS, 0)
         elif kind == "n0":
-            effects.add(ACCESS_CYCLE39)
+            effects.add(ACCESS_CYCLE_N0)
             case.write(ctx_addr(3, top.R_N0), 1000 + k)
         else:
             case.write_error(ctx_addr(3, top.R_N0), N0_DEFER_FROM - 11)
@@ -4634,16 +4662,20 @@ SCENARIOS.update(CYCLE_REGISTER_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in CYCLE_REGISTER_CASES.items()})
 
 
-def n0_write_commit_copy(name, build=top.DEFAULT):
-    """An armed commit in cycle 39 of an N0 write copies the old N0, later ones the new.
+def n0_write_commit_copy(name, build=top.DEFAULT, register="n0"):
+    """An armed commit in the effect cycle of an N0 or LLR write copies the old value, later ones the new.
 
-    With the alignment of ``commit_defer_by_apb`` a gap of 38 puts the
-    commit in cycle 39. Gaps of 39 and 40 put the decision on cycle 39 or
-    the cycle after it, so the commit moves to cycle 42 and copies the N0
-    just written.
+    With the alignment of ``commit_defer_by_apb`` a gap one below the
+    effect cycle E (77 for N0, 41 for LLR) puts the commit in cycle E.
+    Gaps of E and E + 1 put the decision on cycle E or the cycle after it,
+    so the commit moves to cycle E + 3 and copies the value just written.
+    An LLR write also changes EXT, which PRIOR vectors of each generation
+    follow, and PRIOR_GAIN follows the shadow at once.
     """
     case = Case(name, build)
-    rounds = [(38, False), (39, True), (40, True)]
+    effect = N0_EFFECT_CYCLE if register == "n0" else LLR_EFFECT_CYCLE
+    effects = {ACCESS_CYCLE2, 3 + effect}
+    rounds = [(effect - 1, False), (effect, True), (effect + 1, True)]
     links = [Link(case, 2, [QAM16, QPSK], 18.0, 4) for _ in range(len(rounds) + 1)]
     case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -4651,27 +4683,38 @@ def n0_write_commit_copy(name, build=top.DEFAULT):
     case.chan_write(0, 0, links[0])
     case.wait_ready(0, 0)
     case.apb_post("ready_0")
+    prior = register != "n0"
 
     for k, (gap, copies_new) in enumerate(rounds):
         tag = f"gap{gap}"
-        old, new = 400 + 100 * k, 3000 + 1000 * k
+        if register == "n0":
+            address = ctx_addr(0, top.R_N0)
+            old, new = 400 + 100 * k, 3000 + 1000 * k
+        else:
+            address = ctx_addr(0, top.R_LLR)
+            old = (12 + k) | 90 << 8 | (k & 1) << 16
+            new = (20 + 3 * k) | 100 << 8 | (~k & 1) << 16
         case.vec_wait(f"ready_{k}")
-        case.vectors(0, k, links[k], 3)
+        prior_vectors(case, 0, k, links[k], 3, prior=prior)
         case.vec_post(f"closed_{k}")
 
         case.apb_wait(f"closed_{k}")
         case.apb_count("REC", case.vector_count())
-        case.write(ctx_addr(0, top.R_N0), old)
+        case.write(address, old)
         case.arm(0, k + 1)
         case.apb_post(f"go_{tag}")
         case.idle(2)
         if not copies_new:
             case.apb_model_order(f"b0_{tag}")
-        case.write(ctx_addr(0, top.R_N0), new)
-        case.apb_post(f"n0_{tag}")
+        case.write(address, new)
+        case.apb_post(f"write_{tag}")
         case.wait_ready(0, k + 1)
-        case.read(ctx_addr(0, top.R_ACTIVE_N0), new if copies_new else old)
-        case.read(ctx_addr(0, top.R_N0), new)
+        active = top.R_ACTIVE_N0 if register == "n0" else None
+        if active is not None:
+            case.read(ctx_addr(0, active), new if copies_new else old)
+        case.read(address, new)
+        if register != "n0":
+            case.read(ctx_addr(0, top.R_PRIOR_GAIN), top.prior_gain(links[0].n0_int, new & 0xFF))
         case.read(ctx_addr(0, top.R_ARM), 0)
         case.apb_post(f"ready_{k + 1}")
 
@@ -4679,24 +4722,29 @@ def n0_write_commit_copy(name, build=top.DEFAULT):
         case.chan_wait(f"go_{tag}")
         case.chan.append(("G", gap))
         if copies_new:
-            case.chan_model_order(f"n0_{tag}")
+            case.chan_model_order(f"write_{tag}")
         case.chan_beats(0, k + 1, beats[:1], tlast=False)
         case.chan_post(f"b0_{tag}")
         case.chan_beats(0, k + 1, beats[1:2], tlast=False)
         case.chan_post(f"b1_{tag}")
         case.chan_beats(0, k + 1, beats[2:])
         case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
-        case.cycles(f"b0_{tag}", f"b1_{tag}", commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}),
-                    commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}))
+        case.cycles(f"b0_{tag}", f"b1_{tag}", commit_span(gap, effects), commit_span(gap, effects))
 
     last = len(rounds)
     case.vec_wait(f"ready_{last}")
-    case.vectors(0, last, links[last], 6)
+    prior_vectors(case, 0, last, links[last], 6, prior=prior)
     case.apb_count("REC", case.vector_count())
     case.read_counters()
     return case
 
 
+def llr_write_commit_copy(name, build=top.DEFAULT):
+    return n0_write_commit_copy(name, build, register="llr")
+
+
+SCENARIOS.update({"llr_write_commit_copy": llr_write_commit_copy,
+                  "reduced_llr_write_commit_copy": on_reduced(llr_write_commit_copy)})
 SCENARIOS.update({"n0_write_commit_copy": n0_write_commit_copy,
                   "reduced_n0_write_commit_copy": on_reduced(n0_write_commit_copy)})
 
@@ -4749,3 +4797,524 @@ def hold_expiry_write_error_race(name, build=top.DEFAULT):
 
 SCENARIOS.update({"hold_expiry_write_error_race": hold_expiry_write_error_race,
                   "reduced_hold_expiry_write_error_race": on_reduced(hold_expiry_write_error_race)})
+
+
+# ----------------------------------------------------------------------------
+# A priori input
+# ----------------------------------------------------------------------------
+EXT_BIT = 16
+CNT_PRIOR = 0x04C
+
+
+def llr_range(build):
+    """Lowest and highest LLR of the build."""
+    high = (1 << (build.llr_w - 1)) - 1
+    return -high - 1, high
+
+
+def priors_of(case, sent, kind, magnitude=None):
+    """A priori LLRs ``(count, NSS_MAX, 12)`` for the sent natural bits, identity label map.
+
+    ``random`` takes any value, ``true`` favours the sent bit with a random
+    magnitude up to ``magnitude``, ``contrary`` opposes it with ``magnitude``
+    (the most negative value for a sent 0), ``strongest`` is one of the
+    three extremes at random and ``zero`` is zero. Bits that no label uses
+    carry random values, which the detector ignores.
+    """
+    low, high = llr_range(case.build)
+    rng = case.rng
+    sent = np.asarray(sent, dtype=np.int64)
+    magnitude = high if magnitude is None else magnitude
+    if kind == "random":
+        return rng.integers(low, high + 1, sent.shape)
+    if kind == "zero":
+        return np.zeros(sent.shape, dtype=np.int64)
+    if kind == "strongest":
+        return rng.choice([low, -high, high], sent.shape)
+    if kind == "true":
+        size = rng.integers(1, magnitude + 1, sent.shape)
+        return np.where(sent == 1, -size, size)
+    if kind == "contrary":
+        return np.where(sent == 1, magnitude, np.where(magnitude == high, low, -magnitude))
+    raise ValueError(kind)
+
+
+def prior_vectors(case, ctx, gen_, link, count, prior=True, kind="true", last="end", tones=None,
+                  magnitude=None, send=True):
+    """``count`` vectors of a link, each with PRIOR set and its beat when ``prior`` holds.
+
+    ``prior`` is True, False or the share of vectors with PRIOR set. The beat
+    of the last PRIOR vector of each packet carries tlast. Returns the
+    vectors as dicts, written to both streams when ``send`` holds.
+    """
+    if prior is False:
+        case.vectors(ctx, gen_, link, count, last=last, tones=tones)
+        return []
+    tones, y, sent = link.draw_bits(count, tones)
+    llrs = priors_of(case, sent, kind, magnitude)
+    flags = np.ones(count, dtype=bool) if prior is True else case.rng.random(count) < prior
+    items = []
+    for i in range(count):
+        if last == "end":
+            tlast = i == count - 1
+        elif last == "none":
+            tlast = False
+        else:
+            tlast = (i + 1) % last == 0 or i == count - 1
+        items.append({"ctx": ctx, "tone": int(tones[i]), "gen": gen_, "y": y[i], "tlast": tlast,
+                      "prior": bool(flags[i]), "llrs": llrs[i], "lanes": link.nrx})
+    mark_beat_last(items)
+    if send:
+        send_items(case, items)
+    return items
+
+
+def mark_beat_last(items):
+    """tlast on the beat of the last PRIOR vector of each packet of each context."""
+    open_prior = {}
+    for item in items:
+        if item["prior"]:
+            item["beat_last"] = False
+            open_prior[item["ctx"]] = item
+        if item["tlast"] and item["ctx"] in open_prior:
+            open_prior.pop(item["ctx"])["beat_last"] = True
+
+
+def beat_of_item(item):
+    """The prior beat of a vector: ``(ctx, tone, gen, llrs, tlast)``."""
+    return [item["ctx"], item["tone"], item["gen"], item["llrs"], item.get("beat_last", False)]
+
+
+def send_items(case, items, beats=None):
+    """The vectors of ``items`` and the prior beats, by default one per PRIOR vector in order."""
+    for item in items:
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"],
+                     prior=item["prior"])
+    if beats is None:
+        beats = [beat_of_item(item) for item in items if item["prior"]]
+    for ctx, tone, gen_, llrs, tlast in beats:
+        case.prior_beat(ctx, tone, gen_, llrs, tlast)
+
+
+def prior_setup(case, specs, hold_limit=0):
+    """Contexts written once at consecutive store ranges, all READY before barrier ``ready``.
+
+    ``specs`` holds ``(link, k, m)`` or ``(link, k, m, settings)`` with
+    keyword settings of ``Case.program``.
+    """
+    base = 0
+    for ctx, (link, k, m, *extra) in enumerate(specs):
+        case.program(ctx, link, k=k, m=m, base=base, arm_gen=0, **(extra[0] if extra else {}))
+        base += link.length
+    if hold_limit:
+        case.write(top.HOLD_LIMIT, hold_limit)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, (link, *_) in enumerate(specs):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(len(specs)):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+
+
+def prior_finish(case, status=None):
+    """Every record in, then STATUS when given and the counters."""
+    case.apb_count("REC", case.vector_count())
+    if status is not None:
+        case.read(top.STATUS, status)
+    case.read_counters()
+    return case
+
+
+# Rate scenarios: every vector or about half of them take a beat, at one slot
+# and at two
+def prior_rate_case(name, build, share, two_slot, count=10000):
+    case = Case(name, build)
+    if two_slot:
+        shapes = [(4, [QAM16] * 4, 16, 2, 18.0), (2, [QAM64] * 2, 12, 0, 22.0), (1, [QAM256], 9, 0, 26.0),
+                  (3, [QAM16] * 3, 10, 1, 18.0)]
+    else:
+        shapes = [(4, [QAM16] * 4, 8, 2, 18.0), (2, [QAM64, QPSK], 4, 1, 20.0), (1, [QAM256], 2, 0, 26.0),
+                  (3, [QPSK] * 3, 6, 0, 10.0)]
+    specs = []
+    for ctx, (nss, mods, k, m, snr) in enumerate(shapes):
+        link = Link(case, nss, mods, snr, 64)
+        specs.append((link, k, m, {"ext": ctx & 1, "llr_scale": 12 + 4 * ctx}))
+    prior_setup(case, specs)
+    choice = case.rng.integers(0, len(specs), count)
+    items = []
+    for ctx, (link, *_) in enumerate(specs):
+        part = prior_vectors(case, ctx, 0, link, int(np.sum(choice == ctx)), prior=share, last=100, send=False)
+        items.append(iter(part))
+    send_items(case, [next(items[int(ctx)]) for ctx in choice])
+    case.check_latency = True
+    case.min_rate = (1, 2) if two_slot and build.k_max > 8 else (1, 1)
+    case.orders = 1
+    return prior_finish(case, status=0)
+
+
+def prior_four_ctx_every(name, build=top.DEFAULT):
+    return prior_rate_case(name, build, True, False)
+
+
+def prior_four_ctx_mixed(name, build=top.DEFAULT):
+    return prior_rate_case(name, build, 0.5, False)
+
+
+def prior_two_slot_every(name, build=top.DEFAULT):
+    return prior_rate_case(name, build, True, True)
+
+
+def prior_two_slot_mixed(name, build=top.DEFAULT):
+    return prior_rate_case(name, build, 0.5, True)
+
+
+def prior_random_gaps(name, build=top.DEFAULT):
+    """Idle cycles before two prior beats in five, over two contexts and a mixed share of PRIOR vectors."""
+    case = Case(name, build)
+    links = [Link(case, 2, [QAM16, QPSK], 18.0, 32), Link(case, 1, [QAM64], 22.0, 32)]
+    prior_setup(case, [(links[0], 4, 1), (links[1], 2, 0, {"ext": 1})])
+    choice = case.rng.integers(0, 2, 1500)
+    parts = [iter(prior_vectors(case, ctx, 0, link, int(np.sum(choice == ctx)), prior=0.7, last=40, send=False))
+             for ctx, link in enumerate(links)]
+    send_items(case, [next(parts[int(ctx)]) for ctx in choice])
+    case.prior_gaps = 40
+    return prior_finish(case, status=0)
+
+
+def prior_beat_timing(name, build=top.DEFAULT):
+    """Beats ahead of their vectors until the FIFO is full, offered with them, and after them.
+
+    The vector stream starts once the prior stream has posted after its
+    fourth beat, so the FIFO is full and the fifth beat waits. Then a beat
+    and its vector are offered in the same cycle, and a vector waits 1, 2,
+    3, 8 and 40 cycles before its beat is offered.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)])
+
+    # ahead: the FIFO fills before the first vector
+    items = prior_vectors(case, 0, 0, link, 12, send=False)
+    beats = [beat_of_item(item) for item in items]
+    for index, beat in enumerate(beats):
+        case.prior_beat(*beat)
+        if index == 3:
+            case.prior_post("fifo_full")
+    case.vec_wait("fifo_full")
+    send_items(case, items, beats=[])
+    case.vec_post("ahead_done")
+
+    # with: vector and beat offered together
+    case.apb_wait("ahead_done")
+    case.apb_count("REC", case.vector_count())
+    case.apb_post("together")
+    for k in range(4):
+        items = prior_vectors(case, 0, 0, link, 1, send=False)
+        case.vec_wait(f"together_{k}" if k else "together")
+        case.prior_wait(f"together_{k}" if k else "together")
+        send_items(case, items)
+        case.vec_post(f"together_{k + 1}")
+
+    # after: each vector offered first, its beat some cycles later
+    for gap in (1, 2, 3, 8, 40):
+        items = prior_vectors(case, 0, 0, link, 1, send=False)
+        case.vec_post(f"offer_{gap}")
+        send_items(case, items, beats=[])
+        case.prior_wait(f"offer_{gap}")
+        case.prior_gap(gap)
+        case.prior_beat(*beat_of_item(items[0]))
+    return prior_finish(case, status=0)
+
+
+def mismatch_round(case, link, ctx, gen_, other, other_link, field, position, tag):
+    """A packet of six PRIOR vectors whose beat ``position`` differs in ``field``.
+
+    Vectors of context ``other`` follow the mismatched one, one with PRIOR
+    clear and one with PRIOR set whose beat comes after the packet's.
+    """
+    items = prior_vectors(case, ctx, gen_, link, 6, send=False)
+    extra = prior_vectors(case, other, 0, other_link, 2, send=False)
+    extra[0]["prior"] = False
+    extra[1]["tlast"] = False
+    extra[1]["beat_last"] = False
+    beats = [beat_of_item(item) for item in items]
+    bad = beats[position]
+    if field == "ctx":
+        bad[0] = other
+    elif field == "tone":
+        bad[1] = (bad[1] + 1) % link.length
+    else:
+        bad[2] = (bad[2] + 1) & 3
+    order = items[: position + 1] + [extra[0]] + items[position + 1 :] + [extra[1]]
+    send_items(case, order, beats + [beat_of_item(extra[1])])
+    case.vec_post(f"done_{tag}")
+
+
+def prior_tuser_mismatch(name, build=top.DEFAULT):
+    """A beat differing in context, tone or generation, realigned through both tlasts.
+
+    The mismatched vector gets a PRIOR record, the beats behind it are
+    dropped up to the packet's tlast beat, and its context's later PRIOR
+    vectors get PRIOR records without a beat up to its tlast vector. A
+    mismatched last beat carries tlast itself, so nothing is dropped.
+    """
+    case = Case(name, build)
+    links = [Link(case, 2, [QAM16, QPSK], 18.0, 16), Link(case, 1, [QAM64], 22.0, 16)]
+    prior_setup(case, [(links[0], 4, 1), (links[1], 2, 0, {"ext": 1})])
+    for field, position in (("ctx", 2), ("tone", 1), ("gen", 3), ("tone", 5)):
+        mismatch_round(case, links[0], 0, 0, 1, links[1], field, position, f"{field}{position}")
+        prior_vectors(case, 0, 0, links[0], 4, last=2)
+    return prior_finish(case, status=top.ST_PRIOR)
+
+
+def prior_repeated_beat(name, build=top.DEFAULT):
+    """A beat sent twice: the next vector takes the copy, and the packet realigns."""
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)])
+    items = prior_vectors(case, 0, 0, link, 6, tones=np.arange(6), send=False)
+    beats = [beat_of_item(item) for item in items]
+    send_items(case, items, beats[:2] + [beats[1]] + beats[2:])
+    prior_vectors(case, 0, 0, link, 8, last=4)
+    return prior_finish(case, status=top.ST_PRIOR)
+
+
+def prior_lost_beat_mid(name, build=top.DEFAULT):
+    """A beat lost in mid-packet: the next vector takes the following beat, and the packet realigns."""
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)])
+    items = prior_vectors(case, 0, 0, link, 6, tones=np.arange(6), send=False)
+    beats = [beat_of_item(item) for item in items]
+    send_items(case, items, beats[:2] + beats[3:])
+    prior_vectors(case, 0, 0, link, 8, last=4)
+    return prior_finish(case, status=top.ST_PRIOR)
+
+
+def prior_lost_beat_end(name, build=top.DEFAULT):
+    """The last beat of a pass lost, with the hold limit set.
+
+    The tlast vector waits for a beat and expires without one after the
+    hold limit: a PRIOR record, no beat taken and the generation not failed,
+    so the next pass of the same generation is detected.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)], hold_limit=64)
+    items = prior_vectors(case, 0, 0, link, 6, send=False)
+    beats = [beat_of_item(item) for item in items]
+    send_items(case, items, beats[:5])
+    case.poll(CNT_PRIOR, 1, MASK32)
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0x3FF)
+    case.read(top.STATUS, top.ST_PRIOR)
+    case.apb_post("expired")
+    case.vec_wait("expired")
+    case.prior_wait("expired")
+    prior_vectors(case, 0, 0, link, 12, last=6)
+    return prior_finish(case, status=top.ST_PRIOR)
+
+
+def prior_error_records(name, build=top.DEFAULT):
+    """PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each taking its beat.
+
+    Context 1 is never written, so its PRIOR vector waits with its beat in
+    the FIFO until the hold limit: a HOLD record that takes the beat and
+    fails the generation, after which a vector of that generation is NOCHAN.
+    The detected vectors around them show that the streams stay paired.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
+    spare = Link(case, 2, [QAM16, QPSK], 18.0, 8)
+    prior_setup(case, [(link, 4, 1)], hold_limit=48)
+    items = prior_vectors(case, 0, 0, link, 3, last="none", send=False)
+    range_item, stale_item, hold_item, nochan_item = prior_vectors(case, 0, 0, spare, 4, last="none", send=False)
+    range_item["tone"] = link.length + 1
+    stale_item["gen"] = 2
+    hold_item["ctx"] = nochan_item["ctx"] = 1
+    hold_item["tlast"] = False
+    nochan_item["tlast"] = True
+    tail = prior_vectors(case, 0, 0, link, 3, send=False)
+    order = items + [range_item, stale_item, hold_item, nochan_item] + tail
+    mark_beat_last(order)
+    send_items(case, order)
+    return prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN)
+
+
+def two_context_copies(case, link, k, m, settings):
+    """The same channel written to one context per entry of ``settings``."""
+    prior_setup(case, [(link, k, m, extra) for extra in settings])
+
+
+def send_copies(case, items, contexts, prior_flags):
+    """The same vectors and priors on each context, with PRIOR as given per copy."""
+    for ctx in contexts:
+        for flag in prior_flags:
+            copy = [dict(item, ctx=ctx, prior=flag) for item in items]
+            mark_beat_last(copy)
+            send_items(case, copy)
+
+
+def prior_zero_equals_clear(name, build=top.DEFAULT):
+    """All-zero priors give the records of PRIOR clear, with EXT clear and set."""
+    case = Case(name, build)
+    link = Link(case, 2, [QAM64, QAM16], 20.0, 16)
+    two_context_copies(case, link, 4, 1, [{"ext": 0}, {"ext": 1}])
+    items = prior_vectors(case, 0, 0, link, 40, kind="zero", last=20, send=False)
+    send_copies(case, items, (0, 1), (False, True))
+    return prior_finish(case, status=0)
+
+
+def prior_ext_and_app(name, build=top.DEFAULT):
+    """The same vectors and priors as extrinsic and as a posteriori LLRs."""
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 14.0, 16)
+    two_context_copies(case, link, 4, 2, [{"ext": 0}, {"ext": 1}])
+    for kind in ("true", "random", "contrary"):
+        items = prior_vectors(case, 0, 0, link, 30, kind=kind, magnitude=40, last=15, send=False)
+        send_copies(case, items, (0, 1), (True,))
+    return prior_finish(case, status=0)
+
+
+def prior_zf_contrary(name, build=top.DEFAULT):
+    """The strongest priors against the sent bits, with zero-forcing layers."""
+    case = Case(name, build)
+    nss = build.nss_max
+    link = Link(case, nss, [QAM16] * nss, 24.0, 16)
+    two_context_copies(case, link, 4, 2 * nss - 1, [{"ext": 0}, {"ext": 1}])
+    for kind, magnitude in (("contrary", None), ("contrary", 20), ("strongest", None)):
+        items = prior_vectors(case, 0, 0, link, 30, kind=kind, magnitude=magnitude, last=15, send=False)
+        send_copies(case, items, (0, 1), (True,))
+    return prior_finish(case, status=0)
+
+
+def prior_saturation(name, build=top.DEFAULT):
+    """Near-singular channels at the N0 floor and full-scale 4096-QAM, with the strongest priors."""
+    case = Case(name, build)
+    length = 16
+    top_value = (1 << 15) - 1
+    nss = min(2, build.nss_max)
+    signs = case.rng.choice([-1.0, 1.0], (length, 4, build.nss_max, 2))
+    h_full = (signs[..., 0] + 1j * signs[..., 1]) * (top_value / 4096.0)
+    links = [Link(case, nss, [QAM4096] * nss, 40.0, length, h=h_full),
+             Link(case, nss, [QAM64] * nss, 60.0, length, channel="nearsing")]
+    prior_setup(case, [(links[0], build.k_max, 1, {"clip": 100, "ext": 1}),
+                       (links[1], min(8, build.k_max), 0, {"n0": 16}),
+                       (links[0], min(8, build.k_max), 2, {"clip": 100, "llr_scale": 255})])
+    for ctx, link in ((0, links[0]), (1, links[1]), (2, links[0])):
+        items = prior_vectors(case, ctx, 0, link, 30, kind="strongest", last="none", send=False)
+        for tone in range(4):
+            extremes = case.rng.choice([-(1 << 15), top_value], (4, 2))
+            strongest = priors_of(case, np.zeros_like(items[-1]["llrs"]), "strongest")
+            items.append(dict(items[-1], tone=tone, y=extremes, llrs=strongest))
+        items[-1]["tlast"] = True
+        mark_beat_last(items)
+        send_items(case, items)
+    return prior_finish(case)
+
+
+def prior_exhaustive(name, build=top.DEFAULT):
+    """K covers every leaf and M is 0, so the records equal the exhaustive max-log search with priors."""
+    case = Case(name, build)
+    if build.k_max >= 16:
+        shapes = [(2, [QPSK, QPSK], 16), (1, [QAM16], 16)]
+    else:
+        shapes = [(1, [QPSK], 4)]
+    specs = []
+    links = []
+    for nss, mods, k in shapes:
+        link = Link(case, nss, mods, 8.0, 8)
+        links.append((link, k))
+        specs += [(link, k, 0, {"ext": 0}), (link, k, 0, {"ext": 1})]
+    prior_setup(case, specs)
+    for index, (link, _) in enumerate(links):
+        items = prior_vectors(case, 2 * index, 0, link, 40, kind="random", last=20, send=False)
+        send_copies(case, items, (2 * index, 2 * index + 1), (True, False))
+    return prior_finish(case, status=0)
+
+
+def prior_ext_drain_rewrite(name, build=top.DEFAULT):
+    """EXT and LLR_SCALE changed for a rewrite behind a drain.
+
+    PRIOR vectors of generation 0 keep the old mode up to their tlast, and
+    those of generation 1, offered right behind them with their beats
+    queued, wait for the rewrite and take the new one.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 16.0, 16)
+    relink = Link(case, 2, [QAM16, QAM16], 16.0, 16)
+    prior_setup(case, [(link, 4, 1)])
+    items = prior_vectors(case, 0, 0, link, 60, kind="random", send=False)
+    send_items(case, items[:40])
+    case.vec_post("draining")
+    send_items(case, items[40:])
+    case.vec_post("closed_0")
+    case.apb_wait("draining")
+    case.write(ctx_addr(0, top.R_LLR), 24 | 110 << 8 | 1 << EXT_BIT)
+    case.arm(0, 1)
+    case.apb_post("armed")
+    case.chan_wait("armed")
+    case.chan_wait("closed_0")
+    case.chan_write(0, 1, relink)
+    prior_vectors(case, 0, 1, relink, 40, kind="random")
+    return prior_finish(case, status=0)
+
+
+def prior_reset_mid_traffic(name, build=top.DEFAULT):
+    """Reset with prior beats queued, then a prior beat offered in the first cycle after it.
+
+    The prior stream runs ahead until the FIFO is full, and the reset falls
+    a few cycles after the vector stream posts in mid-traffic. After the
+    reset the first prior beat is offered on the second edge and must be
+    accepted on the third, and waits for its vector behind a new write.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QPSK], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)])
+    items = prior_vectors(case, 0, 0, link, 80, last=20, send=False)
+    send_items(case, items[:30], beats=[beat_of_item(item) for item in items])
+    case.vec_post("mid")
+    send_items(case, items[30:], beats=[])
+    case.reset_after = ("mid", 6)
+    case.apb_count("REC", case.vector_count())
+    case.next_phase()
+
+    plain = Link(case, 1, [QPSK], 10.0, 16)
+    items = prior_vectors(case, 0, 0, plain, 20, last=10, send=False)
+    for beat in [beat_of_item(item) for item in items]:
+        case.prior_beat(*beat)
+    case.program(0, plain, k=2, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, plain)
+    send_items(case, items, beats=[])
+    return prior_finish(case, status=0)
+
+
+PRIOR_CASES = {
+    "prior_four_ctx_every": prior_four_ctx_every,
+    "prior_four_ctx_mixed": prior_four_ctx_mixed,
+    "prior_two_slot_every": prior_two_slot_every,
+    "prior_two_slot_mixed": prior_two_slot_mixed,
+    "prior_random_gaps": prior_random_gaps,
+    "prior_beat_timing": prior_beat_timing,
+    "prior_tuser_mismatch": prior_tuser_mismatch,
+    "prior_repeated_beat": prior_repeated_beat,
+    "prior_lost_beat_mid": prior_lost_beat_mid,
+    "prior_lost_beat_end": prior_lost_beat_end,
+    "prior_error_records": prior_error_records,
+    "prior_zero_equals_clear": prior_zero_equals_clear,
+    "prior_ext_and_app": prior_ext_and_app,
+    "prior_zf_contrary": prior_zf_contrary,
+    "prior_saturation": prior_saturation,
+    "prior_exhaustive": prior_exhaustive,
+    "prior_ext_drain_rewrite": prior_ext_drain_rewrite,
+    "prior_reset_mid_traffic": prior_reset_mid_traffic,
+}
+# two-slot vectors need a K_MAX above 8
+PRIOR_ONE_SLOT = [name for name in PRIOR_CASES if "two_slot" not in name]
+SCENARIOS.update(PRIOR_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(PRIOR_CASES[name]) for name in PRIOR_ONE_SLOT})
+SCENARIOS.update({f"{build_name}_prior_four_ctx_mixed": on_build(prior_four_ctx_mixed, build)
+                  for build_name, (build, _) in ANTENNA_BUILDS.items()})
