@@ -10,8 +10,13 @@ module dmd_cover
     input logic                         vec_tvalid,
     input logic                         vec_tready,
     input logic       [ VEC_USER_W-1:0] vec_tuser,
+    input logic                         vec_tlast,
+    input logic                         prior_tvalid,
+    input logic                         prior_tready,
+    input logic                         prior_tlast,
     input logic                         rec_tvalid,
     input logic                         rec_tready,
+    input logic                         rec_tlast,
     input logic       [ REC_USER_W-1:0] rec_tuser,
     input ctx_state_e [       NCTX-1:0] chst_state,
     input logic                         chin_commit_valid,
@@ -41,6 +46,8 @@ module dmd_cover
 );
 
   localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
+  localparam int PRIOR_BIT = CTX_W + TONE_W + GEN_W;
+  localparam int STATUS_PRIOR = 5;
 
   // ---------------------------------------------------------------------------
   // Sampled terms
@@ -221,6 +228,61 @@ module dmd_cover
       llr_out_valid && (llr_out_rec.clip_count != '0));
 
   // ---------------------------------------------------------------------------
+  // Prior stream
+  // ---------------------------------------------------------------------------
+  logic prior_beat;
+  logic prior_vector;
+  logic prior_record;
+  logic prior_open_q;
+  logic prior_vector_q;
+  logic prior_first_q;
+
+  assign prior_beat   = prior_tvalid && prior_tready;
+  assign prior_vector = vec_tvalid && vec_tready && vec_tuser[PRIOR_BIT];
+  assign prior_record = rec_beat && (rec_tuser[STATUS_LSB+:STATUS_W] == STATUS_W'(STATUS_PRIOR));
+
+  // The first cycle in which the internal reset is released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_open_q   <= 1'b0;
+      prior_vector_q <= 1'b0;
+      prior_first_q  <= 1'b1;
+    end else begin
+      prior_open_q   <= 1'b1;
+      prior_vector_q <= vec_tvalid && vec_tready && !vec_tuser[PRIOR_BIT];
+      prior_first_q  <= !prior_open_q;
+    end
+  end
+
+  cover_prior_beat_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_first_q && prior_beat);
+
+  cover_prior_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_tvalid && !prior_tready);
+
+  cover_prior_beat_with_vector :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_beat && prior_vector);
+
+  cover_prior_vector_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_vector && !prior_tready);
+
+  cover_prior_vector_waits_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vec_tvalid && !vec_tready && vec_tuser[PRIOR_BIT] && !prior_tvalid);
+
+  cover_prior_tlast_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_beat && prior_tlast);
+
+  cover_prior_after_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_vector && prior_vector_q);
+
+  cover_record_prior :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_record);
+
+  cover_prior_record_tlast :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_record && rec_tlast);
+
+  // ---------------------------------------------------------------------------
   // Receive antennas
   // ---------------------------------------------------------------------------
   localparam logic [3:0] CTX_PAGE = 4'h1;
@@ -338,8 +400,13 @@ bind dmd_top dmd_cover u_dmd_cover (
     .vec_tvalid         (vec_tvalid),
     .vec_tready         (vec_tready),
     .vec_tuser          (vec_tuser),
+    .vec_tlast          (vec_tlast),
+    .prior_tvalid       (prior_tvalid),
+    .prior_tready       (prior_tready),
+    .prior_tlast        (prior_tlast),
     .rec_tvalid         (rec_tvalid),
     .rec_tready         (rec_tready),
+    .rec_tlast          (rec_tlast),
     .rec_tuser          (rec_tuser),
     .chst_state         (chst_state),
     .chin_commit_valid  (chin_commit_valid),
