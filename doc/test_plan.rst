@@ -67,6 +67,9 @@ Vector waits set by the slot, hold and credit rules alone    Testbench, latency_
                                                              gen_edges_ready_drain_write
 Every parent's child list is sorted by key                   Model, in every K-best layer
 Zero-forcing flip rule equals the smallest-increment search  Model tests (sweep and every case)
+prior_tready high exactly when fewer than four beats held    Testbench (every run), prior_beat_timing
+A vector takes its beat two cycles after acceptance or later Testbench (every run), prior_beat_timing
+Every beat taken or dropped once, in order                   Testbench scoreboard and pairing, prior cases
 ===========================================================  ============================================
 
 4 Test List
@@ -184,9 +187,9 @@ store_overlap_states               Range overlap with a READY context refused, w
 arm_gen_reuse                      A write that reuses G_w keeps the active mode, ARM cleared by a
                                    commit three generations on and by a failed armed write, and a
                                    clear ARM kept and never taken
-commit_defer_by_apb                A first beat placed so that a read, a refused write, a write of
-                                   another register, an N0 write's cycle 39 and a refused N0 fall
-                                   in its decision window, with the commit cycle of each
+commit_defer_by_apb                A first beat placed so that a read, a refused write, an LLR
+                                   write of another context, an N0 write's cycle 77 and a refused
+                                   N0 fall in its decision window, with the commit cycle of each
 arm_write_error_same_cycle         ARM writes in the cycle of a first-beat error (checked against
                                    the failed generation) and one cycle before it (cleared)
 inflight_edges                     The in-flight count of STATE read at chosen cycles of a burst,
@@ -194,10 +197,54 @@ inflight_edges                     The in-flight count of STATE read at chosen c
 hold_limit_write_edges             HOLD_LIMIT raised under a held vector, and dropped to 0 one and
                                    two cycles before the count reaches it, then ARMs of every
                                    generation on a context that only expired
-n0_write_commit_copy               An armed commit in cycle 39 of an N0 write (old N0 copied) and
-                                   decisions on cycles 39 and 40 (commit in cycle 42, new N0)
+n0_write_commit_copy               An armed commit in cycle 77 of an N0 write (old N0 copied) and
+                                   decisions on cycles 77 and 78 (commit in cycle 80, new N0)
+llr_write_commit_copy              An armed commit in cycle 41 of an LLR write (old LLR_SCALE,
+                                   CLIP and EXT copied) and decisions on cycles 41 and 42 (commit
+                                   in cycle 44, new values), with PRIOR vectors of every
+                                   generation and PRIOR_GAIN read after each write
 hold_expiry_write_error_race       A first-beat error in the cycle of a hold expiry and in the
                                    cycle after it, which leaves the write's generation failed
+prior_four_ctx_every               10,000 vectors over four contexts at one slot, every one with
+                                   PRIOR set and its beat, EXT set on two contexts, one vector a
+                                   cycle and the latency of every record
+prior_four_ctx_mixed               As prior_four_ctx_every with PRIOR set on about half the vectors
+prior_two_slot_every               As prior_four_ctx_every with K from 9 to 16, one vector every
+                                   two cycles
+prior_two_slot_mixed               As prior_two_slot_every with PRIOR set on about half the vectors
+prior_random_gaps                  1,500 vectors of two contexts, 70% with PRIOR set, and an idle
+                                   cycle before 40% of the beats
+prior_beat_timing                  Beats ahead of their vectors until the FIFO is full and a fifth
+                                   waits, a beat offered with its vector, and beats offered 1, 2,
+                                   3, 8 and 40 cycles after their vectors
+prior_tuser_mismatch               A beat differing in context, tone and generation in
+                                   mid-packet, each dropped through the packet's tlast beat and
+                                   realigned through its tlast vector, with vectors of another
+                                   context during the drop, and a mismatched last beat with tlast
+prior_repeated_beat                A beat sent twice, so the next vector takes the copy
+prior_lost_beat_mid                A beat lost in mid-packet, so the next vector takes the beat
+                                   after it
+prior_lost_beat_end                The tlast beat of a pass lost with HOLD_LIMIT 64: the vector
+                                   expires without a beat and the generation stays current
+prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
+                                   taking its beat, between detected vectors
+prior_zero_equals_clear            The same vectors with PRIOR clear and with all-zero priors,
+                                   with EXT clear and set
+prior_ext_and_app                  The same vectors and priors (true, random and contrary) as
+                                   a posteriori and as extrinsic LLRs
+prior_zf_contrary                  The strongest priors against the sent bits, and random extreme
+                                   priors, with every layer but one zero-forcing, in both modes
+prior_saturation                   Full-scale 4096-QAM channels and vectors, near-singular
+                                   channels at the N0 floor and LLR_SCALE 255, with priors of
+                                   +127, -127 and -128
+prior_exhaustive                   K covering every leaf with M 0 (2 streams of QPSK and 1 of
+                                   16-QAM at K 16, 1 of QPSK at K 4 on the reduced build), priors
+                                   set and clear, in both modes
+prior_ext_drain_rewrite            EXT, LLR_SCALE and CLIP changed for a rewrite armed in a drain,
+                                   with the next generation's PRIOR vectors held behind it and
+                                   their beats queued
+prior_reset_mid_traffic            Reset six cycles after the 30th vector with four beats queued,
+                                   then a prior beat offered from the first cycle after reset
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -213,6 +260,15 @@ The cases nrx_two_slot_throughput, nrx_fullscale_4096qam, nrx_rank_deficient
 and nrx_full_coverage run on the default build only. They have no stress run,
 and neither have nrx_four_ctx_throughput, nrx_chan_full_store_rate and
 nrx_reset_mid_traffic, which measure rate or cycles or reset at a barrier.
+
+The prior rate cases and prior_beat_timing have no stress run, because they
+measure rate or place beats in chosen cycles. The other prior cases also run
+with random sink stalls and source gaps, and the gaps of the prior source
+then follow ``+src_gap_pct``. Their records do not depend on when a beat
+arrives, because a vector with PRIOR set waits for its beat and no hold limit
+is set while a beat is late, apart from prior_lost_beat_end, whose missing
+beat never comes. The model gives the pairing of every vector to the
+testbench, which checks ``prior_tready`` and the age of each beat taken.
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -353,6 +409,25 @@ inflight_edges                     yes            yes
 hold_limit_write_edges             yes            yes
 n0_write_commit_copy               yes            yes
 hold_expiry_write_error_race       yes            yes
+llr_write_commit_copy              yes            yes
+prior_four_ctx_every               yes            yes
+prior_four_ctx_mixed               yes            yes
+prior_two_slot_every               yes            no
+prior_two_slot_mixed               yes            no
+prior_random_gaps                  yes            yes
+prior_beat_timing                  yes            yes
+prior_tuser_mismatch               yes            yes
+prior_repeated_beat                yes            yes
+prior_lost_beat_mid                yes            yes
+prior_lost_beat_end                yes            yes
+prior_error_records                yes            yes
+prior_zero_equals_clear            yes            yes
+prior_ext_and_app                  yes            yes
+prior_zf_contrary                  yes            yes
+prior_saturation                   yes            yes
+prior_exhaustive                   yes            yes
+prior_ext_drain_rewrite            yes            yes
+prior_reset_mid_traffic            yes            yes
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
 =================================  =============  =============
@@ -382,6 +457,9 @@ Build      Cases
 1/8        nrx_four_ctx_throughput, nrx_ignored_lanes, nrx_drain_change,
            nrx_fullscale_4096qam (one stream on eight antennas)
 =========  ==============================================================
+
+Every one of these builds also runs prior_four_ctx_mixed, with its prior
+beats in the build's own width.
 
 The soak cases nrx_soak_seed_amber and nrx_soak_seed_birch also run on the
 4/5 and 1/8 builds. Each draws its stimulus from the seed in its name. Four
@@ -418,6 +496,10 @@ top-reset-stale_and_hold@700            With held and stale vectors
 top-reset-commit_offset_sweep@2000      In a drain, with a commit pending and old vectors in
                                         flight, then phase 2 from the first cycle after it
 top-reset-nrx_four_ctx_throughput@3000  At full rate over four contexts of NRX 8, 4, 2 and 1
+top-reset-prior_four_ctx_mixed@3000     At full rate with prior beats queued
+top-case-prior_reset_mid_traffic        With four prior beats queued, then a prior beat
+                                        accepted on the third edge after the release (also
+                                        on the reduced build)
 top-case-reset_mid_traffic              Between phases, with a write left open, then phase 2
 top-case-commit_offset_sweep            Between phases, after the sweep, then phase 2
 top-case-reset_credits_holds            In a sink stall, with every credit taken, a held head
@@ -484,3 +566,10 @@ The cover points below are collected in the testbench.
 * A context's NRX changed at a commit from its previous write, and at a commit
   that ended a DRAIN.
 * A commit refused for NRX 0, for NRX above NRX_MAX and for NRX below NSS.
+* A prior beat accepted in the first cycle after reset, a beat refused while
+  the FIFO is full, and a beat with tlast.
+* A prior beat and a PRIOR vector accepted in one cycle, a PRIOR vector
+  accepted while ``prior_tready`` is low, and a PRIOR vector waiting with no
+  beat offered.
+* A PRIOR vector accepted right after a vector with PRIOR clear.
+* A PRIOR record, and a PRIOR record with tlast.
