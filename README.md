@@ -209,6 +209,15 @@ layout scripts are those of the release.
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
+- The prior stream cases (`TB_CASES_PRIOR_RATE`, `TB_CASES_PRIOR_ALIGNED`,
+  `TB_CASES_PRIOR`, their reduced runs, `llr_write_commit_copy` and
+  `prior_four_ctx_mixed` on every antenna build) fail on an RTL that does not
+  yet implement the a priori input, and so does every case there, because the
+  testbench expects the specified LATENCY of 100 (49 reduced), 77 wait states
+  of an N0 write and 41 of an LLR write, CNT_PRIOR and PRIOR_GAIN mapped and
+  `prior_tready` following the FIFO rule in every run. The records of PRIOR
+  vectors also wait for the model's a priori arithmetic.
+
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
