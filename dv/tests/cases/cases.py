@@ -1556,6 +1556,7 @@ def apb_errors(name):
         case.read(ctx_addr(ctx, top.R_CNT_CTX), 0)
         case.read(ctx_addr(ctx, R_NRX), build.nrx_max)
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), build.nrx_max)
+        case.read(ctx_addr(ctx, top.R_PRIOR_GAIN), 0x1000)
     for addr in top.COUNTERS:
         case.read(addr, 0)
 
@@ -1578,15 +1579,18 @@ def apb_errors(name):
     case.write(ctx_addr(1, top.R_N0), 1000)
     case.read(ctx_addr(1, top.R_SIGMA), 505)
     case.read(ctx_addr(1, top.R_DERIVED), 5 | 33554 << 8)
+    case.read(ctx_addr(1, top.R_PRIOR_GAIN))
     case.write(ctx_addr(1, top.R_N0), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_DERIVED), 27 | 32768 << 8)
+    case.read(ctx_addr(1, top.R_PRIOR_GAIN))
     case.read(ctx_addr(1, top.R_ACTIVE_N0), 0x100)
 
     # field masks
     case.write(ctx_addr(1, top.R_MODE), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_MODE), 0x1FF77777)
     case.write(ctx_addr(1, top.R_LLR), 0xFFFFFFFF)
-    case.read(ctx_addr(1, top.R_LLR), 0x7FFF)
+    case.read(ctx_addr(1, top.R_LLR), 0x17FFF)
+    case.read(ctx_addr(1, top.R_PRIOR_GAIN))
     case.write(ctx_addr(1, top.R_LABEL1), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_LABEL1), 0x0FFFFFFF)
     case.write(ctx_addr(1, top.R_STORE), 0xFFFFFFFF)
@@ -1601,7 +1605,7 @@ def apb_errors(name):
     case.read(top.HOLD_LIMIT, 0xFFFFFF)
     case.write(top.HOLD_LIMIT, 0)
     case.write(top.IRQ_ENABLE, 0xFFFFFFFF)
-    case.read(top.IRQ_ENABLE, 0x3F)
+    case.read(top.IRQ_ENABLE, top.ST_FIELDS)
     case.write(top.IRQ_ENABLE, 0)
     case.read(ctx_addr(1, top.R_ACTIVE_MODE), 0x00100001)
 
