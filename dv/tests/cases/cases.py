@@ -4943,7 +4943,7 @@ def prior_rate_case(name, build, share, two_slot, count=10000):
                   (3, [QPSK] * 3, 6, 0, 10.0)]
     specs = []
     for ctx, (nss, mods, k, m, snr) in enumerate(shapes):
-        link = Link(case, nss, mods, snr, 64)
+        link = Link(case, nss, mods, snr, min(64, build.tones // len(shapes)))
         specs.append((link, k, m, {"ext": ctx & 1, "llr_scale": 12 + 4 * ctx}))
     prior_setup(case, specs)
     choice = case.rng.integers(0, len(specs), count)
