@@ -75,6 +75,8 @@ module dmd_top_chk
   assign chan_beat = chan_tvalid && chan_tready;
   assign vec_beat  = vec_tvalid && vec_tready;
   assign rec_beat  = rec_tvalid && rec_tready;
+  localparam int REC_TAG_W = CTX_W + TONE_W + GEN_W;
+
   assign chan_ctx  = chan_tuser[CTX_W-1:0];
   assign chan_gen  = chan_tuser[CTX_W+TONE_W+:GEN_W];
   assign vec_ctx   = vec_tuser[CTX_W-1:0];
@@ -146,10 +148,13 @@ module dmd_top_chk
         if (accepted_q.size() == 0) begin
           $error("dmd_top_chk: record with no accepted vector");
         end else begin
-          if ((accepted_q[0].user != rec_tuser[VEC_USER_W-1:0]) ||
+          // The record's status starts where the vector's PRIOR bit is, so
+          // only the tag is compared
+          if ((accepted_q[0].user[REC_TAG_W-1:0] != rec_tuser[REC_TAG_W-1:0]) ||
               (accepted_q[0].last != rec_tlast)) begin
             $error("dmd_top_chk: record %h last %b, expected %h last %b",
-                   rec_tuser[VEC_USER_W-1:0], rec_tlast, accepted_q[0].user, accepted_q[0].last);
+                   rec_tuser[REC_TAG_W-1:0], rec_tlast, accepted_q[0].user[REC_TAG_W-1:0],
+                   accepted_q[0].last);
           end
           void'(accepted_q.pop_front());
         end
