@@ -35,9 +35,9 @@ package dmd_tb_pkg;
   localparam logic [31:0] N0_FLOOR = 32'd16;
 
   typedef enum int {
-    STREAM_CHAN = 0,
-    STREAM_VEC  = 1,
-    STREAM_REC  = 2,
+    STREAM_CHAN  = 0,
+    STREAM_VEC   = 1,
+    STREAM_REC   = 2,
     STREAM_PRIOR = 3
   } stream_e;
 
@@ -65,6 +65,20 @@ package dmd_tb_pkg;
   } rec_beat_t;
 
   typedef string string_q_t[$];
+
+  // Stream ports, each of its own widths
+  typedef virtual dmd_axis_if #(
+      .USER_W(CHAN_USER_W),
+      .DATA_W(CHAN_DATA_W)
+  ) chan_vif_t;
+  typedef virtual dmd_axis_if #(
+      .USER_W(VEC_USER_W),
+      .DATA_W(VEC_DATA_W)
+  ) vec_vif_t;
+  typedef virtual dmd_axis_if #(
+      .USER_W(PRIOR_USER_W),
+      .DATA_W(PRIOR_DATA_W)
+  ) prior_vif_t;
 
   // ---------------------------------------------------------------------------
   // One line of a stimulus file
@@ -472,11 +486,13 @@ package dmd_tb_pkg;
       int USER_W = VEC_USER_W,
       int DATA_W = VEC_DATA_W
   );
-    dmd_env                              env;
-    virtual dmd_axis_if #(
+    typedef virtual dmd_axis_if #(
         .USER_W(USER_W),
         .DATA_W(DATA_W)
-    )                                    vif;
+    ) vif_t;
+
+    dmd_env                              env;
+    vif_t                                vif;
     stream_e                             stream;
     string                               file_name;
     dmd_cmd                              script      [$];
@@ -509,8 +525,8 @@ package dmd_tb_pkg;
     logic               [    USER_W-1:0] tuser;
     logic                                tlast;
 
-    function new(dmd_env env, virtual dmd_axis_if #(.USER_W(USER_W), .DATA_W(DATA_W)) vif,
-                 stream_e stream, string file_name, int unsigned seed, int gap_percent);
+    function new(dmd_env env, vif_t vif, stream_e stream, string file_name, int unsigned seed,
+                 int gap_percent);
       this.env         = env;
       this.vif         = vif;
       this.stream      = stream;
@@ -794,9 +810,9 @@ package dmd_tb_pkg;
   class dmd_env;
     virtual dmd_sys_if sys;
     virtual dmd_apb_if apb_vif;
-    virtual dmd_axis_if #(.USER_W(CHAN_USER_W), .DATA_W(CHAN_DATA_W)) chan_vif;
-    virtual dmd_axis_if #(.USER_W(VEC_USER_W), .DATA_W(VEC_DATA_W)) vec_vif;
-    virtual dmd_axis_if #(.USER_W(PRIOR_USER_W), .DATA_W(PRIOR_DATA_W)) prior_vif;
+    chan_vif_t chan_vif;
+    vec_vif_t vec_vif;
+    prior_vif_t prior_vif;
     virtual dmd_rec_if rec_vif;
 
     dmd_apb_host host;
@@ -903,9 +919,7 @@ package dmd_tb_pkg;
     int check_failures;
 
     function new(virtual dmd_sys_if sys, virtual dmd_apb_if apb_vif,
-                 virtual dmd_axis_if #(.USER_W(CHAN_USER_W), .DATA_W(CHAN_DATA_W)) chan_vif,
-                 virtual dmd_axis_if #(.USER_W(VEC_USER_W), .DATA_W(VEC_DATA_W)) vec_vif,
-                 virtual dmd_axis_if #(.USER_W(PRIOR_USER_W), .DATA_W(PRIOR_DATA_W)) prior_vif,
+                 chan_vif_t chan_vif, vec_vif_t vec_vif, prior_vif_t prior_vif,
                  virtual dmd_rec_if rec_vif);
       this.sys       = sys;
       this.apb_vif   = apb_vif;
