@@ -4923,7 +4923,8 @@ def prior_setup(case, specs, hold_limit=0):
 
 
 def prior_finish(case, status=None):
-    """Every record in, then STATUS when given and the counters."""
+    """Every record in, then STATUS when given and the counters, with the latency of every record checked."""
+    case.check_latency = True
     case.apb_count("REC", case.vector_count())
     if status is not None:
         case.read(top.STATUS, status)
