@@ -227,7 +227,8 @@ prior_lost_beat_mid                A beat lost in mid-packet, so the next vector
 prior_lost_beat_end                The tlast beat of a pass lost with HOLD_LIMIT 64: the vector
                                    expires without a beat and the generation stays current
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
-                                   taking its beat, between detected vectors
+                                   taking its beat, between detected vectors, and an expiry that
+                                   takes a beat of another tone (PRIOR record, generation failed)
 prior_zero_equals_clear            The same vectors with PRIOR clear and with all-zero priors,
                                    with EXT clear and set
 prior_ext_and_app                  The same vectors and priors (true, random and contrary) as

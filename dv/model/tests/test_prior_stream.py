@@ -60,8 +60,10 @@ def test_lost_last_beat_expires_without_failing_the_generation():
 def test_error_outcomes_take_their_beats():
     _, records, pairing = run_case("prior_error_records")
     assert statuses(records[3:7]) == [top.RANGE, top.STALE, top.HOLD, top.NOCHAN]
-    assert all(p[0] == "T" for p in pairing)
-    assert statuses(records[7:]) == [top.OK] * 3
+    assert statuses(records[7:10]) == [top.OK] * 3
+    # an expiry on a mismatched beat: PRIOR record, generation failed
+    assert statuses(records[10:]) == [top.PRIOR, top.NOCHAN]
+    assert [p[0] for p in pairing] == ["T"] * 10 + ["M", "T"]
 
 
 def test_mismatch_of_each_field():

@@ -5128,6 +5128,8 @@ def prior_error_records(name, build=top.DEFAULT):
     the FIFO until the hold limit: a HOLD record that takes the beat and
     fails the generation, after which a vector of that generation is NOCHAN.
     The detected vectors around them show that the streams stay paired.
+    Context 2 then expires in the same way on a beat of another tone, which
+    gives a PRIOR record and still fails the generation.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
@@ -5143,8 +5145,15 @@ def prior_error_records(name, build=top.DEFAULT):
     tail = prior_vectors(case, 0, 0, link, 3, send=False)
     order = items + [range_item, stale_item, hold_item, nochan_item] + tail
     mark_beat_last(order)
-    send_items(case, order)
-    return prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN)
+
+    # an expiry that takes a mismatched beat: a PRIOR record, and the
+    # generation fails all the same
+    expired, after = prior_vectors(case, 2, 0, spare, 2, last=1, send=False)
+    beats = [beat_of_item(item) for item in order if item["prior"]]
+    beats += [beat_of_item(expired), beat_of_item(after)]
+    beats[-2][1] = (beats[-2][1] + 1) % spare.length
+    send_items(case, order + [expired, after], beats)
+    return prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN | top.ST_PRIOR)
 
 
 def two_context_copies(case, link, k, m, settings):
