@@ -79,6 +79,7 @@ module dmd_top_chk
   assign chan_beat = chan_tvalid && chan_tready;
   assign vec_beat  = vec_tvalid && vec_tready;
   assign rec_beat  = rec_tvalid && rec_tready;
+
   assign chan_ctx  = chan_tuser[CTX_W-1:0];
   assign chan_gen  = chan_tuser[CTX_W+TONE_W+:GEN_W];
   assign vec_ctx   = vec_tuser[CTX_W-1:0];
