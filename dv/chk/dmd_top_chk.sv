@@ -28,9 +28,13 @@ module dmd_top_chk
     input logic                   irq
 );
 
+  // A record carries the context, tone and generation of its vector, and
+  // its status where the vector has its PRIOR flag
+  localparam int TAG_W = CTX_W + TONE_W + GEN_W;
+
   typedef struct packed {
-    logic                  last;
-    logic [VEC_USER_W-1:0] user;
+    logic             last;
+    logic [TAG_W-1:0] user;
   } vec_tag_t;
 
   logic                                  source_rule_on;
@@ -146,16 +150,16 @@ module dmd_top_chk
         if (accepted_q.size() == 0) begin
           $error("dmd_top_chk: record with no accepted vector");
         end else begin
-          if ((accepted_q[0].user != rec_tuser[VEC_USER_W-1:0]) ||
+          if ((accepted_q[0].user != rec_tuser[TAG_W-1:0]) ||
               (accepted_q[0].last != rec_tlast)) begin
-            $error("dmd_top_chk: record %h last %b, expected %h last %b",
-                   rec_tuser[VEC_USER_W-1:0], rec_tlast, accepted_q[0].user, accepted_q[0].last);
+            $error("dmd_top_chk: record %h last %b, expected %h last %b", rec_tuser[TAG_W-1:0],
+                   rec_tlast, accepted_q[0].user, accepted_q[0].last);
           end
           void'(accepted_q.pop_front());
         end
       end
       if (vec_beat) begin
-        accepted_q.push_back('{last: vec_tlast, user: vec_tuser});
+        accepted_q.push_back('{last: vec_tlast, user: vec_tuser[TAG_W-1:0]});
       end
     end
   end
