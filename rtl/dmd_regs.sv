@@ -66,7 +66,7 @@ module dmd_regs
   localparam logic [5:0] REG_IRQ_ENABLE = 6'h05;
   localparam logic [5:0] REG_HOLD_LIMIT = 6'h06;
   localparam logic [5:0] REG_CNT_FIRST = 6'h08;
-  localparam int NCNT = 11;
+  localparam int NCNT = 12;
 
   localparam logic [3:0] CTX_MODE = 4'h0;
   localparam logic [3:0] CTX_N0 = 4'h1;
@@ -92,15 +92,17 @@ module dmd_regs
   localparam int CNT_MODE = 8;
   localparam int CNT_SATURATED = 9;
   localparam int CNT_CLIPPED = 10;
+  localparam int CNT_PRIOR = 11;
 
   // STATUS bits
-  localparam int ST_BITS = 6;
+  localparam int ST_BITS = 7;
   localparam int ST_BIT_NOCHAN = 0;
   localparam int ST_BIT_STALE = 1;
   localparam int ST_BIT_RANGE = 2;
   localparam int ST_BIT_HOLD = 3;
   localparam int ST_BIT_CHAN = 4;
   localparam int ST_BIT_MODE = 5;
+  localparam int ST_BIT_PRIOR = 6;
 
   localparam logic [31:0] BUILD_VALUE = {
     4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)
@@ -370,11 +372,13 @@ module dmd_regs
   logic                    accept_stale;
   logic                    accept_range;
   logic                    accept_hold;
+  logic                    accept_prior;
 
   assign accept_nochan = vin_regs_accept && (vin_regs_accept_status == ST_NOCHAN);
   assign accept_stale  = vin_regs_accept && (vin_regs_accept_status == ST_STALE);
   assign accept_range  = vin_regs_accept && (vin_regs_accept_status == ST_RANGE);
   assign accept_hold   = vin_regs_accept && (vin_regs_accept_status == ST_HOLD);
+  assign accept_prior  = vin_regs_accept && (vin_regs_accept_status == ST_PRIOR);
 
   always_comb begin
     status_event                = '0;
@@ -384,6 +388,7 @@ module dmd_regs
     status_event[ST_BIT_HOLD]   = accept_hold;
     status_event[ST_BIT_CHAN]   = chin_regs_err_chan;
     status_event[ST_BIT_MODE]   = chin_regs_err_mode;
+    status_event[ST_BIT_PRIOR]  = accept_prior;
   end
 
   always_comb begin
@@ -400,6 +405,7 @@ module dmd_regs
     cnt_event[CNT_MODE]      = chin_regs_err_mode;
     cnt_event[CNT_SATURATED] = llr_regs_valid;
     cnt_event[CNT_CLIPPED]   = llr_regs_valid;
+    cnt_event[CNT_PRIOR]     = accept_prior;
     cnt_step[CNT_SATURATED]  = llr_regs_sat_count;
     cnt_step[CNT_CLIPPED]    = llr_regs_clip_count;
   end

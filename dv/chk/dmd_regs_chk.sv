@@ -24,8 +24,8 @@ module dmd_regs_chk
     input logic      [GEN_W-1:0]            chin_commit_gen,
     input logic                             chin_regs_err_chan,
     input logic                             chin_regs_err_mode,
-    input logic      [      5:0]            status_q,
-    input logic      [      5:0]            irq_enable_q,
+    input logic      [      6:0]            status_q,
+    input logic      [      6:0]            irq_enable_q,
     input logic                             irq
 );
 
