@@ -70,6 +70,7 @@ module dmd_regs
 
   localparam logic [3:0] CTX_MODE = 4'h0;
   localparam logic [3:0] CTX_N0 = 4'h1;
+  localparam logic [3:0] CTX_LLR = 4'h2;
   localparam logic [3:0] CTX_ARM = 4'h6;
   localparam logic [3:0] CTX_STATE = 4'h7;
   localparam logic [3:0] CTX_SIGMA = 4'h8;
@@ -79,6 +80,7 @@ module dmd_regs
   localparam logic [3:0] CTX_CNT = 4'hC;
   localparam logic [3:0] CTX_NRX = 4'hD;
   localparam logic [3:0] CTX_ACTIVE_NRX = 4'hE;
+  localparam logic [3:0] CTX_PRIOR_GAIN = 4'hF;
 
   // Counter order, as in the map
   localparam int CNT_VECTORS = 0;
@@ -118,11 +120,14 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Every access is registered in its first cycle and answered from registers
   // two cycles later, so no port-to-port path runs through the decode.
-  typedef enum logic [1:0] {
-    APB_IDLE    = 2'd0,
-    APB_DECODE  = 2'd1,
-    APB_N0_WAIT = 2'd2,
-    APB_RESPOND = 2'd3
+  typedef enum logic [2:0] {
+    APB_IDLE      = 3'd0,
+    APB_DECODE    = 3'd1,
+    APB_N0_WAIT   = 3'd2,
+    APB_N0_GAIN   = 3'd3,
+    APB_LLR_START = 3'd4,
+    APB_LLR_GAIN  = 3'd5,
+    APB_RESPOND   = 3'd6
   } apb_state_e;
 
   apb_state_e        apb_state_q;
@@ -184,28 +189,39 @@ module dmd_regs
         read_only = 1'b1;
       end
     end else if (addr_ctx) begin
-      if (ctx_offset <= CTX_ACTIVE_NRX) begin
-        mapped    = 1'b1;
-        read_only = (ctx_offset >= CTX_STATE) && (ctx_offset != CTX_NRX);
-      end
+      mapped    = 1'b1;
+      read_only = (ctx_offset >= CTX_STATE) && (ctx_offset != CTX_NRX);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // N0 write handshake
+  // N0 and LLR write handshakes
   // ---------------------------------------------------------------------------
-  ctx_mode_t [   NCTX-1:0] shadow;
-  logic                    n0_access;
-  logic      [   N0_W-1:0] n0_merged;
-  logic                    n0_low;
-  logic                    n0_start;
-  logic                    n0_done;
-  logic                    n0_done_next;
-  logic      [  CTX_W-1:0] n0_done_ctx;
-  logic      [   N0_W-1:0] n0_done_value;
-  logic      [SIGMA_W-1:0] n0_done_sigma;
-  logic      [   SH_W-1:0] n0_done_ped_shift;
-  logic      [  INV_W-1:0] n0_done_inv;
+  // An N0 write derives its noise terms and then the gain, an LLR write only
+  // the gain. The request registers hold the context and the write data for
+  // the whole access, and the shadow takes every field of the write at once
+  // in the gain's done cycle.
+  ctx_mode_t [   NCTX-1:0]       shadow;
+  logic      [   NCTX-1:0][31:0] rd_llr;
+  logic                          n0_access;
+  logic      [   N0_W-1:0]       n0_merged;
+  logic                          n0_low;
+  logic                          n0_start;
+  logic                          n0_done;
+  logic      [   N0_W-1:0]       n0_done_value;
+  logic      [SIGMA_W-1:0]       n0_done_sigma;
+  logic      [   SH_W-1:0]       n0_done_ped_shift;
+  logic      [  INV_W-1:0]       n0_done_inv;
+  logic                          llr_start;
+  logic      [SCALE_W-1:0]       llr_scale_merged;
+  logic                          gain_start;
+  logic      [  INV_W-1:0]       gain_start_inv;
+  logic      [SCALE_W-1:0]       gain_start_scale;
+  logic                          gain_done;
+  logic                          gain_done_next;
+  logic      [ GAIN_W-1:0]       gain_done_value;
+  logic                          n0_write_en;
+  logic                          llr_write_en;
 
   assign n0_access = decode && req_write_q && addr_ctx && (ctx_offset == CTX_N0);
   assign n0_merged = (shadow[ctx_index].n0 & ~strobe_mask) | (req_wdata_q & strobe_mask);
@@ -217,15 +233,45 @@ module dmd_regs
       .rst_n            (rst_n),
       .n0_start         (n0_start),
       .n0_start_value   (n0_merged),
-      .n0_start_ctx     (ctx_index),
       .n0_done          (n0_done),
-      .n0_done_next     (n0_done_next),
-      .n0_done_ctx      (n0_done_ctx),
       .n0_done_value    (n0_done_value),
       .n0_done_sigma    (n0_done_sigma),
       .n0_done_ped_shift(n0_done_ped_shift),
       .n0_done_inv      (n0_done_inv)
   );
+
+  assign llr_start = decode && req_write_q && addr_ctx && (ctx_offset == CTX_LLR);
+  assign llr_scale_merged = SCALE_W'((rd_llr[ctx_index] & ~strobe_mask) | (req_wdata_q & strobe_mask));
+
+  // The gain of an N0 write starts in the N0 done cycle from the new
+  // N0_INV. That of an LLR write starts from the merged scale in the cycle
+  // after the decode, which puts its done cycle in cycle 41 of the access.
+  always_comb begin
+    gain_start       = 1'b0;
+    gain_start_inv   = shadow[ctx_index].n0_inv;
+    gain_start_scale = llr_scale_merged;
+    if (apb_state_q == APB_N0_WAIT) begin
+      gain_start       = n0_done;
+      gain_start_inv   = n0_done_inv;
+      gain_start_scale = shadow[ctx_index].llr_scale;
+    end else if (apb_state_q == APB_LLR_START) begin
+      gain_start = 1'b1;
+    end
+  end
+
+  dmd_regs_gain u_gain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gain_start      (gain_start),
+      .gain_start_inv  (gain_start_inv),
+      .gain_start_scale(gain_start_scale),
+      .gain_done       (gain_done),
+      .gain_done_next  (gain_done_next),
+      .gain_done_value (gain_done_value)
+  );
+
+  assign n0_write_en  = (apb_state_q == APB_N0_GAIN) && gain_done;
+  assign llr_write_en = (apb_state_q == APB_LLR_GAIN) && gain_done;
 
   // ---------------------------------------------------------------------------
   // Transfer response
@@ -263,6 +309,8 @@ module dmd_regs
           resp_rdata_q <= (!req_write_q && mapped && !write_only) ? rd_word : '0;
           if (n0_start) begin
             apb_state_q <= APB_N0_WAIT;
+          end else if (llr_start) begin
+            apb_state_q <= APB_LLR_START;
           end else begin
             apb_state_q  <= APB_RESPOND;
             resp_ready_q <= 1'b1;
@@ -270,6 +318,14 @@ module dmd_regs
         end
         APB_N0_WAIT: begin
           if (n0_done) begin
+            apb_state_q <= APB_N0_GAIN;
+          end
+        end
+        APB_LLR_START: begin
+          apb_state_q <= APB_LLR_GAIN;
+        end
+        APB_N0_GAIN, APB_LLR_GAIN: begin
+          if (gain_done) begin
             apb_state_q  <= APB_RESPOND;
             resp_ready_q <= 1'b1;
           end
@@ -283,14 +339,15 @@ module dmd_regs
     end
   end
 
-  // A write takes effect at the end of its decode cycle, an N0 write at the
-  // end of its done cycle. The flag is set for exactly those cycles, so the
-  // channel input never decides a commit on a mode about to change.
+  // A write takes effect at the end of its decode cycle, an N0 or LLR write
+  // at the end of its gain's done cycle. The flag is set for every decode
+  // cycle of a write and for every done cycle, so the channel input never
+  // decides a commit on a mode about to change.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_chin_busy <= 1'b0;
     end else begin
-      regs_chin_busy <= (apb_state_q == APB_IDLE && access && apb_pwrite) || n0_done_next;
+      regs_chin_busy <= (apb_state_q == APB_IDLE && access && apb_pwrite) || gain_done_next;
     end
   end
 
@@ -302,7 +359,6 @@ module dmd_regs
   // Per-context registers
   // ---------------------------------------------------------------------------
   logic [NCTX-1:0][31:0] rd_mode;
-  logic [NCTX-1:0][31:0] rd_llr;
   logic [NCTX-1:0][31:0] rd_label0;
   logic [NCTX-1:0][31:0] rd_label1;
   logic [NCTX-1:0][31:0] rd_store;
@@ -312,6 +368,7 @@ module dmd_regs
   logic [NCTX-1:0][31:0] rd_active_mode;
   logic [NCTX-1:0][31:0] rd_nrx;
   logic [NCTX-1:0][31:0] rd_active_nrx;
+  logic [NCTX-1:0][31:0] rd_prior_gain;
 
   logic write_event;
 
@@ -320,10 +377,13 @@ module dmd_regs
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     logic ctx_wr_en;
     logic ctx_n0_en;
+    logic ctx_llr_en;
     logic ctx_event;
 
-    assign ctx_wr_en = wr_ok && addr_ctx && (ctx_index == CTX_W'(c)) && (ctx_offset != CTX_N0);
-    assign ctx_n0_en = n0_done && (n0_done_ctx == CTX_W'(c));
+    assign ctx_wr_en = wr_ok && addr_ctx && (ctx_index == CTX_W'(c))
+        && (ctx_offset != CTX_N0) && (ctx_offset != CTX_LLR);
+    assign ctx_n0_en = n0_write_en && (ctx_index == CTX_W'(c));
+    assign ctx_llr_en = llr_write_en && (ctx_index == CTX_W'(c));
     assign ctx_event = write_event && (chin_commit_ctx == CTX_W'(c));
 
     dmd_regs_ctx u_ctx (
@@ -339,6 +399,8 @@ module dmd_regs
         .ctx_n0_sigma      (n0_done_sigma),
         .ctx_n0_ped_shift  (n0_done_ped_shift),
         .ctx_n0_inv        (n0_done_inv),
+        .ctx_llr_en        (ctx_llr_en),
+        .ctx_gain          (gain_done_value),
         .ctx_event         (ctx_event),
         .ctx_event_commit  (chin_commit_valid),
         .ctx_event_gen     (chin_commit_gen),
@@ -356,7 +418,8 @@ module dmd_regs
         .ctx_rd_derived    (rd_derived[c]),
         .ctx_rd_active_mode(rd_active_mode[c]),
         .ctx_rd_nrx        (rd_nrx[c]),
-        .ctx_rd_active_nrx (rd_active_nrx[c])
+        .ctx_rd_active_nrx (rd_active_nrx[c]),
+        .ctx_rd_prior_gain (rd_prior_gain[c])
     );
   end
 
@@ -546,7 +609,7 @@ module dmd_regs
     unique case (ctx_offset)
       CTX_MODE:        rd_ctx = rd_mode[ctx_index];
       CTX_N0:          rd_ctx = shadow[ctx_index].n0;
-      4'h2:            rd_ctx = rd_llr[ctx_index];
+      CTX_LLR:         rd_ctx = rd_llr[ctx_index];
       4'h3:            rd_ctx = rd_label0[ctx_index];
       4'h4:            rd_ctx = rd_label1[ctx_index];
       4'h5:            rd_ctx = rd_store[ctx_index];
@@ -559,6 +622,7 @@ module dmd_regs
       CTX_CNT:         rd_ctx = cnt_ctx_q[ctx_index];
       CTX_NRX:         rd_ctx = rd_nrx[ctx_index];
       CTX_ACTIVE_NRX:  rd_ctx = rd_active_nrx[ctx_index];
+      CTX_PRIOR_GAIN:  rd_ctx = rd_prior_gain[ctx_index];
       default:         rd_ctx = '0;
     endcase
   end

@@ -15,12 +15,14 @@ module dmd_regs_ctx
     input  logic [31:0] ctx_wr_mask,
     output logic        ctx_arm_refused,
 
-    // N0 and derived terms
+    // N0, LLR and derived terms, at the end of their derivation
     input logic               ctx_n0_en,
     input logic [   N0_W-1:0] ctx_n0_value,
     input logic [SIGMA_W-1:0] ctx_n0_sigma,
     input logic [   SH_W-1:0] ctx_n0_ped_shift,
     input logic [  INV_W-1:0] ctx_n0_inv,
+    input logic               ctx_llr_en,
+    input logic [ GAIN_W-1:0] ctx_gain,
 
     // Commit or write error of this context
     input logic             ctx_event,
@@ -44,14 +46,14 @@ module dmd_regs_ctx
     output logic [31:0] ctx_rd_derived,
     output logic [31:0] ctx_rd_active_mode,
     output logic [31:0] ctx_rd_nrx,
-    output logic [31:0] ctx_rd_active_nrx
+    output logic [31:0] ctx_rd_active_nrx,
+    output logic [31:0] ctx_rd_prior_gain
 );
 
   // ---------------------------------------------------------------------------
   // Word offsets
   // ---------------------------------------------------------------------------
   localparam logic [3:0] OFS_MODE = 4'h0;
-  localparam logic [3:0] OFS_LLR = 4'h2;
   localparam logic [3:0] OFS_LABEL0 = 4'h3;
   localparam logic [3:0] OFS_LABEL1 = 4'h4;
   localparam logic [3:0] OFS_STORE = 4'h5;
@@ -123,7 +125,7 @@ module dmd_regs_ctx
 
   assign ctx_rd_mode        = pack_mode(shadow_q);
   assign ctx_rd_active_mode = pack_mode(active_q);
-  assign ctx_rd_llr         = {17'd0, shadow_q.clip, shadow_q.llr_scale};
+  assign ctx_rd_llr         = {15'd0, shadow_q.ext, 1'b0, shadow_q.clip, shadow_q.llr_scale};
   assign ctx_rd_label0      = shadow_q.label_map[7:0];
   assign ctx_rd_label1      = {4'd0, shadow_q.label_inv, shadow_q.label_map[11:8]};
   assign ctx_rd_store       = {4'd0, shadow_q.length, 5'd0, shadow_q.base};
@@ -132,6 +134,7 @@ module dmd_regs_ctx
   assign ctx_rd_derived     = {7'd0, shadow_q.n0_inv, 3'd0, shadow_q.ped_shift};
   assign ctx_rd_nrx         = {28'd0, shadow_q.nrx};
   assign ctx_rd_active_nrx  = {28'd0, active_q.nrx};
+  assign ctx_rd_prior_gain  = {14'd0, shadow_q.gain};
 
   // ---------------------------------------------------------------------------
   // Byte-merged write words
@@ -174,10 +177,6 @@ module dmd_regs_ctx
         shadow_q.k       <= wr_mode[24:20];
         shadow_q.m       <= wr_mode[28:25];
       end
-      if (ctx_wr_en && ctx_wr_offset == OFS_LLR) begin
-        shadow_q.llr_scale <= wr_llr[7:0];
-        shadow_q.clip      <= wr_llr[14:8];
-      end
       if (ctx_wr_en && ctx_wr_offset == OFS_LABEL0) begin
         shadow_q.label_map[7:0] <= wr_label0;
       end
@@ -197,6 +196,16 @@ module dmd_regs_ctx
         shadow_q.sigma     <= ctx_n0_sigma;
         shadow_q.ped_shift <= ctx_n0_ped_shift;
         shadow_q.n0_inv    <= ctx_n0_inv;
+        shadow_q.gain      <= ctx_gain;
+      end
+
+      // The request stays registered for the whole access, so the merge
+      // of its last cycle is the merge of its decode cycle
+      if (ctx_llr_en) begin
+        shadow_q.llr_scale <= wr_llr[7:0];
+        shadow_q.clip      <= wr_llr[14:8];
+        shadow_q.ext       <= wr_llr[16];
+        shadow_q.gain      <= ctx_gain;
       end
     end
   end

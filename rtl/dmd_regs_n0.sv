@@ -9,14 +9,11 @@ module dmd_regs_n0
     input logic rst_n,
 
     // Request
-    input logic             n0_start,
-    input logic [ N0_W-1:0] n0_start_value,
-    input logic [CTX_W-1:0] n0_start_ctx,
+    input logic            n0_start,
+    input logic [N0_W-1:0] n0_start_value,
 
-    // Result, one cycle
+    // Result, valid from the done cycle up to the next start
     output logic               n0_done,
-    output logic               n0_done_next,
-    output logic [  CTX_W-1:0] n0_done_ctx,
     output logic [   N0_W-1:0] n0_done_value,
     output logic [SIGMA_W-1:0] n0_done_sigma,
     output logic [   SH_W-1:0] n0_done_ped_shift,
@@ -47,7 +44,6 @@ module dmd_regs_n0
 
   n0_state_e                  state_q;
   logic      [    ITER_W-1:0] iter_q;
-  logic      [     CTX_W-1:0] ctx_q;
   logic      [      N0_W-1:0] value_q;
   logic      [     EXP_W-1:0] exp_q;
   logic      [      N0_W-1:0] divisor_q;
@@ -105,13 +101,11 @@ module dmd_regs_n0
     if (!rst_n) begin
       state_q <= N0_IDLE;
       iter_q  <= '0;
-      ctx_q   <= '0;
     end else begin
       unique case (state_q)
         N0_IDLE: begin
           if (n0_start) begin
             state_q <= N0_LEAD;
-            ctx_q   <= n0_start_ctx;
           end
         end
         N0_LEAD: begin
@@ -184,8 +178,6 @@ module dmd_regs_n0
   // Outputs
   // ---------------------------------------------------------------------------
   assign n0_done           = (state_q == N0_DONE);
-  assign n0_done_next      = (state_q == N0_RUN) && (iter_q == ITER_W'(RUN_CYCLES - 1));
-  assign n0_done_ctx       = ctx_q;
   assign n0_done_value     = value_q;
   assign n0_done_sigma     = root_q;
   assign n0_done_ped_shift = exp_q - EXP_BIAS;

@@ -6,6 +6,7 @@ rtl/dmd_slot_pair.sv
 rtl/dmd_merge.sv
 rtl/dmd_ksel.sv
 rtl/dmd_regs_n0.sv
+rtl/dmd_regs_gain.sv
 rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv

@@ -30,7 +30,8 @@ module dmd_regs_chk
 );
 
   localparam int ACCESS_WAIT = 2;
-  localparam int N0_WAIT = 39;
+  localparam int N0_WAIT = 77;
+  localparam int LLR_WAIT = 41;
 
   // ---------------------------------------------------------------------------
   // APB protocol
@@ -88,15 +89,35 @@ module dmd_regs_chk
   end
 
   logic n0_write;
-  assign n0_write = apb_pwrite && (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:0] == 6'h04);
+  logic llr_write;
+  assign n0_write  = apb_pwrite && (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:0] == 6'h04);
+  assign llr_write = apb_pwrite && (apb_paddr[11:8] == 4'h1) && (apb_paddr[5:0] == 6'h08);
 
   a_n0_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       (apb_pready && n0_write && !apb_pslverr) |-> (wait_q == N0_WAIT));
 
+  a_llr_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && llr_write) |-> (wait_q == LLR_WAIT && !apb_pslverr));
+
   a_plain_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (apb_pready && !(n0_write && !apb_pslverr)) |-> (wait_q == ACCESS_WAIT));
+      (apb_pready && !(n0_write && !apb_pslverr) && !llr_write) |-> (wait_q == ACCESS_WAIT));
+
+  // ---------------------------------------------------------------------------
+  // Prior gain of the shadow, by division
+  // ---------------------------------------------------------------------------
+  localparam longint GAIN_MAX = (64'd1 << GAIN_W) - 1;
+
+  function automatic logic [GAIN_W-1:0] gain_of(logic [INV_W-1:0] inv, logic [SCALE_W-1:0] scale);
+    longint factor;
+    longint quotient;
+    factor = longint'(inv) * longint'(scale);
+    if (factor == 0) return GAIN_W'(GAIN_MAX);
+    quotient = (64'd1 << 32) / factor;
+    return GAIN_W'((quotient > GAIN_MAX) ? GAIN_MAX : quotient);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Modes and interrupt
@@ -159,6 +180,25 @@ module dmd_regs_chk
 
     a_n0_floor :
     assert property (@(posedge clk) disable iff (!rst_n) regs_mode_shadow[c].n0 >= N0_MIN);
+
+    // N0, LLR and their derived terms land at the edge that ends the last
+    // wait state, so a new value is first seen with PREADY
+    a_derived_at_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        {
+          regs_mode_shadow[c].n0,
+          regs_mode_shadow[c].n0_inv,
+          regs_mode_shadow[c].llr_scale,
+          regs_mode_shadow[c].clip,
+          regs_mode_shadow[c].ext,
+          regs_mode_shadow[c].gain
+        }
+    ) |-> apb_pready);
+
+    a_gain :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_mode_shadow[c].gain == gain_of(
+        regs_mode_shadow[c].n0_inv, regs_mode_shadow[c].llr_scale
+    ));
   end
 
   // The channel input decides a commit on the shadow and ARM of the cycle

@@ -5,6 +5,7 @@ dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_32x46.sv
 rtl/dmd_regs_n0.sv
+rtl/dmd_regs_gain.sv
 rtl/dmd_regs_ctx.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
