@@ -28,6 +28,7 @@
 #define DMD_CNT_MODE              0x040u
 #define DMD_CNT_SATURATED         0x044u
 #define DMD_CNT_CLIPPED           0x048u
+#define DMD_CNT_PRIOR             0x04Cu
 
 /* -----------------------------------------------------------------------------
  * Context registers
@@ -52,6 +53,7 @@
 #define DMD_CTX_CNT               0x30u
 #define DMD_CTX_NRX               0x34u
 #define DMD_CTX_ACTIVE_NRX        0x38u
+#define DMD_CTX_PRIOR_GAIN        0x3Cu
 
 /* -----------------------------------------------------------------------------
  * Fields, as shift and mask of the field at bit 0
@@ -79,7 +81,8 @@
 #define DMD_STATUS_HOLD           (1u << 3)
 #define DMD_STATUS_CHAN           (1u << 4)
 #define DMD_STATUS_MODE           (1u << 5)
-#define DMD_STATUS_ALL            0x3Fu
+#define DMD_STATUS_PRIOR          (1u << 6)
+#define DMD_STATUS_ALL            0x7Fu
 
 #define DMD_HOLD_LIMIT_MASK       0xFFFFFFu
 
@@ -105,6 +108,7 @@
 #define DMD_LLR_SCALE_MASK        0xFFu
 #define DMD_LLR_CLIP_SHIFT        8u
 #define DMD_LLR_CLIP_MASK         0x7Fu
+#define DMD_LLR_EXT               (1u << 16)
 
 #define DMD_LABEL_MAP_SHIFT(k)    (4u * ((uint32_t)(k) & 7u))
 #define DMD_LABEL_MAP_MASK        0xFu
@@ -147,11 +151,14 @@
 #define DMD_N0_DERIVED_INV_SHIFT   8u
 #define DMD_N0_DERIVED_INV_MASK    0x1FFFFu
 
+#define DMD_PRIOR_GAIN_MASK       0x3FFFFu
+
 #define DMD_RECORD_OK             0u
 #define DMD_RECORD_NOCHAN         1u
 #define DMD_RECORD_STALE          2u
 #define DMD_RECORD_RANGE          3u
 #define DMD_RECORD_HOLD           4u
+#define DMD_RECORD_PRIOR          5u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -169,6 +176,7 @@
 #define DMD_RESET_STATE           0x00000000u
 #define DMD_RESET_SIGMA           0x00000100u
 #define DMD_RESET_N0_DERIVED      0x01000004u
+#define DMD_RESET_PRIOR_GAIN      0x00001000u
 
 /* NRX resets to the build's NRX_MAX, read from BUILD */
 #define DMD_RESET_NRX(build)      (((build) >> DMD_BUILD_NRX_MAX_SHIFT) & DMD_BUILD_NRX_MAX_MASK)
