@@ -184,8 +184,8 @@ store_overlap_states               Range overlap with a READY context refused, w
 arm_gen_reuse                      A write that reuses G_w keeps the active mode, ARM cleared by a
                                    commit three generations on and by a failed armed write, and a
                                    clear ARM kept and never taken
-commit_defer_by_apb                A first beat placed so that a read, a refused write, a write of
-                                   another register, an N0 write's cycle 39 and a refused N0 fall
+commit_defer_by_apb                A first beat placed so that a read, a refused write, an LLR write
+                                   of another context, an N0 write's cycle 77 and a refused N0 fall
                                    in its decision window, with the commit cycle of each
 arm_write_error_same_cycle         ARM writes in the cycle of a first-beat error (checked against
                                    the failed generation) and one cycle before it (cleared)
@@ -194,8 +194,8 @@ inflight_edges                     The in-flight count of STATE read at chosen c
 hold_limit_write_edges             HOLD_LIMIT raised under a held vector, and dropped to 0 one and
                                    two cycles before the count reaches it, then ARMs of every
                                    generation on a context that only expired
-n0_write_commit_copy               An armed commit in cycle 39 of an N0 write (old N0 copied) and
-                                   decisions on cycles 39 and 40 (commit in cycle 42, new N0)
+n0_write_commit_copy               An armed commit in cycle 77 of an N0 write (old N0 copied) and
+                                   decisions on cycles 77 and 78 (commit in cycle 80, new N0)
 hold_expiry_write_error_race       A first-beat error in the cycle of a hold expiry and in the
                                    cycle after it, which leaves the write's generation failed
 =================================  ================================================================

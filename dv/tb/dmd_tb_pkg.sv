@@ -20,12 +20,15 @@ package dmd_tb_pkg;
   localparam int DEFAULT_TIMEOUT = 2_000_000;
   localparam int DRAIN_EDGES = 2 * LATENCY + 64;
 
-  // APB wait states: every access, and an N0 write at or above the floor
+  // APB wait states: every access, an N0 write at or above the floor and
+  // an LLR write
   localparam int APB_WAITS = 2;
-  localparam int APB_N0_WAITS = 39;
+  localparam int APB_N0_WAITS = 77;
+  localparam int APB_LLR_WAITS = 41;
   localparam logic [11:0] CTX_REG_BASE = 12'h100;
   localparam logic [11:0] CTX_REG_LIMIT = 12'h200;
   localparam logic [5:0] CTX_N0_OFFSET = 6'h04;
+  localparam logic [5:0] CTX_LLR_OFFSET = 6'h08;
   localparam logic [31:0] N0_FLOOR = 32'd16;
 
   typedef enum int {
@@ -336,11 +339,14 @@ package dmd_tb_pkg;
       if (!cmd.internal) position++;
     endfunction
 
-    // An N0 write at or above the floor waits for its derived terms
+    // N0 writes at or above the floor and LLR writes wait for their derived terms
     function int expected_waits(dmd_cmd cmd);
       bit write = cmd.kind == CMD_WRITE || cmd.kind == CMD_WRITE_ERR;
       bit n0 = cmd.addr >= CTX_REG_BASE && cmd.addr < CTX_REG_LIMIT &&
           cmd.addr[5:0] == CTX_N0_OFFSET;
+      bit llr = cmd.addr >= CTX_REG_BASE && cmd.addr < CTX_REG_LIMIT &&
+          cmd.addr[5:0] == CTX_LLR_OFFSET;
+      if (write && llr) return APB_LLR_WAITS;
       return write && n0 && cmd.value >= N0_FLOOR ? APB_N0_WAITS : APB_WAITS;
     endfunction
 

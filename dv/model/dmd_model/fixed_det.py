@@ -74,6 +74,13 @@ def noise_terms(n0):
     return sigma, exponent - 4, (1 << (exponent + 16)) // n0
 
 
+def prior_gain(n0, llr_scale):
+    """Prior gain G (u18.8) of an N0 value and LLR_SCALE."""
+    factor = noise_terms(n0)[2] * int(llr_scale)
+    gain_max = (1 << 18) - 1
+    return gain_max if factor == 0 else min(gain_max, (1 << 32) // factor)
+
+
 def layer_index(position, axis, nss_max):
     """Real layer number of a position and axis in detection order."""
     return 2 * (nss_max - 1 - position) + axis

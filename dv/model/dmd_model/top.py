@@ -53,7 +53,8 @@ MASK32 = 0xFFFFFFFF
 EMPTY, READY, DRAIN, WRITE = 0, 1, 2, 3
 OK, NOCHAN, STALE, RANGE, HOLD = 0, 1, 2, 3, 4
 
-ST_NOCHAN, ST_STALE, ST_RANGE, ST_HOLD, ST_CHAN, ST_MODE = (1 << i for i in range(6))
+ST_NOCHAN, ST_STALE, ST_RANGE, ST_HOLD, ST_CHAN, ST_MODE, ST_PRIOR = (1 << i for i in range(7))
+ST_ALL = 0x7F
 STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD}
 
 # global register offsets
@@ -70,6 +71,7 @@ COUNTERS = {
     0x040: "mode",
     0x044: "saturated",
     0x048: "clipped",
+    0x04C: "prior",
 }
 ID_VALUE = 0x444D4401
 
@@ -77,11 +79,11 @@ ID_VALUE = 0x444D4401
 CTX_BASE, CTX_STRIDE = 0x100, 0x40
 R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_ARM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 R_STATE, R_SIGMA, R_DERIVED, R_ACTIVE_MODE, R_ACTIVE_N0, R_CNT_CTX = 0x1C, 0x20, 0x24, 0x28, 0x2C, 0x30
-R_NRX, R_ACTIVE_NRX = 0x34, 0x38
+R_NRX, R_ACTIVE_NRX, R_PRIOR_GAIN = 0x34, 0x38, 0x3C
 SHADOW_MASK = {
     R_MODE: 0x1FF77777,
     R_N0: MASK32,
-    R_LLR: 0x00007FFF,
+    R_LLR: 0x00017FFF,
     R_LABEL0: MASK32,
     R_LABEL1: 0x0FFFFFFF,
     R_STORE: 0x0FFF07FF,
@@ -403,6 +405,8 @@ class Model:
             return c.active[R_NRX], False
         if offset == R_CNT_CTX:
             return c.count, False
+        if offset == R_PRIOR_GAIN:
+            return fd.prior_gain(c.shadow[R_N0], field(c.shadow[R_LLR], 0, 8)), False
         return 0, True
 
     def apb_write(self, addr, data, strb=0xF):
@@ -420,10 +424,10 @@ class Model:
                     c.count = 0
             return False
         if addr == STATUS:
-            self.status &= ~data & 0x3F
+            self.status &= ~data & ST_ALL
             return False
         if addr == IRQ_ENABLE:
-            self.irq_enable = data & 0x3F
+            self.irq_enable = data & ST_ALL
             return False
         if addr == HOLD_LIMIT:
             self.hold_limit = data & 0xFFFFFF

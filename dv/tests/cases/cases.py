@@ -1562,7 +1562,7 @@ def apb_errors(name):
     case.write(ctx_addr(1, top.R_MODE), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_MODE), 0x1FF77777)
     case.write(ctx_addr(1, top.R_LLR), 0xFFFFFFFF)
-    case.read(ctx_addr(1, top.R_LLR), 0x7FFF)
+    case.read(ctx_addr(1, top.R_LLR), 0x17FFF)
     case.write(ctx_addr(1, top.R_LABEL1), 0xFFFFFFFF)
     case.read(ctx_addr(1, top.R_LABEL1), 0x0FFFFFFF)
     case.write(ctx_addr(1, top.R_STORE), 0xFFFFFFFF)
@@ -1577,7 +1577,7 @@ def apb_errors(name):
     case.read(top.HOLD_LIMIT, 0xFFFFFF)
     case.write(top.HOLD_LIMIT, 0)
     case.write(top.IRQ_ENABLE, 0xFFFFFFFF)
-    case.read(top.IRQ_ENABLE, 0x3F)
+    case.read(top.IRQ_ENABLE, 0x7F)
     case.write(top.IRQ_ENABLE, 0)
     case.read(ctx_addr(1, top.R_ACTIVE_MODE), 0x00100001)
 
@@ -3822,7 +3822,9 @@ SCENARIOS.update(
 # ----------------------------------------------------------------------------
 ST_ALL = 0x3F
 CNT_VECTORS, CNT_RECORDS, CNT_WRITES, CNT_STALE, CNT_MODE = 0x020, 0x024, 0x028, 0x030, 0x040
-UNMAPPED = [0x01C, 0x04C, 0x0FC, 0x13C, 0x1FC, 0x200, 0x400, 0xFFC]
+UNMAPPED = [0x01C, 0x050, 0x0FC, 0x200, 0x400, 0xFFC]
+CNT_PRIOR = 0x04C
+PRIOR_GAIN_RESET = 0x1000
 
 
 def write_bytes(case, addr, data, strb, prot=0):
@@ -3857,10 +3859,14 @@ def apb_strobes_and_holes(name, build=top.DEFAULT):
     nrx_max = build.nrx_max
     link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
 
-    # holes read 0 with PSLVERR, CTRL reads 0
+    # holes read 0 with PSLVERR, CTRL reads 0, the last words of the
+    # counters and of the context space are mapped
     for addr in UNMAPPED:
         refused_read(case, addr)
     case.read(top.CTRL, 0)
+    case.read(CNT_PRIOR, 0)
+    for ctx in (0, 3):
+        case.read(ctx_addr(ctx, top.R_PRIOR_GAIN), PRIOR_GAIN_RESET)
 
     # read-only registers refuse any strobes
     for addr, strb in ((top.ID, 0x0), (top.BUILD, 0x1), (CNT_VECTORS, 0x8), (ctx_addr(1, top.R_STATE), 0x2),
@@ -4368,10 +4374,12 @@ SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in 
 # Commit decision and write errors against APB writes, cycle by cycle
 # ----------------------------------------------------------------------------
 # The host posts ``go`` in cycle c and starts its access two idle cycles
-# later, so cycle 2 of the access is c + 5 and cycle 39 is c + 42. A first
-# beat offered after ``gap`` idle cycles is accepted in c + gap + 1.
+# later, so cycle 2 of the access is c + 5, cycle 41 is c + 44 and cycle 77
+# is c + 80. A first beat offered after ``gap`` idle cycles is accepted in
+# c + gap + 1.
 ACCESS_CYCLE2 = 5
-ACCESS_CYCLE39 = 42
+ACCESS_CYCLE41 = 44
+ACCESS_CYCLE77 = 80
 N0_DEFER_FROM = 16
 
 
@@ -4387,8 +4395,8 @@ def commit_span(gap, effects):
 def commit_defer_by_apb(name, build=top.DEFAULT):
     case = Case(name, build)
     # access in the first beat's window: (kind, gap)
-    rounds = [("read", 2), ("refused", 2), ("refused", 3), ("other", 2), ("status", 3), ("n0", 39),
-              ("n0", 40), ("n0", 38), ("n0_floor", 2)]
+    rounds = [("read", 2), ("refused", 2), ("refused", 3), ("other", 2), ("status", 3), ("n0", 77),
+              ("n0", 78), ("n0", 76), ("n0_floor", 2)]
     links = [Link(case, 1, [QAM16], 16.0, 2) for _ in range(len(rounds) + 1)]
     case.program(0, links[0], k=2, m=0, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -4416,11 +4424,12 @@ def commit_defer_by_apb(name, build=top.DEFAULT):
         elif kind == "refused":
             case.write_error(top.ID, 0)
         elif kind == "other":
+            effects.add(ACCESS_CYCLE41)
             case.write(ctx_addr(2, top.R_LLR), 0x4020)
         elif kind == "status":
             case.write(top.STATUS, 0)
         elif kind == "n0":
-            effects.add(ACCESS_CYCLE39)
+            effects.add(ACCESS_CYCLE77)
             case.write(ctx_addr(3, top.R_N0), 1000 + k)
         else:
             case.write_error(ctx_addr(3, top.R_N0), N0_DEFER_FROM - 11)
@@ -4635,15 +4644,15 @@ SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in 
 
 
 def n0_write_commit_copy(name, build=top.DEFAULT):
-    """An armed commit in cycle 39 of an N0 write copies the old N0, later ones the new.
+    """An armed commit in cycle 77 of an N0 write copies the old N0, later ones the new.
 
-    With the alignment of ``commit_defer_by_apb`` a gap of 38 puts the
-    commit in cycle 39. Gaps of 39 and 40 put the decision on cycle 39 or
-    the cycle after it, so the commit moves to cycle 42 and copies the N0
+    With the alignment of ``commit_defer_by_apb`` a gap of 76 puts the
+    commit in cycle 77. Gaps of 77 and 78 put the decision on cycle 77 or
+    the cycle after it, so the commit moves to cycle 80 and copies the N0
     just written.
     """
     case = Case(name, build)
-    rounds = [(38, False), (39, True), (40, True)]
+    rounds = [(76, False), (77, True), (78, True)]
     links = [Link(case, 2, [QAM16, QPSK], 18.0, 4) for _ in range(len(rounds) + 1)]
     case.program(0, links[0], k=4, m=1, base=0, arm_gen=0)
     case.apb_post("configured")
@@ -4686,8 +4695,8 @@ def n0_write_commit_copy(name, build=top.DEFAULT):
         case.chan_post(f"b1_{tag}")
         case.chan_beats(0, k + 1, beats[2:])
         case.cycles(f"go_{tag}", f"b0_{tag}", gap + 1, gap + 1)
-        case.cycles(f"b0_{tag}", f"b1_{tag}", commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}),
-                    commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE39}))
+        case.cycles(f"b0_{tag}", f"b1_{tag}", commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE77}),
+                    commit_span(gap, {ACCESS_CYCLE2, ACCESS_CYCLE77}))
 
     last = len(rounds)
     case.vec_wait(f"ready_{last}")
