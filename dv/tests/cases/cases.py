@@ -1233,6 +1233,7 @@ def arm_late_and_pending(name, build=top.DEFAULT):
     # ARM for generation 1 while its first beat waits for generation 0 to drain
     case.wait_ready(0, 0)
     case.program(0, second, k=6, m=2, base=0)
+    case.apb_post("programmed1")
     case.apb_wait("gen0_tlast_sent")
     case.idle(8)
     case.arm(0, 1)
@@ -1267,8 +1268,10 @@ def arm_late_and_pending(name, build=top.DEFAULT):
     case.chan_wait("armed2")
     case.chan_write(0, 2, third)
 
-    # a burst just before the tlast vector keeps the drain long
+    # a burst just before the tlast vector keeps the drain long, and starts
+    # once the next mode is written, so that only the ARM remains
     case.vec_wait("configured")
+    case.vec_wait("programmed1")
     case.vectors(0, 0, first, 40)
     case.vec_post("gen0_tlast_sent")
     case.vectors(0, 1, second, 30)
@@ -2031,6 +2034,10 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     # READY, generation 2: the next generation is held and expires
     vector(0, 3, wait=hold, ok=False)
     vector(0, 3, wait=1, ok=False)
+    # the next write's first beat follows this tlast vector while it is in
+    # flight, as the drain then holds the commit
+    case.vec_wait("armed3")
+    pacer.pause()
     vector(0, 2, tlast=True)
     case.vec_post("gen2_closed")
 
