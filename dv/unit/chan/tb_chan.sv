@@ -16,19 +16,20 @@ module tb_chan;
   localparam logic [31:0] RST_LABEL1 = 32'h0000_BA98;
   localparam logic [31:0] RST_STORE = 32'h0040_0000;
   localparam logic [31:0] MASK_MODE = 32'h1FF7_7777;
-  localparam logic [31:0] MASK_LLR = 32'h0000_7FFF;
+  localparam logic [31:0] MASK_LLR = 32'h0001_7FFF;
   localparam logic [31:0] MASK_LABEL1 = 32'h0FFF_FFFF;
   localparam logic [31:0] MASK_STORE = 32'h0FFF_07FF;
   localparam logic [31:0] MASK_ARM = 32'h0000_0031;
   localparam logic [31:0] MASK_NRX = 32'h0000_000F;
-  localparam logic [31:0] MASK_STATUS = 32'h0000_003F;
+  localparam logic [31:0] MASK_STATUS = 32'h0000_007F;
   localparam logic [31:0] MASK_HOLD = 32'h00FF_FFFF;
   localparam logic [31:0] BUILD_VALUE = {
     4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)
   };
   localparam int ACCESS_WAIT = 2;
-  localparam int N0_WAIT = 39;
-  localparam int NCNT = 11;
+  localparam int N0_WAIT = 77;
+  localparam int LLR_WAIT = 41;
+  localparam int NCNT = 12;
   localparam int C_VECTORS = 0;
   localparam int C_RECORDS = 1;
   localparam int C_WRITES = 2;
@@ -40,8 +41,10 @@ module tb_chan;
   localparam int C_MODE = 8;
   localparam int C_SAT = 9;
   localparam int C_CLIP = 10;
+  localparam int C_PRIOR = 11;
   localparam int ST_CHAN = 4;
   localparam int ST_MODE = 5;
+  localparam int ST_PRIOR_BIT = 6;
 
   // Register addresses
   localparam logic [11:0] A_ID = 12'h000;
@@ -67,6 +70,7 @@ module tb_chan;
   localparam logic [3:0] O_CNT_CTX = 4'hC;
   localparam logic [3:0] O_NRX = 4'hD;
   localparam logic [3:0] O_ACTIVE_NRX = 4'hE;
+  localparam logic [3:0] O_PRIOR_GAIN = 4'hF;
 
   function automatic logic [11:0] ctx_addr(int c, logic [3:0] ofs);
     /* verilator no_inline_task */
@@ -331,6 +335,17 @@ module tb_chan;
     return e;
   endfunction
 
+  // Prior gain: 2^32 / (N0_INV x LLR_SCALE), limited to GAIN_W bits
+  function automatic logic [GAIN_W-1:0] ref_gain(logic [INV_W-1:0] inv, logic [7:0] scale);
+    /* verilator no_inline_task */
+    longint unsigned factor = longint'(inv) * longint'(scale);
+    longint unsigned gain_max = (64'd1 << GAIN_W) - 1;
+    longint unsigned quotient;
+    if (factor == 0) return GAIN_W'(gain_max);
+    quotient = (64'd1 << 32) / factor;
+    return GAIN_W'((quotient > gain_max) ? gain_max : quotient);
+  endfunction
+
   typedef struct {
     logic [31:0] mode;
     logic [31:0] n0;
@@ -342,7 +357,16 @@ module tb_chan;
     logic [SIGMA_W-1:0] sigma;
     logic [SH_W-1:0] shift;
     logic [INV_W-1:0] inv;
+    logic [GAIN_W-1:0] gain;
   } mwords_t;
+
+  function automatic mwords_t with_llr(mwords_t w, logic [31:0] llr);
+    /* verilator no_inline_task */
+    mwords_t r = w;
+    r.llr  = llr & MASK_LLR;
+    r.gain = ref_gain(r.inv, r.llr[7:0]);
+    return r;
+  endfunction
 
   function automatic mwords_t with_n0(mwords_t w, logic [31:0] n0);
     /* verilator no_inline_task */
@@ -353,6 +377,7 @@ module tb_chan;
     r.sigma = SIGMA_W'(ref_isqrt(v << 8));
     r.shift = SH_W'(e - 4);
     r.inv   = INV_W'((64'd1 << (e + 16)) / v);
+    r.gain  = ref_gain(r.inv, r.llr[7:0]);
     return r;
   endfunction
 
@@ -384,6 +409,8 @@ module tb_chan;
     m.n0_inv    = w.inv;
     m.llr_scale = w.llr[7:0];
     m.clip      = w.llr[14:8];
+    m.ext       = w.llr[16];
+    m.gain      = w.gain;
     m.label_map = {w.label1[15:0], w.label0};
     m.label_inv = w.label1[27:16];
     m.base      = w.store[10:0];
@@ -407,6 +434,7 @@ module tb_chan;
     A_IDLE,
     A_DECODE,
     A_N0_WAIT,
+    A_LLR_WAIT,
     A_RESPOND
   } astate_e;
 
@@ -414,8 +442,8 @@ module tb_chan;
   mwords_t m_act[NCTX];
   bit m_arm[NCTX];
   logic [1:0] m_arm_gen[NCTX];
-  logic [5:0] m_status;
-  logic [5:0] m_irq_en;
+  logic [6:0] m_status;
+  logic [6:0] m_irq_en;
   logic [23:0] m_hold;
   logic [31:0] m_cnt[NCNT];
   logic [31:0] m_cnt_ctx[NCTX];
@@ -452,6 +480,7 @@ module tb_chan;
   logic [31:0] m_req_wdata;
   logic [3:0] m_req_strb;
   logic [31:0] m_req_n0;
+  logic [31:0] m_req_llr;
   bit m_resp_err;
   logic [31:0] m_resp_rdata;
 
@@ -595,13 +624,12 @@ module tb_chan;
     if (addr[1:0] != 2'b00) return 1;
     if (addr < 12'h100) begin
       int idx = int'(addr[7:2]);
-      bit mapped = (idx <= 6) || (idx >= 8 && idx <= 18);
+      bit mapped = (idx <= 6) || (idx >= 8 && idx <= 19);
       bit ro = (idx <= 2) || (idx >= 8);
       return !mapped || (write && ro);
     end else if (addr < 12'h200) begin
       int c = int'(addr[7:6]);
       int ofs = int'(addr[5:2]);
-      if (ofs > 14) return 1;
       if (write && ofs >= 7 && ofs != 13) return 1;
       if (write && ofs == 1 && merge(m_sh[c].n0, wdata, strb) < 32'd16) return 1;
       if (write && ofs == 6 && strb[0] && wdata[0] && m_last_valid[c]) begin
@@ -630,7 +658,7 @@ module tb_chan;
         5: return 32'(m_irq_en);
         6: return 32'(m_hold);
         default: begin
-          if (idx >= 8 && idx <= 18) return m_cnt[idx-8];
+          if (idx >= 8 && idx <= 19) return m_cnt[idx-8];
           return '0;
         end
       endcase
@@ -664,6 +692,7 @@ module tb_chan;
         12: return m_cnt_ctx[c];
         13: return m_sh[c].nrx;
         14: return m_act[c].nrx;
+        15: return 32'(m_sh[c].gain);
         default: return '0;
       endcase
     end
@@ -721,7 +750,7 @@ module tb_chan;
       bit pend_new;
       bit commit_ctx_hit[NCTX];
       bit error_ctx_hit[NCTX];
-      logic [5:0] st_event;
+      logic [6:0] st_event;
       bit [NCNT-1:0] cnt_event;
       int cnt_add[NCNT];
       bit irq_next;
@@ -734,6 +763,7 @@ module tb_chan;
       bit write_end;
       bit err;
       bit is_n0;
+      bit is_llr;
       bit cnt_clear;
       logic [31:0] exp_data;
       logic [31:0] pre_rdata;
@@ -791,7 +821,8 @@ module tb_chan;
 
       // A register write taking effect at the end of this cycle
       busy = (m_apb == A_DECODE && m_req_write) ||
-          (m_apb == A_N0_WAIT && m_acc_cycle + 1 == N0_WAIT);
+          (m_apb == A_N0_WAIT && m_acc_cycle + 1 == N0_WAIT) ||
+          (m_apb == A_LLR_WAIT && m_acc_cycle + 1 == LLR_WAIT);
       chk(regs_chin_busy == busy, "register write flag to the channel input");
       check_next = (m_st == M_PEND) && !busy && !(m_ev_commit || m_ev_err_chan || m_ev_err_mode);
 
@@ -1056,6 +1087,10 @@ module tb_chan;
             cnt_event[C_HOLD] = 1;
             st_event[3] = 1;
           end
+          ST_PRIOR: begin
+            cnt_event[C_PRIOR] = 1;
+            st_event[ST_PRIOR_BIT] = 1;
+          end
           default: ;
         endcase
       end
@@ -1084,19 +1119,23 @@ module tb_chan;
           err = apb_expect_err(m_req_addr, m_req_write, m_req_wdata, m_req_strb);
           is_n0 = m_req_write && !err && m_req_addr >= 12'h100 && m_req_addr < 12'h200
               && m_req_addr[5:2] == O_N0;
+          is_llr = m_req_write && !err && m_req_addr >= 12'h100 && m_req_addr < 12'h200
+              && m_req_addr[5:2] == O_LLR;
           m_resp_err = err;
           m_resp_rdata = m_req_write ? '0 : pre_rdata;
           last_xfer_cyc = cyc;
-          m_apb = is_n0 ? A_N0_WAIT : A_RESPOND;
+          m_apb = is_n0 ? A_N0_WAIT : is_llr ? A_LLR_WAIT : A_RESPOND;
 
           if (is_n0) begin
             m_req_n0 = merge(m_sh[int'(m_req_addr[7:6])].n0, m_req_wdata, m_req_strb);
+          end else if (is_llr) begin
+            m_req_llr = merge(m_sh[int'(m_req_addr[7:6])].llr, m_req_wdata, m_req_strb);
           end else if (m_req_write && !err) begin
             if (m_req_addr < 12'h100) begin
               case (m_req_addr[7:2])
                 6'h03:   cnt_clear = m_req_wdata[0] && m_req_strb[0];
-                6'h04:   m_status = m_status & ~6'(merge('0, m_req_wdata, m_req_strb));
-                6'h05:   m_irq_en = 6'(merge(32'(m_irq_en), m_req_wdata, m_req_strb));
+                6'h04:   m_status = m_status & ~7'(merge('0, m_req_wdata, m_req_strb));
+                6'h05:   m_irq_en = 7'(merge(32'(m_irq_en), m_req_wdata, m_req_strb));
                 6'h06:   m_hold = 24'(merge(32'(m_hold), m_req_wdata, m_req_strb));
                 default: ;
               endcase
@@ -1104,7 +1143,6 @@ module tb_chan;
               wc = int'(m_req_addr[7:6]);
               case (m_req_addr[5:2])
                 O_MODE: m_sh[wc].mode = merge(m_sh[wc].mode, m_req_wdata, m_req_strb) & MASK_MODE;
-                O_LLR: m_sh[wc].llr = merge(m_sh[wc].llr, m_req_wdata, m_req_strb) & MASK_LLR;
                 O_LABEL0: m_sh[wc].label0 = merge(m_sh[wc].label0, m_req_wdata, m_req_strb);
                 O_LABEL1:
                 m_sh[wc].label1 = merge(m_sh[wc].label1, m_req_wdata, m_req_strb) & MASK_LABEL1;
@@ -1127,6 +1165,15 @@ module tb_chan;
           if (m_acc_cycle == N0_WAIT) begin
             wc = int'(m_req_addr[7:6]);
             m_sh[wc] = with_n0(m_sh[wc], m_req_n0);
+            last_xfer_cyc = cyc;
+            m_apb = A_RESPOND;
+          end
+        end
+        A_LLR_WAIT: begin
+          chk(!apb_pready, "PREADY during the gain derivation");
+          if (m_acc_cycle == LLR_WAIT) begin
+            wc = int'(m_req_addr[7:6]);
+            m_sh[wc] = with_llr(m_sh[wc], m_req_llr);
             last_xfer_cyc = cyc;
             m_apb = A_RESPOND;
           end
@@ -1461,6 +1508,7 @@ module tb_chan;
       apb_read_expect(ctx_addr(c, O_CNT_CTX), '0, "CNT_CTX");
       apb_read_expect(ctx_addr(c, O_NRX), 32'(NRX_MAX), "NRX");
       apb_read_expect(ctx_addr(c, O_ACTIVE_NRX), 32'(NRX_MAX), "ACTIVE_NRX");
+      apb_read_expect(ctx_addr(c, O_PRIOR_GAIN), 32'h0000_1000, "PRIOR_GAIN");
     end
     chk(irq == 1'b0, "irq after reset");
     apb_read(A_ID, data);
@@ -1471,13 +1519,12 @@ module tb_chan;
     test_name = "access rules";
     // Unmapped reads return 0 with PSLVERR
     begin
-      logic [11:0] unmapped[9] = '{
+      logic [11:0] unmapped[8] = '{
           12'h01C,
-          12'h04C,
+          12'h050,
           12'h0FC,
-          12'h17C,
-          12'h13C,
-          12'h1FC,
+          12'h17D,
+          12'h1FE,
           12'h200,
           12'hFFC,
           12'h002
@@ -1491,15 +1538,17 @@ module tb_chan;
     end
     // Writes to read-only registers
     begin
-      logic [11:0] ro[8] = '{
+      logic [11:0] ro[10] = '{
           A_ID,
           A_BUILD,
           A_LATENCY,
           A_CNT0,
           12'h048,
+          12'h04C,
           ctx_addr(1, O_STATE),
           ctx_addr(2, O_SIGMA),
-          ctx_addr(3, O_CNT_CTX)
+          ctx_addr(3, O_CNT_CTX),
+          ctx_addr(0, O_PRIOR_GAIN)
       };
       foreach (ro[i]) begin
         apb_write(ro[i], 32'h1234_5678);
@@ -1542,7 +1591,7 @@ module tb_chan;
     apb_read_expect(A_HOLD_LIMIT, 32'h0000_FFFF, "HOLD_LIMIT strobe");
     apb_write(A_HOLD_LIMIT, 32'h0);
     apb_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    apb_read_expect(A_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE field");
+    apb_read_expect(A_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE field");
     apb_write(A_IRQ_ENABLE, 32'h0);
     apb_write(ctx_addr(3, O_ARM), 32'hFFFF_FFFF);
     apb_read_expect(ctx_addr(3, O_ARM), 32'h31, "ARM fields");
@@ -1622,6 +1671,41 @@ module tb_chan;
     chk(apb_last_err, "N0 strobe write below 16 not refused");
     apb_read_expect(ctx_addr(1, O_N0), 32'h0000_0305, "N0 unchanged after refusal");
     for (int c = 0; c < NCTX; c++) apb_write(ctx_addr(c, O_N0), RST_N0);
+  endtask
+
+  // The gain follows every N0 and LLR write, whatever the strobes of an LLR
+  // write, and saturates for a zero scale
+  task automatic t_gain();
+    logic [31:0] n0_values [] = '{32'd16, 32'd256, 32'd1000, 32'd123457, 32'hFFFF_FFFF};
+    logic [31:0] llr_values[] = '{32'h0000_7F10, 32'h0000_0001, 32'h0001_40FF, 32'h0000_0000};
+    test_name = "prior gain";
+    foreach (n0_values[i]) begin
+      int c = i % NCTX;
+      apb_write(ctx_addr(c, O_N0), n0_values[i]);
+      chk(!apb_last_err && apb_last_wait == N0_WAIT, $sformatf(
+          "N0 %0d: error %0d, %0d waits", n0_values[i], apb_last_err, apb_last_wait));
+      apb_read_expect(ctx_addr(c, O_PRIOR_GAIN), 32'(m_sh[c].gain), "PRIOR_GAIN after N0");
+      foreach (llr_values[j]) begin
+        apb_write(ctx_addr(c, O_LLR), llr_values[j]);
+        chk(!apb_last_err && apb_last_wait == LLR_WAIT, $sformatf(
+            "LLR 0x%08h: error %0d, %0d waits", llr_values[j], apb_last_err, apb_last_wait));
+        apb_read_expect(ctx_addr(c, O_LLR), llr_values[j] & MASK_LLR, "LLR with EXT");
+        apb_read_expect(ctx_addr(c, O_PRIOR_GAIN), 32'(ref_gain(m_sh[c].inv, llr_values[j][7:0])),
+                        "PRIOR_GAIN after LLR");
+      end
+    end
+    apb_write(ctx_addr(1, O_LLR), 32'hFFFF_FF30, 4'b0001);
+    chk(apb_last_wait == LLR_WAIT, "LLR with one strobe");
+    apb_write(ctx_addr(1, O_LLR), 32'hFFFF_FFFF, 4'b0000);
+    chk(apb_last_wait == LLR_WAIT, "LLR without strobes");
+    apb_read_expect(ctx_addr(1, O_LLR), 32'h0000_0030, "LLR strobe merge");
+    apb_write(ctx_addr(1, O_PRIOR_GAIN), 32'h0);
+    chk(apb_last_err && apb_last_wait == ACCESS_WAIT, "PRIOR_GAIN write not refused");
+    for (int c = 0; c < NCTX; c++) begin
+      apb_write(ctx_addr(c, O_N0), RST_N0);
+      apb_write(ctx_addr(c, O_LLR), RST_LLR);
+      apb_read_expect(ctx_addr(c, O_PRIOR_GAIN), 32'h0000_1000, "PRIOR_GAIN restored");
+    end
   endtask
 
   task automatic t_basic();
@@ -2140,10 +2224,10 @@ module tb_chan;
     test_name = "counters and interrupt";
     apb_write(A_CTRL, 32'h1);
     for (int n = 0; n < NCNT; n++) apb_read_expect(A_CNT0 + 12'(4 * n), '0, "cleared counter");
-    apb_write(A_STATUS, 32'h3F);
+    apb_write(A_STATUS, 32'h7F);
     apb_write(A_IRQ_ENABLE, 32'h04);
     // One accepted vector of each status on context 2, then records and LLR counts
-    for (int s = 0; s < 5; s++) begin
+    for (int s = 0; s < 6; s++) begin
       @(negedge clk);
       vin_regs_accept        = 1'b1;
       vin_regs_accept_ctx    = 2'd2;
@@ -2162,7 +2246,7 @@ module tb_chan;
     @(negedge clk);
     llr_regs_valid = 1'b0;
     cycles(2);
-    apb_read_expect(A_CNT0, 32'd5, "CNT_VECTORS");
+    apb_read_expect(A_CNT0, 32'd6, "CNT_VECTORS");
     apb_read_expect(A_CNT0 + 12'h04, 32'd1, "CNT_RECORDS");
     apb_read_expect(A_CNT0 + 12'h0C, 32'd1, "CNT_NOCHAN");
     apb_read_expect(A_CNT0 + 12'h10, 32'd1, "CNT_STALE");
@@ -2170,8 +2254,9 @@ module tb_chan;
     apb_read_expect(A_CNT0 + 12'h18, 32'd1, "CNT_HOLD");
     apb_read_expect(A_CNT0 + 12'h24, 32'd64, "CNT_SATURATED");
     apb_read_expect(A_CNT0 + 12'h28, 32'd10, "CNT_CLIPPED");
-    apb_read_expect(ctx_addr(2, O_CNT_CTX), 32'd5, "CNT_CTX");
-    apb_read_expect(A_STATUS, 32'h0F, "STATUS");
+    apb_read_expect(A_CNT0 + 12'h2C, 32'd1, "CNT_PRIOR");
+    apb_read_expect(ctx_addr(2, O_CNT_CTX), 32'd6, "CNT_CTX");
+    apb_read_expect(A_STATUS, 32'h4F, "STATUS");
     chk(irq, "irq for an enabled STATUS bit");
     apb_write(A_STATUS, 32'h04);
     cycles(2);
@@ -2467,6 +2552,7 @@ module tb_chan;
     t_reset_values();
     t_access_rules();
     t_n0();
+    t_gain();
     t_basic();
     t_arm_gen();
     t_arm_rule();
