@@ -1257,6 +1257,7 @@ def arm_late_and_pending(name, build=top.DEFAULT):
     # ARM for generation 1 while its first beat waits for generation 0 to drain
     case.wait_ready(0, 0)
     case.program(0, second, k=6, m=2, base=0)
+    case.apb_post("programmed1")
     case.apb_wait("gen0_tlast_sent")
     case.idle(8)
     case.arm(0, 1)
@@ -1291,8 +1292,10 @@ def arm_late_and_pending(name, build=top.DEFAULT):
     case.chan_wait("armed2")
     case.chan_write(0, 2, third)
 
-    # a burst just before the tlast vector keeps the drain long
+    # a burst just before the tlast vector keeps the drain long, and starts
+    # once the next mode is written, so that only the ARM remains
     case.vec_wait("configured")
+    case.vec_wait("programmed1")
     case.vectors(0, 0, first, 40)
     case.vec_post("gen0_tlast_sent")
     case.vectors(0, 1, second, 30)
@@ -2062,6 +2065,10 @@ def gen_edges_ready_drain_write(name, build=top.DEFAULT):
     # READY, generation 2: the next generation is held and expires
     vector(0, 3, wait=hold, ok=False)
     vector(0, 3, wait=1, ok=False)
+    # the next write's first beat follows this tlast vector while it is in
+    # flight, as the drain then holds the commit
+    case.vec_wait("armed3")
+    pacer.pause()
     vector(0, 2, tlast=True)
     case.vec_post("gen2_closed")
 
@@ -3854,6 +3861,7 @@ SCENARIOS.update(
 ST_ALL = top.ST_FIELDS
 CNT_VECTORS, CNT_RECORDS, CNT_WRITES, CNT_STALE, CNT_MODE = 0x020, 0x024, 0x028, 0x030, 0x040
 UNMAPPED = [0x01C, 0x050, 0x05C, 0x0FC, 0x200, 0x400, 0xFFC]
+PRIOR_GAIN_RESET = 0x1000
 
 
 def write_bytes(case, addr, data, strb, prot=0):
@@ -3888,10 +3896,14 @@ def apb_strobes_and_holes(name, build=top.DEFAULT):
     nrx_max = build.nrx_max
     link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
 
-    # holes read 0 with PSLVERR, CTRL reads 0
+    # holes read 0 with PSLVERR, CTRL reads 0, the last words of the
+    # counters and of the context space are mapped
     for addr in UNMAPPED:
         refused_read(case, addr)
     case.read(top.CTRL, 0)
+    case.read(CNT_PRIOR, 0)
+    for ctx in (0, 3):
+        case.read(ctx_addr(ctx, top.R_PRIOR_GAIN), PRIOR_GAIN_RESET)
 
     # read-only registers refuse any strobes
     for addr, strb in ((top.ID, 0x0), (top.BUILD, 0x1), (CNT_VECTORS, 0x8), (ctx_addr(1, top.R_STATE), 0x2),
