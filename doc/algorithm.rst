@@ -431,7 +431,7 @@ and L = 0 when no output bit maps to n. Then
 
   P = (abs(L) x G + 2^7) >> 8.
 
-P is u17.0 in PED units, at most 130,047. Natural bit n is label bit j = n of
+P is u17.0 in PED units, at most 130,048. Natural bit n is label bit j = n of
 the Re axis for n < B and label bit j = n - B of the Im axis otherwise. Label
 bits at or above B, every bit of an inactive position and every bit of a
 vector with PRIOR clear have P = 0 and h = 0.
