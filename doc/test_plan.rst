@@ -464,6 +464,10 @@ Stage      Enumeration, zero-forcing penalties and update against the model
 Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
 Channel    Registers, ARM rule, access timing, framing, errors, commits, states
 Vector     Admission, credits, rotation and LLR against the model
+Prior      Pairs of every position against a reference of the prior cost, in the
+           rotation's output cycle: every modulation, NSS below NSS_MAX, label maps
+           with repeated and missing entries, inversions, -2^(LLR_W-1), G of 0, 1
+           and 2^18 - 1, error records, and other data on the second slot's inputs
 Checker    Source rule of the top checker on offer and on acceptance, both sides
 =========  =========================================================================
 

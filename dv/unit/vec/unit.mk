@@ -1,5 +1,5 @@
 # ==============================================================================
-# unit.mk : rotation, LLR, admission and output unit tests
+# unit.mk : rotation, prior, LLR, admission and output unit tests
 # ==============================================================================
 
 VEC_DIR    := dv/unit/vec
@@ -31,35 +31,56 @@ $(VEC_BUILD)/odd/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
 $(VEC_BUILD)/rx4/llr_vectors.txt: $(VEC_DIR)/gen_vec.py
 	$(PYTHON) $(VEC_DIR)/gen_vec.py --out $(VEC_BUILD)/rx4 --count 1500 --seed 9 --nrx-max 4
 
-unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt
+# Prior vectors per build, from the reference in gen_apri.py
+$(VEC_BUILD)/default/apri_vectors.txt: $(VEC_DIR)/gen_apri.py
+	$(PYTHON) $(VEC_DIR)/gen_apri.py --out $(VEC_BUILD)/default --count 3000 --seed 11
+
+$(VEC_BUILD)/small/apri_vectors.txt: $(VEC_DIR)/gen_apri.py
+	$(PYTHON) $(VEC_DIR)/gen_apri.py --out $(VEC_BUILD)/small --count 2000 --seed 13 --nss-max 2
+
+$(VEC_BUILD)/odd/apri_vectors.txt: $(VEC_DIR)/gen_apri.py
+	$(PYTHON) $(VEC_DIR)/gen_apri.py --out $(VEC_BUILD)/odd --count 1500 --seed 15 \
+	    --nss-max 3 --llr-w 6
+
+$(VEC_BUILD)/rx4/apri_vectors.txt: $(VEC_DIR)/gen_apri.py
+	$(PYTHON) $(VEC_DIR)/gen_apri.py --out $(VEC_BUILD)/rx4 --count 1500 --seed 17
+
+unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt $(VEC_BUILD)/default/apri_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/rot.f --top tb_rot +vectors=$(VEC_BUILD)/default/rot_vectors.txt
+	$(SIM_RUN) -f $(VEC_DIR)/apri.f --top tb_apri +vectors=$(VEC_BUILD)/default/apri_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/llr.f --top tb_llr +vectors=$(VEC_BUILD)/default/llr_vectors.txt
 	$(SIM_RUN) -f $(VEC_DIR)/vinout.f --top tb_vinout
 	$(SIM_RUN) -f $(VEC_DIR)/top_chk.f --top tb_top_chk +dmd_no_source_rule
 
-unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt
+unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt $(VEC_BUILD)/small/apri_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/rot.f --top tb_rot \
 	    +vectors=$(VEC_BUILD)/small/rot_vectors.txt
+	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/apri.f --top tb_apri \
+	    +vectors=$(VEC_BUILD)/small/apri_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/llr.f --top tb_llr \
 	    +vectors=$(VEC_BUILD)/small/llr_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/vinout.f --top tb_vinout
 
-unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt
+unit-vec-odd: $(VEC_BUILD)/odd/llr_vectors.txt $(VEC_BUILD)/odd/apri_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/rot.f --top tb_rot \
 	    +vectors=$(VEC_BUILD)/odd/rot_vectors.txt
+	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/apri.f --top tb_apri \
+	    +vectors=$(VEC_BUILD)/odd/apri_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/llr.f --top tb_llr \
 	    +vectors=$(VEC_BUILD)/odd/llr_vectors.txt
 	$(SIM_RUN) $(VEC_ODD) -f $(VEC_DIR)/vinout.f --top tb_vinout
 
-# The four-antenna rotation and ingress of the default build
-unit-vec-rx4: $(VEC_BUILD)/rx4/llr_vectors.txt
+# The four-antenna rotation, prior unit and ingress of the default build
+unit-vec-rx4: $(VEC_BUILD)/rx4/llr_vectors.txt $(VEC_BUILD)/rx4/apri_vectors.txt
 	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/rot.f --top tb_rot \
 	    +vectors=$(VEC_BUILD)/rx4/rot_vectors.txt
+	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/apri.f --top tb_apri \
+	    +vectors=$(VEC_BUILD)/rx4/apri_vectors.txt
 	$(SIM_RUN) $(VEC_RX4) -f $(VEC_DIR)/vinout.f --top tb_vinout
 
 # Same testbenches built by Verilator, for coverage runs
-unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt
-	for tb in rot llr vinout top_chk; do \
+unit-vec-verilator: $(VEC_BUILD)/default/llr_vectors.txt $(VEC_BUILD)/default/apri_vectors.txt
+	for tb in rot apri llr vinout top_chk; do \
 	  $(VEC_VL) --top-module tb_$$tb -f $(VEC_DIR)/$$tb.f -Mdir $(VEC_BUILD)/vl_$$tb \
 	      -o tb_$$tb || exit 1; \
 	  $(VEC_BUILD)/vl_$$tb/tb_$$tb +vectors=$(VEC_BUILD)/default/$${tb}_vectors.txt \

@@ -1,0 +1,3 @@
+rtl/dmd_pkg.sv
+rtl/dmd_apri.sv
+dv/unit/vec/tb_apri.sv
