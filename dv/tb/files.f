@@ -2,6 +2,7 @@ dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
 dv/chk/dmd_chk_pkg.sv
+dv/chk/dmd_apri_chk.sv
 dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
 dv/chk/dmd_delay_chk.sv
