@@ -27,11 +27,14 @@ module dmd_apri
   localparam int GAIN_HI_W = GAIN_W - GAIN_LO_W;
   localparam int LO_PROD_W = MAG_W + GAIN_LO_W;
   localparam int HI_PROD_W = MAG_W + GAIN_HI_W;
-  localparam int SUM_W = MAG_W + GAIN_W;
-  localparam int COST_W = SUM_W - GAIN_F;
+  // Product bits below the rounding weight never carry into the cost, so
+  // the low product is kept from that weight up
+  localparam int DROP_W = GAIN_F - 1;
+  localparam int LO_KEEP_W = LO_PROD_W - DROP_W;
+  localparam int SUM_W = MAG_W + GAIN_W - DROP_W;
+  localparam int COST_W = SUM_W - 1;
   localparam int BITS_W = $clog2(BITS_MAX + 1);
 
-  localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (GAIN_F - 1);
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
   // Input register, selection, half products and sum fill four cycles. A
@@ -56,7 +59,7 @@ module dmd_apri
 
   typedef struct packed {
     logic                 h;
-    logic [LO_PROD_W-1:0] lo;
+    logic [LO_KEEP_W-1:0] lo;
     logic [HI_PROD_W-1:0] hi;
   } prod_t;
 
@@ -230,7 +233,10 @@ module dmd_apri
       gain_hi = gain[p][GAIN_W-1:GAIN_LO_W];
       for (int a = 0; a < 2; a++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
-          soft_t label;
+          soft_t                 label;
+          // verilator lint_off UNUSEDSIGNAL
+          logic  [LO_PROD_W-1:0] lo;
+          // verilator lint_on UNUSEDSIGNAL
           label = '0;
           if (a == 0) begin
             label = select[p].nat[j];
@@ -240,8 +246,9 @@ module dmd_apri
             end
           end
           if (!select[p].keep[j]) label = '0;
-          s3_prod[p][a][j].h  = label.h;
-          s3_prod[p][a][j].lo = LO_PROD_W'(label.mag) * LO_PROD_W'(gain_lo);
+          s3_prod[p][a][j].h = label.h;
+          lo = LO_PROD_W'(label.mag) * LO_PROD_W'(gain_lo);
+          s3_prod[p][a][j].lo = lo[LO_PROD_W-1:DROP_W];
           s3_prod[p][a][j].hi = HI_PROD_W'(label.mag) * HI_PROD_W'(gain_hi);
         end
       end
@@ -271,9 +278,9 @@ module dmd_apri
           logic  [SUM_W-1:0] sum;
           // verilator lint_on UNUSEDSIGNAL
           prod = s3_prod_q[p][a][j];
-          sum = (SUM_W'(prod.hi) << GAIN_LO_W) + SUM_W'(prod.lo) + ROUND_HALF;
+          sum = (SUM_W'(prod.hi) << (GAIN_LO_W - DROP_W)) + SUM_W'(prod.lo) + SUM_W'(1);
           s4_pos[p][a][j].h = prod.h;
-          s4_pos[p][a][j].cost = PCOST_W'(sum[SUM_W-1:GAIN_F]);
+          s4_pos[p][a][j].cost = PCOST_W'(sum[SUM_W-1:1]);
         end
       end
     end
