@@ -351,6 +351,14 @@ two products. The antenna sums follow at two add levels a cycle, so they take
 one cycle up to four antennas and two above. The last cycle joins the halves,
 rounds and saturates.
 
+The pairs of section 9.2 are formed beside the rotation and leave with its
+root survivor, so they add no cycle. One cycle registers the inputs, one
+selects each position's stream, takes the magnitude, sign and inversion of
+every output bit and gathers the natural bits, one forms the products of the
+magnitude with the low and the high half of G, and the last adds them with
+the rounding. A rotation of five cycles has one more register behind the
+selection. The second slot of a vector carries the pairs of its first.
+
 Enumeration is one cycle of diagonal multiples, two slice cycles, the first
 distance, two lane-distance cycles (the low and the high half of the sum, the
 second also shifting towards PED units) and two square cycles, the second of
