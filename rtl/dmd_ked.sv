@@ -18,9 +18,14 @@ module dmd_ked
     input surv_t      [PAR-1:0] ked_in_surv,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Survivors and the penalties of this position
-    output surv_t [PAR-1:0]                               ked_out_surv,
-    output logic  [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] ked_out_pen
+    // Priors of this position with the survivors, prior sums a cycle later
+    input apri_pos_t           ked_in_pair,
+    input ped_t      [PAR-1:0] ked_in_prior,
+
+    // Survivors and the penalty band of this position, prior sums a cycle later
+    output surv_t     [PAR-1:0] ked_out_surv,
+    output pen_band_t           ked_out_pen,
+    output ped_t      [PAR-1:0] ked_out_prior
 );
 
   // ---------------------------------------------------------------------------
@@ -64,6 +69,7 @@ module dmd_ked
   // Parent after enumeration, as the gather reads it
   typedef struct packed {
     carry_t                      carry;
+    ped_t                        prior;
     logic [6:0]                  re_slice;
     logic [6:0]                  im_slice;
     logic [K_MAX-1:0][KEY_W-1:0] im_key;
@@ -170,6 +176,128 @@ module dmd_ked
       .delay_out_data(carry_e7)
   );
 
+  // Prior sums, a cycle behind the survivors
+  ped_t [PAR-1:0] prior_e7;
+
+  dmd_delay #(
+      .WIDTH($bits(ked_in_prior)),
+      .DEPTH(T_ENUM - LEAD_IN - LAT_PRIOR)
+  ) u_prior_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (ked_in_prior),
+      .delay_out_data(prior_e7)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Priors of this position
+  // ---------------------------------------------------------------------------
+  // Costs past the axis, and every cost of a stage that is passed through,
+  // are cleared once here, so later sums need no mask.
+  localparam int T_PAIR = LEAD_IN;
+  localparam int T_FLIP = T_FATHER + 5;
+  localparam int SUM_W = PCOST_W + 3;
+
+  apri_pos_t pair_in;
+  apri_pos_t pair_p1_q;
+  apri_pos_t pair_p2_q;
+  apri_pos_t pair_e5;
+
+  always_comb begin
+    pair_in = ked_in_pair;
+    for (int axis = 0; axis < 2; axis++) begin
+      for (int j = 0; j < BITS_MAX; j++) begin
+        if (ctl_d[T_PAIR].bypass || 3'(j) >= ctl_d[T_PAIR].bits) pair_in[axis][j].cost = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_p1_q <= pair_in;
+    pair_p2_q <= pair_p1_q;
+  end
+
+  dmd_delay #(
+      .WIDTH($bits(apri_pos_t)),
+      .DEPTH(T_FLIP - T_PAIR - 2)
+  ) u_pair_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (pair_p2_q),
+      .delay_out_data(pair_e5)
+  );
+
+  // A flipped level has bit j inverted and 1, 0, 0, ... below it, so the
+  // cost of its bits from j down is P_j when the best child agrees with h_j,
+  // plus the cost of that fixed tail. The tail takes P_(j+1) where h is 0
+  // and P_i below where h is 1.
+  logic [1:0][BITS_MAX-1:2][SUM_W-1:0] tail_ones_p2_q;
+  band_t [1:0][BITS_MAX-1:0] agree_p3_q;
+  band_t [1:0][BITS_MAX-1:0] differ_p3_q;
+
+  always_ff @(posedge clk) begin
+    for (int axis = 0; axis < 2; axis++) begin
+      logic [BITS_MAX-1:2][SUM_W-1:0] ones;
+      for (int j = 2; j < BITS_MAX; j++) begin
+        ones[j] = pair_p1_q[axis][j].h ? SUM_W'(pair_p1_q[axis][j].cost) : '0;
+      end
+      tail_ones_p2_q[axis][5] <= ones[5];
+      tail_ones_p2_q[axis][4] <= ones[4] + ones[5];
+      tail_ones_p2_q[axis][3] <= ones[3] + (ones[4] + ones[5]);
+      tail_ones_p2_q[axis][2] <= (ones[2] + ones[3]) + (ones[4] + ones[5]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int axis = 0; axis < 2; axis++) begin
+      for (int j = 0; j < BITS_MAX; j++) begin
+        logic [SUM_W-1:0] tail;
+        tail = '0;
+        if (j + 1 < BITS_MAX && !pair_p2_q[axis][j+1].h) tail = SUM_W'(pair_p2_q[axis][j+1].cost);
+        if (j + 2 < BITS_MAX) tail = tail + tail_ones_p2_q[axis][j+2];
+        agree_p3_q[axis][j]  <= $signed(BAND_W'(tail)) + $signed(BAND_W'(pair_p2_q[axis][j].cost));
+        differ_p3_q[axis][j] <= $signed(BAND_W'(tail)) - $signed(BAND_W'(pair_p2_q[axis][j].cost));
+      end
+    end
+  end
+
+  band_t [1:0][BITS_MAX-1:0] agree_e6;
+  band_t [1:0][BITS_MAX-1:0] differ_e6;
+
+  dmd_delay #(
+      .WIDTH($bits(agree_p3_q) + $bits(differ_p3_q)),
+      .DEPTH(T_FLIP + 1 - T_PAIR - 3)
+  ) u_change_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data ({agree_p3_q, differ_p3_q}),
+      .delay_out_data({agree_e6, differ_e6})
+  );
+
+  // Each axis for the prior sums of its level
+  apri_pair_t [BITS_MAX-1:0] re_pair;
+  apri_pair_t [BITS_MAX-1:0] im_pair;
+
+  dmd_delay #(
+      .WIDTH($bits(re_pair)),
+      .DEPTH(T_GATHER + 1 - T_FLIP)
+  ) u_re_pair_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (pair_e5[0]),
+      .delay_out_data(re_pair)
+  );
+
+  dmd_delay #(
+      .WIDTH($bits(im_pair)),
+      .DEPTH(T_UPDATE + 1 - T_FLIP)
+  ) u_im_pair_delay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .delay_in_data (pair_e5[1]),
+      .delay_out_data(im_pair)
+  );
+
   // ---------------------------------------------------------------------------
   // Diagonal multiples, ready for the slice
   // ---------------------------------------------------------------------------
@@ -200,7 +328,7 @@ module dmd_ked
   logic [PAR-1:0][1:0][LANES-1:0][KEY_W-1:0] enum_key;
   logic enum_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] enum_pen;
+  band_t [PAR-1:0][1:0][BITS_MAX-1:0] enum_pen;
   logic [PAR-1:0][1:0][6:0] enum_slice;
   parent_t [PAR-1:0] parent_e7;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] re_key_e7;
@@ -226,6 +354,9 @@ module dmd_ked
           .enum_e5_k     (ctl_d[T_PARENT].k),
           .enum_e5_ped   ((axis == 0) ? head_e5[j].ped : '0),
           .enum_e5_bypass(ctl_d[T_PARENT].bypass),
+          .enum_e5_pair  (pair_e5[axis]),
+          .enum_e6_agree (agree_e6[axis]),
+          .enum_e6_differ(differ_e6[axis]),
           .enum_out_key  (enum_key[j][axis]),
           .enum_out_pen  (enum_pen[j][axis]),
           .enum_out_slice(enum_slice[j][axis])
@@ -234,6 +365,7 @@ module dmd_ked
 
     always_comb begin
       parent_e7[j].carry    = carry_e7[j];
+      parent_e7[j].prior    = prior_e7[j];
       parent_e7[j].re_slice = enum_slice[j][0];
       parent_e7[j].im_slice = enum_slice[j][1];
       for (int r = 0; r < K_MAX; r++) begin
@@ -330,6 +462,7 @@ module dmd_ked
   end
 
   surv_t [PAR-1:0]                       gather_record;
+  ped_t  [PAR-1:0]                       gather_prior;
   logic  [PAR-1:0][      1:0][      6:0] gather_slice;
   logic  [PAR-1:0][K_MAX-1:0][KEY_W-1:0] im_key_g_q;
 
@@ -351,6 +484,7 @@ module dmd_ked
       for (int i = 0; i < STAGE - 1; i++) begin
         gather_record[n].sym[POS+1+i] = gather_parent[n].carry.sym[i];
       end
+      gather_prior[n]    = gather_parent[n].prior;
       gather_slice[n][0] = gather_parent[n].re_slice;
       gather_slice[n][1] = gather_parent[n].im_slice;
     end
@@ -417,11 +551,15 @@ module dmd_ked
       .kupd_gather_parent(gather_record),
       .kupd_gather_slice (gather_slice),
       .kupd_gather_src   (re_src),
+      .kupd_gather_prior (gather_prior),
+      .kupd_re_pair      (re_pair),
+      .kupd_im_pair      (im_pair),
       .kupd_enum_pen     (enum_pen),
       .kupd_im_key       (im_sel_key),
       .kupd_im_src       (im_sel_src),
       .kupd_out_surv     (ked_out_surv),
-      .kupd_out_pen      (ked_out_pen)
+      .kupd_out_pen      (ked_out_pen),
+      .kupd_out_prior    (ked_out_prior)
   );
 
 endmodule

@@ -28,10 +28,15 @@ module dmd_kenum
     input logic [PED_W-1:0] enum_e5_ped,
     input logic             enum_e5_bypass,
 
+    // Priors of this axis and the cost changes of its flips
+    input apri_pair_t [BITS_MAX-1:0] enum_e5_pair,
+    input band_t      [BITS_MAX-1:0] enum_e6_agree,
+    input band_t      [BITS_MAX-1:0] enum_e6_differ,
+
     // Child keys in Schnorr-Euchner order, penalties and the slice
-    output logic [   LANES-1:0][KEY_W-1:0] enum_out_key,
-    output logic [BITS_MAX-1:0][PED_W-1:0] enum_out_pen,
-    output logic [         6:0]            enum_out_slice
+    output logic  [   LANES-1:0][KEY_W-1:0] enum_out_key,
+    output band_t [BITS_MAX-1:0]            enum_out_pen,
+    output logic  [         6:0]            enum_out_slice
 );
 
   // ---------------------------------------------------------------------------
@@ -264,14 +269,18 @@ module dmd_kenum
   logic [         2:0]            bits_e7_q;
 
   dmd_zfl u_zfl (
-      .clk         (clk),
-      .zfl_in_bits (bits_e2_q),
-      .zfl_in_half (count_e2_q[5:1]),
-      .zfl_out_up  (flip_up),
-      .zfl_out_step(flip_step),
-      .zfl_inc_bits(bits_e7_q),
-      .zfl_in_inc  (lane_inc),
-      .zfl_out_pen (enum_out_pen)
+      .clk          (clk),
+      .zfl_in_bits  (bits_e2_q),
+      .zfl_in_half  (count_e2_q[5:1]),
+      .zfl_in_sign  (sign_e2_q),
+      .zfl_out_up   (flip_up),
+      .zfl_out_step (flip_step),
+      .zfl_e5_pair  (enum_e5_pair),
+      .zfl_e6_agree (enum_e6_agree),
+      .zfl_e6_differ(enum_e6_differ),
+      .zfl_inc_bits (bits_e7_q),
+      .zfl_in_inc   (lane_inc),
+      .zfl_out_pen  (enum_out_pen)
   );
 
   // Levels above the first child in the mirrored axis

@@ -22,15 +22,22 @@ module dmd_kupd
     // verilator lint_on UNUSEDSIGNAL
     input logic  [PAR-1:0][      1:0][6:0] kupd_gather_slice,
     input logic  [PAR-1:0][SRC_W-1:0]      kupd_gather_src,
+    input ped_t  [PAR-1:0]                 kupd_gather_prior,
+
+    // Priors of this position, costs cleared past the axis, for the Re level
+    // a cycle after the gather and for the Im level a cycle after the update
+    input apri_pair_t [BITS_MAX-1:0] kupd_re_pair,
+    input apri_pair_t [BITS_MAX-1:0] kupd_im_pair,
 
     // Penalties of every parent as enumerated, and the Im selection
-    input logic [PAR-1:0][      1:0][BITS_MAX-1:0][PED_W-1:0] kupd_enum_pen,
-    input logic [PAR-1:0][KEY_W-1:0]                          kupd_im_key,
-    input logic [PAR-1:0][SRC_W-1:0]                          kupd_im_src,
+    input band_t [PAR-1:0][      1:0][BITS_MAX-1:0] kupd_enum_pen,
+    input logic  [PAR-1:0][KEY_W-1:0]               kupd_im_key,
+    input logic  [PAR-1:0][SRC_W-1:0]               kupd_im_src,
 
-    // Survivors and the penalties of this position
-    output surv_t [PAR-1:0]                               kupd_out_surv,
-    output logic  [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] kupd_out_pen
+    // Survivors and the penalty band of this position, prior sums a cycle later
+    output surv_t     [PAR-1:0] kupd_out_surv,
+    output pen_band_t           kupd_out_pen,
+    output ped_t      [PAR-1:0] kupd_out_prior
 );
 
   // ---------------------------------------------------------------------------
@@ -67,17 +74,19 @@ module dmd_kupd
     level_t                         re_level;
     logic [6:0]                     im_slice;
     logic [PTR_W-1:0]               ptr;
+    ped_t                           prior;
   } resurv_t;
 
   // Survivor between the two update cycles
   typedef struct packed {
-    logic                                valid;
-    ped_t                                ped;
-    level_t [NDONE-1:0][1:0]             sym;
-    level_t [1:0]                        own_sym;
-    logic [NCPL-1:0][1:0][CX_W-1:0]      cx;
-    logic [NCPL-1:0][1:0][CX_W-1:0]      im_term;
-    logic [1:0][BITS_MAX-1:0][PED_W-1:0] pen;
+    logic                           valid;
+    ped_t                           ped;
+    level_t [NDONE-1:0][1:0]        sym;
+    level_t [1:0]                   own_sym;
+    logic [NCPL-1:0][1:0][CX_W-1:0] cx;
+    logic [NCPL-1:0][1:0][CX_W-1:0] im_term;
+    band_t [1:0][BITS_MAX-1:0]      pen;
+    ped_t                           prior;
   } upd_t;
 
   // Index of an odd level in the table of odd multiples
@@ -202,6 +211,8 @@ module dmd_kupd
   logic    [PAR-1:0][CPL_ROWS-1:0]           re_carry_g_q;
   logic    [PAR-1:0][CPL_ROWS-1:0][CX_W-1:0] first_term_g_q;
   logic    [PAR-1:0][CPL_ROWS-1:0]           first_carry_g_q;
+  // Prior sum after the Re level, two cycles after the gather
+  ped_t    [PAR-1:0]                         re_prior;
 
   for (genvar n = 0; n < PAR; n++) begin : g_gather
     logic [SRC_RANK_W-1:0] rank;
@@ -250,6 +261,7 @@ module dmd_kupd
       gather_q.im_slice <= im_slice;
       gather_q.ptr      <= kupd_gather_src[n][SRC_W-1:SRC_RANK_W];
       gather_q.cx       <= parent_cx;
+      gather_q.prior    <= kupd_gather_prior[n];
       for (int row = 0; row < CPL_ROWS; row++) begin
         re_index_q[row]       <= level_index(gather_re_level[n]);
         re_subtract_q[row]    <= !gather_re_level[n][LVL_W-1];
@@ -272,6 +284,15 @@ module dmd_kupd
         first_carry_g_q[n][row] <= first_subtract_q[row];
       end
     end
+
+    dmd_psum u_psum_re (
+        .clk          (clk),
+        .psum_in_level(gather_q.re_level),
+        .psum_in_bits (kupd_in_ctl[T_GATHER+1].bits),
+        .psum_in_pair (kupd_re_pair),
+        .psum_in_base (gather_q.prior),
+        .psum_e1_sum  (re_prior[n])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -290,6 +311,7 @@ module dmd_kupd
       first_term_q  <= first_term_g_q;
       first_carry_q <= first_carry_g_q;
       for (int n = 0; n < PAR; n++) begin
+        resurv_mid_q[n].prior <= re_prior[n];
         for (int i = 0; i < POS; i++) begin
           for (int part = 0; part < 2; part++) begin
             resurv_mid_q[n].cx[i][part] <= resurv_g_q[n].cx[i][part]
@@ -314,6 +336,7 @@ module dmd_kupd
     always_ff @(posedge clk) begin
       resurv_sub_q <= resurv_g_q;
       for (int n = 0; n < PAR; n++) begin
+        resurv_sub_q[n].prior <= re_prior[n];
         for (int i = 0; i < POS; i++) begin
           for (int part = 0; part < 2; part++) begin
             resurv_sub_q[n].cx[i][part] <= resurv_g_q[n].cx[i][part]
@@ -366,7 +389,7 @@ module dmd_kupd
   localparam int D_PEN = T_UPDATE - T_ENUM - 1;
   localparam int PEN_NEXT = TWO_SLOTS ? D_PEN - 1 : D_PEN;
 
-  typedef logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] pen_set_t;
+  typedef band_t [PAR-1:0][1:0][BITS_MAX-1:0] pen_set_t;
 
   pen_set_t [1:0] pen_slot;
 
@@ -382,7 +405,7 @@ module dmd_kupd
       .pair_out_data (pen_slot)
   );
 
-  logic [PAR-1:0][BITS_MAX-1:0][PED_W-1:0] pen_gather;
+  band_t [PAR-1:0][BITS_MAX-1:0] pen_gather;
 
   always_comb begin
     for (int n = 0; n < PAR; n++) begin
@@ -489,6 +512,7 @@ module dmd_kupd
       upd_q[n].cx         <= resurv.cx;
       upd_q[n].pen[0]     <= ctl_update.re_zf ? pen_slot[ctl_update.second][n][0] : '0;
       upd_q[n].pen[1]     <= ctl_update.im_zf ? pen_gather[n] : '0;
+      upd_q[n].prior      <= resurv.prior;
       // A step above the first child adds r_im to the Re part and takes r_re
       // off the Im part
       for (int i = 0; i < NCPL; i++) begin
@@ -514,6 +538,24 @@ module dmd_kupd
     if (top == '0 || top == '1) saturate = value[C_W-1:0];
     else saturate = value[CX_W-1] ? {1'b1, {(C_W - 1) {1'b0}}} : {1'b0, {(C_W - 1) {1'b1}}};
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Prior sums after the Im level, a cycle behind the survivors
+  // ---------------------------------------------------------------------------
+  for (genvar n = 0; n < PAR; n++) begin : g_prior
+    ped_t sum;
+
+    dmd_psum u_psum_im (
+        .clk          (clk),
+        .psum_in_level(upd_q[n].own_sym[1]),
+        .psum_in_bits (kupd_in_ctl[T_UPDATE+1].bits),
+        .psum_in_pair (kupd_im_pair),
+        .psum_in_base (upd_q[n].prior),
+        .psum_e1_sum  (sum)
+    );
+
+    always_ff @(posedge clk) kupd_out_prior[n] <= sum;
+  end
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < PAR; n++) begin

@@ -15,11 +15,11 @@ module dmd_stage
     input slot_meta_t           stage_in_meta,
     input lattice_t             stage_in_lat,
     input surv_t      [PAR-1:0] stage_in_surv,
+    // verilator lint_on UNUSEDSIGNAL
     // Prior sums trail the survivors by LAT_PRIOR cycles, the pairs of this
     // position arrive with them
     input ped_t       [PAR-1:0] stage_in_prior,
     input apri_pos_t            stage_in_pair,
-    // verilator lint_on UNUSEDSIGNAL
 
     output slot_meta_t           stage_out_meta,
     output lattice_t             stage_out_lat,
@@ -129,31 +129,19 @@ module dmd_stage
   // ---------------------------------------------------------------------------
   // Enumeration, selections and update
   // ---------------------------------------------------------------------------
-  logic [PAR-1:0][1:0][BITS_MAX-1:0][PED_W-1:0] ked_pen;
-
   dmd_ked #(
       .STAGE(STAGE)
   ) u_ked (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ked_in_meta (stage_in_meta),
-      .ked_in_lat  (stage_in_lat),
-      .ked_in_surv (stage_in_surv),
-      .ked_out_surv(stage_out_surv),
-      .ked_out_pen (ked_pen)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ked_in_meta  (stage_in_meta),
+      .ked_in_lat   (stage_in_lat),
+      .ked_in_surv  (stage_in_surv),
+      .ked_in_pair  (stage_in_pair),
+      .ked_in_prior (stage_in_prior),
+      .ked_out_surv (stage_out_surv),
+      .ked_out_pen  (stage_out_pen),
+      .ked_out_prior(stage_out_prior)
   );
-
-  // ---------------------------------------------------------------------------
-  // Priors (not yet applied)
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int n = 0; n < PAR; n++) begin
-      for (int a = 0; a < 2; a++) begin
-        for (int j = 0; j < BITS_MAX; j++) stage_out_pen[n][a][j] = BAND_W'(ked_pen[n][a][j]);
-      end
-    end
-  end
-
-  assign stage_out_prior = '0;
 
 endmodule

@@ -26,6 +26,7 @@ rtl/dmd_kmult.sv
 rtl/dmd_klevel.sv
 rtl/dmd_zfl.sv
 rtl/dmd_kenum.sv
+rtl/dmd_psum.sv
 rtl/dmd_kupd.sv
 rtl/dmd_ked.sv
 rtl/dmd_stage.sv

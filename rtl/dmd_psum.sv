@@ -1,0 +1,73 @@
+// =============================================================================
+// dmd_psum.sv : prior sum after one decided level
+// =============================================================================
+
+module dmd_psum
+  import dmd_pkg::*;
+(
+    input logic clk,
+
+    // Decided level, its axis priors (costs cleared past the axis) and the
+    // prior sum before it
+    input level_t                    psum_in_level,
+    input logic       [         2:0] psum_in_bits,
+    input apri_pair_t [BITS_MAX-1:0] psum_in_pair,
+    input ped_t                      psum_in_base,
+
+    // Sum with the level's cost, saturated, one cycle later
+    output ped_t psum_e1_sum
+);
+
+  localparam int SUM_W = PCOST_W + 3;
+
+  // ---------------------------------------------------------------------------
+  // Gray label of the level
+  // ---------------------------------------------------------------------------
+  // The level index is the level with bit B inverted, shifted right by one,
+  // and label bit j (MSB first) is index bit B - 1 - j against the one above.
+  logic [         7:0] index_bits;
+  logic [BITS_MAX-1:0] label;
+
+  assign index_bits = {psum_in_level[LVL_W-1], psum_in_level} ^ (8'd1 << psum_in_bits);
+
+  always_comb begin
+    for (int j = 0; j < BITS_MAX; j++) begin
+      logic own;
+      logic upper;
+      own   = index_bits[3'(psum_in_bits-3'(j))];
+      upper = 1'b0;
+      if (j > 0) upper = index_bits[3'(psum_in_bits+3'd1-3'(j))];
+      label[j] = own ^ upper;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cost of the bits that differ from h
+  // ---------------------------------------------------------------------------
+  logic [BITS_MAX-1:0][PCOST_W-1:0] paid;
+
+  always_comb begin
+    for (int j = 0; j < BITS_MAX; j++) begin
+      paid[j] = (label[j] ^ psum_in_pair[j].h) ? psum_in_pair[j].cost : '0;
+    end
+  end
+
+  logic [SUM_W-1:0] upper_e1_q;
+  logic [SUM_W-1:0] lower_e1_q;
+  ped_t             base_e1_q;
+
+  always_ff @(posedge clk) begin
+    upper_e1_q <= (SUM_W'(paid[0]) + SUM_W'(paid[1])) + (SUM_W'(paid[2]) + SUM_W'(paid[3]));
+    lower_e1_q <= SUM_W'(paid[4]) + SUM_W'(paid[5]);
+    base_e1_q  <= psum_in_base;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum, saturated at the PED ceiling
+  // ---------------------------------------------------------------------------
+  logic [SUM_W:0] total;
+
+  assign total       = (SUM_W + 1)'(base_e1_q) + (SUM_W + 1)'(upper_e1_q + lower_e1_q);
+  assign psum_e1_sum = (|total[SUM_W:PED_W]) ? PED_MAX : total[PED_W-1:0];
+
+endmodule
