@@ -6,7 +6,9 @@
 
 Every case is one parent axis. The expected child levels, keys and
 penalties come from the fixed-point model (exact slice, Schnorr-Euchner
-children, increments and zero-forcing penalties).
+children, increments and zero-forcing penalties). The axis has no priors, so
+its penalty band is the penalty, or PED_MAX where the flipped level's
+increment saturates (Datca-MLD Algorithm Specification, section 9.4).
 
 Record lines (integers, whitespace separated):
 
@@ -99,6 +101,10 @@ def expect(case, lanes):
             keys.append(min(PED_MAX, ped + int(inc[lane])) if ok else KEY_NONE)
     a0, _ = fd.exact_slice(c, r, bits)
     pen = fd.zf_penalties(np.int64(c), np.int64(r), np.int64(bits), a0, np.int64(shift)).reshape(-1)
+    for j in range(min(int(bits), fd.BITS_MAX)):
+        flipped = fd.flip_level(np.int64(c), np.int64(r), a0, np.int64(bits), j)
+        if int(fd.increment(c, r, flipped, shift)) == PED_MAX:
+            pen[j] = PED_MAX
     return keys, [int(v) for v in pen], [int(v) for v in level], [int(v) for v in child_ok]
 
 

@@ -96,7 +96,7 @@ module tb_kenum;
   logic       [   PED_W-1:0]                        enum_ped;
   logic                                             enum_bypass;
   logic       [   LANES-1:0][KEY_W-1:0]             out_key;
-  logic       [BITS_MAX-1:0][PED_W-1:0]             out_pen;
+  band_t      [BITS_MAX-1:0]                        out_pen;
   logic       [         6:0]                        out_slice;
   logic       [   LANES-1:0][LVL_W-1:0]             out_level;
 
@@ -121,6 +121,9 @@ module tb_kenum;
       .enum_e5_k     (enum_k),
       .enum_e5_ped   (enum_ped),
       .enum_e5_bypass(enum_bypass),
+      .enum_e5_pair  ('0),
+      .enum_e6_agree ('0),
+      .enum_e6_differ('0),
       .enum_out_key  (out_key),
       .enum_out_pen  (out_pen),
       .enum_out_slice(out_slice)
@@ -217,7 +220,7 @@ module tb_kenum;
     at = cycle - DEPTH - 1;
     if (in_range(at) && cases[at].zf != 0 && cases[at].bypass == 0) begin
       for (int j = 0; j < BITS_MAX; j++) begin
-        if (out_pen[j] != PED_W'(cases[at].pen[j])) begin
+        if (out_pen[j] != BAND_W'(cases[at].pen[j])) begin
           errors++;
           if (errors < 20)
             $display(
