@@ -5,18 +5,26 @@
 """Writes the slot file read by tb_stage.
 
 Directed cases carry expected values worked out by hand from the Datca-MLD
-Algorithm Specification (sections 6.1 to 6.6); each is also checked against
-the fixed-point model, and a disagreement stops the script. Random cases take
-their expected values from the model alone.
+Algorithm Specification (sections 6.1 to 6.6, 9.3 and 9.4); each is also
+checked against the fixed-point model and the prior reference below, and a
+disagreement stops the script. Random cases take their survivors from the
+model.
+
+Prior sums and penalty bands come from a reference of one stage written from
+the specification's text: the K-best ranking of section 6.3 with each
+survivor's parent kept, the flipped level of section 6.4 found by a search
+over the axis, and the Gray labels of section 7.2. Its survivors must equal
+the model's, or the script stops.
 
 Record lines (integers, whitespace separated):
 
   S name stage gap two_slot second nss k m ped_shift
   L mods[P] rdiag[P] (roff_re roff_im)[NOFF]
-  I n valid ped sym[P][2] c[P][2]      input survivor
-  P n p pen_re[6] pen_im[6]            input penalties of position p
-  E n valid ped sym[P][2] c[P][2]      expected survivor
-  Q n p pen_re[6] pen_im[6]            expected penalties of position p
+  R h_re[6] cost_re[6] h_im[6] cost_im[6]    priors of the stage's position
+  I n valid ped sym[P][2] c[P][2] prior      input survivor and prior sum
+  P n p pen_re[6] pen_im[6]                  input penalties of position p
+  E n valid ped sym[P][2] c[P][2] prior      expected survivor and prior sum
+  Q n p band_re[6] band_im[6]                expected penalty band of position p
 """
 
 import argparse
@@ -33,6 +41,8 @@ from dmd_model import fixed_det as fd  # noqa: E402
 C_MAX = (1 << 25) - 1
 C_MIN = -(1 << 25)
 PED_MAX = (1 << 18) - 1
+P_MAX = 130047
+BITS_MAX = 6
 
 
 # ----------------------------------------------------------------------------
@@ -55,6 +65,8 @@ def empty_survivors(b, n=1):
         "sym": np.zeros((n, b.width, b.p, 2), dtype=np.int64),
         "c": np.zeros((n, b.width, b.p, 2), dtype=np.int64),
         "pen": np.zeros((n, b.width, b.p, 2, 6), dtype=np.int64),
+        "prior": np.zeros((n, b.width), dtype=np.int64),
+        "pairs": np.zeros((n, 2, 2, BITS_MAX), dtype=np.int64),
     }
 
 
@@ -95,7 +107,8 @@ class Writer:
     def _surv(self, tag, n, surv, row, s):
         sym = " ".join(str(int(v)) for v in surv["sym"][row, s].reshape(-1))
         c = " ".join(str(int(v)) for v in surv["c"][row, s].reshape(-1))
-        self.lines.append(f"{tag} {n} {int(surv['valid'][row, s])} {int(surv['ped'][row, s])} {sym} {c}")
+        self.lines.append(f"{tag} {n} {int(surv['valid'][row, s])} {int(surv['ped'][row, s])} {sym} {c} "
+                          f"{int(surv['prior'][row, s])}")
 
     def _pen(self, tag, n, surv, row, s, only_nonzero):
         for p in range(self.b.p):
@@ -118,6 +131,9 @@ class Writer:
             rdiag = " ".join(str(int(v)) for v in lattice["rdiag"][row])
             roff = " ".join(str(int(v)) for v in lattice["roff"][row, :b.noff].reshape(-1))
             self.lines.append(f"L {mods} {rdiag} {roff}")
+            pairs = surv_in["pairs"][row]
+            self.lines.append("R " + " ".join(str(int(v)) for axis in range(2)
+                                              for v in list(pairs[axis, 0]) + list(pairs[axis, 1])))
             for n in range(b.par):
                 s = slot * b.par + n
                 self._surv("I", n, surv_in, row, s)
@@ -129,6 +145,221 @@ class Writer:
     def save(self, path):
         with open(path, "w") as handle:
             handle.write("\n".join(self.lines) + "\n")
+
+
+# ----------------------------------------------------------------------------
+# Prior reference of one stage, from the specification's text
+# ----------------------------------------------------------------------------
+MODEL_FIELDS = ("valid", "ped", "sym", "c", "pen")
+
+
+def label_bits(a, bits):
+    """Gray label bits of level a, MSB first (section 7.2)."""
+    index = (a + (1 << bits) - 1) // 2
+    gray = index ^ (index >> 1)
+    return [(gray >> (bits - 1 - j)) & 1 for j in range(bits)]
+
+
+def prior_cost(a, bits, pairs):
+    """cost(a) of section 9.3; pairs is [h[6], P[6]] of the axis."""
+    label = label_bits(a, bits)
+    return sum(int(pairs[1][j]) for j in range(bits) if label[j] != int(pairs[0][j]))
+
+
+def spec_increment(c, r, a, ped_shift):
+    """inc of section 6.2."""
+    m = abs(c - r * a) >> (ped_shift >> 1)
+    return min(PED_MAX, (m * m) >> (12 + (ped_shift & 1)))
+
+
+def spec_children(c, r, bits, count):
+    """Section 6.1: the exact slice, then Schnorr-Euchner order inside the axis."""
+    top = (1 << bits) - 1
+    a0 = max(-top, min(top, 2 * (c // (2 * r)) + 1))
+    delta = 1 if c >= r * a0 else -1
+    out = [a0]
+    step = 1
+    while len(out) < min(count, top + 1):
+        for side in (1, -1):
+            level = a0 + 2 * delta * side * step
+            if -top <= level <= top and len(out) < count:
+                out.append(level)
+        step += 1
+    return out
+
+
+def spec_flip(c, r, a0, bits, j):
+    """Flipped level a_j of section 6.4, by a search over the axis."""
+    top = (1 << bits) - 1
+    own = label_bits(a0, bits)[j]
+    best = None
+    for level in range(-top, top + 1, 2):
+        if label_bits(level, bits)[j] == own:
+            continue
+        distance = abs(level - a0) // 2
+        on_side = (level > a0) == (c >= r * a0)
+        rank = (distance, 0 if on_side else 1)
+        if best is None or rank < best[0]:
+            best = (rank, level)
+    return best[1]
+
+
+def spec_band(c, r, a0, bits, ped_shift, pairs):
+    """Penalty band b_j of section 9.4 for a zero-forcing axis."""
+    band = [0] * BITS_MAX
+    inc0 = spec_increment(c, r, a0, ped_shift)
+    for j in range(bits):
+        flipped = spec_flip(c, r, a0, bits, j)
+        inc = spec_increment(c, r, flipped, ped_shift)
+        delta = prior_cost(flipped, bits, pairs) - prior_cost(a0, bits, pairs)
+        band[j] = PED_MAX if inc == PED_MAX else min(PED_MAX, inc - inc0 + delta)
+    return band
+
+
+def spec_layer(parents, term_of, ped_of, r, bits, k, ped_shift, zf, width):
+    """One layer over parents in rank order, each (parent, level, ped) or None.
+
+    A K-best layer ranks candidates by PED, then parent rank, then child rank
+    (section 6.3); a zero-forcing layer keeps every parent's first child.
+    """
+    if zf:
+        out = []
+        for rank, parent in enumerate(parents):
+            if parent is None:
+                out.append(None)
+                continue
+            c = term_of(rank)
+            a0 = spec_children(c, r, bits, 1)[0]
+            out.append((rank, a0, min(PED_MAX, ped_of(rank) + spec_increment(c, r, a0, ped_shift))))
+        return out
+    candidates = []
+    for rank, parent in enumerate(parents):
+        if parent is None:
+            continue
+        c = term_of(rank)
+        for child, level in enumerate(spec_children(c, r, bits, k)):
+            ped = min(PED_MAX, ped_of(rank) + spec_increment(c, r, level, ped_shift))
+            candidates.append((ped, rank, child, level))
+    candidates.sort()
+    out = [(rank, level, ped) for ped, rank, child, level in candidates[:k]]
+    return out + [None] * (width - len(out))
+
+
+def spec_stage(b, meta, lattice, surv, row, stage):
+    """Survivors, prior sums and bands of one vector through one stage.
+
+    Returns (valid, ped, sym, prior, band) lists in output rank order.
+    """
+    p = b.p - stage
+    nss, k, m, ped_shift = (int(meta[f][row]) for f in ("nss", "k", "m", "ped_shift"))
+    bits = int(lattice["mods"][row, p]) + 1
+    r = int(lattice["rdiag"][row, p])
+    pairs = surv["pairs"][row]
+    width = b.width
+    prior_in = [int(v) for v in surv["prior"][row]]
+    if p < b.p - nss:
+        return None, prior_in, [[[0] * BITS_MAX, [0] * BITS_MAX] for _ in range(width)]
+
+    zf = [fd.layer_index(p, axis, b.p) >= 2 * nss - m for axis in (0, 1)]
+    inputs = [n if surv["valid"][row, n] else None for n in range(width)]
+    c_in = surv["c"][row]
+
+    re = spec_layer(inputs, lambda n: int(c_in[n, p, 0]), lambda n: int(surv["ped"][row, n]),
+                    r, bits, k, ped_shift, zf[0], width)
+    im = spec_layer(re, lambda t: int(c_in[re[t][0], p, 1]), lambda t: re[t][2],
+                    r, bits, k, ped_shift, zf[1], width)
+
+    valid, ped, sym, prior, band = [], [], [], [], []
+    for u in range(width):
+        if im[u] is None:
+            valid.append(False)
+            ped.append(0)
+            sym.append((0, 0))
+            prior.append(0)
+            band.append([[0] * BITS_MAX, [0] * BITS_MAX])
+            continue
+        t, a_im, im_ped = im[u]
+        n, a_re, _ = re[t]
+        valid.append(True)
+        ped.append(im_ped)
+        sym.append((a_re, a_im))
+        total = prior_in[n] + prior_cost(a_re, bits, pairs[0]) + prior_cost(a_im, bits, pairs[1])
+        prior.append(min(PED_MAX, total))
+        levels = (a_re, a_im)
+        band.append([spec_band(int(c_in[n, p, axis]), r, levels[axis], bits, ped_shift, pairs[axis])
+                     if zf[axis] else [0] * BITS_MAX for axis in (0, 1)])
+    return (valid, ped, sym), prior, band
+
+
+def expect_priors(name, b, meta, lattice, surv_in, surv_out, row, stage):
+    """Fills the expected prior sums and bands of one vector into surv_out.
+
+    Stops when the reference's survivors differ from the model's, or when its
+    band without priors differs from the model's penalty other than at a
+    saturated flip.
+    """
+    p = b.p - stage
+    found, prior, band = spec_stage(b, meta, lattice, surv_in, row, stage)
+    surv_out["prior"][row] = prior
+    if found is None:
+        return
+    valid, ped, sym = found
+    bare = dict(surv_in)
+    bare["pairs"] = np.zeros_like(surv_in["pairs"])
+    _, _, band_bare = spec_stage(b, meta, lattice, bare, row, stage)
+    for u in range(b.width):
+        if bool(surv_out["valid"][row, u]) != valid[u]:
+            sys.exit(f"case {name} stage {stage}: reference survivor {u} validity differs from the model")
+        if not valid[u]:
+            continue
+        if int(surv_out["ped"][row, u]) != ped[u] or tuple(surv_out["sym"][row, u, p]) != sym[u]:
+            sys.exit(f"case {name} stage {stage}: reference survivor {u} differs from the model")
+        pen = surv_out["pen"][row, u, p]
+        for axis in range(2):
+            for j in range(BITS_MAX):
+                if band_bare[u][axis][j] != pen[axis, j] and band_bare[u][axis][j] != PED_MAX:
+                    sys.exit(f"case {name} stage {stage}: band without priors {band_bare[u][axis]} "
+                             f"differs from the model's penalty {pen[axis].tolist()}")
+    surv_out["pen"][row, :, p] = np.asarray(band, dtype=np.int64)
+
+
+def random_priors(b, rng, surv, lattice, nss, stage):
+    """Random pairs of the stage's position and input prior sums, in place.
+
+    Costs are zero, small, anywhere up to the largest P or at the extremes.
+    Bits past the axis, and every bit of an inactive position, carry the zero
+    of section 9.2 or, in half of the vectors, garbage the stage must ignore.
+    """
+    n = surv["valid"].shape[0]
+    p = b.p - stage
+    for row in range(n):
+        kind = rng.integers(0, 5)
+        h = rng.integers(0, 2, (2, BITS_MAX))
+        if kind == 0:
+            cost = np.zeros((2, BITS_MAX), dtype=np.int64)
+        elif kind == 1:
+            cost = rng.integers(0, 2000, (2, BITS_MAX))
+        elif kind == 2:
+            cost = rng.choice([0, 1, P_MAX - 1, P_MAX], (2, BITS_MAX))
+        else:
+            cost = rng.integers(0, P_MAX + 1, (2, BITS_MAX))
+        bits = int(lattice["mods"][row, p]) + 1
+        active = p >= b.p - int(nss[row])
+        if rng.random() < 0.5:
+            h[:, bits:] = 0
+            cost[:, bits:] = 0
+            if not active:
+                h[:] = 0
+                cost[:] = 0
+        surv["pairs"][row, :, 0] = h
+        surv["pairs"][row, :, 1] = cost
+        style = rng.integers(0, 4)
+        if style == 0:
+            surv["prior"][row] = 0
+        elif style == 1:
+            surv["prior"][row] = PED_MAX - rng.integers(0, 1 << 12, b.width)
+        else:
+            surv["prior"][row] = rng.integers(0, PED_MAX + 1, b.width)
 
 
 # ----------------------------------------------------------------------------
@@ -148,6 +379,27 @@ def expect(b, rows):
         for (p, axis, j), value in row.get("pen", {}).items():
             out["pen"][0, s, p, axis, j] = value
     return out
+
+
+def model_stage(meta, lattice, surv, index):
+    """The model's stage over the fields it knows."""
+    got, _ = fd.stage(meta, lattice, {f: surv[f] for f in MODEL_FIELDS}, index)
+    out = {key: np.array(value, copy=True) for key, value in got.items()}
+    out["prior"] = surv["prior"].copy()
+    out["pairs"] = surv["pairs"].copy()
+    return out
+
+
+def compare_priors(name, b, got, want):
+    """Stop when the prior reference disagrees with a hand-checked expectation."""
+    p = b.p - 1
+    for s in range(b.width):
+        if not want["valid"][0, s]:
+            continue
+        if got["prior"][0, s] != want["prior"][0, s] or not np.array_equal(got["pen"][0, s, p],
+                                                                            want["pen"][0, s, p]):
+            sys.exit(f"case {name}: reference survivor {s} prior {got['prior'][0, s]} band "
+                     f"{got['pen'][0, s, p].tolist()} differs from the hand values")
 
 
 def compare_model(name, b, got, want):
@@ -231,9 +483,43 @@ def hand_cases(b, w):
             continue
         meta = make_meta(1, k, m, 8)
         want = expect(b, rows)
-        got, _ = fd.stage(meta, lat, surv_in, 1)
+        got = model_stage(meta, lat, surv_in, 1)
         compare_model(name, b, got, want)
+        expect_priors(name, b, meta, lat, surv_in, got, 0, 1)
+        compare_priors(name, b, got, want)
         w.vector(100 + index, 1, meta, lat, surv_in, want)
+
+    # The same channel with priors (section 9). Re: h = 1, P = 100, so a0 = -1
+    # (label 0) costs 100 and its flip +1 nothing; Im: h = 1, P = 50, so
+    # a0 = +1 costs nothing and its flip -1 costs 50. With a root prior sum
+    # of 1000: S = 1100, Re band 78 - 100 = -22, Im band 16 + 50 = 66.
+    surv_prior = {key: value.copy() for key, value in surv_in.items()}
+    surv_prior["prior"][0, :] = 1000
+    surv_prior["pairs"][0, 0] = [[1] + [0] * 5, [100] + [0] * 5]
+    surv_prior["pairs"][0, 1] = [[1] + [0] * 5, [50] + [0] * 5]
+    prior_cases = [
+        ("m_full_prior", 2, 2, [row(40, -1, 1, {(p, 0, 0): 78, (p, 1, 0): 16})], [1100],
+         {(p, 0, 0): -22, (p, 1, 0): 66}),
+        # Re +1 costs 7 and Im +1 costs 300 with h = 0, and a root sum of 1000
+        ("k4_prior", 4, 0, [row(40, -1, 1), row(56, -1, -1), row(118, 1, 1), row(134, 1, -1)],
+         [1300, 1000, 1307, 1007], {}),
+    ]
+    for index, (name, k, m, rows, prior, band) in enumerate(prior_cases):
+        if k > b.k_max:
+            continue
+        if name == "k4_prior":
+            surv_prior["pairs"][0, 0] = [[0] * 6, [7] + [0] * 5]
+            surv_prior["pairs"][0, 1] = [[0] * 6, [300] + [0] * 5]
+        meta = make_meta(1, k, m, 8)
+        want = expect(b, rows)
+        want["prior"][0, :len(prior)] = prior
+        got = model_stage(meta, lat, surv_prior, 1)
+        compare_model(name, b, got, want)
+        for (position, axis, j), value in band.items():
+            want["pen"][0, 0, position, axis, j] = value
+        expect_priors(name, b, meta, lat, surv_prior, got, 0, 1)
+        compare_priors(name, b, got, want)
+        w.vector(105 + index, 1, meta, lat, surv_prior, want)
 
     # 4096-QAM, full-scale c, r = 1000, PED_SHIFT = 0: every child saturates at
     # PED_MAX while children past K = 4 are invalid. Re children 63, 61, 59, 57,
@@ -245,8 +531,10 @@ def hand_cases(b, w):
     rows = [{"ped": PED_MAX, "a_re": 63, "a_im": a, "c": cs} for a in (-63, -61, -59, -57)[:kk]]
     meta = make_meta(1, kk, 0, 0)
     want = expect(b, rows)
-    got, _ = fd.stage(meta, lat, surv_in, 1)
+    got = model_stage(meta, lat, surv_in, 1)
     compare_model("full_scale", b, got, want)
+    expect_priors("full_scale", b, meta, lat, surv_in, got, 0, 1)
+    compare_priors("full_scale", b, got, want)
     w.vector(110, 1, meta, lat, surv_in, want)
 
     if b.k_max < 16 or near < 0:
@@ -267,8 +555,10 @@ def hand_cases(b, w):
             for ped, a_re, a_im in order]
     meta = make_meta(1, 16, 0, 8)
     want = expect(b, rows)
-    got, _ = fd.stage(meta, lat, surv_in, 1)
+    got = model_stage(meta, lat, surv_in, 1)
     compare_model("two_slot", b, got, want)
+    expect_priors("two_slot", b, meta, lat, surv_in, got, 0, 1)
+    compare_priors("two_slot", b, got, want)
     w.vector(111, 1, meta, lat, surv_in, want)
 
 
@@ -297,7 +587,10 @@ def random_batch(b, rng, n, full_scale=False, deep=False):
     if full_scale:
         c = rng.choice([C_MIN, C_MAX], (n, b.p, 2)) + 0 * c
     c = np.clip(np.round(c), C_MIN, C_MAX).astype(np.int64)
-    return meta, lattice, fd.root(c, b.width)
+    surv = fd.root(c, b.width)
+    surv["prior"] = np.zeros((n, b.width), dtype=np.int64)
+    surv["pairs"] = np.zeros((n, 2, 2, BITS_MAX), dtype=np.int64)
+    return meta, lattice, surv
 
 
 def slice_rows(meta, lattice, surv, rows):
@@ -308,13 +601,20 @@ def slice_rows(meta, lattice, surv, rows):
 
 def random_cases(b, w, rng, count, full_scale=False, deep=False, name_base=1000):
     meta, lattice, surv = random_batch(b, rng, count, full_scale, deep)
-    inputs = [surv]
+    inputs = []
+    outputs = []
     for s in range(1, b.p + 1):
-        surv, _ = fd.stage(meta, lattice, surv, s)
+        surv = {key: value.copy() for key, value in surv.items()}
+        random_priors(b, rng, surv, lattice, meta["nss"], s)
+        out = model_stage(meta, lattice, surv, s)
+        for row in range(count):
+            expect_priors(name_base + row, b, meta, lattice, surv, out, row, s)
         inputs.append(surv)
+        outputs.append(out)
+        surv = out
     for row in range(count):
         for s in range(1, b.p + 1):
-            w.vector(name_base + row, s, meta, lattice, inputs[s - 1], inputs[s], row,
+            w.vector(name_base + row, s, meta, lattice, inputs[s - 1], outputs[s - 1], row,
                      gap=int(rng.integers(0, 2)))
 
 
