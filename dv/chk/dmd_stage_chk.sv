@@ -14,9 +14,12 @@ module dmd_stage_chk
     input slot_meta_t           stage_in_meta,
     input lattice_t             stage_in_lat,
     input surv_t      [PAR-1:0] stage_in_surv,
+    input ped_t       [PAR-1:0] stage_in_prior,
+    input apri_pos_t            stage_in_pair,
     input slot_meta_t           stage_out_meta,
     input lattice_t             stage_out_lat,
     input surv_t      [PAR-1:0] stage_out_surv,
+    input ped_t       [PAR-1:0] stage_out_prior,
     input pen_band_t            stage_out_pen
 );
 
@@ -27,6 +30,7 @@ module dmd_stage_chk
   localparam int DEPTH = LAT + LAT_LEAD;
   localparam int SURV_AGE = DEPTH - LEAD_IN;
   localparam int LANES = (K_MAX > BITS_MAX + 1) ? K_MAX : BITS_MAX + 1;
+  localparam logic signed [BAND_W:0] BAND_FLOOR = -(BAND_W + 1)'(BITS_MAX * ((1 << PCOST_W) - 1));
 
   // ---------------------------------------------------------------------------
   // Fields that the stage carries
@@ -69,6 +73,8 @@ module dmd_stage_chk
   slot_meta_t [DEPTH-1:0]          hist_meta_q;
   lattice_t   [DEPTH-1:0]          hist_lat_q;
   surv_t      [DEPTH-1:0][PAR-1:0] hist_surv_q;
+  ped_t       [DEPTH-1:0][PAR-1:0] hist_prior_q;
+  apri_pos_t  [DEPTH-1:0]          hist_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hist_valid_q <= '0;
@@ -76,9 +82,11 @@ module dmd_stage_chk
   end
 
   always_ff @(posedge clk) begin
-    hist_meta_q <= {hist_meta_q[DEPTH-2:0], stage_in_meta};
-    hist_lat_q  <= {hist_lat_q[DEPTH-2:0], stage_in_lat};
-    hist_surv_q <= {hist_surv_q[DEPTH-2:0], stage_in_surv};
+    hist_meta_q  <= {hist_meta_q[DEPTH-2:0], stage_in_meta};
+    hist_lat_q   <= {hist_lat_q[DEPTH-2:0], stage_in_lat};
+    hist_surv_q  <= {hist_surv_q[DEPTH-2:0], stage_in_surv};
+    hist_prior_q <= {hist_prior_q[DEPTH-2:0], stage_in_prior};
+    hist_pair_q  <= {hist_pair_q[DEPTH-2:0], stage_in_pair};
   end
 
   // ---------------------------------------------------------------------------
@@ -94,12 +102,25 @@ module dmd_stage_chk
   logic       [          PAR-1:0] pass_ok;
   logic       [$clog2(PAR+1)-1:0] valid_count;
   logic       [        MOD_W-1:0] own_mod;
+  logic                           own_bare;
+  logic       [          PAR-1:0] band_ok;
+  logic       [          PAR-1:0] bare_ok;
 
   assign own_valid  = hist_valid_q[DEPTH-1];
   assign own_meta   = hist_meta_q[DEPTH-1];
   assign own_active = NSS_W'(STAGE) <= own_meta.dmode.nss;
   assign own_mod    = hist_lat_q[DEPTH-1].mods[POS];
   assign own_levels = (own_mod > MOD_W'(5)) ? 7'd64 : 7'd2 << own_mod;
+
+  // A vector without prior costs on this position
+  always_comb begin
+    own_bare = 1'b1;
+    for (int axis = 0; axis < 2; axis++) begin
+      for (int j = 0; j < BITS_MAX; j++) begin
+        if (hist_pair_q[SURV_AGE-1][axis][j].cost != '0) own_bare = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     valid_count = '0;
@@ -113,9 +134,15 @@ module dmd_stage_chk
       sym_ok[n] = !stage_out_surv[n].valid || (re[0] && im[0] && re <= top && re >= -top
                                                && im <= top && im >= -top);
       pen_ok[n] = 1'b1;
+      band_ok[n] = 1'b1;
+      bare_ok[n] = 1'b1;
       for (int axis = 0; axis < 2; axis++) begin
         for (int j = 0; j < BITS_MAX; j++) begin
+          logic signed [BAND_W:0] band;
+          band = (BAND_W + 1)'(stage_out_pen[n][axis][j]);
           if ((7'd1 << j) >= own_levels && stage_out_pen[n][axis][j] != '0) pen_ok[n] = 1'b0;
+          if (band > $signed((BAND_W + 1)'(PED_MAX)) || band < BAND_FLOOR) band_ok[n] = 1'b0;
+          if (band < 0) bare_ok[n] = 1'b0;
         end
       end
       shed_ok[n] = !stage_out_surv[n].valid ||
@@ -166,6 +193,36 @@ module dmd_stage_chk
   out_at_most_k :
   assert property (@(posedge clk) disable iff (!rst_n)
       !own_valid || !own_active || 32'(valid_count) <= 32'(own_meta.dmode.k));
+
+  // ---------------------------------------------------------------------------
+  // Penalty band and prior sums
+  // ---------------------------------------------------------------------------
+  // A band lies between the ceiling and minus every cost of a label, and
+  // without costs it is a penalty, never negative.
+  out_band_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || (&band_ok));
+
+  out_band_bare :
+  assert property (@(posedge clk) disable iff (!rst_n) !own_valid || !own_bare || (&bare_ok));
+
+  // A stage that is passed through leaves every prior sum as it came
+  logic           prior_pass_q;
+  logic [PAR-1:0] prior_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prior_pass_q <= 1'b0;
+    else prior_pass_q <= own_valid && !own_active;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < PAR; n++) prior_valid_q[n] <= stage_out_surv[n].valid;
+  end
+
+  for (genvar n = 0; n < PAR; n++) begin : g_prior_pass
+    out_pass_prior :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !prior_pass_q || !prior_valid_q[n] || stage_out_prior[n] == hist_prior_q[SURV_AGE-1][n]);
+  end
 
   // ---------------------------------------------------------------------------
   // Enumeration and selections
