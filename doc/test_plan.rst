@@ -460,7 +460,9 @@ Unit       Checks
 QR         Bit-exact against the model's QR, tolerance against the floating-point QR,
            also with random rows at or above NRX forced past the front into the array
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
-Stage      Enumeration, zero-forcing penalties and update against the model
+Stage      Enumeration, zero-forcing penalties and update against the model, and
+           prior sums and penalty bands with random priors against a reference
+           that follows each survivor to its parent, at K_MAX of 16, 4 and 2
 Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
 Channel    Registers, ARM rule, access timing, framing, errors, commits, states
 Vector     Admission, credits, rotation and LLR against the model
