@@ -199,8 +199,7 @@ module dmd_ked
   localparam int SUM_W = PCOST_W + 3;
 
   apri_pos_t pair_in;
-  apri_pos_t pair_p1_q;
-  apri_pos_t pair_p2_q;
+  apri_pos_t pair_e4;
   apri_pos_t pair_e5;
 
   always_comb begin
@@ -212,39 +211,36 @@ module dmd_ked
     end
   end
 
-  always_ff @(posedge clk) begin
-    pair_p1_q <= pair_in;
-    pair_p2_q <= pair_p1_q;
-  end
-
   dmd_delay #(
       .WIDTH($bits(apri_pos_t)),
-      .DEPTH(T_FLIP - T_PAIR - 2)
+      .DEPTH(T_FLIP - 1 - T_PAIR)
   ) u_pair_delay (
       .clk           (clk),
       .rst_n         (rst_n),
-      .delay_in_data (pair_p2_q),
-      .delay_out_data(pair_e5)
+      .delay_in_data (pair_in),
+      .delay_out_data(pair_e4)
   );
+
+  always_ff @(posedge clk) pair_e5 <= pair_e4;
 
   // A flipped level has bit j inverted and 1, 0, 0, ... below it, so the
   // cost of its bits from j down is P_j when the best child agrees with h_j,
   // plus the cost of that fixed tail. The tail takes P_(j+1) where h is 0
   // and P_i below where h is 1.
-  logic [1:0][BITS_MAX-1:2][SUM_W-1:0] tail_ones_p2_q;
-  band_t [1:0][BITS_MAX-1:0] agree_p3_q;
-  band_t [1:0][BITS_MAX-1:0] differ_p3_q;
+  logic  [1:0][BITS_MAX-1:2][SUM_W-1:0] tail_ones_e5_q;
+  band_t [1:0][BITS_MAX-1:0]            agree_e6_q;
+  band_t [1:0][BITS_MAX-1:0]            differ_e6_q;
 
   always_ff @(posedge clk) begin
     for (int axis = 0; axis < 2; axis++) begin
       logic [BITS_MAX-1:2][SUM_W-1:0] ones;
       for (int j = 2; j < BITS_MAX; j++) begin
-        ones[j] = pair_p1_q[axis][j].h ? SUM_W'(pair_p1_q[axis][j].cost) : '0;
+        ones[j] = pair_e4[axis][j].h ? SUM_W'(pair_e4[axis][j].cost) : '0;
       end
-      tail_ones_p2_q[axis][5] <= ones[5];
-      tail_ones_p2_q[axis][4] <= ones[4] + ones[5];
-      tail_ones_p2_q[axis][3] <= ones[3] + (ones[4] + ones[5]);
-      tail_ones_p2_q[axis][2] <= (ones[2] + ones[3]) + (ones[4] + ones[5]);
+      tail_ones_e5_q[axis][5] <= ones[5];
+      tail_ones_e5_q[axis][4] <= ones[4] + ones[5];
+      tail_ones_e5_q[axis][3] <= ones[3] + (ones[4] + ones[5]);
+      tail_ones_e5_q[axis][2] <= (ones[2] + ones[3]) + (ones[4] + ones[5]);
     end
   end
 
@@ -253,26 +249,13 @@ module dmd_ked
       for (int j = 0; j < BITS_MAX; j++) begin
         logic [SUM_W-1:0] tail;
         tail = '0;
-        if (j + 1 < BITS_MAX && !pair_p2_q[axis][j+1].h) tail = SUM_W'(pair_p2_q[axis][j+1].cost);
-        if (j + 2 < BITS_MAX) tail = tail + tail_ones_p2_q[axis][j+2];
-        agree_p3_q[axis][j]  <= $signed(BAND_W'(tail)) + $signed(BAND_W'(pair_p2_q[axis][j].cost));
-        differ_p3_q[axis][j] <= $signed(BAND_W'(tail)) - $signed(BAND_W'(pair_p2_q[axis][j].cost));
+        if (j + 1 < BITS_MAX && !pair_e5[axis][j+1].h) tail = SUM_W'(pair_e5[axis][j+1].cost);
+        if (j + 2 < BITS_MAX) tail = tail + tail_ones_e5_q[axis][j+2];
+        agree_e6_q[axis][j]  <= $signed(BAND_W'(tail)) + $signed(BAND_W'(pair_e5[axis][j].cost));
+        differ_e6_q[axis][j] <= $signed(BAND_W'(tail)) - $signed(BAND_W'(pair_e5[axis][j].cost));
       end
     end
   end
-
-  band_t [1:0][BITS_MAX-1:0] agree_e6;
-  band_t [1:0][BITS_MAX-1:0] differ_e6;
-
-  dmd_delay #(
-      .WIDTH($bits(agree_p3_q) + $bits(differ_p3_q)),
-      .DEPTH(T_FLIP + 1 - T_PAIR - 3)
-  ) u_change_delay (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .delay_in_data ({agree_p3_q, differ_p3_q}),
-      .delay_out_data({agree_e6, differ_e6})
-  );
 
   // Each axis for the prior sums of its level
   apri_pair_t [BITS_MAX-1:0] re_pair;
@@ -355,8 +338,8 @@ module dmd_ked
           .enum_e5_ped   ((axis == 0) ? head_e5[j].ped : '0),
           .enum_e5_bypass(ctl_d[T_PARENT].bypass),
           .enum_e5_pair  (pair_e5[axis]),
-          .enum_e6_agree (agree_e6[axis]),
-          .enum_e6_differ(differ_e6[axis]),
+          .enum_e6_agree (agree_e6_q[axis]),
+          .enum_e6_differ(differ_e6_q[axis]),
           .enum_out_key  (enum_key[j][axis]),
           .enum_out_pen  (enum_pen[j][axis]),
           .enum_out_slice(enum_slice[j][axis])

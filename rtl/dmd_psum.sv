@@ -52,14 +52,13 @@ module dmd_psum
     end
   end
 
-  logic [SUM_W-1:0] upper_e1_q;
-  logic [SUM_W-1:0] lower_e1_q;
-  ped_t             base_e1_q;
+  logic [SUM_W:0] upper_e1_q;
+  logic [SUM_W:0] lower_e1_q;
 
   always_ff @(posedge clk) begin
-    upper_e1_q <= (SUM_W'(paid[0]) + SUM_W'(paid[1])) + (SUM_W'(paid[2]) + SUM_W'(paid[3]));
-    lower_e1_q <= SUM_W'(paid[4]) + SUM_W'(paid[5]);
-    base_e1_q  <= psum_in_base;
+    upper_e1_q <= ((SUM_W + 1)'(psum_in_base) + (SUM_W + 1)'(paid[0])) + (SUM_W + 1)'(paid[1]);
+    lower_e1_q <= (SUM_W + 1)'(paid[2]) + (SUM_W + 1)'(paid[3])
+        + ((SUM_W + 1)'(paid[4]) + (SUM_W + 1)'(paid[5]));
   end
 
   // ---------------------------------------------------------------------------
@@ -67,7 +66,7 @@ module dmd_psum
   // ---------------------------------------------------------------------------
   logic [SUM_W:0] total;
 
-  assign total       = (SUM_W + 1)'(base_e1_q) + (SUM_W + 1)'(upper_e1_q + lower_e1_q);
+  assign total       = upper_e1_q + lower_e1_q;
   assign psum_e1_sum = (|total[SUM_W:PED_W]) ? PED_MAX : total[PED_W-1:0];
 
 endmodule
