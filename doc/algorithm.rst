@@ -372,13 +372,13 @@ in the macros and one in the registered row select. While the RAM of the output
 buffer holds no record, a record goes straight into its prefetch queue and is
 valid on the record stream in the next cycle.
 
-The prior sums of the last stage's survivors trail them by one cycle
-(section 9.3), and the LLR unit takes one cycle for the totals, then one cycle each
-for the labels and hypotheses, the keys
-with the minimum of each group of up to four candidates, the last minimum of
-the slot, the merge of the two slots, the difference, the quarter products of
-the scale, their sums into two half products, rounding with saturation, and the
-label map.
+The prior sums of the last stage's survivors trail them by one cycle (section
+9.3). The LLR unit takes one cycle each for the labels with the sums of each
+PED and its penalty bands, the totals and hypotheses, which add the prior sums
+in the cycle they arrive, the keys with the minimum of each group of up to four
+candidates, the last minimum of the slot, the merge of the two slots, the
+difference, the quarter products of the scale, their sums into two half
+products, rounding with saturation, and the label map.
 
 The results per build are listed in the table below.
 

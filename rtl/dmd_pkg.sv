@@ -132,7 +132,7 @@ package dmd_pkg;
   localparam int LAT_STAGE = LAT_ENUM - 1 + LAT_SEL + LAT_GATHER + LAT_SEL + LAT_UPDATE;
   // Prior sums trail their survivors by LAT_PRIOR cycles at every stage
   localparam int LAT_PRIOR = 1;
-  localparam int LAT_LLR = 9;
+  localparam int LAT_LLR = 10;
   localparam int LAT_OUT = 1;
   localparam int LATENCY    = LAT_VIN + LAT_ROT + LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE
                               + LAT_LLR + LAT_OUT;
@@ -351,12 +351,14 @@ package dmd_pkg;
     logic [NSS_MAX-1:0][MOD_W-1:0] mods;
   } llr_lat_t;
 
-  // Result of one vector, with the label bits of its best candidate
+  // Result of one vector, with the label bits of its best candidate and the
+  // priors of its natural bits
   typedef struct packed {
-    slot_meta_t meta;
-    llr_lat_t   lat;
-    llr_hyp_t   hyp;
-    llr_bits_t  best;
+    slot_meta_t                meta;
+    llr_lat_t                  lat;
+    llr_hyp_t                  hyp;
+    llr_bits_t                 best;
+    apri_pos_t [NSS_MAX-1:0]   pair;
   } llr_min_t;
 
   // Label bits per axis of a modulation code

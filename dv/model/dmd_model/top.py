@@ -111,7 +111,7 @@ LAT_GATHER = 2
 LAT_UPDATE = 2
 # a later stage starts its diagonal multiples in the last update cycle of the one before
 LAT_OVERLAP = 1
-LAT_LLR = 9
+LAT_LLR = 10
 LAT_OUTPUT = 1
 
 

@@ -18,24 +18,28 @@ module tb_llr;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                 clk;
-  logic                 rst_n;
-  slot_meta_t           in_meta;
-  lattice_t             in_lat;
-  surv_t      [PAR-1:0] in_surv;
-  zfpen_t     [PAR-1:0] in_pen;
-  logic                 out_valid;
-  llr_rec_t             out_rec;
+  logic                     clk;
+  logic                     rst_n;
+  slot_meta_t               in_meta;
+  lattice_t                 in_lat;
+  surv_t      [    PAR-1:0] in_surv;
+  zfpen_t     [    PAR-1:0] in_pen;
+  ped_t       [    PAR-1:0] in_prior;
+  apri_pos_t  [NSS_MAX-1:0] in_pair;
+  logic                     out_valid;
+  llr_rec_t                 out_rec;
 
   dmd_llr u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .stage_llr_meta(in_meta),
-      .stage_llr_lat (in_lat),
-      .stage_llr_surv(in_surv),
-      .stage_llr_pen (in_pen),
-      .llr_out_valid (out_valid),
-      .llr_out_rec   (out_rec)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stage_llr_meta (in_meta),
+      .stage_llr_lat  (in_lat),
+      .stage_llr_surv (in_surv),
+      .stage_llr_pen  (in_pen),
+      .stage_llr_prior(in_prior),
+      .stage_llr_pair (in_pair),
+      .llr_out_valid  (out_valid),
+      .llr_out_rec    (out_rec)
   );
 
   initial begin
@@ -65,6 +69,50 @@ module tb_llr;
   int      errors;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Prior sums trail the survivors of their slot by LAT_PRIOR cycles
+  ped_t [PAR-1:0] drive_prior;
+  ped_t [PAR-1:0] prior_line  [LAT_PRIOR];
+
+  always @(posedge clk) begin
+    prior_line[0] <= drive_prior;
+    for (int d = 1; d < LAT_PRIOR; d++) prior_line[d] <= prior_line[d-1];
+  end
+
+  assign in_prior = prior_line[LAT_PRIOR-1];
+
+  // Between vectors every input but the valid carries noise
+  task automatic drive_idle();
+    in_meta = slot_meta_t'({
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    });
+    in_meta.valid = 1'b0;
+    in_lat = lattice_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+    for (int c = 0; c < PAR; c++) begin
+      in_surv[c] = surv_t'({
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      });
+      for (int p = 0; p < NSS_MAX; p++) begin
+        for (int a = 0; a < 2; a++) begin
+          for (int j = 0; j < BITS_MAX; j++) in_pen[c][p][a][j] = band_t'($urandom());
+        end
+      end
+      drive_prior[c] = ped_t'($urandom());
+    end
+    for (int p = 0; p < NSS_MAX; p++)
+      in_pair[p] = apri_pos_t'({
+        $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+      });
+  endtask
 
   always @(negedge clk) begin
     if (rst_n && out_valid) begin
@@ -107,6 +155,8 @@ module tb_llr;
     lattice_t                       lat;
     surv_t      [SLOTS_MAX*PAR-1:0] surv;
     zfpen_t     [SLOTS_MAX*PAR-1:0] pen;
+    ped_t       [SLOTS_MAX*PAR-1:0] prior;
+    apri_pos_t  [      NSS_MAX-1:0] pair;
     expect_t                        expected;
     int                             slots;
 
@@ -125,6 +175,7 @@ module tb_llr;
     meta.dmode.ped_shift = SH_W'($urandom());
     meta.lmode.llr_factor = FACTOR_W'(next_int());
     meta.lmode.clip = CLIP_W'(next_int());
+    meta.lmode.ext = 1'(next_int());
     for (int k = 0; k < LABEL_BITS; k++) meta.lmode.label_map[k] = MAP_W'(next_int());
     for (int k = 0; k < LABEL_BITS; k++) meta.lmode.label_inv[k] = 1'(next_int());
     for (int p = 0; p < NSS_MAX; p++) lat.perm[p] = 2'(next_int());
@@ -134,23 +185,34 @@ module tb_llr;
     for (int c = 0; c < 2 * PAR; c++) begin
       surv_t  one;
       zfpen_t one_pen;
+      ped_t   one_prior;
       one = '0;
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a = 0; a < 2; a++) one.c[p][a] = cterm_t'($urandom());
       end
       one.valid = 1'(next_int());
       one.ped   = ped_t'(next_int());
+      one_prior = ped_t'(next_int());
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a = 0; a < 2; a++) one.sym[p][a] = level_t'(next_int());
       end
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a = 0; a < 2; a++) begin
-          for (int j = 0; j < BITS_MAX; j++) one_pen[p][a][j] = ped_t'(next_int());
+          for (int j = 0; j < BITS_MAX; j++) one_pen[p][a][j] = band_t'(next_int());
         end
       end
       if (c < SLOTS_MAX * PAR) begin
-        surv[c] = one;
-        pen[c]  = one_pen;
+        surv[c]  = one;
+        pen[c]   = one_pen;
+        prior[c] = one_prior;
+      end
+    end
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a = 0; a < 2; a++) begin
+        for (int j = 0; j < BITS_MAX; j++) begin
+          pair[p][a][j].cost = PCOST_W'(next_int());
+          pair[p][a][j].h    = 1'(next_int());
+        end
       end
     end
 
@@ -172,13 +234,15 @@ module tb_llr;
       meta.second = 1'(s);
       in_meta = meta;
       in_lat = lat;
+      in_pair = pair;
       for (int c = 0; c < PAR; c++) begin
-        in_surv[c] = surv[s*PAR+c];
-        in_pen[c]  = pen[s*PAR+c];
+        in_surv[c]     = surv[s*PAR+c];
+        in_pen[c]      = pen[s*PAR+c];
+        drive_prior[c] = prior[s*PAR+c];
       end
       @(negedge clk);
     end
-    in_meta = '0;
+    drive_idle();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -197,11 +261,8 @@ module tb_llr;
     cycle   = 0;
     checked = 0;
     errors  = 0;
-    in_meta = '0;
-    in_lat  = '0;
-    in_surv = '0;
-    in_pen  = '0;
-    rst_n   = 1'b0;
+    drive_idle();
+    rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
