@@ -6,6 +6,8 @@ dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
 dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
+dv/chk/dmd_llr_chk.sv
+dv/chk/dmd_llr_min_chk.sv
 dv/chk/dmd_out_chk.sv
 dv/chk/dmd_qrd_chk.sv
 dv/chk/dmd_qrd_pe_chk.sv
