@@ -463,7 +463,10 @@ Selection  Independent sort, ties, saturated and invalid keys, every K, formal p
 Stage      Enumeration, zero-forcing penalties and update against the model
 Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
 Channel    Registers, ARM rule, access timing, framing, errors, commits, states
-Vector     Admission, credits, rotation and LLR against the model
+Vector     Admission, credits and rotation against the model. LLRs against a
+           reference written from the specification (equal to the model without
+           priors), with random and consistent priors in both output modes,
+           saturated totals and bands, and contrary zero-forcing priors
 Checker    Source rule of the top checker on offer and on acceptance, both sides
 =========  =========================================================================
 
