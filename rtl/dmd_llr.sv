@@ -130,11 +130,17 @@ module dmd_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_valid_q   <= '0;
+      scale_valid_q <= '0;
+    end else begin
+      scale_valid_q <= {scale_valid_q[LAST_SHIFT-1:FIRST_SHIFT], min_valid};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       s6_lane_valid_q <= '0;
       s7_lane_valid_q <= '0;
     end else begin
-      scale_valid_q   <= {scale_valid_q[LAST_SHIFT-1:FIRST_SHIFT], min_valid};
       s6_lane_valid_q <= {(2 * NSS_MAX) {min_valid}};
       s7_lane_valid_q <= {(2 * NSS_MAX) {scale_valid_q[6]}};
     end

@@ -121,14 +121,20 @@ module dmd_llr_min
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_valid_q  <= '0;
+      search_valid_q <= '0;
+    end else begin
+      search_valid_q <= {search_valid_q[LAST_SHIFT-1:1], stage_llr_meta.valid};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       s1_cand_valid_q <= '0;
       s1_lane_valid_q <= '0;
       s2_lane_valid_q <= '0;
       s3_lane_valid_q <= '0;
       s4_lane_valid_q <= '0;
     end else begin
-      search_valid_q  <= {search_valid_q[LAST_SHIFT-1:1], stage_llr_meta.valid};
       s1_cand_valid_q <= {(PAR * NSS_MAX) {stage_llr_meta.valid}};
       s1_lane_valid_q <= {(2 * NSS_MAX) {stage_llr_meta.valid}};
       s2_lane_valid_q <= {(2 * NSS_MAX) {search_valid_q[1]}};
@@ -164,9 +170,10 @@ module dmd_llr_min
     end
   end
 
-  // The input registers load in every cycle, because the input valid is one
-  // flop outside the unit and would otherwise enable all of them. Only the
-  // stage 2 registers, on their own valid copies, take them.
+  // The input registers load in every cycle with no enable. The input valid
+  // is a single flop outside the unit, and as their enable it would drive
+  // some 9,000 flops at the default build. Stage 2 takes them only on its own
+  // valid copies.
   always_ff @(posedge clk) begin
     s1_meta_q     <= stage_llr_meta;
     s1_lat_q.perm <= stage_llr_lat.perm;
