@@ -29,7 +29,7 @@ module dmd_llr
   localparam int FIRST_SHIFT = 6;
   localparam int LAST_SHIFT = 10;
 
-  // A difference with the prior cost removed reaches PED_MAX + 2^PCOST_W - 2
+  // A difference with the prior cost removed reaches PED_MAX + 2^PCOST_W - 1
   localparam int DIFF_W = PED_W + 1;
   localparam int SUM_W = DIFF_W + 1;
 
