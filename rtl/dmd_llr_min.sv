@@ -185,7 +185,8 @@ module dmd_llr_min
     end
   end
 
-  // A band at PED_MAX stands for the ceiling
+  // A band at PED_MAX stands for the ceiling. A sum of exactly PED_MAX keeps
+  // its own value, so the limits test only the bits above the PED range.
   for (genvar c = 0; c < PAR; c++) begin : g_s1_cand
     llr_bits_t   s1_label;
     nat_layers_t s1_offer;
@@ -202,7 +203,7 @@ module dmd_llr_min
             band = stage_llr_pen[c][p][a_x][j];
             sum = $signed({{(BAND_SUM_W - PED_W) {1'b0}}, stage_llr_surv[c].ped}) +
                 $signed({band[BAND_W-1], band});
-            if ((band >= BAND_CEIL) || (sum >= SUM_CEIL)) begin
+            if ((band >= BAND_CEIL) || (sum > SUM_CEIL)) begin
               s1_reach[p][a_x][j] = REACH_W'(PED_MAX);
             end else if (sum < SUM_FLOOR) begin
               s1_reach[p][a_x][j] = REACH_W'(SUM_FLOOR);
@@ -256,7 +257,7 @@ module dmd_llr_min
             logic signed [FLIP_W-1:0] flip;
             flip = $signed({s1_reach_q[c][p][a_x][j][REACH_W-1], s1_reach_q[c][p][a_x][j]}) +
                 $signed({2'b00, stage_llr_prior[c]});
-            if (ceiling || (flip >= FLIP_CEIL)) begin
+            if (ceiling || (flip > FLIP_CEIL)) begin
               s2_flip[c][p][a_x][j] = PED_MAX;
             end else if (flip < 0) begin
               s2_flip[c][p][a_x][j] = '0;
