@@ -300,14 +300,18 @@ module dmd_llr_min
   // ---------------------------------------------------------------------------
   // Stage 3: hypothesis keys, minimum of each group of candidates
   // ---------------------------------------------------------------------------
-  llr_hyp_t                 s3_hyp    [ CAND_POW];
-  best_t                    s3_best   [ CAND_POW];
-  llr_hyp_t                 s3_group  [EARLY_OUT];
-  slot_meta_t               s3_meta_q;
-  llr_lat_t                 s3_lat_q;
-  llr_hyp_t                 s3_hyp_q  [EARLY_OUT];
-  best_t                    s3_best_q [EARLY_OUT];
-  apri_pos_t  [NSS_MAX-1:0] s3_pair_q;
+  llr_hyp_t                      s3_hyp           [ CAND_POW];
+  best_t                         s3_best          [ CAND_POW];
+  llr_hyp_t                      s3_group         [EARLY_OUT];
+  slot_meta_t                    s3_meta_q;
+  llr_lat_t                      s3_lat_q;
+  llr_hyp_t                      s3_hyp_q         [EARLY_OUT];
+  best_t                         s3_best_q        [EARLY_OUT];
+  apri_pos_t  [NSS_MAX-1:0]      s3_pair_q;
+  // The slot flags that select the merge are copied per position and axis as
+  // the valids are, and kept for the same reason
+  (* keep *)
+  logic       [NSS_MAX-1:0][1:0] s3_lane_second_q;
 
   // A candidate offers its own total to the value of its label bit and its
   // flipped hypothesis to the other value. Past the list's width both are
@@ -389,6 +393,7 @@ module dmd_llr_min
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         if (s2_lane_valid_q[p][a_x]) begin
+          s3_lane_second_q[p][a_x] <= s2_meta_q.second;
           s3_pair_q[p][a_x] <= s2_pair_q[p][a_x];
           for (int i = 0; i < EARLY_OUT; i++) begin
             s3_hyp_q[i].l0[p][a_x] <= s3_group[i].l0[p][a_x];
@@ -402,13 +407,15 @@ module dmd_llr_min
   // ---------------------------------------------------------------------------
   // Stage 4: last minimum level of the slot
   // ---------------------------------------------------------------------------
-  llr_hyp_t                 slot_hyp  [EARLY_OUT];
-  best_t                    slot_best [EARLY_OUT];
-  slot_meta_t               s4_meta_q;
-  llr_lat_t                 s4_lat_q;
-  llr_hyp_t                 s4_hyp_q;
-  best_t                    s4_best_q;
-  apri_pos_t  [NSS_MAX-1:0] s4_pair_q;
+  llr_hyp_t                      slot_hyp           [EARLY_OUT];
+  best_t                         slot_best          [EARLY_OUT];
+  slot_meta_t                    s4_meta_q;
+  llr_lat_t                      s4_lat_q;
+  llr_hyp_t                      s4_hyp_q;
+  best_t                         s4_best_q;
+  apri_pos_t  [NSS_MAX-1:0]      s4_pair_q;
+  (* keep *)
+  logic       [NSS_MAX-1:0][1:0] s4_lane_two_slot_q;
 
   always_comb begin
     slot_hyp  = s3_hyp_q;
@@ -430,7 +437,8 @@ module dmd_llr_min
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         if (s3_lane_valid_q[p][a_x]) begin
-          s4_pair_q[p][a_x]   <= s3_pair_q[p][a_x];
+          s4_lane_two_slot_q[p][a_x] <= s3_meta_q.two_slot;
+          s4_pair_q[p][a_x] <= s3_pair_q[p][a_x];
           s4_hyp_q.l0[p][a_x] <= slot_hyp[0].l0[p][a_x];
           s4_hyp_q.l1[p][a_x] <= slot_hyp[0].l1[p][a_x];
         end
@@ -458,8 +466,9 @@ module dmd_llr_min
   always_comb begin
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
-        s5_lane_second[p][a_x] = (SLOTS_MAX > 1) && s3_lane_valid_q[p][a_x] && s3_meta_q.second;
-        s5_lane_merge[p][a_x] = (s4_lane_valid_q[p][a_x] && !s4_meta_q.two_slot) ||
+        s5_lane_second[p][a_x] = (SLOTS_MAX > 1) && s3_lane_valid_q[p][a_x] &&
+            s3_lane_second_q[p][a_x];
+        s5_lane_merge[p][a_x] = (s4_lane_valid_q[p][a_x] && !s4_lane_two_slot_q[p][a_x]) ||
             s5_lane_second[p][a_x];
         for (int j = 0; j < BITS_MAX; j++) begin
           s5_partner_hyp.l0[p][a_x][j] = s5_lane_second[p][a_x] ? slot_hyp[0].l0[p][a_x][j] :

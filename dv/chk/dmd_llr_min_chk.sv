@@ -1,5 +1,5 @@
 // =============================================================================
-// dmd_llr_min_chk.sv : LLR minimum search valid copy assertions
+// dmd_llr_min_chk.sv : LLR minimum search copy assertions
 // =============================================================================
 
 // Every property is one clocked expression, so the formal flow reads them
@@ -15,6 +15,10 @@ module dmd_llr_min_chk
     input logic [NSS_MAX-1:0][        1:0] s2_lane_valid_q,
     input logic [NSS_MAX-1:0][        1:0] s3_lane_valid_q,
     input logic [NSS_MAX-1:0][        1:0] s4_lane_valid_q,
+    input logic                            s3_second,
+    input logic                            s4_two_slot,
+    input logic [NSS_MAX-1:0][        1:0] s3_lane_second_q,
+    input logic [NSS_MAX-1:0][        1:0] s4_lane_two_slot_q,
     input logic                            s5_merge_valid,
     input logic [NSS_MAX-1:0][        1:0] s5_lane_merge,
     input logic                            min_valid,
@@ -46,6 +50,16 @@ module dmd_llr_min_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       s4_lane_valid_q == {LANES{search_valid_q[4]}});
 
+  // The slot flag copies are data registers, read only while their stage is
+  // valid
+  second_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_valid_q[3] |-> (s3_lane_second_q == {LANES{s3_second}}));
+
+  two_slot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_valid_q[4] |-> (s4_lane_two_slot_q == {LANES{s4_two_slot}}));
+
   merge_copy :
   assert property (@(posedge clk) disable iff (!rst_n) s5_lane_merge == {LANES{s5_merge_valid}});
 
@@ -55,16 +69,20 @@ module dmd_llr_min_chk
 endmodule
 
 bind dmd_llr_min dmd_llr_min_chk u_dmd_llr_min_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .search_valid_q (search_valid_q),
-    .s1_cand_valid_q(s1_cand_valid_q),
-    .s1_lane_valid_q(s1_lane_valid_q),
-    .s2_lane_valid_q(s2_lane_valid_q),
-    .s3_lane_valid_q(s3_lane_valid_q),
-    .s4_lane_valid_q(s4_lane_valid_q),
-    .s5_merge_valid (s5_merge_valid),
-    .s5_lane_merge  (s5_lane_merge),
-    .min_valid      (min_valid),
-    .min_lane_valid (min_lane_valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .search_valid_q    (search_valid_q),
+    .s1_cand_valid_q   (s1_cand_valid_q),
+    .s1_lane_valid_q   (s1_lane_valid_q),
+    .s2_lane_valid_q   (s2_lane_valid_q),
+    .s3_lane_valid_q   (s3_lane_valid_q),
+    .s4_lane_valid_q   (s4_lane_valid_q),
+    .s3_second         (s3_meta_q.second),
+    .s4_two_slot       (s4_meta_q.two_slot),
+    .s3_lane_second_q  (s3_lane_second_q),
+    .s4_lane_two_slot_q(s4_lane_two_slot_q),
+    .s5_merge_valid    (s5_merge_valid),
+    .s5_lane_merge     (s5_lane_merge),
+    .min_valid         (min_valid),
+    .min_lane_valid    (min_lane_valid)
 );
