@@ -57,7 +57,6 @@ module dmd_llr_min
   typedef reach_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_reach_t;
   typedef ped_t [NSS_MAX-1:0][1:0][BITS_MAX-1:0] nat_peds_t;
   typedef logic [NSS_MAX-1:0][1:0] nat_layers_t;
-  typedef apri_pair_t [BITS_MAX-1:0] lane_pairs_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
