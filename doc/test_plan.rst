@@ -659,7 +659,10 @@ Stage      Enumeration, zero-forcing penalties and update against the model, and
            that follows each survivor to its parent, at K_MAX of 16, 4 and 2
 Enumerate  Lane keys, slice and flip penalties of one parent axis against the model
 Channel    Registers, ARM rule, access timing, framing, errors, commits, states
-Vector     Admission, credits, rotation and LLR against the model
+Vector     Admission, credits and rotation against the model. LLRs against a
+           reference written from the specification (equal to the model without
+           priors), with random and consistent priors in both output modes,
+           saturated totals and bands, and contrary zero-forcing priors
 Prior      Pairs of every position against a reference of the prior cost, in the
            rotation's output cycle: every modulation, NSS below NSS_MAX, label maps
            with repeated and missing entries, inversions, -2^(LLR_W-1), G of 0, 1

@@ -9,6 +9,8 @@ dv/chk/dmd_chfail_ref.sv
 dv/chk/dmd_chfail_chk.sv
 dv/chk/dmd_delay_chk.sv
 dv/chk/dmd_ksel_chk.sv
+dv/chk/dmd_llr_chk.sv
+dv/chk/dmd_llr_min_chk.sv
 dv/chk/dmd_out_chk.sv
 dv/chk/dmd_qrd_chk.sv
 dv/chk/dmd_qrd_pe_chk.sv
