@@ -82,9 +82,12 @@ class LoopResult:
     detector_ber: tuple
 
 
-def run(codewords, snr_db, name=None):
-    """One closed loop over ``codewords`` codewords at an SNR."""
-    name = scenario_name(snr_db) if name is None else name
+def coded_stimulus(codewords, snr_db, name):
+    """Information bits ``(c, K)``, their natural bits per vector and the stimulus that carries them.
+
+    The information bits are drawn from the seed of ``<name>/info`` and the
+    channels and noise from the seed of ``name``.
+    """
     rng = np.random.default_rng(gen.seed_of(f"{name}/info"))
     info = rng.integers(0, 2, size=(codewords, ldpc.K))
     bits = to_vectors(ldpc.encode(info))
@@ -92,25 +95,47 @@ def run(codewords, snr_db, name=None):
     for s in range(NSS):
         levels[:, s, 0], levels[:, s, 1] = cst.map_bits_to_levels(bits[:, s, : 2 * MOD_BITS], MOD_BITS)
     stim = gen.generate(f"iid_64qam_{NSS}ss", len(bits), snr_db=snr_db, seed=gen.seed_of(name), levels=levels)
+    return info, bits, stim
+
+
+def decode_llrs(llr):
+    """Decoder output of detector LLRs ``(c * 27, NSS_MAX, 12)`` in the record's units."""
+    return ldpc.decode(to_codewords(gen.nats_of(llr, LLR_SCALE)))
+
+
+def decoder_priors(decoded):
+    """The decoder's extrinsic output as integer priors in the record's layout."""
+    natural = gen.quantize_priors(to_vectors(decoded.extrinsic), LLR_SCALE, LLR_W)
+    return gen.record_priors(natural, NSS, MOD_BITS)
+
+
+def information_ber(decoded, info):
+    """Decoded BER of the information bits."""
+    return float(np.mean(decoded.hard[:, : ldpc.K] != info))
+
+
+def run(codewords, snr_db, name=None):
+    """One closed loop over ``codewords`` codewords at an SNR."""
+    name = scenario_name(snr_db) if name is None else name
+    info, bits, stim = coded_stimulus(codewords, snr_db, name)
 
     sigma, _, _ = fd.noise_terms(stim.n0_int)
     entry = fq.qr_entry(stim.h_int, NSS, [MOD_BITS - 1] * NSS, sigma)
     n = len(bits)
     meta = fd.uniform_meta(n, NSS, K_BEST, M_ZF, stim.n0_int, llr_scale=LLR_SCALE, clip=CLIP)
     first_llr = fd.detect(meta, entry, entry["qh"], stim.y_int, LLR_W)
-    first = ldpc.decode(to_codewords(gen.nats_of(first_llr["llr"], LLR_SCALE)))
+    first = decode_llrs(first_llr["llr"])
 
-    natural = gen.quantize_priors(to_vectors(first.extrinsic), LLR_SCALE, LLR_W)
-    priors = gen.record_priors(natural, NSS, MOD_BITS)
+    priors = decoder_priors(first)
     second_meta = fd.uniform_meta(
         n, NSS, K_BEST, M_ZF, stim.n0_int, llr_scale=LLR_SCALE, clip=CLIP, priors=priors, ext=1
     )
     second_llr = fd.detect(second_meta, entry, entry["qh"], stim.y_int, LLR_W)
-    second = ldpc.decode(to_codewords(gen.nats_of(second_llr["llr"], LLR_SCALE)))
+    second = decode_llrs(second_llr["llr"])
 
     used = slice(0, 2 * MOD_BITS)
     detector_ber = tuple(
         float(np.mean(out["hard"][:, :NSS, used] != bits[:, :NSS, used])) for out in (first_llr, second_llr)
     )
-    ber = tuple(float(np.mean(d.hard[:, : ldpc.K] != info)) for d in (first, second))
+    ber = tuple(information_ber(d, info) for d in (first, second))
     return LoopResult(info, stim, entry, meta, priors, first, second, ber, detector_ber)
