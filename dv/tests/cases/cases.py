@@ -15,8 +15,10 @@ import os
 
 import numpy as np
 
+import loop_sweep
 from dmd_model import constellation as cst
 from dmd_model import gen
+from dmd_model import loop
 from dmd_model import top
 
 MASK32 = 0xFFFFFFFF
@@ -5534,3 +5536,66 @@ SCENARIOS.update(PRIOR_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(PRIOR_CASES[name]) for name in PRIOR_ONE_SLOT})
 SCENARIOS.update({f"{build_name}_prior_four_ctx_mixed": on_build(prior_four_ctx_mixed, build)
                   for build_name, (build, _) in ANTENNA_BUILDS.items()})
+
+
+# ----------------------------------------------------------------------------
+# Closed loop
+# ----------------------------------------------------------------------------
+LOOP_CODEWORDS = 6
+
+
+def loop_setting(build):
+    """``(k, m, snr_db)`` of the closed loop in the test plan, which needs four streams at K 8."""
+    k, m, snr_db, _ = loop_sweep.plan_setting()
+    if (k, m) != (loop.K_BEST, loop.M_ZF):
+        raise top.CaseError(f"the test plan's loop runs K {k} M {m}, the loop model K {loop.K_BEST} M {loop.M_ZF}")
+    if build.nss_max < loop.NSS or build.k_max < k:
+        raise top.CaseError(f"the closed loop needs {loop.NSS} streams at K {k}")
+    return k, m, snr_db
+
+
+def first_pass_llrs(case, count):
+    """LLRs ``(count, NSS_MAX, 12)`` of the model's records of the scripts so far, one OK record per tone in order."""
+    records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
+    if [(r.status, r.tone) for r in records] != [(top.OK, tone) for tone in range(count)]:
+        raise top.CaseError("the first pass does not give one detected record per tone in order")
+    return np.stack([r.llr for r in records])
+
+
+def prior_closed_loop_pass2(name, build=top.DEFAULT):
+    """Both detection passes of the closed loop over six codewords of the LDPC code.
+
+    Tone i of the context holds the channel of the loop's vector i, so the
+    store replays the loop's i.i.d. channels. The first pass has PRIOR
+    clear. When the case is written, the decoder runs on the model's
+    records of that pass, and its extrinsic output, quantized as the loop
+    does it, is the prior of every vector of the second pass. The second
+    pass is offered once every first-pass record has left, as a receiver
+    would wait for its decoder.
+    """
+    case = Case(name, build)
+    k, m, snr_db = loop_setting(build)
+    _, _, stim = loop.coded_stimulus(LOOP_CODEWORDS, snr_db, name)
+    count = len(stim.y_int)
+    link = Link(case, loop.NSS, [QAM64] * loop.NSS, snr_db, count, h=stim.h, nrx=loop.NSS)
+    setting = {"n0": stim.n0_int, "llr_scale": loop.LLR_SCALE, "clip": loop.CLIP, "ext": 1}
+    prior_setup(case, [(link, k, m, setting)])
+
+    # first pass
+    items = [{"ctx": 0, "tone": tone, "gen": 0, "y": stim.y_int[tone], "prior": False, "lanes": link.nrx,
+              "tlast": (tone + 1) % loop.VECTORS_PER_CODEWORD == 0} for tone in range(count)]
+    send_items(case, items)
+    priors = loop.decoder_priors(loop.decode_llrs(first_pass_llrs(case, count)))
+
+    # second pass, behind the last first-pass record
+    case.apb_count("REC", count)
+    case.apb_post("first_pass_out")
+    case.vec_wait("first_pass_out")
+    case.prior_wait("first_pass_out")
+    second = [dict(item, prior=True, llrs=priors[item["tone"]]) for item in items]
+    mark_beat_last(second)
+    send_items(case, second)
+    return prior_finish(case, status=0)
+
+
+SCENARIOS["prior_closed_loop_pass2"] = prior_closed_loop_pass2
