@@ -10,7 +10,7 @@ TB_FILES     := -f rtl/dmd_top.f -f dv/tb/files.f
 TB_CHK_EXTRA := $(filter-out $(shell cat dv/tb/files.f),$(wildcard dv/chk/*.sv))
 TB_FILES     += $(TB_CHK_EXTRA)
 TB_SOURCES    = $(RTL_FILES) $(shell cat dv/tb/files.f) $(TB_CHK_EXTRA) rtl/dmd_top.f dv/tb/files.f
-TB_MODEL_SRC := $(wildcard dv/model/dmd_model/*.py dv/tests/cases/*.py)
+TB_MODEL_SRC := $(wildcard dv/model/dmd_model/*.py dv/tests/cases/*.py) dv/model/loop_sweep.py
 TB_SEED      ?= 1
 TB_PLUSARGS  ?=
 
@@ -68,7 +68,9 @@ TB_CASES_PRIOR_ALIGNED ?= prior_beat_timing
 TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat prior_lost_beat_mid \
                     prior_lost_beat_end prior_error_records prior_zero_equals_clear prior_ext_and_app \
                     prior_zf_contrary prior_saturation prior_exhaustive prior_ext_drain_rewrite \
-                    prior_reset_mid_traffic
+                    prior_reset_mid_traffic prior_closed_loop_pass2
+# Prior cases without a reduced run: the closed loop needs four streams at K 8
+TB_CASES_PRIOR_DEFAULT_ONLY ?= prior_closed_loop_pass2
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -95,7 +97,7 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     $(addprefix reduced_,$(TB_CASES_NRX_SOAK)) \
                     $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED)) \
                     $(addprefix reduced_,prior_four_ctx_every prior_four_ctx_mixed \
-                    $(TB_CASES_PRIOR_ALIGNED) $(TB_CASES_PRIOR))
+                    $(TB_CASES_PRIOR_ALIGNED) $(filter-out $(TB_CASES_PRIOR_DEFAULT_ONLY),$(TB_CASES_PRIOR)))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
@@ -166,6 +168,9 @@ $(TB_CASE_OUT)/%/config.txt: $(TB_MODEL_SRC)
 	@test -f $@ || { echo "tb: case $* has no config.txt"; exit 1; }
 
 .PRECIOUS: $(TB_CASE_OUT)/%/config.txt
+
+# The closed-loop case takes its K, M and SNR from the test plan
+$(TB_CASE_OUT)/prior_closed_loop_pass2/config.txt: doc/test_plan.rst
 
 # ------------------------------------------------------------------------------
 # Builds: compiled once into the simulator's cache, then run once per case
