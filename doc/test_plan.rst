@@ -137,6 +137,18 @@ Modulation  K   M  SNR (dB)  Codewords
 64-QAM      8   2  15.5      400
 ==========  ==  =  ========  =========
 
+The case prior_closed_loop_pass2 sends six codewords of this loop through
+the detector, one tone of a context for each vector's channel. Its
+information bits are drawn from the seed of ``prior_closed_loop_pass2/info``
+and its channels and noise from that of ``prior_closed_loop_pass2``. The
+vectors of the first pass have PRIOR clear. The decoder runs on the model's records of
+that pass when the case is written, and the second pass sends the same vectors
+with PRIOR set and the quantized extrinsic output as their priors. The second
+pass is offered once every record of the first has left. Six codewords give
+no BER, so the model tests ask only that, for the case's codewords, the
+second pass decodes no worse than the first, after a first pass that leaves
+some codewords in error, and that its hard decisions are better.
+
 3 Invariants
 ============
 
@@ -351,6 +363,9 @@ prior_ext_drain_rewrite            EXT, LLR_SCALE and CLIP changed for a rewrite
                                    their beats queued
 prior_reset_mid_traffic            Reset six cycles after the 30th vector with four beats queued,
                                    then a prior beat offered from the first cycle after reset
+prior_closed_loop_pass2            Both passes of six codewords of the closed loop (section 2.2)
+                                   at its setting, the second with EXT set and the decoder's
+                                   priors from the model's first-pass records
 =================================  ================================================================
 
 Each case writes its beats with the NRX of their write, and the testbench
@@ -540,9 +555,14 @@ prior_saturation                   yes            yes
 prior_exhaustive                   yes            yes
 prior_ext_drain_rewrite            yes            yes
 prior_reset_mid_traffic            yes            yes
+prior_closed_loop_pass2            yes            no
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
 =================================  =============  =============
+
+The reduced build has no run of prior_closed_loop_pass2. Its two streams and
+K_MAX of 4 cannot carry the loop's four 64-QAM streams at K 8, and a loop cut
+down to them would no longer be the closed loop of section 2.2.
 
 On the reduced build nrx_four_ctx_throughput sends 2,000 vectors, and the
 antenna counts of the NRX cases are fitted to the build's NRX_MAX: the four
