@@ -14,8 +14,9 @@ only the requirements and the plan. Each finding is a concrete case worked
 through the plan. A second reading of the plan and the requirements added the
 findings of section 5, a review of the revised specification those of
 section 6, the review of the revision for area and timing those of
-section 7, the review of the release closure those of section 8, and the
-review of the eight-antenna revision those of section 9. The tables give the failing case, its severity, the fix that the
+section 7, the review of the release closure those of section 8, the
+review of the eight-antenna revision those of section 9, and the review of
+the a priori input those of section 10. The tables give the failing case, its severity, the fix that the
 specification carries (or the reason for none) and the test or run that
 covers it.
 
@@ -415,5 +416,47 @@ one further fault, listed below.
    * - E6
      - Single flops enable thousands of flops at the default build. Three bits of the QR unit's frame ring enable about 22,000, 19,000 and 14,000 flops of its delay lines, the QR front's take and launch registers about 1,100 and 2,100, and the rotation's input valid about 4,000. Synthesis buffers each net, but the tree and its skew grow with the build, and only the reduced build is laid out.
      - Medium
-     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. A copy loaded from a common register would be merged back by synthesis, so the QR copies run from their own reset state. The LLR unit's input registers load with no enable, and its wider enables and merge flags run from copies per candidate or per position and axis. The output buffer and the ingress's valid into the rotation still have such enables (Known Issues of the README).
+     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. A copy loaded from a common register would be merged back by synthesis, so the QR copies run from their own reset state. The LLR unit's input registers load with no enable, and its wider enables and merge flags run from copies per candidate or per position and axis. The ingress drives the rotation's loads from five kept copies of its slot valid, each enabling at most about 800 flops. The output buffer still has such enables (Known Issues of the README).
      - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec (the LLR checkers hold every copy equal to its original) and the top-level cases (rotation and LLR unit bit-exact and cycle-exact), make synth-unit of the QR parts, the rotation and the LLR unit, make synth, make pnr
+
+10 A Priori Input
+=================
+
+The a priori LLR input was reviewed once, before design work, by a reviewer
+who had only the requirements and the plan. The five findings below changed
+the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A prior FIFO of two entries behind the port's data register, with a registered ready. A beat accepted in cycle t reaches the head in t + 2, so with a beat offered in every cycle the ready runs high, high, low, and vectors with PRIOR set are accepted in only two cycles of three.
+     - Medium
+     - The FIFO holds four beats, and the ready rule and the round trip of two cycles are stated in the specification.
+     - prior_four_ctx_every and prior_two_slot_every (a beat on every vector, every cycle counted), prior_beat_timing, the prior ready check of every testbench run, formal-prior
+   * - P2
+     - One QPSK stream, K 2, M 2, and one final candidate at +1 with a strong prior for -1. The zero-forcing hypothesis plus its prior change is the smallest on the side of -1, so the LLR favours -1, while the hard decision taken from the candidate with the lowest total still reports +1.
+     - Medium
+     - The hard decision follows the sign of the a posteriori difference, and the lowest-total candidate decides only where the difference is zero or the bit is clipped. Without priors nothing changes.
+     - prior_zf_contrary, prior_exhaustive (both output modes), the LLR unit test's contrary zero-forcing vectors, the model tests of the hard-decision rule
+   * - P3
+     - The prior source sends one beat twice. Every later vector with PRIOR set, in every context, takes the beat of the vector before it and mismatches until reset. A beat that is lost leaves the last vector of the pass waiting for it forever, past any hold limit, and the vector stream stops.
+     - Medium
+     - The prior stream marks the end of each packet with tlast. After a mismatch the ingress drops beats through the next prior tlast and answers the rest of the context's vector packet with PRIOR records that take no beat. A vector waiting for its beat counts toward the hold limit and then takes a PRIOR record without a beat.
+     - prior_repeated_beat, prior_lost_beat_mid, prior_lost_beat_end, prior_tuser_mismatch, unit-vec (tb_vinprior), formal-prior
+   * - P4
+     - Candidate A has bit value 1 and a true PED of 300,000, saturated to 262,143. Candidate B has bit value 0, PED 262,000 and a prior sum of 10,000. Totals wider than the PED give 262,143 against 272,000, so the difference favours 1, where the exact totals favour 0.
+     - Low
+     - Totals and hypotheses saturate at the PED ceiling, and a term built from a saturated PED, prior sum or increment takes the ceiling, so a difference keeps the sign of the exact totals or becomes zero.
+     - prior_saturation, the LLR unit test's saturated totals and bands, the model tests of the saturation rule
+   * - P5
+     - The PRIOR bit of the vector port gates the port's ready, and the FIFO's pop loads the admission, on the acceptance path that met 575 MHz by 1.1 ps in the whole design.
+     - Low
+     - The PRIOR bit only selects between registered terms, and the pop takes its enable through no more logic than the admission.
+     - make synth (whole-design worst slack), make synth-unit UNIT=dmd_vin (vec_tready path)
