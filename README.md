@@ -3,28 +3,34 @@
 Datca-MLD is a soft-output K-best MIMO detector for one to four spatial streams
 on one to eight receive antennas, QPSK through 4096-QAM per stream. It accepts one
 received subcarrier vector per clock and returns max-log bit LLRs and hard
-decisions for each, in order, with its tag. It is written in synthesizable
-SystemVerilog for one 575 MHz clock in ASAP7.
+decisions for each, in order, with its tag. A vector can carry a priori LLRs
+from an LDPC decoder, so that detection and decoding run in turns on one
+channel, and then returns a posteriori or extrinsic LLRs. It is written in
+synthesizable SystemVerilog for one 575 MHz clock in ASAP7.
 
 ```
- APB4 ----> dmd_regs --(modes, commit, counters, irq)--------------------------+
-                                                                               |
- channel --> dmd_chin --> dmd_qrd --> dmd_chst (1R1W store) --+                 |
-                                                              | entry           |
- vector ---> dmd_vin --------------(read)---------------------+                 |
-                |                                                              |
-                v                                                              |
+ APB4 ----> dmd_regs --(modes, prior gain, commit, counters, irq)-----------------+
+                                                                                  |
+ channel --> dmd_chin --> dmd_qrd --> dmd_chst (1R1W store) --+                    |
+                                                              | entry              |
+ vector ---> dmd_vin --------------(read)---------------------+                    |
+ prior ----> (FIFO, pairing)                                                      |
+                |                                                                 |
+                v                                                                 |
              dmd_rot --> stage 1 --> stage 2 --> stage 3 --> stage 4 --> dmd_llr --> dmd_out --> record
-                |          |           |           |                    ^  ^         |
-                |          +-----------+-----------+-- penalty bands ---+  |         |
-                +----------------- tags, LLR modes (side line) ------------+         |
-                ^                                                                    |
-                +-------------------- credits, in-flight counts ---------------------+
+             dmd_apri      ^  |        ^  |        ^  |        ^         ^  ^  ^        |
+                |          |  +--------|--+--------|--+-- penalty bands -+  |  |        |
+                +----------+-----------+-----------+----- (P, h) pairs -----+  |        |
+                +----------------- tags, LLR modes (side line) ----------------+        |
+                ^                                                                       |
+                +-------------------- credits, in-flight counts ------------------------+
 
  dmd_qrd:   dmd_qrd_front (masking at NRX, norms, sort), ceil(NRX_MAX / 4)
             dmd_qrd_pe elements per state row, dmd_qrd_out (level units, Q1^H)
  dmd_stage: dmd_ked (dmd_kmult, one dmd_kenum with its dmd_zfl per parent axis,
-            two dmd_ksel, dmd_kupd with dmd_candgen for the couplings)
+            two dmd_ksel, dmd_kupd with dmd_candgen for the couplings),
+            survivors carry their prior sums from stage to stage into dmd_llr
+ dmd_vin:   dmd_vin_prior (prior port register, FIFO, drop)
 ```
 
 ## Features
@@ -43,9 +49,38 @@ SystemVerilog for one 575 MHz clock in ASAP7.
 - A single-stage-per-level merge network with a fixed tie rule.
 - Max-log LLRs with zero-forcing counter-hypotheses, clipping, noise scaling,
   Gray labels with programmable bit order and polarity.
-- Generation-tagged channel and vector streams, shadowed modes committed at
-  packet boundaries with a checked ARM generation, error records instead of
-  stalls, counters and interrupt.
+- A priori LLRs on a prior stream paired with the vectors that set PRIOR,
+  through a four-beat FIFO at one beat per cycle, with a tag check and
+  realignment after a lost or repeated beat. The candidate list is formed
+  without priors, and each candidate's prior sum enters the totals, the
+  zero-forcing counter-hypotheses and the hard decisions, with a posteriori
+  or extrinsic LLRs selected per context (EXT).
+- Generation-tagged channel, vector and prior streams, shadowed modes
+  committed at packet boundaries with a checked ARM generation, error records
+  instead of stalls, counters and interrupt.
+
+## Ports and Registers
+
+The ports of `dmd_top` are summarised in the table below, and
+`doc/interface.rst` section 3 gives them in full.
+
+| Port group | Direction | Contents |
+|---|---|---|
+| `clk`, `rst_n` | in | One clock, active-low reset with a two-flop release |
+| APB4 (`apb_*`) | slave | Registers, 12-bit byte address |
+| Channel (`chan_*`) | AXI4-Stream in | One column of H per beat, 32 x NRX_MAX bits, context, tone and generation in tuser |
+| Vector (`vec_*`) | AXI4-Stream in | y, 32 x NRX_MAX bits, context, tone, generation and PRIOR in tuser |
+| Prior (`prior_*`) | AXI4-Stream in | A priori LLRs of one vector, 12 x NSS_MAX x LLR_W bits in the record's LLR layout, tlast per packet |
+| Record (`rec_*`) | AXI4-Stream out | LLRs and hard decisions, tag, status and packet statistics |
+| `irq` | out | Level interrupt |
+
+The registers are summarised in the table below (`doc/interface.rst`
+section 7).
+
+| Registers | Contents |
+|---|---|
+| Global (0x000 to 0x04C) | ID, BUILD, LATENCY, CTRL, STATUS, IRQ_ENABLE, HOLD_LIMIT and 32-bit counters, CNT_PRIOR among them |
+| Per context (0x100 + 0x40 c) | Shadow MODE, N0, LLR (scale, clip, EXT), labels, store range, NRX and ARM; state, derived noise terms and the prior gain G; active copies and the context's vector count |
 
 The specification is in `doc/`: `interface.rst` (ports, formats, registers),
 `algorithm.rst` (every number of the datapath), `qrd.rst` (QR arithmetic),
