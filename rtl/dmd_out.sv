@@ -117,46 +117,80 @@ module dmd_out
   // filled before it reaches the head and the stream never waits on the RAM.
   localparam int PREFETCH = RAM_RD_LAT + 2;
 
-  logic       [    BUF_AW-1:0] wr_ptr_q;
-  logic       [    BUF_AW-1:0] rd_ptr_q;
-  logic       [   D_OUT_W-1:0] stored_q;
-  logic       [RAM_RD_LAT-1:0] land_q;
-  logic       [  PREFETCH-1:0] slot_used_q;
-  logic       [  PREFETCH-1:0] slot_full_q;
-  buf_entry_t [  PREFETCH-1:0] slot_entry_q;
-  logic                        direct;
-  logic                        ram_wr_en;
-  logic                        rd_en;
-  logic                        land;
-  logic                        sent;
-  logic       [  PREFETCH-1:0] slot_take;
-  logic       [  PREFETCH-1:0] slot_land;
-  logic       [  PREFETCH-1:0] slot_used;
-  logic       [  PREFETCH-1:0] slot_full;
-  buf_entry_t [  PREFETCH-1:0] slot_entry;
-  buf_entry_t                  rd_entry;
+  typedef struct packed {
+    logic [D_OUT_W-1:0]    stored;
+    logic [RAM_RD_LAT-1:0] land;
+    logic [PREFETCH-1:0]   used;
+    logic [PREFETCH-1:0]   full;
+  } queue_t;
 
-  assign direct    = llr_out_valid && (stored_q == '0) && !slot_used_q[PREFETCH-1];
-  assign ram_wr_en = llr_out_valid && !direct;
-  assign rd_en     = (stored_q != '0) && !slot_used_q[PREFETCH-1];
-  assign land      = land_q[RAM_RD_LAT-1];
-  assign sent      = slot_full_q[0] && rec_tready;
+  typedef struct packed {
+    logic                direct;
+    logic                rd_en;
+    logic                sent;
+    logic [PREFETCH-1:0] land;
+    logic [PREFETCH-1:0] fill;
+    queue_t              next;
+  } queue_step_t;
 
   // Slots are taken in order, so the first free slot is the next one and
   // the first taken slot not yet filled is where a read lands
-  always_comb begin
-    for (int i = 0; i < PREFETCH; i++) begin
-      slot_take[i] = (direct || rd_en) && !slot_used_q[i] && ((i == 0) || slot_used_q[i-1]);
-      slot_land[i] = land && slot_used_q[i] && !slot_full_q[i];
-      for (int j = 0; j < i; j++) begin
-        if (slot_used_q[j] && !slot_full_q[j]) slot_land[i] = 1'b0;
-      end
-      slot_used[i]  = slot_used_q[i] || slot_take[i];
-      slot_full[i]  = slot_full_q[i] || slot_land[i] || (slot_take[i] && direct);
-      slot_entry[i] = slot_land[i] ? rd_entry : wr_entry;
-    end
-  end
+  function automatic queue_step_t queue_step(queue_t queue, logic write, logic ready);
+    queue_step_t                step;
+    logic                       landing;
+    logic        [PREFETCH-1:0] take;
+    logic        [PREFETCH-1:0] used;
+    logic        [PREFETCH-1:0] full;
 
+    step.direct = write && (queue.stored == '0) && !queue.used[PREFETCH-1];
+    step.rd_en  = (queue.stored != '0) && !queue.used[PREFETCH-1];
+    step.sent   = queue.full[0] && ready;
+    landing     = queue.land[RAM_RD_LAT-1];
+
+    for (int i = 0; i < PREFETCH; i++) begin
+      take[i] = (step.direct || step.rd_en) && !queue.used[i] && ((i == 0) || queue.used[i-1]);
+      step.land[i] = landing && queue.used[i] && !queue.full[i];
+      for (int j = 0; j < i; j++) begin
+        if (queue.used[j] && !queue.full[j]) step.land[i] = 1'b0;
+      end
+      step.fill[i] = step.land[i] || (take[i] && step.direct);
+      used[i]      = queue.used[i] || take[i];
+      full[i]      = queue.full[i] || step.fill[i];
+    end
+
+    step.next.stored = queue.stored + D_OUT_W'(write && !step.direct) - D_OUT_W'(step.rd_en);
+    step.next.land   = {queue.land[RAM_RD_LAT-2:0], step.rd_en};
+    step.next.used   = step.sent ? {1'b0, used[PREFETCH-1:1]} : used;
+    step.next.full   = step.sent ? {1'b0, full[PREFETCH-1:1]} : full;
+    return step;
+  endfunction
+
+  logic        [    BUF_AW-1:0] wr_ptr_q;
+  logic        [    BUF_AW-1:0] rd_ptr_q;
+  logic        [   D_OUT_W-1:0] stored_q;
+  logic        [RAM_RD_LAT-1:0] land_q;
+  logic        [  PREFETCH-1:0] slot_used_q;
+  logic        [  PREFETCH-1:0] slot_full_q;
+  buf_entry_t  [  PREFETCH-1:0] slot_entry_q;
+  queue_t                       queue_state;
+  // The slot loads decode the copies below
+  /* verilator lint_off UNUSEDSIGNAL */
+  queue_step_t                  queue_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         direct;
+  logic                         ram_wr_en;
+  logic                         rd_en;
+  logic                         sent;
+  buf_entry_t                   rd_entry;
+
+  assign queue_state  = {stored_q, land_q, slot_used_q, slot_full_q};
+  assign queue_decode = queue_step(queue_state, llr_out_valid, rec_tready);
+  assign direct       = queue_decode.direct;
+  assign ram_wr_en    = llr_out_valid && !direct;
+  assign rd_en        = queue_decode.rd_en;
+  assign sent         = queue_decode.sent;
+
+  // Buffer ports, pointers and stream valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q    <= '0;
@@ -172,14 +206,33 @@ module dmd_out
       if (rd_en) begin
         rd_ptr_q <= (rd_ptr_q == PTR_LAST) ? '0 : rd_ptr_q + BUF_AW'(1);
       end
-      stored_q <= stored_q + D_OUT_W'(ram_wr_en) - D_OUT_W'(rd_en);
-      land_q   <= {land_q[RAM_RD_LAT-2:0], rd_en};
-      if (sent) begin
-        slot_used_q <= {1'b0, slot_used[PREFETCH-1:1]};
-        slot_full_q <= {1'b0, slot_full[PREFETCH-1:1]};
-      end else begin
-        slot_used_q <= slot_used;
-        slot_full_q <= slot_full;
+      stored_q    <= queue_decode.next.stored;
+      land_q      <= queue_decode.next.land;
+      slot_used_q <= queue_decode.next.used;
+      slot_full_q <= queue_decode.next.full;
+    end
+  end
+
+  // Queue state copies
+  // Each slot loads its entry, about 500 flops at the default build, on
+  // enables decoded from a copy of the queue state of its own, so no flop
+  // enables more than one slot. A copy loaded with the next queue state would
+  // be merged back into the queue state registers by synthesis, so every copy
+  // runs on its own state, and keep stops synthesis from merging the copies.
+  (* keep *)
+  queue_t      [PREFETCH-1:0] queue_copy_q;
+  queue_step_t [PREFETCH-1:0] copy_decode;
+
+  for (genvar i = 0; i < PREFETCH; i++) begin : g_queue_copy
+    assign copy_decode[i] = queue_step(queue_copy_q[i], llr_out_valid, rec_tready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_copy_q <= '0;
+    end else begin
+      for (int i = 0; i < PREFETCH; i++) begin
+        queue_copy_q[i] <= copy_decode[i].next;
       end
     end
   end
@@ -187,14 +240,14 @@ module dmd_out
   // The head moves up one slot per record sent
   always_ff @(posedge clk) begin
     for (int i = 0; i < PREFETCH; i++) begin
-      if (sent && (i < PREFETCH - 1)) begin
-        if (slot_land[i+1] || (slot_take[i+1] && direct)) begin
-          slot_entry_q[i] <= slot_entry[i+1];
+      if (copy_decode[i].sent && (i < PREFETCH - 1)) begin
+        if (copy_decode[i].fill[i+1]) begin
+          slot_entry_q[i] <= copy_decode[i].land[i+1] ? rd_entry : wr_entry;
         end else begin
           slot_entry_q[i] <= slot_entry_q[i+1];
         end
-      end else if (!sent && (slot_land[i] || (slot_take[i] && direct))) begin
-        slot_entry_q[i] <= slot_entry[i];
+      end else if (!copy_decode[i].sent && copy_decode[i].fill[i]) begin
+        slot_entry_q[i] <= copy_decode[i].land[i] ? rd_entry : wr_entry;
       end
     end
   end

@@ -23,7 +23,10 @@ module dmd_out_chk
     input logic [   D_OUT_W-1:0] stored_q,
     input logic [RAM_RD_LAT-1:0] land_q,
     input logic [RAM_RD_LAT+1:0] slot_used_q,
-    input logic [RAM_RD_LAT+1:0] slot_full_q
+    input logic [RAM_RD_LAT+1:0] slot_full_q,
+
+    // Queue state copies, one per slot
+    input logic [RAM_RD_LAT+1:0][D_OUT_W+3*RAM_RD_LAT+3:0] queue_copy_q
 );
 
   localparam int TAG_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W;
@@ -150,6 +153,14 @@ module dmd_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (stored_q != '0) |-> slot_used_q[PREFETCH-2]);
 
+  // Each slot's entry loads on its own copy of the queue state, so the
+  // copies must equal the queue state in every cycle
+  for (genvar i = 0; i < PREFETCH; i++) begin : g_queue_copy
+    a_queue_copy :
+    assert property (@(posedge clk) powered_up |->
+        (queue_copy_q[i] == {stored_q, land_q, slot_used_q, slot_full_q}));
+  end
+
   // ---------------------------------------------------------------------------
   // Records leave in write order, once each
   // ---------------------------------------------------------------------------
@@ -193,5 +204,6 @@ bind dmd_out dmd_out_chk u_dmd_out_chk (
     .stored_q        (stored_q),
     .land_q          (land_q),
     .slot_used_q     (slot_used_q),
-    .slot_full_q     (slot_full_q)
+    .slot_full_q     (slot_full_q),
+    .queue_copy_q    (queue_copy_q)
 );

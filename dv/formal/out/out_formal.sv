@@ -382,6 +382,12 @@ module out_formal
         end
       end
 
+      // Every slot's copy of the queue state equals the queue state
+      for (int i = 0; i < PREFETCH; i++) begin
+        assert (u_dut.queue_copy_q[i] ==
+                {u_dut.stored_q, u_dut.land_q, u_dut.slot_used_q, u_dut.slot_full_q});
+      end
+
       // While the RAM holds records the queue has at most one free slot
       if (u_dut.stored_q != '0) begin
         assert (u_dut.slot_used_q[PREFETCH-2]);
