@@ -415,5 +415,5 @@ one further fault, listed below.
    * - E6
      - Single flops enable thousands of flops at the default build. Three bits of the QR unit's frame ring enable about 22,000, 19,000 and 14,000 flops of its delay lines, the QR front's take and launch registers about 1,100 and 2,100, and the rotation's input valid about 4,000. Synthesis buffers each net, but the tree and its skew grow with the build, and only the reduced build is laid out.
      - Medium
-     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. A copy loaded from a common register would be merged back by synthesis, so the QR copies run from their own reset state. The LLR unit, the output buffer and the ingress's valid into the rotation still have such enables (Known Issues of the README).
-     - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec and the top-level cases (rotation bit-exact and cycle-exact), make synth-unit of the QR parts and the rotation, make synth, make pnr
+     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. Each prefetch slot of the output buffer decodes its loads from a copy of the queue state of its own, so no flop of the output buffer enables more than about 570. A copy loaded from a common register would be merged back by synthesis, so the QR and output buffer copies run from their own reset state. The LLR unit and the ingress's valid into the rotation still have such enables (Known Issues of the README).
+     - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec, formal-out and the top-level cases (the output buffer's checkers and proof require the same of its copies; rotation and records bit-exact and cycle-exact), make synth-unit of the QR parts, the rotation and the output buffer, make synth, make pnr

@@ -262,12 +262,11 @@ by review, with its reason.
 - Single flops still enable more than about 1,000 flops each in some units at
   the default build, counted on their synthesized netlists: the LLR unit's
   input valid in the top level (about 8,900) and several of its search and
-  scale valids (2,000 to 4,200), the output buffer's stored, slot and land
-  flags (1,000 to 3,100), the ingress's valid into the rotation (3,700) and the
-  QR unit's store write valid into the store (3,800). Synthesis builds their
-  buffer trees, and only the reduced build is laid out. Inside the QR unit
-  and the rotation no flop enables more than about 1,000 (design review, row
-  E6).
+  scale valids (2,000 to 4,200), the ingress's valid into the rotation (3,700)
+  and the QR unit's store write valid into the store (3,800). Synthesis builds
+  their buffer trees, and only the reduced build is laid out. Inside the QR
+  unit, the rotation and the output buffer no flop enables more than about
+  1,000 (design review, row E6).
 - The QR front still adds two 35-bit words in one stage.
 - The antenna soak cases check only a lower bound on the cycle of a commit
   that waits for the QR unit, and the stress runs skip that wait and the hold
