@@ -416,8 +416,8 @@ one further fault, listed below.
    * - E6
      - Single flops enable thousands of flops at the default build. Three bits of the QR unit's frame ring enable about 22,000, 19,000 and 14,000 flops of its delay lines, the QR front's take and launch registers about 1,100 and 2,100, and the rotation's input valid about 4,000. Synthesis buffers each net, but the tree and its skew grow with the build, and only the reduced build is laid out.
      - Medium
-     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. A copy loaded from a common register would be merged back by synthesis, so the QR copies run from their own reset state. The LLR unit's input registers load with no enable, and its wider enables and merge flags run from copies per candidate or per position and axis. The ingress drives the rotation's loads from five kept copies of its slot valid, each enabling at most about 800 flops. The output buffer still has such enables (Known Issues of the README).
-     - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec (the LLR checkers hold every copy equal to its original) and the top-level cases (rotation and LLR unit bit-exact and cycle-exact), make synth-unit of the QR parts, the rotation and the LLR unit, make synth, make pnr
+     - Every delay line of the QR unit runs its own ring copies, each enabling at most 512 flops, and so does every element column. The QR front keeps a copy of its hold state per word group, and each stream of the rotation takes its own valid copies. The ingress drives the rotation's loads from five kept copies of its slot valid, each enabling at most about 800 flops. The LLR unit's input registers load with no enable, and its wider enables and merge flags run from copies per candidate or per position and axis, the largest enabling 773 flops. Each prefetch slot of the output buffer decodes its loads from a copy of the queue state of its own, so no flop of the output buffer enables more than about 570. A copy loaded from a common register would be merged back by synthesis, so the QR and output buffer copies run from their own reset state. The QR unit's store write valid into the store still has such an enable (Known Issues of the README).
+     - unit-qrd (the QR checkers require every copy to equal its original in every cycle), unit-vec (the LLR and output buffer checkers hold every copy equal to its original), formal-out and the top-level cases (rotation, LLR unit and records bit-exact and cycle-exact), make synth-unit of the QR parts, the rotation, the ingress, the LLR unit and the output buffer, make synth, make pnr
 
 10 A Priori Input
 =================

@@ -295,13 +295,11 @@ by review, with its reason.
   last element. Only the element's bound checker sees a fault there, and only
   in the runs that force nonzero rows past the front (`make unit-qrd`).
 - Single flops still enable more than about 1,000 flops each in some units at
-  the default build, counted on their synthesized netlists: the output
-  buffer's stored, slot and land flags (1,000 to 3,100), the ingress's valid
-  into the rotation (3,700) and the QR unit's store write valid into the store
-  (3,800). Synthesis builds their buffer trees, and only the reduced build is
-  laid out. Inside the QR unit, the rotation and the LLR unit no flop enables
-  more than about 1,000 (design review, row E6). The LLR unit's input
-  registers load with no enable, so its input valid enables none of them.
+  the default build, counted on their synthesized netlists: the QR unit's
+  store write valid into the store (3,800). Synthesis builds its buffer tree,
+  and only the reduced build is laid out. Inside the QR unit, the rotation,
+  the ingress, the LLR unit and the output buffer no flop enables more than
+  about 1,000 (design review, row E6).
 - The QR front still adds two 35-bit words in one stage.
 - The antenna soak cases check only a lower bound on the cycle of a commit
   that waits for the QR unit, and the stress runs skip that wait and the hold
