@@ -28,13 +28,16 @@ UNIT_TESTS = {
 }
 
 UNIT_FILES = {
-    "chan": ["dmd_regs_n0.sv", "dmd_regs_ctx.sv", "dmd_regs.sv", "dmd_chin.sv", "dmd_chst.sv"],
+    "chan": ["dmd_regs_n0.sv", "dmd_regs_gain.sv", "dmd_regs_ctx.sv", "dmd_regs.sv", "dmd_chin.sv",
+             "dmd_chst.sv"],
     "ksel": ["dmd_merge.sv", "dmd_ksel.sv"],
     "qrd": ["dmd_cordic.sv", "dmd_qrd_front.sv", "dmd_qrd_delay.sv", "dmd_qrd_pe.sv",
             "dmd_qrd_out.sv", "dmd_qrd.sv"],
     "stage": ["dmd_sqr.sv", "dmd_candgen.sv", "dmd_kmult.sv", "dmd_klevel.sv", "dmd_kenum.sv",
-              "dmd_zfl.sv", "dmd_ked.sv", "dmd_kupd.sv", "dmd_slot_pair.sv", "dmd_stage.sv"],
-    "vec": ["dmd_rot.sv", "dmd_llr_min.sv", "dmd_llr.sv", "dmd_vin.sv", "dmd_out.sv"],
+              "dmd_zfl.sv", "dmd_psum.sv", "dmd_ked.sv", "dmd_kupd.sv", "dmd_slot_pair.sv",
+              "dmd_stage.sv"],
+    "vec": ["dmd_rot.sv", "dmd_apri.sv", "dmd_llr_min.sv", "dmd_llr.sv", "dmd_vin.sv",
+            "dmd_vin_prior.sv", "dmd_out.sv"],
 }
 
 # Packages, the top level and the shared wrappers are not drawn from
