@@ -2,7 +2,7 @@
 # unit.mk : registers, channel input and channel store unit tests
 # ==============================================================================
 
-UNIT_TESTS   += unit-chan
+UNIT_TESTS   += unit-chan unit-regs-gain
 
 CHAN_OUT     := $(BUILD)/chan
 CHAN_FILES   := dv/unit/chan/files.f
@@ -26,7 +26,7 @@ VERILATOR    ?= verilator
 chan_upper    = $(shell echo $1 | tr a-z A-Z)
 
 .PHONY: unit-chan unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
-.PHONY: unit-chan-verilator
+.PHONY: unit-chan-verilator unit-regs-gain
 
 unit-chan: unit-chan-default unit-chan-small unit-chan-one unit-chan-nrx4
 
@@ -55,3 +55,10 @@ formal-chan:
 	@mkdir -p $(CHAN_OUT)
 	timeout $(FORMAL_LIMIT) $(SBY) -f --prefix $(CHAN_OUT)/formal dv/formal/chan/chin.sby
 	$(FORMAL_PROPS) $(CHAN_OUT)/formal dv/formal/chan/chin.sby
+
+# Prior gain derivation alone, over factors the register block never forms
+unit-regs-gain:
+	@mkdir -p $(CHAN_OUT)
+	@$(SIM_RUN) -f dv/unit/chan/regs_gain.f --top tb_regs_gain > $(CHAN_OUT)/regs_gain.log 2>&1 \
+	    || (tail -40 $(CHAN_OUT)/regs_gain.log; exit 1)
+	@echo "unit-regs-gain: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHAN_OUT)/regs_gain.log | tail -n 1)"
