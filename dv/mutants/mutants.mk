@@ -38,7 +38,17 @@ unit-vec-llr-reset:
 # ------------------------------------------------------------------------------
 MUTANTS_SMALL := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
 
-.PHONY: mutants-equiv
+.PHONY: mutants-equiv mutants-equiv-controls
+
+# Planted faults that change their module, so each of these proofs must fail
+MUTANTS_CONTROLS := --table dv/mutants/controls.tsv --differs
+
+mutants-equiv-controls:
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-c01 c01 dmd_regs_gain $(MUTANTS_CONTROLS)
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-c02 c02 dmd_regs_gain $(MUTANTS_CONTROLS)
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-c03 c03 dmd_regs_gain $(MUTANTS_CONTROLS)
+	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-c04-small c04 dmd_llr_min $(MUTANTS_CONTROLS) \
+	    $(MUTANTS_SMALL)
 
 mutants-equiv:
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m03 m03 dmd_qrd_out
