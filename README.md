@@ -137,7 +137,11 @@ another.
 | `make pnr` | Every unit of the reduced build through synthesis, layout, sign-off and equivalence, one summary line each (`PNR_TOP=<unit> PNR_PARAMS="STAGE=2"` lays out one unit) |
 | `make pnr-gates` | The reduced netlist in the simulator: one top-level case and a reset from unknown state |
 
-`.ci/run` installs what the flow needs and runs the test command. The
+`.ci/run` installs what the flow needs and runs the test command. Where the
+first Python on the search path is the distribution's own, whose pip refuses
+to install packages, it installs numpy, scipy and pytest into a virtual
+environment under `build/venv` that also sees the distribution's packages, and
+make runs that interpreter. The
 testbench is described in `dv/tb/README.rst`, the proofs in
 `dv/formal/README.rst` and the planted faults in `dv/mutants/mutants.tsv`. The
 tools that run each step, and how synthesis and layout are run, are described
@@ -244,15 +248,15 @@ layout scripts are those of the release.
 Each item is a missed target, a failing or missing check, or a weakness found
 by review, with its reason.
 
-- The prior stream cases (`TB_CASES_PRIOR_RATE`, `TB_CASES_PRIOR_ALIGNED`,
-  `TB_CASES_PRIOR`, their reduced runs, `llr_write_commit_copy` and
-  `prior_four_ctx_mixed` on every antenna build) fail on an RTL that does not
-  yet implement the a priori input, and so does every case there, because the
-  testbench expects the specified LATENCY of 100 (49 reduced), 77 wait states
-  of an N0 write and 41 of an LLR write, CNT_PRIOR and PRIOR_GAIN mapped and
-  `prior_tready` following the FIFO rule in every run. The records of PRIOR
-  vectors also wait for the model's a priori arithmetic.
-
+- The extrinsic mutual information does not grow with the a priori
+  information all the way: at 4x4 64-QAM and 256-QAM it rises from I_A 0 to
+  0.75 and then falls slightly at 0.95 (0.98010 to 0.97994 and 0.98223 to
+  0.98169), so the plan's target that it never decreases is missed. The
+  floating-point model with the same list rule falls the same way, so the
+  cause is the method (the list is formed without priors, and a bit without
+  a counter-hypothesis is clipped), not the arithmetic. The test stays in
+  `make model-test` as an expected failure that fails the run if it passes
+  (`make prior-accuracy` prints the figures).
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
@@ -294,10 +298,10 @@ by review, with its reason.
   changes no output of the QR unit, because such a row is discarded after the
   last element. Only the element's bound checker sees a fault there, and only
   in the runs that force nonzero rows past the front (`make unit-qrd`).
-- Single flops still enable more than about 1,000 flops each in some units at
-  the default build, counted on their synthesized netlists: the QR unit's
-  store write valid into the store (3,800). Synthesis builds its buffer tree,
-  and only the reduced build is laid out. Inside the QR unit, the rotation,
+- One flop still enables more than about 1,000 flops at the default build,
+  counted on the synthesized netlist: the QR unit's store write valid into the
+  store (3,800). Synthesis builds its buffer tree, and only the reduced build
+  is laid out. Inside the QR unit, the rotation,
   the ingress, the LLR unit and the output buffer no flop enables more than
   about 1,000 (design review, row E6).
 - The QR front still adds two 35-bit words in one stage.
@@ -306,12 +310,12 @@ by review, with its reason.
   expiry wait. A rewrite's first beat comes at the earliest one cycle after
   the tlast vector is accepted, though the specification allows the same
   cycle.
-- The credit return of the output buffer is checked on its early side only: a
-  vector that takes a credit before the second cycle after its record leaves
-  fails the run, but a late return does not.
-- No case checks a counter's wrap at 32 bits or the cycle in which CNT_RECORDS
-  counts a record, and none places a vector or a commit in the cycle of a hold
-  expiry.
+- No case places a commit of the expiring context in its expiry cycle or the
+  cycle after it. With a fixed HOLD_LIMIT that cannot happen, because the hold
+  count stops once the first beat of the write is pending, and forcing it
+  needs a HOLD_LIMIT write during the pending write, which the model cannot
+  predict. The proofs of the store and of the failed generations cover that
+  placement (`make formal`).
 - The planted-fault script has no fault type for the rotation's stream valid
   copies (a replicated bit or an enable without an operator), so no row tests
   them. The rotation's records are checked bit-exact and cycle-exact in the
@@ -342,11 +346,12 @@ by review, with its reason.
   in the QR unit's Q1^H clamp (m50) is equivalent by reasoning, but its proof
   did not finish, so it is one of the two waived rows.
 - One run of the channel unit testbench at the reduced build once reported
-  116 failed-flag mismatches and could not be repeated. No cause was found.
-  That testbench now draws every random choice from its case seed
-  (`+chan_seed`) and prints it, so a failing seed replays exactly, but the old
-  run's stimulus came from the simulator's seed and cannot be replayed. With
-  the seeded testbench, case seeds 1 to 2,000 at the reduced build and 1 to
-  300 at the default build passed, and so did 300 and 40 longer runs (3,000
-  iterations each), by `make unit-chan-small` and `make unit-chan-default`
-  with CHAN_SEED and CHAN_ITERS set. CI runs case seed 1 only.
+  116 failed-flag mismatches and could not be repeated, and its cause is still
+  unknown. The channel input's commits and write errors and every context's
+  failed generation are now proved by k-induction against a reference written
+  from the interface specification, at one and two streams and at the reduced
+  build (`make formal-chfail`), and the same comparison runs as concurrent
+  assertions in every top-level and channel unit simulation. The testbench
+  draws every random choice from its case seed (`+chan_seed`), so a failing
+  seed replays exactly, but the old run's stimulus came from the simulator's
+  seed and cannot be replayed. CI runs case seed 1 only.
