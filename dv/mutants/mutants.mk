@@ -38,7 +38,7 @@ unit-vec-llr-reset:
 # ------------------------------------------------------------------------------
 MUTANTS_SMALL := DMD_NSS_MAX=2 DMD_K_MAX=4 DMD_TONES=128 DMD_LLR_W=8
 
-.PHONY: mutants-equiv mutants-equiv-controls
+.PHONY: mutants-equiv mutants-equiv-controls mutants-equiv-lemmas
 
 # Planted faults that change their module, so each of these proofs must fail
 MUTANTS_CONTROLS := --table dv/mutants/controls.tsv --differs
@@ -50,7 +50,14 @@ mutants-equiv-controls:
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-c04-small c04 dmd_llr_min $(MUTANTS_CONTROLS) \
 	    $(MUTANTS_SMALL)
 
-mutants-equiv:
+# Faults that change their module's outputs only in cycles in which no other
+# unit reads them, or not at all. Each proof binds a check of the faulty
+# value into the unchanged module and proves it in every reachable cycle.
+mutants-equiv-lemmas:
+	$(SBY) -f -d $(MUTANTS_OUT)/lemma-m65 dv/mutants/lemmas/m65.sby
+	$(SBY) -f -d $(MUTANTS_OUT)/lemma-m67 dv/mutants/lemmas/m67.sby
+
+mutants-equiv: mutants-equiv-lemmas
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m03 m03 dmd_qrd_out
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17-k2 m17 dmd_ksel --nomatch '*a_first' DMD_K_MAX=2
 	dv/mutants/equiv.sh $(MUTANTS_OUT)/equiv-m17-small m17 dmd_ksel --nomatch '*a_first' \
