@@ -10,6 +10,6 @@ prep -top dmd_regs_gain
 async2sync
 
 [files]
-../../../rtl/dmd_pkg.sv
-../../../rtl/dmd_regs_gain.sv
-m65_gain_read.sv
+rtl/dmd_pkg.sv
+rtl/dmd_regs_gain.sv
+dv/mutants/lemmas/m65_gain_read.sv

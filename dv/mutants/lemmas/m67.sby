@@ -10,6 +10,6 @@ prep -top dmd_llr_min
 async2sync
 
 [files]
-../../../rtl/dmd_pkg.sv
-../../../rtl/dmd_llr_min.sv
-m67_tie_select.sv
+rtl/dmd_pkg.sv
+rtl/dmd_llr_min.sv
+dv/mutants/lemmas/m67_tie_select.sv
