@@ -113,14 +113,14 @@ make check
 It runs `lint`, `elab`, `test` and `mutants` in turn, with `coverage` and
 `formal` started beside them, each with as many parallel jobs as the machine
 has cores, and ends with a tally of the targets that passed. A full run of
-`.ci/run` from a fresh clone, with an empty home folder and an empty
-environment apart from the search path, took 19.0 minutes on an 8-core
-machine that ran nothing else (lint 4.6, elab 0.1, test 9.6 and mutants 4.4
-minutes in turn, coverage 15.8 and formal 2.8 minutes beside them). Its CPU
-time was not measured. The same run on commit c593a18, held to two of the
-machine's cores by its CPU affinity, took 55.5 minutes (lint 9.9, elab 0.2,
-test 30.6 and mutants 14.9 minutes in turn, coverage 52.6 and formal 10.8
-minutes beside them). Setting `CHECKS_BESIDE=` runs the six targets one after
+`.ci/run` on commit 8442dcc, from a fresh clone with an empty home folder and
+an empty environment apart from the search path (Python 3.11 first on it),
+passed 6 of 6 targets in 28.6 minutes on an 8-core machine that was also
+running `make pnr` with two layouts at a time (lint 7.6, elab 0.1, test 18.0
+and mutants 2.8 minutes in turn, coverage 26.2 and formal 5.9 minutes beside
+them). Its CPU time was not measured. The release 1.1 run of the same script
+on an idle machine took 19.0 minutes, and 55.5 minutes when held to two cores
+by CPU affinity. Setting `CHECKS_BESIDE=` runs the six targets one after
 another.
 
 | Target | What it runs |
@@ -132,6 +132,9 @@ another.
 | `make formal` | SymbiYosys proofs at small builds |
 | `make mutants` | The planted faults of the table, each run against the test that should catch it |
 | `make snr` | Floating-point BER sweep that fixed the accuracy SNRs |
+| `make loop-snr` | Closed-loop sweep of detection and LDPC decoding that fixed the closed-loop SNR |
+| `make prior-accuracy` | Accuracy with consistent Gaussian priors: BER, sign agreement and extrinsic mutual information against floating point |
+| `make mutants-equiv` | The equivalence proofs of the surviving planted faults (`mutants-equiv-controls` runs planted faults that must fail them) |
 | `make synth` | Bottom-up synthesis of the default build and one timing run of the whole design |
 | `make synth-unit UNIT=dmd_stage STAGE=2` | One unit alone, with the same port budgets as in `make synth` |
 | `make pnr` | Every unit of the reduced build through synthesis, layout, sign-off and equivalence, one summary line each (`PNR_TOP=<unit> PNR_PARAMS="STAGE=2"` lays out one unit) |
@@ -149,32 +152,37 @@ in `tools/README.rst`.
 
 ## Measured Results
 
-The results below were measured in this repository on the eight-antenna RTL.
-Each names the make target that produced it.
+The results below were measured in this repository on the RTL with the a
+priori input. Each names the make target that produced it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Rate, K up to 8 | 1 vector per cycle | 1.0000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1, every cycle counted; the same over four contexts of NRX 8) | `make top-test` (nrx_four_ctx_throughput, four_ctx_throughput) |
-| Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5000 (10,000 vectors over four contexts of NRX 8, 4, 2 and 1), 0.5001 (3,000 vectors at NRX 8) | `make top-test` (nrx_two_slot_throughput, two_slot_throughput) |
-| Latency | at most 100, constant | 99 on every record at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each throughput case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 48 in the reduced build. Every run also checks each record's first valid cycle exactly, with the sink's ready random too | `make top-test` |
-| Records against the fixed-point model | bit-exact | every record of every case, in every build | `make top-test` |
+| Rate, K up to 8 | 1 vector per cycle | 1.0000 with a prior beat on every vector (10,000 vectors over four contexts, every cycle counted), with PRIOR on about half the vectors, without priors, and without priors over four contexts of NRX 8, 4, 2 and 1 | `make top-test` (prior_four_ctx_every, prior_four_ctx_mixed, four_ctx_throughput, nrx_four_ctx_throughput) |
+| Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5000 (10,000 vectors in 19,999 cycles) with a prior beat on every vector, with PRIOR on about half, and over four contexts of NRX 8, 4, 2 and 1; 0.5001 (3,000 vectors at NRX 8) | `make top-test` (prior_two_slot_every, prior_two_slot_mixed, nrx_two_slot_throughput, two_slot_throughput) |
+| Latency | at most 100, constant | 100 on every record, with PRIOR set or clear and at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each rate case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 49 in the reduced build. Every run also checks each record's first valid cycle exactly, with the sink's ready random too | `make top-test` |
+| Records against the fixed-point model | bit-exact | every record of every case, in every build, priors included | `make top-test` |
 | 64-QAM 4x4, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM 4x4, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
 | 64-QAM 8x4, K 8, M 2, 12.5 dB | fixed BER at most 1.10 x float | 1.122e-2 against 1.118e-2 (ratio 1.003), signs agree on 100.000% of 466,187 bits | `make model-test` |
 | 256-QAM 8x4, K 16, M 2, 18.5 dB | fixed BER at most 1.10 x float | 9.739e-3 against 9.720e-3 (ratio 1.002), signs agree on 100.000% of 623,701 bits | `make model-test` |
-| QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,505 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.4% lines, 96.8% branches, 62 of 62 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 37 rows: 32 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 23 tasks pass: k-induction and one-step proofs, bounded runs, and cover tasks for every proof with state | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +4.7 ps, stage 2 +146.2 ps, stage 3 +196.1 ps, stage 4 +182.9 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +737.2 ps, LLR unit +233.0 ps, rotation +255.2 ps, store +814.3 ps, ingress +291.0 ps, channel ingest +254.6 ps, registers +327.3 ps, output +202.3 ps, delay lines +859.2 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +1.1 ps, from the rotation unit's lattice register into stage 1's base multiples of the diagonal, as in release 1.0 (the first two runs at eight antennas missed by 75.1 and 43.0 ps on the QR unit's frame strobe into the enables of its front, fixed by registering the strobe and the launch a cycle ahead) | `make synth` |
+| 64-QAM 4x4, K 8, M 2, 20 dB, Gaussian priors at I_A 0.5 | a posteriori BER at most 1.10 x float, signs 99% in both modes | 2.617e-3 against 2.596e-3 (ratio 1.008), signs agree on 99.997% (a posteriori) and 99.998% (extrinsic) | `make prior-accuracy`, `make model-test` |
+| 256-QAM 4x4, K 16, M 2, 26 dB, Gaussian priors at I_A 0.5 | as above | 2.491e-3 against 2.517e-3 (ratio 0.989), signs agree on 99.992% and 99.991% | `make prior-accuracy`, `make model-test` |
+| Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
+| Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
+| QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
+| RTL line and branch coverage | 90% each | 97.5% lines, 96.8% branches, 71 of 71 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 43 rows: 36 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| Formal proofs | every task decided | 29 tasks pass: 14 proofs by k-induction or in one step, 4 bounded runs and 11 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8) and the failed generations of the channel input and the store at three builds (k-induction, depth 12) | `make formal` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +27.4 ps, stage 2 +202.7 ps, stage 3 +148.4 ps, stage 4 +191.6 ps, a priori unit +288.1 ps, ingress +299.5 ps, LLR unit +145.5 ps, rotation +235.7 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +737.2 ps, store +814.3 ps, channel ingest +259.2 ps, registers +324.3 ps, output +246.6 ps, delay lines +797.9 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +28.9 ps, from the record stream's ready port into the output buffer's prefetch slots | `make synth` |
+| Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 | `make synth` |
+| Cells, one detection stage, default build | at most 800,000 (plan) | 632,150, 789,697, 709,510 and 630,236 (STAGE 1 to 4) | `make synth` |
+| Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,255,216: front 55,817, elements 68,224 to 188,825 (eight), output stage 34,969, glue 135,825 | `make synth` |
-| Cells, rotation, default build | at most 130,000 (plan) | 116,794 | `make synth` |
-| Cells, one detection stage, default build | at most 700,000 (plan) | 585,914, 733,396, 653,593 and 575,616 (STAGE 1 to 4) | `make synth` |
-| Flops, one detection stage | at most a fifth of its cells (plan) | 20.7%, 20.4%, 20.3% and 20.4% (STAGE 1 to 4) | `make synth` |
-| Cells, default build | at most 4.5 million (plan) | 4,272,245, of them 902,040 flops; the whole-design timing run took 18.6 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 19 laid out (table below), no DRC violation, worst setup +120.2 ps at WC and +855.0 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +5.7 ps at BC (output), every proof decided; the delay line of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss bit-exact on the synthesized reduced netlist (910,392 cells), every control output known in reset and for 64 cycles after; 400 of 400 records of reduced_nrx_unknown_lanes, with unknown values on the ignored lanes (`make pnr-gates-test GATE_CASE=reduced_nrx_unknown_lanes`) | `make pnr-gates` |
+| Cells, rotation, default build | at most 130,000 (plan) | 117,049 | `make synth` |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,628,708, of them 1,009,025 flops (a priori unit 28,316, LLR unit 277,690, pair delay lines 53,987); the whole-design timing run took 19.5 GB | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | @PNR@ | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | @GATES@ | `make pnr-gates` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -186,8 +194,8 @@ state row (188,825 cells).
 `make pnr` lays out the reduced build (two streams, eight antennas) unit by
 unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
-boxes. The units and their figures are listed in the table below (slack in ps,
-WC then BC).
+boxes. The units and their figures on the RTL of release 1.1 are listed in the
+table below (slack in ps, WC then BC).
 
 | Unit | Cells | Setup slack | Hold slack |
 |---|---|---|---|
@@ -211,10 +219,11 @@ WC then BC).
 | dmd_delay, WIDTH 121, DEPTH 29 | 8,016 | 1280.1 / 1402.7 | 46.7 / 17.7 |
 | dmd_delay, WIDTH 131, DEPTH 2 | 1,069 | 1341.2 / 1446.6 | 21.1 / 22.6 |
 
-Every routed netlist is proved equal to the word-level reference of its own
-synthesis and to the equivalence checker's independent reference of the RTL,
-except the LLR unit, which is proved against the word-level reference with the
-register record of its synthesis proved on the RTL (Known Issues).
+On that RTL every routed netlist was proved equal to the word-level reference
+of its own synthesis and to the equivalence checker's independent reference of
+the RTL, except the LLR unit, which was proved against the word-level
+reference with the register record of its synthesis proved on the RTL (Known
+Issues).
 
 ## Release
 
@@ -266,16 +275,19 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: stage 2 is 733,396 cells against the plan's 700,000 and every stage
-  has just over a fifth of its cells in flops (20.3% to 20.7%). The parts
-  outside the stages are 1,721,265 cells at eight antennas against the
-  four-antenna plan's 500,000; the eight-antenna plan's budgets for the QR
-  unit, the rotation and the whole build are met (`make synth`).
-- The whole design meets 575 MHz before layout by 1.1 ps, on the path from the
-  rotation unit's lattice register into stage 1's base multiples of the
-  diagonal, and stage 1 alone by 4.7 ps on the same multiples. Stage 1 takes
-  its lattice in the cycle of its first enumeration step, because a lead there
-  would add to the latency.
+- Cells: the default build is 4,628,708 cells against the eight-antenna
+  plan's 4.5 million, while the a priori input's own budget of 450,000 cells
+  above release 1.1 is met (356,463). Every stage has just over a fifth of its
+  cells in flops (20.9% to 21.1%) against the plan's fifth, and stage 2 is
+  789,697 cells, under the a priori plan's 800,000 but over the area plan's
+  700,000. The parts outside the stages are well above the four-antenna
+  plan's 500,000 (`make synth`).
+- The whole design meets 575 MHz before layout by 28.9 ps, on the path from
+  the record stream's ready port into the output buffer's prefetch slots, and
+  by 30.6 ps on the path from the rotation unit's lattice register into stage
+  1's base multiples of the diagonal. Stage 1 alone meets it by 27.4 ps on the
+  same multiples. Stage 1 takes its lattice in the cycle of its first
+  enumeration step, because a lead there would add to the latency.
 - The ingress decodes its admission table (every context and generation) from
   the state, generation, failed-generation and pending registers of the store
   and the channel input, about three gate levels beside the port's select, and
@@ -322,7 +334,19 @@ by review, with its reason.
   vector unit test and every top-level case.
 - The proofs behind the equivalent rows of the mutant table are run by `make
   mutants-equiv`, not by `make check`, which checks only that the row names
-  its proof.
+  its proof. The equivalence script once let eqy's sat strategy decide each
+  partition, and that strategy was found to pass any partition that holds a
+  register without an initial value, because it asks for initial values that
+  are both undefined and defined. A planted fault in the prior gain's ceiling
+  flag passed that way. The script now proves every partition with the sby
+  strategy (k-induction), and `make mutants-equiv-controls` runs four planted
+  faults that must fail. Rows m03, m17 and m26 were proved with the old
+  setup and have not yet been proved again with the new one (m03 had 744 of
+  its 1,940 partitions proved and none failed when its run was stopped).
+  Rows m65 and m67 are proved by SymbiYosys checks bound into the unchanged
+  units (`make mutants-equiv-lemmas`) rather than by eqy, because m65 changes
+  the gain unit's output while its division runs, in cycles that no other unit
+  reads.
 - The antecedent counts of the QR unit's element, delay-line and front
   checkers and of the channel input's column loads fail a run on a zero only
   where the run requires them (`+dmd_require_fires` and the groups listed in
