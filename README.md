@@ -181,8 +181,8 @@ priori input. Each names the make target that produced it.
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,255,216: front 55,817, elements 68,224 to 188,825 (eight), output stage 34,969, glue 135,825 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 117,049 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,628,708, of them 1,009,025 flops (a priori unit 28,316, LLR unit 277,690, pair delay lines 53,987); the whole-design timing run took 19.5 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | @PNR@ | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | @GATES@ | `make pnr-gates` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | not complete on this RTL: 21 of its 24 units passed, each routed with no DRC violation, non-negative setup and hold slack at WC and BC and a decided proof (the LLR unit by the word-level job and the proof of its register record); the two stages and the ingress had not finished | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | not run on this RTL | `make pnr-gates` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
