@@ -252,6 +252,13 @@ parts, the rotation and the delay lines were laid out on the release RTL, and
 the other units on commit 0e5b4fd, whose sources of those units and whose
 layout scripts are those of the release.
 
+Release 1.2, the a priori input, is not named. Its RTL passes every CI target
+(`.ci/run`, 6 of 6), the rate, latency, QR-rate and accuracy targets, and
+`make synth` in every part and in the whole design (+28.9 ps), but the plan's
+target that the extrinsic mutual information never decreases with the a
+priori information is missed at I_A 0.95 (Known Issues), `make pnr` had not
+finished every unit, and `make pnr-gates` was not run on it.
+
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
