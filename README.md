@@ -181,7 +181,7 @@ priori input. Each names the make target that produced it.
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,255,216: front 55,817, elements 68,224 to 188,825 (eight), output stage 34,969, glue 135,825 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 117,049 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,628,708, of them 1,009,025 flops (a priori unit 28,316, LLR unit 277,690, pair delay lines 53,987); the whole-design timing run took 19.5 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | not complete on this RTL: 21 of its 24 units passed, each routed with no DRC violation, non-negative setup and hold slack at WC and BC and a decided proof (the LLR unit by the word-level job and the proof of its register record); the two stages and the ingress had not finished | `make pnr` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 22 laid out (table below), no DRC violation, worst setup +48.7 ps at WC and +834.6 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +4.7 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
 | Reduced netlist in the simulator | records bit-exact, control outputs known from reset | not run on this RTL | `make pnr-gates` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
@@ -194,36 +194,40 @@ state row (188,825 cells).
 `make pnr` lays out the reduced build (two streams, eight antennas) unit by
 unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
-boxes. The units and their figures on the RTL of release 1.1 are listed in the
+boxes. The run above was made on commit 9c44e4c, whose RTL and layout scripts
+are those of this README's commit, with two layouts at a time and a CI run
+beside them for most of it. The units and their figures are listed in the
 table below (slack in ps, WC then BC).
 
 | Unit | Cells | Setup slack | Hold slack |
 |---|---|---|---|
-| dmd_chin | 6,423 | 586.6 / 1061.3 | 29.6 / 20.6 |
+| dmd_apri | 16,038 | 401.8 / 1089.2 | 44.1 / 16.3 |
+| dmd_chin | 6,500 | 617.2 / 1083.2 | 30.6 / 19.2 |
 | dmd_chst | 10,628 | 1070.3 / 1296.4 | 11.6 / 10.0 |
-| dmd_vin | 12,579 | 408.9 / 981.1 | 35.2 / 26.1 |
+| dmd_delay, WIDTH 1008, DEPTH 15 | 41,376 | 1202.3 / 1358.0 | 42.6 / 14.4 |
+| dmd_delay, WIDTH 122, DEPTH 29 | 8,054 | 1278.9 / 1402.9 | 46.4 / 18.3 |
+| dmd_delay, WIDTH 132, DEPTH 2 | 1,080 | 1338.1 / 1445.2 | 20.7 / 22.2 |
+| dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 |
+| dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 |
+| dmd_llr | 136,455 | 84.1 / 838.9 | 53.1 / 14.3 |
+| dmd_out | 13,096 | 591.7 / 1074.3 | 41.8 / 4.7 |
 | dmd_qrd (glue) | 59,298 | 736.8 / 1141.0 | 48.5 / 18.1 |
 | dmd_qrd_front | 33,701 | 390.6 / 1092.0 | 43.0 / 16.7 |
+| dmd_qrd_out | 15,045 | 418.6 / 1092.3 | 47.2 / 18.7 |
 | dmd_qrd_pe, POS 0, ELEM 0 | 94,668 | 367.9 / 1064.5 | 41.4 / 13.2 |
 | dmd_qrd_pe, POS 0, ELEM 1 | 160,555 | 329.9 / 1050.0 | 44.2 / 15.5 |
 | dmd_qrd_pe, POS 1, ELEM 0 | 71,822 | 334.2 / 1056.9 | 50.3 / 20.9 |
 | dmd_qrd_pe, POS 1, ELEM 1 | 134,083 | 330.9 / 1054.5 | 41.4 / 17.0 |
-| dmd_qrd_out | 15,045 | 418.6 / 1092.3 | 47.2 / 18.7 |
-| dmd_rot | 67,742 | 385.4 / 1074.8 | 51.4 / 19.0 |
-| dmd_stage, STAGE 1 | 149,394 | 120.2 / 855.0 | 30.7 / 11.1 |
-| dmd_stage, STAGE 2 | 121,755 | 428.1 / 1013.3 | 39.9 / 13.9 |
-| dmd_llr | 103,459 | 182.9 / 881.3 | 58.4 / 26.0 |
-| dmd_out | 13,652 | 512.9 / 1031.0 | 37.4 / 5.7 |
-| dmd_regs | 13,248 | 445.0 / 1087.0 | 70.5 / 33.9 |
-| dmd_delay, WIDTH 864, DEPTH 15 | 35,023 | 1202.2 / 1356.2 | 40.9 / 15.5 |
-| dmd_delay, WIDTH 121, DEPTH 29 | 8,016 | 1280.1 / 1402.7 | 46.7 / 17.7 |
-| dmd_delay, WIDTH 131, DEPTH 2 | 1,069 | 1341.2 / 1446.6 | 21.1 / 22.6 |
+| dmd_regs | 15,469 | 457.8 / 1051.7 | 76.9 / 35.2 |
+| dmd_rot | 68,119 | 350.6 / 1066.3 | 52.0 / 18.7 |
+| dmd_stage, STAGE 1 | 183,260 | 48.7 / 834.6 | 35.6 / 14.3 |
+| dmd_stage, STAGE 2 | 153,532 | 169.3 / 893.4 | 39.3 / 14.6 |
+| dmd_vin | 19,877 | 363.9 / 953.2 | 41.5 / 19.6 |
 
-On that RTL every routed netlist was proved equal to the word-level reference
-of its own synthesis and to the equivalence checker's independent reference of
-the RTL, except the LLR unit, which was proved against the word-level
-reference with the register record of its synthesis proved on the RTL (Known
-Issues).
+Every routed netlist is proved equal to the word-level reference of its own
+synthesis and to the equivalence checker's independent reference of the RTL,
+except the LLR unit, which is proved against the word-level reference with the
+register record of its synthesis proved on the RTL (Known Issues).
 
 ## Release
 
@@ -256,8 +260,8 @@ Release 1.2, the a priori input, is not named. Its RTL passes every CI target
 (`.ci/run`, 6 of 6), the rate, latency, QR-rate and accuracy targets, and
 `make synth` in every part and in the whole design (+28.9 ps), but the plan's
 target that the extrinsic mutual information never decreases with the a
-priori information is missed at I_A 0.95 (Known Issues), `make pnr` had not
-finished every unit, and `make pnr-gates` was not run on it.
+priori information is missed at I_A 0.95 (Known Issues). `make pnr` passes on
+every unit of the reduced build with a decided proof each.
 
 ## Known Issues
 
