@@ -118,9 +118,15 @@ an empty environment apart from the search path (Python 3.11 first on it),
 passed 6 of 6 targets in 28.6 minutes on an 8-core machine that was also
 running `make pnr` with two layouts at a time (lint 7.6, elab 0.1, test 18.0
 and mutants 2.8 minutes in turn, coverage 26.2 and formal 5.9 minutes beside
-them). Its CPU time was not measured. The release 1.1 run of the same script
-on an idle machine took 19.0 minutes, and 55.5 minutes when held to two cores
-by CPU affinity. Setting `CHECKS_BESIDE=` runs the six targets one after
+them). The same run on commit 97ce7ff, whose files other than this README are
+those of 8442dcc, with only `/usr/local/bin:/usr/bin:/bin` on the search path,
+so that Debian's Python 3.13 came first and its pip refused to install, set up
+`build/venv` and passed 6 of 6 targets in 16.0 minutes (lint 5.1, elab 0.1,
+test 9.0 and mutants 1.6 minutes in turn, coverage 14.1 and formal 3.8
+minutes beside them), with a gate-level synthesis and two gate-level runs
+beside it for part of the time. CPU times were not measured. The release 1.1
+run of the same script took 55.5 minutes when held to two cores by CPU
+affinity. Setting `CHECKS_BESIDE=` runs the six targets one after
 another.
 
 | Target | What it runs |
@@ -182,7 +188,7 @@ priori input. Each names the make target that produced it.
 | Cells, rotation, default build | at most 130,000 (plan) | 117,049 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,628,708, of them 1,009,025 flops (a priori unit 28,316, LLR unit 277,690, pair delay lines 53,987); the whole-design timing run took 19.5 GB | `make synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 22 laid out (table below), no DRC violation, worst setup +48.7 ps at WC and +834.6 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +4.7 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | not run on this RTL | `make pnr-gates` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 180 of 180 of reduced_prior_ext_and_app (priors in both output modes) bit-exact on the synthesized reduced netlist (1,037,714 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_prior_ext_and_app` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -261,7 +267,8 @@ Release 1.2, the a priori input, is not named. Its RTL passes every CI target
 `make synth` in every part and in the whole design (+28.9 ps), but the plan's
 target that the extrinsic mutual information never decreases with the a
 priori information is missed at I_A 0.95 (Known Issues). `make pnr` passes on
-every unit of the reduced build with a decided proof each.
+every unit of the reduced build with a decided proof each, and `make
+pnr-gates` passes with a prior case beside the usual one.
 
 ## Known Issues
 
