@@ -358,9 +358,11 @@ by review, with its reason.
   are both undefined and defined. A planted fault in the prior gain's ceiling
   flag passed that way. The script now proves every partition with the sby
   strategy (k-induction), and `make mutants-equiv-controls` runs four planted
-  faults that must fail. Rows m03, m17 and m26 were proved with the old
-  setup and have not yet been proved again with the new one (m03 had 744 of
-  its 1,940 partitions proved and none failed when its run was stopped).
+  faults that must fail (three ran to their failure; the fourth, in the LLR
+  minimum search, was stopped once eqy had reported unequal partitions, so the
+  target has not run to its end). Rows m03, m17 and m26 were proved again with
+  the new setup, every one of their `make mutants-equiv` runs ending
+  equivalent (2 to 19 minutes each).
   Rows m65 and m67 are proved by SymbiYosys checks bound into the unchanged
   units (`make mutants-equiv-lemmas`) rather than by eqy, because m65 changes
   the gain unit's output while its division runs, in cycles that no other unit
