@@ -1561,7 +1561,7 @@ def apb_errors(name):
         case.read(ctx_addr(ctx, top.R_CNT_CTX), 0)
         case.read(ctx_addr(ctx, R_NRX), build.nrx_max)
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), build.nrx_max)
-        case.read(ctx_addr(ctx, top.R_PRIOR_GAIN), 0x1000)
+        case.read(ctx_addr(ctx, top.R_PRIOR_GAIN), PRIOR_GAIN_RESET)
     for addr in top.COUNTERS:
         case.read(addr, 0)
 
@@ -1569,7 +1569,7 @@ def apb_errors(name):
     for addr in [top.ID, top.BUILD, top.LATENCY, 0x020, 0x048, 0x01C, 0x04C, 0x0FC, 0x200, 0xFFC]:
         case.write_error(addr, 0xFFFFFFFF)
     for offset in [top.R_STATE, top.R_SIGMA, top.R_DERIVED, top.R_ACTIVE_MODE, top.R_ACTIVE_N0, top.R_CNT_CTX,
-                   R_ACTIVE_NRX, 0x3C]:
+                   R_ACTIVE_NRX, top.R_PRIOR_GAIN]:
         case.write_error(ctx_addr(2, offset), 0x12345678)
     case.read(top.ID, top.ID_VALUE)
     case.read(ctx_addr(2, top.R_STATE), 0, 0x3FF)
