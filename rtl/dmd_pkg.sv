@@ -81,6 +81,9 @@ package dmd_pkg;
   localparam int PCOST_W = 17;
   localparam int BAND_W = 21;
   localparam int STAT_W = 16;
+  localparam int NBIN = 4;
+  localparam int BIN_W = 2;
+  localparam int THRESH_W = RD_W;
   localparam int KEY_W = PED_W + 1;
   localparam int SRC_PAR_W = $clog2(PAR);
   localparam int SRC_RANK_W = $clog2(K_MAX);
@@ -154,7 +157,7 @@ package dmd_pkg;
   localparam int REC_BITS = NSS_MAX * LABEL_BITS * (LLR_W + 1);
   localparam int REC_DATA_W = ((REC_BITS + 7) / 8) * 8;
   localparam int REC_PAD_W = REC_DATA_W - REC_BITS;
-  localparam int REC_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W;
+  localparam int REC_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W + BIN_W;
 
   // ---------------------------------------------------------------------------
   // Enumerations
@@ -209,7 +212,16 @@ package dmd_pkg;
   // ---------------------------------------------------------------------------
   // Context mode, as programmed and as committed
   // ---------------------------------------------------------------------------
+  // Adaptive bins 1 to 3, [bin - 1]. Bin 0 is the mode's own K and M.
   typedef struct packed {
+    logic                             on;
+    logic [NBIN-2:0][THRESH_W-1:0]    thresh;
+    logic [NBIN-2:0][K_W-1:0]         k;
+    logic [NBIN-2:0][M_W-1:0]         m;
+  } adapt_mode_t;
+
+  typedef struct packed {
+    adapt_mode_t                      adapt;
     logic [NSS_W-1:0]                 nss;
     logic [NRX_W-1:0]                 nrx;
     logic [3:0][MOD_W-1:0]            mods;
@@ -251,7 +263,23 @@ package dmd_pkg;
     roff_t [NOFF_A-1:0]            roff;
   } lattice_t;
 
+  // Detection mode of one tone, chosen by its bin
   typedef struct packed {
+    logic [BIN_W-1:0] bin;
+    logic [K_W-1:0]   k;
+    logic [M_W-1:0]   m;
+  } tone_mode_t;
+
+  // Active fields of a context that the QR unit's output stage reads
+  typedef struct packed {
+    adapt_mode_t       adapt;
+    logic [K_W-1:0]    k;
+    logic [M_W-1:0]    m;
+    logic [ADDR_W-1:0] base;
+  } qrd_mode_t;
+
+  typedef struct packed {
+    tone_mode_t                     tmode;
     lattice_t                       lat;
     qh_t [NSS_MAX-1:0][NRX_MAX-1:0] qh;
   } entry_t;
@@ -267,6 +295,7 @@ package dmd_pkg;
     logic [GEN_W-1:0]  gen;
     logic              last;
     rec_status_e       status;
+    logic [BIN_W-1:0]  bin;
   } vtag_t;
 
   typedef struct packed {

@@ -66,6 +66,7 @@ module dmd_regs_ctx
   // The derived terms of N0 = 256 are SIGMA = 256, E = 8 and N0_INV = 2^16,
   // and with LLR_SCALE 16 the prior gain is 2^32 / 2^20.
   localparam ctx_mode_t MODE_RESET = '{
+      adapt: '0,
       nss: NSS_W'(1),
       nrx: NRX_W'(NRX_MAX),
       mods: '0,
