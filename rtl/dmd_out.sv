@@ -41,6 +41,7 @@ module dmd_out
   } stats_t;
 
   typedef struct packed {
+    logic [BIN_W-1:0]    bin;
     stats_t              stats;
     logic [STATUS_W-1:0] status;
     logic [GEN_W-1:0]    gen;
@@ -104,6 +105,7 @@ module dmd_out
     wr_entry.user.gen    = llr_out_rec.tag.gen;
     wr_entry.user.tone   = llr_out_rec.tag.tone;
     wr_entry.user.ctx    = llr_out_rec.tag.ctx;
+    wr_entry.user.bin    = llr_out_rec.tag.bin;
     wr_entry.data        = llr_out_rec.data;
   end
 

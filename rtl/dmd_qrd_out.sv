@@ -246,6 +246,7 @@ module dmd_qrd_out
     qrd_chst_wr_ctx            <= s3_tag_q.ctx;
     qrd_chst_wr_addr           <= s3_tag_q.addr;
     qrd_chst_wr_last           <= s3_tag_q.last;
+    qrd_chst_wr_entry.tmode    <= '0;
     qrd_chst_wr_entry.lat.perm <= s3_tag_q.perm;
     qrd_chst_wr_entry.lat.mods <= s3_tag_q.mods;
     qrd_chst_wr_entry.lat.roff <= '0;

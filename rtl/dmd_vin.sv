@@ -495,6 +495,7 @@ module dmd_vin
       s1_tag_q.gen     <= head_gen;
       s1_tag_q.last    <= vec_tlast;
       s1_tag_q.status  <= head_record_status;
+      s1_tag_q.bin     <= '0;
       vin_chst_rd_addr <= head_mode.base + ADDR_W'(head_tone);
     end
   end
