@@ -15,7 +15,8 @@ estimates enter on the channel stream, are decomposed once per tone and kept in
 the channel store. Received vectors enter on the vector stream, are detected
 against their tone's store entry and leave as one record each on the record
 stream, in acceptance order. An APB4 slave holds the per-context modes, the
-counters and the interrupt.
+counters and the interrupt. A context can detect each tone with a K and M
+chosen from the tone's decomposition (section 7.6).
 
 The numbers that the datapath produces are defined in the Datca-MLD Algorithm
 Specification. This document defines what is seen at the ports.
@@ -83,7 +84,7 @@ rec_tvalid    out  1           Record stream valid
 rec_tready    in   1           Record stream ready
 rec_tdata     out  REC_DATA_W  LLRs and hard decisions (section 5.3)
 rec_tlast     out  1           Copy of the vector's tlast
-rec_tuser     out  66          Tag, status and statistics (section 5.3)
+rec_tuser     out  68          Tag, status, statistics and bin (section 5.3)
 irq           out  1           Interrupt, active high, level
 ============  ===  ==========  ==============================================
 
@@ -191,6 +192,17 @@ default build, 229 + w in the reduced build). The context becomes READY in the
 cycle after the store write of tone LENGTH - 1, and ``CNT_WRITES`` counts in
 that cycle. A tone of a failed write that is still in the QR unit is written
 into the store but changes no state.
+
+The vector ingress keeps the slot count of every tone of every context
+(section 5.2), written together with the tone's store entry. The count of a
+tone whose store write is in cycle W is written at the edge that ends cycle W
+and is valid from cycle W + 1. If the store write of tone LENGTH - 1 is in
+cycle W_L, the context shows READY from cycle W_L + 1, and that is the first
+cycle in which a vector of the write can be admitted and accepted. Every count
+of the write is therefore valid by the first cycle in which a vector can read
+it. The tones of the next write reach the store only after its commit, and
+the context's vectors are held from the decision cycle on, so every count
+that a vector reads was written by the write of the vector's own generation.
 
 The context states, as read in ``STATE[1:0]``, are listed below.
 
@@ -311,13 +323,17 @@ context, generation and PRIOR fields of ``vec_tuser`` and on registers (the
 credits, the slot, the hold count, the prior FIFO's head, and the states and
 flags of the contexts), not on ``vec_tvalid``, the tone, ``vec_tdata``,
 ``vec_tlast`` or the prior stream's ports. Admission needs a
-free credit (section 6). A vector of K 9 to 16 admitted with status OK takes
-two consecutive slots, so ``vec_tready`` is low in the cycle after it is
-accepted. An error record takes one slot whatever the K of its context.
-Every admitted vector, error or not, yields exactly one record. Only vectors
-admitted with status OK count as in flight, because error records read
-neither the store nor the mode, so error records never delay a commit.
-Section 5.4 adds the rules of vectors with PRIOR set.
+free credit (section 6).
+
+A vector admitted with status OK reads its tone's store entry and is
+detected with the tone's K and M, which the tone's bin gives (section 7.6).
+It takes two consecutive slots when that K is 9 to 16 and one slot
+otherwise, so ``vec_tready`` is low in the cycle after a two-slot vector is
+accepted. A vector that reads no entry, which is every error record of this
+section, takes one slot. Every admitted vector, error or not, yields exactly
+one record. Only vectors admitted with status OK count as in flight, because
+error records read neither the store nor the mode, so error records never
+delay a commit. Section 5.4 adds the rules of vectors with PRIOR set.
 
 5.3 Record Stream
 -----------------
@@ -338,6 +354,7 @@ tuser[17:15]                       Status (table below)
 tuser[33:18]                       Packet vector count, on tlast records
 tuser[49:34]                       Packet error record count, on tlast records
 tuser[65:50]                       Packet saturated LLR count, on tlast records
+tuser[67:66]                       Bin of the tone (section 7.6)
 tlast                              The vector's tlast
 =================================  ============================================
 
@@ -345,7 +362,9 @@ Stream s is the original stream index of the channel column (the permutation
 is undone). Streams at or above the context's NSS and output bits whose label
 map entry is 2B or more are zero. The packet counts cover the records of the
 context since its previous tlast record, this one included, saturate at
-65,535 and are zero on records without tlast.
+65,535 and are zero on records without tlast. A record with status OK carries
+the bin of its tone, and an error record carries bin 0, also when its vector
+read its entry (section 5.4).
 
 The status codes are listed below. An error record has every LLR and hard bit
 zero.
@@ -421,7 +440,8 @@ A vector that takes a beat whose context, tone or generation differs from its
 own gets an error record ``PRIOR`` in place of the record of its own outcome.
 The beat is consumed. The mismatch changes only the record: the vector takes
 the slots, the credit and the in-flight count of its own outcome, and an
-expiry still fails the generation. The STATUS bits and counters follow the
+expiry still fails the generation. A vector whose own outcome is OK therefore
+still reads its entry and takes the slots of its tone's K (section 5.2). The STATUS bits and counters follow the
 record's status, so only STATUS.PRIOR and CNT_PRIOR take the event. Both
 streams are then realigned:
 
@@ -436,8 +456,9 @@ streams are then realigned:
 
 A vector that gets a ``PRIOR`` record under rule P1 or at an expiry without a
 beat carries ``vec_tlast`` into its record as usual, and ends its context's
-realignment when it carries ``vec_tlast``. ``PRIOR`` records count as error
-records in the packet statistics, take one slot and are not in flight.
+realignment when it carries ``vec_tlast``. These ``PRIOR`` records read no
+entry, count as error records in the packet statistics, take one slot and
+are not in flight.
 Nothing on the prior stream interacts with channel writes, commits or the
 register block, so a beat accepted in the cycle of a commit or a drain rewrite
 waits in the FIFO like any other.
@@ -449,7 +470,7 @@ The latency from the cycle in which a vector is accepted to the first cycle in
 which its record is valid is the constant ``LATENCY`` of the build, readable in
 the ``LATENCY`` register, when the record stream is idle and ready. It is 100
 cycles in the default build and 49 in the reduced build, and is the same for
-every mode and every NRX, with PRIOR set or clear. The rotation sums over
+every mode, every bin and every NRX, with PRIOR set or clear. The rotation sums over
 NRX_MAX antennas and takes one cycle more when NRX_MAX is above 4, so a build
 with NRX_MAX of 4 has a latency one cycle shorter (99 at the default build).
 
@@ -463,8 +484,10 @@ record leaves on the record stream, so a vector accepted in cycle L + 2 can take
 record that left in cycle L. The record stream offers the oldest record of the buffer in every
 cycle from its cycle A + LATENCY on, so a record is first valid in cycle A + LATENCY or in the cycle
 after the record ahead of it leaves, whichever is later. The pipeline never stalls. With
-``rec_tready`` held high the detector accepts one vector per cycle for K up to
-8 and one vector every two cycles for K from 9 to 16.
+``rec_tready`` held high the detector takes one slot in every cycle, so a run
+of vectors that are neither held nor waiting for a prior beat is accepted in
+as many cycles as it takes slots: one for each vector whose tone has K up to
+8 and two for each vector whose tone has K from 9 to 16 (section 5.2).
 
 7 Registers
 ===========
@@ -539,7 +562,7 @@ cycle after the vector is accepted, and a record sent on the record stream in
 the cycle after it leaves, and each is an event of that cycle below. A
 channel write error is an event of the cycle in which it takes effect (section
 5.1). An event and a W1C write of the same STATUS bit in one cycle leave the
-bit set. Every counter, CNT_CTX included,
+bit set. Every counter, CNT_CTX and the bin counts of section 7.6 included,
 takes an event one cycle after the cycle in which it occurs, and a CNT_CLEAR
 write clears the counters one cycle after it takes effect. A counter event and
 CNT_CLEAR in one cycle therefore leave the counter at zero.
@@ -649,9 +672,11 @@ write fails with ``STATUS.MODE``, if any of these hold:
 * M is above 2 NSS,
 * LENGTH is 0, or BASE + LENGTH is above TONES,
 * the range BASE to BASE + LENGTH - 1 overlaps the active range of another
-  context that is not EMPTY.
+  context that is not EMPTY,
+* ADAPT is set (section 7.6) and, for some bin b from 1 to 3, K_b is 0 or
+  above K_MAX or M_b is above 2 NSS.
 
-A refused commit leaves the active mode unchanged. It is a write error, so
+With ADAPT clear the bin fields are not checked. A refused commit leaves the active mode unchanged. It is a write error, so
 ARM follows the rules of section 7.3.
 
 7.5 Label Control
@@ -662,6 +687,64 @@ are the Gray label of the Re level, most significant bit first, and natural
 bits B to 2B - 1 that of the Im level. Output bit k of the stream takes natural
 bit MAP(k). INV bit k negates that LLR and inverts that hard bit. An output bit
 whose MAP(k) is 2B or more is zero.
+
+7.6 Adaptive Context Registers
+------------------------------
+
+With ADAPT set, each tone of a context is detected with the K and M of its
+bin. The metric of a tone is the smallest r~_pp over its active positions, as
+stored in its entry (Datca-MLD Algorithm Specification, section 4.5). Bins 1
+to 3 each have a threshold T_b, in the format of r~_pp (u23.6), and
+their own K_b and M_b. Bin 0 takes the K and M of the context's MODE. A tone
+is in the highest bin b whose threshold its metric reaches (metric at or above
+T_b), or in bin 0 if it reaches none. The thresholds need not be ordered.
+With ADAPT clear every tone is in bin 0, and the records are those of the
+context's MODE with a bin field of 0.
+
+Context c has its adaptive registers at 0x200 + 0x40 c, listed below.
+
+======  ==============  ===  ============================================================
+Offset  Name            Acc  Fields (shadow unless noted)
+======  ==============  ===  ============================================================
+0x00    ADAPT           RW   [0] ADAPT
+0x04    THRESH1         RW   [22:0] T1
+0x08    THRESH2         RW   [22:0] T2
+0x0C    THRESH3         RW   [22:0] T3
+0x10    BINS            RW   [4:0] K1, [8:5] M1, [14:10] K2, [18:15] M2, [24:20] K3, [28:25] M3
+0x14    ACTIVE_ADAPT    RO   Active copy of ADAPT
+0x18    ACTIVE_THRESH1  RO   Active copy of THRESH1
+0x1C    ACTIVE_THRESH2  RO   Active copy of THRESH2
+0x20    ACTIVE_THRESH3  RO   Active copy of THRESH3
+0x24    ACTIVE_BINS     RO   Active copy of BINS
+0x28    CNT_BIN0        RO   Records with status OK of this context in bin 0
+0x2C    CNT_BIN1        RO   Records with status OK of this context in bin 1
+0x30    CNT_BIN2        RO   Records with status OK of this context in bin 2
+0x34    CNT_BIN3        RO   Records with status OK of this context in bin 3
+======  ==============  ===  ============================================================
+
+Offsets 0x38 and 0x3C of the block are unmapped. Every register of the block
+resets to 0, the active copies and counts included. The shadow registers
+complete in cycle 3 like the other shadow fields (section 7.1) and read back
+the values written. They are shadowed, armed and committed with MODE: a
+commit that copies the shadow mode (section 7.3) copies them as well, and a
+commit that keeps the active mode keeps them.
+
+The bin, K and M of a tone are decided once, when the QR unit decomposes the
+tone, from the active registers of its context, and are kept in the tone's
+store entry. The commit of a write precedes its tones, so a change of these
+registers takes effect with the next committed write of the context, and the
+vectors of a generation are detected with the bins of its own write.
+
+With ADAPT set, the K and M of every bin must satisfy the rules of the
+mode's K and M, bins that the host does not intend to use included, or the
+commit is refused (section 7.4). An unused bin can take the threshold
+0x7F_FFFF, which a tone reaches only when every one of its active r~_pp is
+saturated.
+
+CNT_BINb of context c counts the records with status OK of context c whose
+bin is b. It takes the event of a record with the timing of CNT_RECORDS and
+follows the rules of the counters of section 7.2. With ADAPT clear,
+CNT_BIN0 counts every record with status OK of the context.
 
 8 Errors
 ========
