@@ -56,6 +56,33 @@
 #define DMD_CTX_PRIOR_GAIN        0x3Cu
 
 /* -----------------------------------------------------------------------------
+ * Adaptive context registers
+ * ----------------------------------------------------------------------------- */
+#define DMD_ADAPT_BASE            0x200u
+#define DMD_ADAPT_STRIDE          0x040u
+#define DMD_ADAPT_REG(ctx, ofs)   (DMD_ADAPT_BASE + DMD_ADAPT_STRIDE * (uint32_t)(ctx) + (ofs))
+
+#define DMD_ADAPT_ADAPT           0x00u
+#define DMD_ADAPT_THRESH1         0x04u
+#define DMD_ADAPT_THRESH2         0x08u
+#define DMD_ADAPT_THRESH3         0x0Cu
+#define DMD_ADAPT_BINS            0x10u
+#define DMD_ADAPT_ACTIVE_ADAPT    0x14u
+#define DMD_ADAPT_ACTIVE_THRESH1  0x18u
+#define DMD_ADAPT_ACTIVE_THRESH2  0x1Cu
+#define DMD_ADAPT_ACTIVE_THRESH3  0x20u
+#define DMD_ADAPT_ACTIVE_BINS     0x24u
+#define DMD_ADAPT_CNT_BIN0        0x28u
+#define DMD_ADAPT_CNT_BIN1        0x2Cu
+#define DMD_ADAPT_CNT_BIN2        0x30u
+#define DMD_ADAPT_CNT_BIN3        0x34u
+
+/* b = 1 to 3 for thresholds, 0 to 3 for counts */
+#define DMD_ADAPT_THRESH(b)        (0x04u * (uint32_t)(b))
+#define DMD_ADAPT_ACTIVE_THRESH(b) (0x14u + 0x04u * (uint32_t)(b))
+#define DMD_ADAPT_CNT_BIN(b)       (0x28u + 0x04u * (uint32_t)(b))
+
+/* -----------------------------------------------------------------------------
  * Fields, as shift and mask of the field at bit 0
  * ----------------------------------------------------------------------------- */
 #define DMD_ID_VALUE              0x444D4401u
@@ -153,6 +180,16 @@
 
 #define DMD_PRIOR_GAIN_MASK       0x3FFFFu
 
+#define DMD_BIN_COUNT             4u
+#define DMD_ADAPT_ENABLE          (1u << 0)
+#define DMD_THRESH_MASK           0x7FFFFFu
+
+/* K_b and M_b of bin b = 1 to 3 in BINS */
+#define DMD_BINS_K_SHIFT(b)       (10u * ((uint32_t)(b) - 1u))
+#define DMD_BINS_K_MASK           0x1Fu
+#define DMD_BINS_M_SHIFT(b)       (10u * ((uint32_t)(b) - 1u) + 5u)
+#define DMD_BINS_M_MASK           0xFu
+
 #define DMD_RECORD_OK             0u
 #define DMD_RECORD_NOCHAN         1u
 #define DMD_RECORD_STALE          2u
@@ -177,6 +214,10 @@
 #define DMD_RESET_SIGMA           0x00000100u
 #define DMD_RESET_N0_DERIVED      0x01000004u
 #define DMD_RESET_PRIOR_GAIN      0x00001000u
+#define DMD_RESET_ADAPT           0x00000000u
+#define DMD_RESET_THRESH          0x00000000u
+#define DMD_RESET_BINS            0x00000000u
+#define DMD_RESET_CNT_BIN         0x00000000u
 
 /* NRX resets to the build's NRX_MAX, read from BUILD */
 #define DMD_RESET_NRX(build)      (((build) >> DMD_BUILD_NRX_MAX_SHIFT) & DMD_BUILD_NRX_MAX_MASK)
