@@ -45,7 +45,8 @@ are inactive. Stage s (1 to NSS_MAX) detects position NSS_MAX - s, so stages 1
 to NSS do the work and the others pass their input through. Each position has
 a Re layer and an Im layer, detected Re first. Real layers are numbered in
 detection order, 0 to 2 NSS - 1. The last M of them are zero-forcing layers
-and the others are K-best layers.
+and the others are K-best layers. K and M are those of the vector's tone
+(section 4.5).
 
 2 Number Formats
 ================
@@ -145,7 +146,57 @@ range.
 ---------------
 
 A store entry holds PERM, MOD, r~_pp for every position, r~_ij for i < j at
-index j (j - 1) / 2 + i, and Q1^H. No reciprocal or ratio is stored.
+index j (j - 1) / 2 + i, Q1^H, and the tone's bin with its K and M
+(section 4.5). No reciprocal or ratio is stored.
+
+4.5 Tone Mode
+-------------
+
+Each tone is detected with a K and M of its own, chosen from its R diagonal.
+The metric of a tone is the smallest stored r~_pp over its active positions:
+
+  r_min = min over p = NSS_MAX - NSS to NSS_MAX - 1 of r~_pp.
+
+It is taken from the values of the entry, after their rounding and
+saturation, so it is a u23.6 value in the format of r~_pp. In level units
+r~_pp is half the distance between neighbouring levels of position p at its
+stage, so a threshold on r_min is a threshold on the signal-to-noise ratio of
+the weakest layer, which the host forms from its N0. No square, ratio or
+logarithm is computed.
+
+The context's ADAPT bit, thresholds T_1 to T_3 (u23.6) and bin fields K_b and
+M_b are its active adaptive registers (Interface Specification, section 7.6).
+The bin of the tone is
+
+  bin = the largest b from 1 to 3 with ADAPT set and r_min >= T_b, or 0 if
+  there is none.
+
+The thresholds need not be ordered. The tone's K and M are the context's
+active K and M in bin 0 and K_b and M_b in bin b. Detection of a tone in bin
+b is exactly the detection of sections 5 to 9 with K_b and M_b, and with
+ADAPT clear it is the detection with the context's mode.
+
+The QR unit's output stage decides the bin once per tone, from the active
+registers of the tone's context, and writes the bin, K and M into the entry.
+The commit of a write precedes its first tone into the QR unit and waits
+until no tone of an earlier write of the context is left there (Interface
+Specification, section 5.1), so those registers are constant while any tone
+of the context is in the QR unit, and no field is carried with the tone for
+the decision.
+
+Every unit after the store takes K and M from the entry. The vector ingress
+places the entry's K and M in the vector's slot fields in the cycle in which
+the entry arrives, beside the entry itself, and the bin in its tag (bin 0 for
+an error record). The
+enumeration and selection of every stage (sections 6.1 to 6.4), the split
+between K-best and zero-forcing layers, and the LLR unit's hypotheses
+(section 7.1) take K and M only from those slot fields, and no unit after the
+store reads the K or M of the context's mode. The ingress reads the active
+mode only for fields that are the same for every tone of a context: NSS,
+NRX, BASE, LENGTH, PED_SHIFT, N0_INV, the LLR and label fields and G. The slot count of a
+vector is known at admission, before the entry is read, from the ingress's
+own copy of each tone's count (Interface Specification, section 5.2), and
+it equals the count that the entry's K gives.
 
 5 Rotation
 ==========
@@ -284,9 +335,10 @@ with r = r~_ip, each computed exactly and saturated once.
 6.6 Two-Slot Vectors
 --------------------
 
-A vector with K from 9 to 16 occupies two slots. Survivors 0 to 7 travel in the
-first slot and 8 to 15 in the second. The results are those of sections 6.3 and
-6.4 over all survivors of the vector, exactly as if one slot carried them all.
+A vector whose tone has K from 9 to 16 (section 4.5) occupies two slots.
+Survivors 0 to 7 travel in the first slot and 8 to 15 in the second. The
+results are those of sections 6.3 and 6.4 over all survivors of the vector,
+exactly as if one slot carried them all.
 
 7 LLR
 =====
@@ -329,10 +381,10 @@ streams.
 8 Latency
 =========
 
-The latency is one constant per build, the same for every mode, and is read
-from the LATENCY register. S is the depth of one selection: the merge levels
-ceil(log2(min(K_MAX, 8))), plus two (the wait for the second slot and the fold)
-when K_MAX is above 8. The budget is given in the table below.
+The latency is one constant per build, the same for every mode and every bin,
+and is read from the LATENCY register. S is the depth of one selection: the
+merge levels ceil(log2(min(K_MAX, 8))), plus two (the wait for the second slot
+and the fold) when K_MAX is above 8. The budget is given in the table below.
 
 =========================================================================================  ==========
 Part                                                                                       Cycles
@@ -376,9 +428,11 @@ so its slice starts in the cycle its survivors arrive.
 
 The ingress registers the store address at admission, and the store returns the
 entry three cycles later: one cycle in the port copies of the RAM wrapper, one
-in the macros and one in the registered row select. While the RAM of the output
-buffer holds no record, a record goes straight into its prefetch queue and is
-valid on the record stream in the next cycle.
+in the macros and one in the registered row select. Each slot of a two-slot
+vector reads the entry. The tone's K, M and bin join the slot fields with the
+entry and take no cycle. While the RAM of the output buffer holds no record, a
+record goes straight into its prefetch queue and is valid on the record stream
+in the next cycle.
 
 The prior sums of the last stage's survivors trail them by one cycle (section
 9.3). The LLR unit takes one cycle each for the labels with the sums of each
