@@ -460,3 +460,43 @@ the plan.
      - Low
      - The PRIOR bit only selects between registered terms, and the pop takes its enable through no more logic than the admission.
      - make synth (whole-design worst slack), make synth-unit UNIT=dmd_vin (vec_tready path)
+
+11 Per-Tone Adaptive K and M
+============================
+
+The per-tone choice of K and M was reviewed once, before design work, by a
+reviewer who had only the requirements and the plan, with the specification
+for reference. The four findings below changed the plan. The reviewer judged
+the accuracy target of the revision plausible, because on 4 by 4 256-QAM at
+26 dB the strong half of the tones carries about 6% of the bit errors, so
+doubling their errors raises the BER by a factor of about 1.06.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Back-to-back vectors of context 0 at BASE 1,024, with a tone of K 16 accepted in cycle A. A slot count looked up by store address needs the base select, an 11-bit add and a 2,048-to-1 bit select before the slot register, about 2.0 to 2.4 ns at the slow corner against the 1.74 ns cycle. Moving the lookup a cycle later would put it into vec_tready.
+     - High
+     - The ingress keeps one bit per context and tone (4 x TONES bits), set where the tone's K is above 8 and written with the tone's store write. It is read with the port's context and tone directly through a predecoded select, with no add, and only the register that blocks the cycle after a two-slot vector reads it. The bit is valid from the cycle after the store write, which for the last tone is the first cycle in which READY admits a vector. A build with K_MAX of 8 or less keeps no bit.
+     - make synth (whole-design run, with the slack of the slot-table path named in its report), make formal (the slot-table proof), the slot-count checker in every top-level case, adapt_rate_mixed_bins
+   * - A2
+     - A vector with PRIOR set on a tone of K 12 meets a beat of another tone. The specification gives it the slots and the store read of its own outcome, two slots, while the plan had every error record take one slot, so the slot-count checker would fire or the tuser compare would enter the slot path.
+     - Low
+     - A vector that reads its entry takes the slots of its tone, a PRIOR mismatch included, and an error record that reads no entry takes one slot. The tuser compare stays off the path into the slot register. The checker compares the slot count taken at admission with the entry's K for every vector that reads an entry.
+     - adapt_prior_mismatch (one- and two-slot tones), adapt_error_records, adapt_rate_mixed_bins_prior, the slot-count checker in every top-level case
+   * - A3
+     - Bins 1 and 2 both with K 8 and M 2. An entry that holds only K and M cannot give the record's bin or the per-bin counts, and one that holds only the bin makes every unit after the store look K and M up in the mode.
+     - Low
+     - The entry holds the bin with its K and M. Every unit after the store takes K and M from the entry, and the record and the counts take the bin from it.
+     - adapt_bin_extremes (two bins of equal K and M, records and counts checked), adapt_registers
+   * - A4
+     - Carrying the adaptive fields of a tone's context, about 106 bits, with every tone through the QR unit's 309-cycle pipeline costs about 33,000 flops.
+     - Low
+     - None needed. The commit of a write precedes its tones into the QR unit and waits until no tone of an earlier write of the context is left there, so the output stage reads the active fields of the tone's context from the register block. A bound checker asserts that those fields do not change while a tone of the context is in the QR unit.
+     - The bound checker of the QR unit's mode fields in every top-level case, adapt_drain_rewrite
