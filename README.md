@@ -5,8 +5,10 @@ on one to eight receive antennas, QPSK through 4096-QAM per stream. It accepts o
 received subcarrier vector per clock and returns max-log bit LLRs and hard
 decisions for each, in order, with its tag. A vector can carry a priori LLRs
 from an LDPC decoder, so that detection and decoding run in turns on one
-channel, and then returns a posteriori or extrinsic LLRs. It is written in
-synthesizable SystemVerilog for one 575 MHz clock in ASAP7.
+channel, and then returns a posteriori or extrinsic LLRs. K and M can follow
+each tone's channel, so that well-conditioned tones take less of the shared
+pipeline. It is written in synthesizable SystemVerilog for one 575 MHz clock
+in ASAP7.
 
 ```
  APB4 ----> dmd_regs --(modes, prior gain, commit, counters, irq)-----------------+
@@ -26,11 +28,13 @@ synthesizable SystemVerilog for one 575 MHz clock in ASAP7.
                 +-------------------- credits, in-flight counts ------------------------+
 
  dmd_qrd:   dmd_qrd_front (masking at NRX, norms, sort), ceil(NRX_MAX / 4)
-            dmd_qrd_pe elements per state row, dmd_qrd_out (level units, Q1^H)
+            dmd_qrd_pe elements per state row, dmd_qrd_out (level units, Q1^H,
+            the tone's bin, K and M, the slot bit to dmd_vin)
  dmd_stage: dmd_ked (dmd_kmult, one dmd_kenum with its dmd_zfl per parent axis,
             two dmd_ksel, dmd_kupd with dmd_candgen for the couplings),
             survivors carry their prior sums from stage to stage into dmd_llr
- dmd_vin:   dmd_vin_prior (prior port register, FIFO, drop)
+ dmd_vin:   dmd_vin_prior (prior port register, FIFO, drop), slot bit per
+            context and tone
 ```
 
 ## Features
@@ -46,6 +50,11 @@ synthesizable SystemVerilog for one 575 MHz clock in ASAP7.
 - Exact Schnorr-Euchner enumeration from a two-step radix-8 slice, with one
   lane set per parent axis shared by the K-best children and the zero-forcing
   bit flips, and level multiples made once per stage.
+- Per-tone adaptive K and M: with ADAPT set, each tone falls into one of four
+  bins by the smallest diagonal entry of its R, against three thresholds per
+  context, and is detected with its bin's K and M. A tone with K up to 8 takes
+  one slot at any K of the context's other tones. Records carry the bin, and
+  detected vectors are counted per context and bin.
 - A single-stage-per-level merge network with a fixed tie rule.
 - Max-log LLRs with zero-forcing counter-hypotheses, clipping, noise scaling,
   Gray labels with programmable bit order and polarity.
@@ -71,7 +80,7 @@ The ports of `dmd_top` are summarised in the table below, and
 | Channel (`chan_*`) | AXI4-Stream in | One column of H per beat, 32 x NRX_MAX bits, context, tone and generation in tuser |
 | Vector (`vec_*`) | AXI4-Stream in | y, 32 x NRX_MAX bits, context, tone, generation and PRIOR in tuser |
 | Prior (`prior_*`) | AXI4-Stream in | A priori LLRs of one vector, 12 x NSS_MAX x LLR_W bits in the record's LLR layout, tlast per packet |
-| Record (`rec_*`) | AXI4-Stream out | LLRs and hard decisions, tag, status and packet statistics |
+| Record (`rec_*`) | AXI4-Stream out | LLRs and hard decisions, tag, status, packet statistics and the tone's bin |
 | `irq` | out | Level interrupt |
 
 The registers are summarised in the table below (`doc/interface.rst`
@@ -81,6 +90,7 @@ section 7).
 |---|---|
 | Global (0x000 to 0x04C) | ID, BUILD, LATENCY, CTRL, STATUS, IRQ_ENABLE, HOLD_LIMIT and 32-bit counters, CNT_PRIOR among them |
 | Per context (0x100 + 0x40 c) | Shadow MODE, N0, LLR (scale, clip, EXT), labels, store range, NRX and ARM; state, derived noise terms and the prior gain G; active copies and the context's vector count |
+| Adaptive, per context (0x200 + 0x40 c) | Shadow ADAPT, thresholds T1 to T3 and the K and M of bins 1 to 3; active copies and the counts of detected vectors per bin |
 
 The specification is in `doc/`: `interface.rst` (ports, formats, registers),
 `algorithm.rst` (every number of the datapath), `qrd.rst` (QR arithmetic),
