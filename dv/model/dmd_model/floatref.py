@@ -531,11 +531,20 @@ def kbest_detect(h, y, n0, nss, mod_bits, k, m, clip, trace=False, priors=None):
     hard bits and levels in original stream order. ``priors`` ``(n,
     NSS_MAX, BITS_MAX)`` are a priori LLRs in stream order and natural bit
     order, applied after the list is formed.
+
+    ``k`` and ``m`` may also be ``(n,)`` arrays, one K and M per vector (a
+    tone's bin). The vectors are then searched in groups of equal K and M,
+    and the result has no ``candidates`` and no trace, because the groups'
+    lists differ in width.
     """
     h = np.asarray(h, dtype=np.complex128)
     y = np.asarray(y, dtype=np.complex128)
     qr = sorted_mmse_qr(h, n0, nss, mod_bits)
     yp = np.einsum("nij,nj->ni", qr.q1h, y)
+    if np.ndim(k) or np.ndim(m):
+        if trace:
+            raise ValueError("no trace with a K and M per vector")
+        return detection_per_vector(qr, yp, n0, nss, k, m, clip, priors)
     layers = [] if trace else None
     cands = kbest_triangular(qr.rt, yp, qr.pos_bits, nss, k, m, layers)
     return detection_of(cands, qr, yp, n0, clip, priors, layers)
@@ -554,6 +563,38 @@ def detection_of(cands, qr, yp, n0, clip, priors=None, layers=None):
         qr=qr,
         yp=yp,
         trace=layers,
+    )
+
+
+def detection_per_vector(qr, yp, n0, nss, k, m, clip, priors=None):
+    """``Detection`` with its own K and M for every vector, searched by group."""
+    n = yp.shape[0]
+    k = np.broadcast_to(np.asarray(k, dtype=np.int64), (n,))
+    m = np.broadcast_to(np.asarray(m, dtype=np.int64), (n,))
+    n0 = _per_vector(n0, n)
+    by_position = None if priors is None else to_positions(np.asarray(priors, dtype=np.float64), qr.perm)
+
+    llr = np.zeros((n, NSS_MAX, BITS_MAX))
+    extrinsic = np.zeros((n, NSS_MAX, BITS_MAX))
+    hard = np.zeros((n, NSS_MAX, BITS_MAX), dtype=np.int8)
+    best = np.zeros((n, NSS_MAX, 2), dtype=np.int64)
+    for group_k, group_m in sorted(set(zip(k.tolist(), m.tolist()))):
+        rows = np.nonzero((k == group_k) & (m == group_m))[0]
+        cands = kbest_triangular(qr.rt[rows], yp[rows], qr.pos_bits[rows], nss, group_k, group_m)
+        group_priors = None if by_position is None else by_position[rows]
+        llr[rows], extrinsic[rows], hard[rows], best[rows] = max_log_llr(
+            cands, qr.pos_bits[rows], n0[rows], clip, group_priors
+        )
+
+    return Detection(
+        llr=_to_stream_order(llr, qr.perm),
+        extrinsic=_to_stream_order(extrinsic, qr.perm),
+        hard=_to_stream_order(hard, qr.perm),
+        levels=_to_stream_order(best, qr.perm),
+        candidates=None,
+        qr=qr,
+        yp=yp,
+        trace=None,
     )
 
 
