@@ -41,7 +41,8 @@ include dv/formal/formal.mk
 include lint/lint.mk
 include tools/flow.mk
 
-.PHONY: all check test model-test unit-test top-test lint elab snr loop-snr prior-accuracy clean
+.PHONY: all check test model-test unit-test top-test lint elab snr loop-snr prior-accuracy adapt-sweep \
+        adapt-accuracy clean
 
 all: check
 
@@ -123,6 +124,12 @@ loop-snr:
 
 prior-accuracy:
 	cd dv/model && $(PYTHON) prior_accuracy.py
+
+adapt-sweep:
+	cd dv/model && $(PYTHON) adapt_sweep.py
+
+adapt-accuracy:
+	cd dv/model && $(PYTHON) adapt_accuracy.py
 
 clean:
 	rm -rf $(BUILD)
