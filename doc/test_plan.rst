@@ -149,6 +149,71 @@ no BER, so the model tests ask only that, for the case's codewords, the
 second pass decodes no worse than the first, after a first pass that leaves
 some codewords in error, and that its hard decisions are better.
 
+2.3 Adaptive K and M
+--------------------
+
+The adaptive setting runs on the vectors of the four-antenna 256-QAM row of
+the accuracy table, whose K 16 and M 2 are the mode of bin 0. A tone whose
+metric reaches the threshold of a bin is detected with the K and M of the
+highest bin it reaches. A threshold is in the u23.6 format of r~_pp and
+stands for a signal-to-noise ratio S = r~_pp^2 / N0 of the weakest layer, so
+the host forms it from the N0 register value as
+T = round(2^6 sqrt(N0) 10^(S / 20)). At 26 dB the N0 register holds 42142.
+The setting is given below.
+
+===  ======  =========  ==  =
+Bin  S (dB)  Threshold  K   M
+===  ======  =========  ==  =
+1    -8      5230       8   2
+2    0       13138      4   2
+3    4       20823      2   3
+===  ======  =========  ==  =
+
+The setting was fixed with ``make adapt-sweep`` before any RTL was compared
+against it. The sweep runs the floating-point K-best on 40,000 vectors of the
+same channel, modulation and SNR, drawn in chunks of 5,000 from the seeds of
+the names ``iid_256qam_4ss_26db/adapt_sweep/<chunk>`` (chunks 0 to 7), so
+the accuracy run does not use the vectors that chose its setting. Each
+tone's bin follows from the metric of its fixed-point QR entry, as in the
+detector, and a vector takes two slots where its K is above 8 and one
+otherwise.
+
+The choice is made in two steps, each against the BER of fixed K 16 and M 2
+on the same vectors. Bin 1 (K 8, M 2) is first used alone, with S on a 1 dB
+grid from -12 to 3 dB, and the lowest threshold whose BER ratio is at most
+1.04 is taken. Bins 2 and 3 are then placed above it: bin 2 with K 4, M 2 or
+3 and S of 0 to 6 dB in 2 dB steps, and bin 3 with K 2, M 3 or 4 and S 2 or
+4 dB above bin 2. Of these, the setting with the smallest mean K whose ratio
+is at most 1.05 is taken, which keeps half of the allowed excess of 10% as
+margin. The sweep's figures for the chosen setting and for fixed K and M are
+given below.
+
+=====================  ==========  ======  ==================  =====
+Setting                Mean slots  Mean K  Floating-point BER  Ratio
+=====================  ==========  ======  ==================  =====
+Fixed K 16, M 2        2.000       16.00   1.097e-2            1.000
+Fixed K 8, M 2         1.000       8.00    1.217e-2            1.110
+Bin 1 alone at -8 dB   1.027       8.21    1.133e-2            1.033
+Adaptive setting       1.027       4.35    1.147e-2            1.046
+=====================  ==========  ======  ==================  =====
+
+The accuracy run uses the 20,000 vectors of the 256-QAM row, and its
+conditions are given below. ``make adapt-accuracy`` prints every figure
+together with those of fixed K 8 and M 2, which have no condition, and
+``make model-test`` checks them.
+
+========================================  ===============================================
+Figure                                    Condition
+========================================  ===============================================
+Mean slots per vector                     At most 1.5
+Floating-point BER of the setting         At most 1.10 times that of fixed K 16 and M 2
+Fixed-point BER of the setting            At most 1.10 times the floating-point BER of the
+                                          setting
+LLR signs of the setting                  The same sign as floating point on at least 99%
+                                          of the bits whose floating-point magnitude
+                                          exceeds two LSBs
+========================================  ===============================================
+
 3 Invariants
 ============
 
