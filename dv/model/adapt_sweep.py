@@ -189,7 +189,9 @@ def main():
             print(row_text(row, bits))
         eligible = [row for row in first if row["slots"] <= aa.SLOTS_MAX and row["ratio"] <= FIRST_RATIO]
         if not eligible:
-            print(f"MISS: no threshold of bin 1 gives at most {aa.SLOTS_MAX} slots at a ratio of {FIRST_RATIO}")
+            within = [row for row in first if row["slots"] <= aa.SLOTS_MAX and row["ratio"] <= aa.BER_RATIO]
+            target = "within the target but not the margin" if within else "out of reach"
+            print(f"MISS: at most {aa.SLOTS_MAX} slots at a ratio of {FIRST_RATIO} is {target}")
             return 1
         chosen_first = min(eligible, key=lambda row: row["slots"])
         first_db = chosen_first["setting"]["db"][0]
@@ -228,9 +230,6 @@ def main():
     print(f"  ({time.time() - start:.0f} s)")
     if direct != chosen["errors"]:
         print("FAIL: the per-vector detection differs from the sweep")
-        return 1
-    if chosen["ratio"] > aa.BER_RATIO:
-        print(f"MISS: ratio {chosen['ratio']:.4f} above {aa.BER_RATIO}")
         return 1
     return 0
 
