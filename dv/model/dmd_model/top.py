@@ -42,6 +42,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import adapt as ad
 from . import fixed_det as fd
 from . import fixed_qrd as fq
 
@@ -113,6 +114,28 @@ SHADOW_RESET = {
 ACTIVE_FIELDS = (R_MODE, R_N0, R_LLR, R_LABEL0, R_LABEL1, R_STORE, R_NRX)
 N0_MIN = 16
 
+# adaptive context register offsets
+ADAPT_BASE, ADAPT_STRIDE = 0x200, 0x40
+R_ADAPT, R_THRESH1, R_THRESH2, R_THRESH3, R_BINS = 0x00, 0x04, 0x08, 0x0C, 0x10
+R_ACTIVE_ADAPT, R_ACTIVE_THRESH1, R_ACTIVE_THRESH2, R_ACTIVE_THRESH3, R_ACTIVE_BINS = 0x14, 0x18, 0x1C, 0x20, 0x24
+R_CNT_BIN0, R_CNT_BIN1, R_CNT_BIN2, R_CNT_BIN3 = 0x28, 0x2C, 0x30, 0x34
+R_THRESH = (R_THRESH1, R_THRESH2, R_THRESH3)
+R_CNT_BIN = (R_CNT_BIN0, R_CNT_BIN1, R_CNT_BIN2, R_CNT_BIN3)
+ADAPT_SHADOW_MASK = {
+    R_ADAPT: 0x00000001,
+    R_THRESH1: ad.THRESH_MASK,
+    R_THRESH2: ad.THRESH_MASK,
+    R_THRESH3: ad.THRESH_MASK,
+    R_BINS: 0x1FF7FDFF,
+}
+# an active copy sits 0x14 above its shadow field
+ADAPT_ACTIVE_OFFSET = R_ACTIVE_ADAPT - R_ADAPT
+
+# The adaptive fields share the context's shadow and active dicts, keyed by
+# their address offset from the context block so that they never meet an
+# offset of the block itself.
+ADAPT_KEY = ADAPT_BASE - CTX_BASE
+
 # latency budget in cycles
 # ingress: store address register, then the RAM read
 LAT_STORE_READ = 3
@@ -178,7 +201,7 @@ class Build:
 
     @property
     def rec_user_w(self):
-        return 2 + 11 + 2 + 3 + 3 * 16
+        return 2 + 11 + 2 + 3 + 3 * 16 + 2
 
     @property
     def config_name(self):
@@ -203,7 +226,8 @@ class Build:
 
     def shadow_reset(self):
         """Reset value of every shadow register, NRX being NRX_MAX."""
-        return {**SHADOW_RESET, R_NRX: self.nrx_max}
+        adaptive = {ADAPT_KEY + offset: 0 for offset in ADAPT_SHADOW_MASK}
+        return {**SHADOW_RESET, R_NRX: self.nrx_max, **adaptive}
 
 
 DEFAULT = Build()
@@ -295,11 +319,19 @@ class Mode:
     length: int
     nrx: int = 4
     ext: int = 0
+    adapt: ad.Adapt = ad.Adapt()
 
     @classmethod
     def of(cls, regs):
         mode = regs[R_MODE]
         label = regs[R_LABEL0] | (regs[R_LABEL1] & 0xFFFF) << 32
+        bin_k, bin_m = ad.bins_fields(regs.get(ADAPT_KEY + R_BINS, 0))
+        adapt = ad.Adapt(
+            on=regs.get(ADAPT_KEY + R_ADAPT, 0) & 1,
+            thresh=tuple(regs.get(ADAPT_KEY + offset, 0) for offset in R_THRESH),
+            bin_k=bin_k,
+            bin_m=bin_m,
+        )
         return cls(
             nss=field(mode, 0, 3),
             mods=tuple(field(mode, 4 + 4 * i, 3) for i in range(4)),
@@ -314,11 +346,46 @@ class Mode:
             length=field(regs[R_STORE], 16, 12),
             nrx=field(regs.get(R_NRX, 4), 0, 4),
             ext=field(regs[R_LLR], 16, 1),
+            adapt=adapt,
         )
 
     @property
     def gain(self):
         return prior_gain(self.n0, self.llr_scale)
+
+    def tone_modes(self, rdiag):
+        """Metric, bin, K and M of tones stored with ``rdiag`` under this mode."""
+        return self.adapt.tone_modes(rdiag, self.nss, self.k, self.m)
+
+
+# ----------------------------------------------------------------------------
+# Adaptive setting of a case
+# ----------------------------------------------------------------------------
+def adapt_addr(ctx, offset):
+    """Address of a register of the adaptive block of context ``ctx``."""
+    return ADAPT_BASE + ADAPT_STRIDE * ctx + offset
+
+
+def adapt_registers(setting):
+    """Shadow registers ``{offset: value}`` of an ``adapt.Adapt`` setting."""
+    values = {R_ADAPT: int(setting.on) & 1, R_BINS: ad.bins_value(setting.bin_k, setting.bin_m)}
+    for offset, threshold in zip(R_THRESH, setting.thresh):
+        values[offset] = int(threshold) & ad.THRESH_MASK
+    return dict(sorted(values.items()))
+
+
+def channel_tone_modes(build, h_int, nss, mods, n0, k, m, setting=ad.Adapt(), nrx=None):
+    """Metric, bin, K and M that a write of ``h_int`` ``(n, rows, P, 2)`` stores.
+
+    A case script can take each tone's slots from it before the model runs.
+    ``nrx`` defaults to NRX_MAX, the reset value.
+    """
+    h = np.asarray(h_int, dtype=np.int64)
+    wide = np.zeros((h.shape[0], build.nrx_max, build.nss_max, 2), dtype=np.int64)
+    wide[:, : h.shape[1], : h.shape[2]] = h
+    nrx = build.nrx_max if nrx is None else nrx
+    entry = fq.qr_entry(wide, nss, list(mods), fd.noise_terms(n0)[0], nrx=nrx)
+    return setting.tone_modes(entry["rdiag"], nss, k, m)
 
 
 @dataclass
@@ -337,6 +404,11 @@ class Context:
     pkt_vectors: int = 0
     pkt_errors: int = 0
     pkt_saturated: int = 0
+    bin_counts: list = None
+
+    def __post_init__(self):
+        if self.bin_counts is None:
+            self.bin_counts = [0] * ad.NBIN
 
 
 @dataclass
@@ -358,6 +430,17 @@ class Record:
     stats: tuple = (0, 0, 0)
     key: tuple = ()
     prior: np.ndarray = None
+    tone_mode: tuple = None
+
+    @property
+    def bin(self):
+        """Bin of the record: its tone's when detected, else 0."""
+        return self.tone_mode[0] if self.status == OK else 0
+
+    @property
+    def slots(self):
+        """Slots of the vector: its tone's when it read its entry, else one."""
+        return int(ad.tone_slots(self.tone_mode[1])) if self.tone_mode is not None else 1
 
 
 # ----------------------------------------------------------------------------
@@ -390,6 +473,7 @@ class Model:
             "roff": np.zeros((n, p * (p - 1) // 2, 2), dtype=np.int64),
             "qh": np.zeros((n, p, self.build.nrx_max, 2), dtype=np.int64),
         }
+        self.tone_modes = {name: np.zeros(n, dtype=np.int64) for name in ("bin", "k", "m")}
         self.version = np.zeros(n, dtype=np.int64)
         self.writes = 0
         self.chin = {"state": "idle"}
@@ -405,6 +489,12 @@ class Model:
     def count(self, name, amount=1):
         self.counters[name] = (self.counters[name] + amount) & MASK32
 
+    def count_bin(self, record):
+        """CNT_BINb of a record with status OK."""
+        if record.status == OK:
+            counts = self.contexts[record.ctx].bin_counts
+            counts[record.bin] = (counts[record.bin] + 1) & MASK32
+
     def flag(self, bit):
         self.status |= bit
 
@@ -415,6 +505,22 @@ class Model:
         if CTX_BASE <= addr < CTX_BASE + NCTX * CTX_STRIDE:
             return (addr - CTX_BASE) // CTX_STRIDE, (addr - CTX_BASE) % CTX_STRIDE
         return None, None
+
+    @staticmethod
+    def _adapt_reg(addr):
+        if ADAPT_BASE <= addr < ADAPT_BASE + NCTX * ADAPT_STRIDE:
+            return (addr - ADAPT_BASE) // ADAPT_STRIDE, (addr - ADAPT_BASE) % ADAPT_STRIDE
+        return None, None
+
+    def _adapt_read(self, ctx, offset):
+        c = self.contexts[ctx]
+        if offset in ADAPT_SHADOW_MASK:
+            return c.shadow[ADAPT_KEY + offset], False
+        if offset - ADAPT_ACTIVE_OFFSET in ADAPT_SHADOW_MASK:
+            return c.active[ADAPT_KEY + offset - ADAPT_ACTIVE_OFFSET], False
+        if offset in R_CNT_BIN:
+            return c.bin_counts[R_CNT_BIN.index(offset)], False
+        return 0, True
 
     def apb_read(self, addr):
         """``(data, error)`` of a read."""
@@ -437,6 +543,9 @@ class Model:
             return self.hold_limit, False
         if addr in COUNTERS:
             return self.counters[COUNTERS[addr]], False
+        ctx, offset = self._adapt_reg(addr)
+        if ctx is not None:
+            return self._adapt_read(ctx, offset)
         ctx, offset = self._ctx_reg(addr)
         if ctx is None:
             return 0, True
@@ -478,6 +587,7 @@ class Model:
                 self.counters = dict.fromkeys(self.counters, 0)
                 for c in self.contexts:
                     c.count = 0
+                    c.bin_counts = [0] * ad.NBIN
             return False
         if addr == STATUS:
             self.status &= ~data & ST_FIELDS
@@ -490,6 +600,12 @@ class Model:
             return False
         if addr in (ID, BUILD, LATENCY) or addr in COUNTERS:
             return True
+        ctx, offset = self._adapt_reg(addr)
+        if ctx is not None:
+            if offset not in ADAPT_SHADOW_MASK:
+                return True
+            self.contexts[ctx].shadow[ADAPT_KEY + offset] = data & ADAPT_SHADOW_MASK[offset]
+            return False
         ctx, offset = self._ctx_reg(addr)
         if ctx is None:
             return True
@@ -515,6 +631,12 @@ class Model:
         ctx, offset = self._ctx_reg(addr)
         if addr in (ID, BUILD, LATENCY) or addr in COUNTERS:
             return True
+        adapt_ctx, adapt_offset = self._adapt_reg(addr)
+        if adapt_ctx is not None:
+            if adapt_offset not in ADAPT_SHADOW_MASK:
+                return True
+            old, _ = self.apb_read(addr)
+            return self.apb_write(addr, old & keep | data & ~keep)
         if addr in (CTRL, STATUS):
             # a low strobe writes zero into a write-one register, which does nothing
             return self.apb_write(addr, data & ~keep)
@@ -575,6 +697,8 @@ class Model:
             return False
         if mode.m > 2 * mode.nss:
             return False
+        if not mode.adapt.valid(mode.nss, b.k_max):
+            return False
         if mode.length == 0 or mode.base + mode.length > b.tones:
             return False
         for other, c in enumerate(self.contexts):
@@ -609,6 +733,9 @@ class Model:
         addr = mode.base + np.arange(write["stored"], write["stored"] + len(write["tones"]))
         for name, value in entry.items():
             self.store[name][addr] = value
+        tone_modes = mode.tone_modes(entry["rdiag"])
+        for name, value in self.tone_modes.items():
+            value[addr] = tone_modes[name]
         self.writes += 1
         self.version[addr] = self.writes
         write["stored"] += len(write["tones"])
@@ -680,6 +807,11 @@ class Model:
             c.state = READY
             self.count("writes")
             self.chin = {"state": "idle"}
+
+    def stored_tone_mode(self, ctx, tone):
+        """``(bin, K, M)`` stored for a tone of the context's active range."""
+        addr = Mode.of(self.contexts[ctx].active).base + tone
+        return tuple(int(value[addr]) for value in self.tone_modes.values())
 
     def write_open(self, ctx):
         """True while a write of the context is pending or in WRITE."""
@@ -779,7 +911,8 @@ class Model:
                 record.mode = mode
                 record.entry = {name: value[addr].copy() for name, value in self.store.items()}
                 record.y = samples_of(tdata, self.build.nrx_max)
-                record.key = (tuple(vars(mode).values()), addr, int(self.version[addr]))
+                record.tone_mode = tuple(int(value[addr]) for value in self.tone_modes.values())
+                record.key = (tuple(vars(mode).values()), addr, int(self.version[addr]), record.tone_mode)
                 if record.prior is not None:
                     record.key += (record.prior.tobytes(),)
         # a mismatch keeps the effects of the vector's own outcome but its record
@@ -794,6 +927,7 @@ class Model:
             c.failed_gen = gen
         self.count("vectors")
         self.count("records")
+        self.count_bin(record)
         c.count = (c.count + 1) & MASK32
         self.vec_beats += 1
         self.records.append(record)
@@ -829,14 +963,14 @@ def detect_records(records, build):
     zero_priors = np.zeros((build.nss_max, LABEL_BITS), dtype=np.int64)
     groups = {}
     for record in ok:
-        groups.setdefault(record.mode.k, []).append(record)
+        groups.setdefault(record.tone_mode[1], []).append(record)
     for k, group in groups.items():
         n = len(group)
         terms = [fd.noise_terms(r.mode.n0) for r in group]
         meta = {
             "nss": np.array([r.mode.nss for r in group]),
             "k": np.full(n, k),
-            "m": np.array([r.mode.m for r in group]),
+            "m": np.array([r.tone_mode[2] for r in group]),
             "ped_shift": np.array([t[1] for t in terms]),
             "llr_factor": np.array([t[2] * r.mode.llr_scale for t, r in zip(terms, group)]),
             "clip": np.array([r.mode.clip for r in group]),
@@ -858,7 +992,7 @@ def detect_records(records, build):
 
 def record_words(record, build):
     """``(tuser, tlast, tdata)`` integers of a record."""
-    tuser = record.ctx | record.tone << 2 | record.gen << 13 | record.status << 15
+    tuser = record.ctx | record.tone << 2 | record.gen << 13 | record.status << 15 | record.bin << 66
     if record.last:
         vectors, errors, saturated = record.stats
         tuser |= vectors << 18 | errors << 34 | saturated << 50
