@@ -366,6 +366,12 @@ def adapt_addr(ctx, offset):
     return ADAPT_BASE + ADAPT_STRIDE * ctx + offset
 
 
+def bin_counter_addrs(ctx=None):
+    """Addresses of CNT_BIN0..3 of one context, or of every context."""
+    contexts = range(NCTX) if ctx is None else (ctx,)
+    return [adapt_addr(c, offset) for c in contexts for offset in R_CNT_BIN]
+
+
 def adapt_registers(setting):
     """Shadow registers ``{offset: value}`` of an ``adapt.Adapt`` setting."""
     values = {R_ADAPT: int(setting.on) & 1, R_BINS: ad.bins_value(setting.bin_k, setting.bin_m)}

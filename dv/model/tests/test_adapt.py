@@ -513,3 +513,21 @@ def test_case_files_carry_the_bin(tmp_path):
     for r in records:
         counts[bin_of(metrics[r.tone], 1, thresh)] += 1
     assert [int(words[2], 16) for words in reads] == counts
+
+
+# ----------------------------------------------------------------------------
+# Helpers for case scripts
+# ----------------------------------------------------------------------------
+def test_register_values_of_a_setting():
+    setting = ad.Adapt(1, (5, 1 << 23 | 6, 7), (16, 9, 1), (8, 0, 3))
+    assert top.adapt_registers(setting) == {
+        0x00: 1,
+        0x04: 5,
+        0x08: 6,
+        0x0C: 7,
+        0x10: bins_word((16, 9, 1), (8, 0, 3)),
+    }
+    assert ad.bins_fields(bins_word((16, 9, 1), (8, 0, 3))) == ((16, 9, 1), (8, 0, 3))
+    assert top.bin_counter_addrs(1) == [0x268, 0x26C, 0x270, 0x274]
+    assert len(top.bin_counter_addrs()) == 16 and top.bin_counter_addrs()[-1] == 0x2F4
+    assert top.adapt_addr(3, 0x10) == 0x2D0
