@@ -441,7 +441,7 @@ class Record:
     @property
     def bin(self):
         """Bin of the record: its tone's when detected, else 0."""
-        return self.tone_mode[0] if self.status == OK else 0
+        return self.tone_mode[0] if self.status == OK and self.tone_mode is not None else 0
 
     @property
     def slots(self):
