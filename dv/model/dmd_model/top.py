@@ -31,6 +31,12 @@ Script operations are tuples:
   testbench reaches by cycle alignment, for a case that places two operations
   in chosen cycles.
 
+Each stored tone keeps the bin, K and M that the active mode of its context
+gives it when the write commits (``adapt.py``), and every vector that reads
+its entry is detected with them. ``Record.slots`` is the vector's slot count,
+and ``channel_tone_modes`` gives a case script the same tone modes before the
+model runs.
+
 The prior stream's beats enter a FIFO of ``PRIOR_DEPTH`` beats, so its script
 stops while the FIFO is full. A drop after a mismatch is taken at once from
 the beats in the FIFO, and a vector with PRIOR set waits while the FIFO is

@@ -259,6 +259,35 @@ def test_per_tone_detection_equals_each_group_run_alone():
             assert top.record_words(got, case.build)[2] == top.record_words(want, alone.build)[2]
 
 
+def test_a_rewrite_stores_the_bins_of_its_own_mode():
+    first = (1, None, (2, 3, 4), (0, 1, 2))
+
+    def thresholds(values):
+        ranked = sorted_metrics(values)
+        return ranked[3], ranked[6], ranked[9]
+
+    case, link, metrics = adaptive_case("adapt_rewrite", 2, [QAM16, QPSK], 5, 1, 24.0, 12, 30, first, thresholds)
+    # the next generation puts T_1 on the lowest metric, so no tone stays in bin 0
+    second = (ranked := sorted_metrics(metrics))[0], ranked[5], ranked[9]
+    case.apb_count("REC", 30)
+    for offset, value in zip((0x04, 0x08, 0x0C, 0x10), second + (bins_word((6, 7, 8), (2, 3, 4)),)):
+        case.write(adapt_addr(1, offset), value)
+    case.arm(1, 1)
+    case.apb_post("rearmed")
+    case.chan_wait("rearmed")
+    case.chan_write(1, 1, link)
+    case.vec_wait("rearmed")
+    case.vectors(1, 1, link, 30, tones=np.arange(30) % 12)
+    records, _, _ = run(case)
+    assert [r.gen for r in records] == [0] * 30 + [1] * 30
+    old = [bin_of(metrics[r.tone], 1, thresholds(metrics)) for r in records[:30]]
+    new = [bin_of(metrics[r.tone], 1, second) for r in records[30:]]
+    assert [r.bin for r in records] == old + new
+    assert set(new) == {1, 2, 3} and 0 in old
+    for r in records[30:]:
+        assert r.tone_mode[1:] == ((6, 2), (6, 2), (7, 3), (8, 4))[r.bin]
+
+
 # ----------------------------------------------------------------------------
 # Registers
 # ----------------------------------------------------------------------------
