@@ -13,6 +13,7 @@ A vector that reads its entry takes two slots when its tone's K is above
 ``SLOT_K`` and one otherwise.
 """
 
+import math
 from dataclasses import dataclass
 
 import numpy as np
@@ -20,6 +21,7 @@ import numpy as np
 NBIN = 4
 THRESH_W = 23
 THRESH_MASK = (1 << THRESH_W) - 1
+R_FRAC = 6
 SLOT_K = 8
 
 # BINS register: K_b at [10 (b - 1) + 4 : 10 (b - 1)], M_b above it
@@ -54,6 +56,20 @@ def tone_km(bins, k, m, bin_k, bin_m):
     table_m = np.asarray([m] + list(bin_m), dtype=np.int64)
     bins = np.asarray(bins, dtype=np.int64)
     return table_k[bins], table_m[bins]
+
+
+def threshold_of_snr(n0, snr_db):
+    """Smallest threshold whose r~_pp gives a layer SNR of ``snr_db`` or more.
+
+    r~_pp is half the distance between neighbouring levels in y LSB with
+    ``R_FRAC`` fractional bits, and ``n0`` is N0 in y LSB squared, so the
+    layer's SNR per half step is (r~_pp / 2^R_FRAC)^2 / N0.
+    """
+    target = float(n0) * 10.0 ** (float(snr_db) / 10.0)
+    value = math.isqrt(int(math.ceil(target * (1 << (2 * R_FRAC)))))
+    while value * value < target * (1 << (2 * R_FRAC)):
+        value += 1
+    return min(value, THRESH_MASK)
 
 
 def tone_slots(k):

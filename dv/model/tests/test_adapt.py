@@ -560,3 +560,12 @@ def test_register_values_of_a_setting():
     assert top.bin_counter_addrs(1) == [0x268, 0x26C, 0x270, 0x274]
     assert len(top.bin_counter_addrs()) == 16 and top.bin_counter_addrs()[-1] == 0x2F4
     assert top.adapt_addr(3, 0x10) == 0x2D0
+
+
+@pytest.mark.parametrize("n0,snr_db,expected", [(256, 20.0, 10240), (100, 0.0, 640), (16, 10.0, 810)])
+def test_threshold_of_a_layer_snr(n0, snr_db, expected):
+    # 64 sqrt(256 100) = 10240, 64 sqrt(100) = 640, 64 sqrt(160) = 809.55, so 810
+    threshold = ad.threshold_of_snr(n0, snr_db)
+    assert threshold == expected
+    assert (threshold / 64.0) ** 2 / n0 >= 10.0 ** (snr_db / 10.0) * (1 - 1e-12)
+    assert ((threshold - 1) / 64.0) ** 2 / n0 < 10.0 ** (snr_db / 10.0)
