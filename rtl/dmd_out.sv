@@ -25,7 +25,10 @@ module dmd_out
     output logic             out_vin_credit,
     output logic             out_vin_done,
     output logic [CTX_W-1:0] out_vin_done_ctx,
-    output logic             out_regs_sent
+    output logic             out_regs_sent,
+    output logic             out_regs_detected,
+    output logic [CTX_W-1:0] out_regs_detected_ctx,
+    output logic [BIN_W-1:0] out_regs_detected_bin
 );
 
   localparam int BUF_AW = $clog2(D_OUT);
@@ -275,6 +278,27 @@ module dmd_out
   assign rec_tdata  = REC_DATA_W'(slot_entry_q[0].data);
   assign rec_tuser  = slot_entry_q[0].user;
   assign rec_tlast  = slot_entry_q[0].last;
+
+  // ---------------------------------------------------------------------------
+  // Bin count events
+  // ---------------------------------------------------------------------------
+  logic head_ok;
+
+  assign head_ok = (slot_entry_q[0].user.status == STATUS_W'(ST_OK));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_regs_detected     <= 1'b0;
+      out_regs_detected_ctx <= '0;
+      out_regs_detected_bin <= '0;
+    end else begin
+      out_regs_detected <= sent && head_ok;
+      if (sent) begin
+        out_regs_detected_ctx <= slot_entry_q[0].user.ctx;
+        out_regs_detected_bin <= slot_entry_q[0].user.bin;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Returns

@@ -18,6 +18,9 @@ module dmd_out_chk
     input logic                      out_vin_done,
     input logic     [     CTX_W-1:0] out_vin_done_ctx,
     input logic                      out_regs_sent,
+    input logic                      out_regs_detected,
+    input logic     [     CTX_W-1:0] out_regs_detected_ctx,
+    input logic     [     BIN_W-1:0] out_regs_detected_bin,
 
     // Prefetch queue
     input logic [   D_OUT_W-1:0] stored_q,
@@ -31,11 +34,27 @@ module dmd_out_chk
 
   localparam int TAG_USER_W = CTX_W + TONE_W + GEN_W + STATUS_W;
   localparam int STATS_LSB = TAG_USER_W;
+  localparam int STATS_W = 3 * STAT_W;
+  localparam int BIN_LSB = STATS_LSB + STATS_W;
+  localparam int STATUS_LSB = TAG_USER_W - STATUS_W;
 
   typedef struct packed {
     logic                  last;
+    logic [BIN_W-1:0]      bin;
     logic [TAG_USER_W-1:0] user;
   } tag_t;
+
+  logic [STATUS_W-1:0] rec_status;
+  logic [   BIN_W-1:0] rec_bin;
+  logic                rec_ok;
+
+  assign rec_status = rec_tuser[STATUS_LSB+:STATUS_W];
+  assign rec_bin    = rec_tuser[BIN_LSB+:BIN_W];
+  assign rec_ok     = (rec_status == STATUS_W'(ST_OK));
+
+  logic [BIN_W+CTX_W-1:0] head_fields;
+
+  assign head_fields = {rec_bin, rec_tuser[CTX_W-1:0]};
 
   logic             sent;
   logic [D_OUT_W:0] held_q;
@@ -44,6 +63,7 @@ module dmd_out_chk
 
   assign sent = rec_tvalid && rec_tready;
   assign written.last = llr_out_rec.tag.last;
+  assign written.bin = llr_out_rec.tag.bin;
   assign written.user = {
     record_status(llr_out_rec.tag.status),
     llr_out_rec.tag.gen,
@@ -98,12 +118,11 @@ module dmd_out_chk
 
   a_stats_on_last_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_tvalid && !rec_tlast) |-> (rec_tuser[REC_USER_W-1:STATS_LSB] == '0));
+      (rec_tvalid && !rec_tlast) |-> (rec_tuser[STATS_LSB+:STATS_W] == '0));
 
   a_error_record_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_tvalid && (rec_tuser[TAG_USER_W-1:TAG_USER_W-STATUS_W] != STATUS_W'(ST_OK))) |->
-      (rec_tdata == '0));
+      (rec_tvalid && !rec_ok) |-> (rec_tdata == '0 && rec_bin == '0));
 
   if (REC_PAD_W > 0) begin : g_pad
     a_pad_zero :
@@ -119,6 +138,16 @@ module dmd_out_chk
 
   a_sent_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_regs_sent == $past(sent));
+
+  // A bin count event follows exactly the records with status OK
+  a_detected_ok_only :
+  assert property (@(posedge clk) disable iff (!rst_n) out_regs_detected == $past(sent && rec_ok));
+
+  a_detected_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) out_regs_detected |->
+      ({out_regs_detected_bin, out_regs_detected_ctx} == $past(
+      head_fields
+  )));
 
   // The completion reaches admission a cycle after the buffer write
   a_done_on_write :
@@ -172,9 +201,12 @@ module dmd_out_chk
         if (order_q.size() == 0) begin
           $error("dmd_out_chk: record sent with nothing written");
         end else begin
-          if ((order_q[0].user != rec_tuser[TAG_USER_W-1:0]) || (order_q[0].last != rec_tlast)) begin
-            $error("dmd_out_chk: record out of order, expected %h last %b, seen %h last %b",
-                   order_q[0].user, order_q[0].last, rec_tuser[TAG_USER_W-1:0], rec_tlast);
+          if ((order_q[0].user != rec_tuser[TAG_USER_W-1:0]) || (order_q[0].last != rec_tlast) ||
+              (order_q[0].bin != rec_bin)) begin
+            $error(
+                "dmd_out_chk: record out of order, expected %h bin %0d last %b, seen %h bin %0d last %b",
+                order_q[0].user, order_q[0].bin, order_q[0].last, rec_tuser[TAG_USER_W-1:0],
+                rec_bin, rec_tlast);
           end
           void'(order_q.pop_front());
         end
@@ -188,22 +220,25 @@ module dmd_out_chk
 endmodule
 
 bind dmd_out dmd_out_chk u_dmd_out_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .llr_out_valid   (llr_out_valid),
-    .llr_out_rec     (llr_out_rec),
-    .rec_tvalid      (rec_tvalid),
-    .rec_tready      (rec_tready),
-    .rec_tdata       (rec_tdata),
-    .rec_tlast       (rec_tlast),
-    .rec_tuser       (rec_tuser),
-    .out_vin_credit  (out_vin_credit),
-    .out_vin_done    (out_vin_done),
-    .out_vin_done_ctx(out_vin_done_ctx),
-    .out_regs_sent   (out_regs_sent),
-    .stored_q        (stored_q),
-    .land_q          (land_q),
-    .slot_used_q     (slot_used_q),
-    .slot_full_q     (slot_full_q),
-    .queue_copy_q    (queue_copy_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .llr_out_valid        (llr_out_valid),
+    .llr_out_rec          (llr_out_rec),
+    .rec_tvalid           (rec_tvalid),
+    .rec_tready           (rec_tready),
+    .rec_tdata            (rec_tdata),
+    .rec_tlast            (rec_tlast),
+    .rec_tuser            (rec_tuser),
+    .out_vin_credit       (out_vin_credit),
+    .out_vin_done         (out_vin_done),
+    .out_vin_done_ctx     (out_vin_done_ctx),
+    .out_regs_sent        (out_regs_sent),
+    .out_regs_detected    (out_regs_detected),
+    .out_regs_detected_ctx(out_regs_detected_ctx),
+    .out_regs_detected_bin(out_regs_detected_bin),
+    .stored_q             (stored_q),
+    .land_q               (land_q),
+    .slot_used_q          (slot_used_q),
+    .slot_full_q          (slot_full_q),
+    .queue_copy_q         (queue_copy_q)
 );
