@@ -50,6 +50,9 @@ module dmd_regs
     input logic        [      5:0]              llr_regs_sat_count,
     input logic        [      5:0]              llr_regs_clip_count,
     input logic                                 out_regs_sent,
+    input logic                                 out_regs_detected,
+    input logic        [CTX_W-1:0]              out_regs_detected_ctx,
+    input logic        [BIN_W-1:0]              out_regs_detected_bin,
 
     output logic irq
 );
@@ -81,6 +84,10 @@ module dmd_regs
   localparam logic [3:0] CTX_NRX = 4'hD;
   localparam logic [3:0] CTX_ACTIVE_NRX = 4'hE;
   localparam logic [3:0] CTX_PRIOR_GAIN = 4'hF;
+
+  // Adaptive block: shadow words, then active copies and bin counts
+  localparam logic [3:0] ADAPT_ACTIVE_FIRST = 4'(NBIN + 1);
+  localparam logic [3:0] ADAPT_LAST = 4'(2 * (NBIN + 1) + NBIN - 1);
 
   // Counter order, as in the map
   localparam int CNT_VECTORS = 0;
@@ -156,6 +163,7 @@ module dmd_regs
   logic             addr_word;
   logic             addr_global;
   logic             addr_ctx;
+  logic             addr_adapt;
   logic [      5:0] global_index;
   logic [CTX_W-1:0] ctx_index;
   logic [      3:0] ctx_offset;
@@ -167,6 +175,7 @@ module dmd_regs
   assign addr_word    = (req_addr_q[1:0] == 2'b00);
   assign addr_global  = addr_word && (req_addr_q[11:8] == 4'h0);
   assign addr_ctx     = addr_word && (req_addr_q[11:8] == 4'h1);
+  assign addr_adapt   = addr_word && (req_addr_q[11:8] == 4'h2);
   assign global_index = req_addr_q[7:2];
   assign ctx_index    = req_addr_q[7:6];
   assign ctx_offset   = req_addr_q[5:2];
@@ -191,6 +200,9 @@ module dmd_regs
     end else if (addr_ctx) begin
       mapped    = 1'b1;
       read_only = (ctx_offset >= CTX_STATE) && (ctx_offset != CTX_NRX);
+    end else if (addr_adapt) begin
+      mapped    = (ctx_offset <= ADAPT_LAST);
+      read_only = (ctx_offset >= ADAPT_ACTIVE_FIRST);
     end
   end
 
@@ -369,6 +381,8 @@ module dmd_regs
   logic [NCTX-1:0][31:0] rd_nrx;
   logic [NCTX-1:0][31:0] rd_active_nrx;
   logic [NCTX-1:0][31:0] rd_prior_gain;
+  logic [NCTX-1:0][NBIN:0][31:0] rd_adapt;
+  logic [NCTX-1:0][NBIN:0][31:0] rd_active_adapt;
 
   logic write_event;
 
@@ -376,50 +390,55 @@ module dmd_regs
 
   for (genvar c = 0; c < NCTX; c++) begin : g_ctx
     logic ctx_wr_en;
+    logic ctx_adapt_wr_en;
     logic ctx_n0_en;
     logic ctx_llr_en;
     logic ctx_event;
 
     assign ctx_wr_en = wr_ok && addr_ctx && (ctx_index == CTX_W'(c))
         && (ctx_offset != CTX_N0) && (ctx_offset != CTX_LLR);
+    assign ctx_adapt_wr_en = wr_ok && addr_adapt && (ctx_index == CTX_W'(c));
     assign ctx_n0_en = n0_write_en && (ctx_index == CTX_W'(c));
     assign ctx_llr_en = llr_write_en && (ctx_index == CTX_W'(c));
     assign ctx_event = write_event && (chin_commit_ctx == CTX_W'(c));
 
     dmd_regs_ctx u_ctx (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .ctx_wr_en         (ctx_wr_en),
-        .ctx_wr_offset     (ctx_offset),
-        .ctx_wr_data       (req_wdata_q),
-        .ctx_wr_mask       (strobe_mask),
-        .ctx_arm_refused   (arm_refused[c]),
-        .ctx_n0_en         (ctx_n0_en),
-        .ctx_n0_value      (n0_done_value),
-        .ctx_n0_sigma      (n0_done_sigma),
-        .ctx_n0_ped_shift  (n0_done_ped_shift),
-        .ctx_n0_inv        (n0_done_inv),
-        .ctx_llr_en        (ctx_llr_en),
-        .ctx_gain          (gain_done_value),
-        .ctx_event         (ctx_event),
-        .ctx_event_commit  (chin_commit_valid),
-        .ctx_event_gen     (chin_commit_gen),
-        .ctx_mode_shadow   (shadow[c]),
-        .ctx_mode_active   (regs_mode_active[c]),
-        .ctx_arm           (regs_arm[c]),
-        .ctx_arm_gen       (regs_arm_gen[c]),
-        .ctx_rd_mode       (rd_mode[c]),
-        .ctx_rd_llr        (rd_llr[c]),
-        .ctx_rd_label0     (rd_label0[c]),
-        .ctx_rd_label1     (rd_label1[c]),
-        .ctx_rd_store      (rd_store[c]),
-        .ctx_rd_arm        (rd_arm[c]),
-        .ctx_rd_sigma      (rd_sigma[c]),
-        .ctx_rd_derived    (rd_derived[c]),
-        .ctx_rd_active_mode(rd_active_mode[c]),
-        .ctx_rd_nrx        (rd_nrx[c]),
-        .ctx_rd_active_nrx (rd_active_nrx[c]),
-        .ctx_rd_prior_gain (rd_prior_gain[c])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .ctx_wr_en          (ctx_wr_en),
+        .ctx_adapt_wr_en    (ctx_adapt_wr_en),
+        .ctx_wr_offset      (ctx_offset),
+        .ctx_wr_data        (req_wdata_q),
+        .ctx_wr_mask        (strobe_mask),
+        .ctx_arm_refused    (arm_refused[c]),
+        .ctx_n0_en          (ctx_n0_en),
+        .ctx_n0_value       (n0_done_value),
+        .ctx_n0_sigma       (n0_done_sigma),
+        .ctx_n0_ped_shift   (n0_done_ped_shift),
+        .ctx_n0_inv         (n0_done_inv),
+        .ctx_llr_en         (ctx_llr_en),
+        .ctx_gain           (gain_done_value),
+        .ctx_event          (ctx_event),
+        .ctx_event_commit   (chin_commit_valid),
+        .ctx_event_gen      (chin_commit_gen),
+        .ctx_mode_shadow    (shadow[c]),
+        .ctx_mode_active    (regs_mode_active[c]),
+        .ctx_arm            (regs_arm[c]),
+        .ctx_arm_gen        (regs_arm_gen[c]),
+        .ctx_rd_mode        (rd_mode[c]),
+        .ctx_rd_llr         (rd_llr[c]),
+        .ctx_rd_label0      (rd_label0[c]),
+        .ctx_rd_label1      (rd_label1[c]),
+        .ctx_rd_store       (rd_store[c]),
+        .ctx_rd_arm         (rd_arm[c]),
+        .ctx_rd_sigma       (rd_sigma[c]),
+        .ctx_rd_derived     (rd_derived[c]),
+        .ctx_rd_active_mode (rd_active_mode[c]),
+        .ctx_rd_nrx         (rd_nrx[c]),
+        .ctx_rd_active_nrx  (rd_active_nrx[c]),
+        .ctx_rd_prior_gain  (rd_prior_gain[c]),
+        .ctx_rd_adapt       (rd_adapt[c]),
+        .ctx_rd_active_adapt(rd_active_adapt[c])
     );
   end
 
@@ -572,6 +591,25 @@ module dmd_regs
   end
 
   // ---------------------------------------------------------------------------
+  // Adaptive block counters and read data
+  // ---------------------------------------------------------------------------
+  logic [31:0] rd_adapt_word;
+
+  dmd_regs_adapt u_adapt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .out_regs_detected    (out_regs_detected),
+      .out_regs_detected_ctx(out_regs_detected_ctx),
+      .out_regs_detected_bin(out_regs_detected_bin),
+      .adapt_cnt_clear      (cnt_clear),
+      .adapt_rd_shadow      (rd_adapt),
+      .adapt_rd_active      (rd_active_adapt),
+      .adapt_rd_ctx         (ctx_index),
+      .adapt_rd_offset      (ctx_offset),
+      .adapt_rd_word        (rd_adapt_word)
+  );
+
+  // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
   logic [31:0] rd_global;
@@ -627,6 +665,13 @@ module dmd_regs
     endcase
   end
 
-  assign rd_word = addr_ctx ? rd_ctx : rd_global;
+  always_comb begin
+    rd_word = rd_global;
+    if (addr_ctx) begin
+      rd_word = rd_ctx;
+    end else if (addr_adapt) begin
+      rd_word = rd_adapt_word;
+    end
+  end
 
 endmodule

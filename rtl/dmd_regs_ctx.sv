@@ -10,6 +10,7 @@ module dmd_regs_ctx
 
     // APB write, already decoded to this context
     input  logic        ctx_wr_en,
+    input  logic        ctx_adapt_wr_en,
     input  logic [ 3:0] ctx_wr_offset,
     input  logic [31:0] ctx_wr_data,
     input  logic [31:0] ctx_wr_mask,
@@ -47,7 +48,11 @@ module dmd_regs_ctx
     output logic [31:0] ctx_rd_active_mode,
     output logic [31:0] ctx_rd_nrx,
     output logic [31:0] ctx_rd_active_nrx,
-    output logic [31:0] ctx_rd_prior_gain
+    output logic [31:0] ctx_rd_prior_gain,
+
+    // Adaptive block readback: ADAPT, THRESH1 to THRESH3, BINS
+    output logic [NBIN:0][31:0] ctx_rd_adapt,
+    output logic [NBIN:0][31:0] ctx_rd_active_adapt
 );
 
   // ---------------------------------------------------------------------------
@@ -59,6 +64,18 @@ module dmd_regs_ctx
   localparam logic [3:0] OFS_STORE = 4'h5;
   localparam logic [3:0] OFS_ARM = 4'h6;
   localparam logic [3:0] OFS_NRX = 4'hD;
+
+  // Adaptive block, shadow words
+  localparam logic [3:0] OFS_ADAPT = 4'h0;
+  localparam logic [3:0] OFS_THRESH1 = 4'h1;
+  localparam logic [3:0] OFS_BINS = 4'h4;
+  localparam int WORD_ADAPT = 0;
+  localparam int WORD_THRESH1 = 1;
+  localparam int WORD_BINS = NBIN;
+
+  // BINS holds one K and M pair per bin, ten bits apart
+  localparam int BIN_FIELD_W = 10;
+  localparam int BIN_M_LSB = 5;
 
   // ---------------------------------------------------------------------------
   // Reset mode
@@ -124,18 +141,32 @@ module dmd_regs_ctx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctx_rd_mode        = pack_mode(shadow_q);
-  assign ctx_rd_active_mode = pack_mode(active_q);
-  assign ctx_rd_llr         = {15'd0, shadow_q.ext, 1'b0, shadow_q.clip, shadow_q.llr_scale};
-  assign ctx_rd_label0      = shadow_q.label_map[7:0];
-  assign ctx_rd_label1      = {4'd0, shadow_q.label_inv, shadow_q.label_map[11:8]};
-  assign ctx_rd_store       = {4'd0, shadow_q.length, 5'd0, shadow_q.base};
-  assign ctx_rd_arm         = {26'd0, arm_gen_q, 3'd0, arm_q};
-  assign ctx_rd_sigma       = {12'd0, shadow_q.sigma};
-  assign ctx_rd_derived     = {7'd0, shadow_q.n0_inv, 3'd0, shadow_q.ped_shift};
-  assign ctx_rd_nrx         = {28'd0, shadow_q.nrx};
-  assign ctx_rd_active_nrx  = {28'd0, active_q.nrx};
-  assign ctx_rd_prior_gain  = {14'd0, shadow_q.gain};
+  function automatic logic [NBIN:0][31:0] pack_adapt(adapt_mode_t adapt);
+    logic [NBIN:0][31:0] words;
+    words                = '0;
+    words[WORD_ADAPT][0] = adapt.on;
+    for (int b = 0; b < NBIN - 1; b++) begin
+      words[WORD_THRESH1+b][THRESH_W-1:0]            = adapt.thresh[b];
+      words[WORD_BINS][BIN_FIELD_W*b+:K_W]           = adapt.k[b];
+      words[WORD_BINS][BIN_FIELD_W*b+BIN_M_LSB+:M_W] = adapt.m[b];
+    end
+    return words;
+  endfunction
+
+  assign ctx_rd_mode         = pack_mode(shadow_q);
+  assign ctx_rd_active_mode  = pack_mode(active_q);
+  assign ctx_rd_llr          = {15'd0, shadow_q.ext, 1'b0, shadow_q.clip, shadow_q.llr_scale};
+  assign ctx_rd_label0       = shadow_q.label_map[7:0];
+  assign ctx_rd_label1       = {4'd0, shadow_q.label_inv, shadow_q.label_map[11:8]};
+  assign ctx_rd_store        = {4'd0, shadow_q.length, 5'd0, shadow_q.base};
+  assign ctx_rd_arm          = {26'd0, arm_gen_q, 3'd0, arm_q};
+  assign ctx_rd_sigma        = {12'd0, shadow_q.sigma};
+  assign ctx_rd_derived      = {7'd0, shadow_q.n0_inv, 3'd0, shadow_q.ped_shift};
+  assign ctx_rd_nrx          = {28'd0, shadow_q.nrx};
+  assign ctx_rd_active_nrx   = {28'd0, active_q.nrx};
+  assign ctx_rd_prior_gain   = {14'd0, shadow_q.gain};
+  assign ctx_rd_adapt        = pack_adapt(shadow_q.adapt);
+  assign ctx_rd_active_adapt = pack_adapt(active_q.adapt);
 
   // ---------------------------------------------------------------------------
   // Byte-merged write words
@@ -153,6 +184,7 @@ module dmd_regs_ctx
   logic [31:0] wr_label1;
   logic [31:0] wr_store;
   logic [31:0] wr_nrx;
+  logic [NBIN:0][31:0] wr_adapt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_mode   = merge(ctx_rd_mode, ctx_wr_data, ctx_wr_mask);
@@ -161,6 +193,10 @@ module dmd_regs_ctx
   assign wr_label1 = merge(ctx_rd_label1, ctx_wr_data, ctx_wr_mask);
   assign wr_store  = merge(ctx_rd_store, ctx_wr_data, ctx_wr_mask);
   assign wr_nrx    = merge(ctx_rd_nrx, ctx_wr_data, ctx_wr_mask);
+
+  for (genvar w = 0; w <= NBIN; w++) begin : g_wr_adapt
+    assign wr_adapt[w] = merge(ctx_rd_adapt[w], ctx_wr_data, ctx_wr_mask);
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow
@@ -191,6 +227,18 @@ module dmd_regs_ctx
       end
       if (ctx_wr_en && ctx_wr_offset == OFS_NRX) begin
         shadow_q.nrx <= wr_nrx[NRX_W-1:0];
+      end
+      if (ctx_adapt_wr_en && ctx_wr_offset == OFS_ADAPT) begin
+        shadow_q.adapt.on <= wr_adapt[WORD_ADAPT][0];
+      end
+      for (int b = 0; b < NBIN - 1; b++) begin
+        if (ctx_adapt_wr_en && ctx_wr_offset == OFS_THRESH1 + 4'(b)) begin
+          shadow_q.adapt.thresh[b] <= wr_adapt[WORD_THRESH1+b][THRESH_W-1:0];
+        end
+        if (ctx_adapt_wr_en && ctx_wr_offset == OFS_BINS) begin
+          shadow_q.adapt.k[b] <= wr_adapt[WORD_BINS][BIN_FIELD_W*b+:K_W];
+          shadow_q.adapt.m[b] <= wr_adapt[WORD_BINS][BIN_FIELD_W*b+BIN_M_LSB+:M_W];
+        end
       end
       if (ctx_n0_en) begin
         shadow_q.n0        <= ctx_n0_value;

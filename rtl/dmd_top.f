@@ -8,6 +8,7 @@ rtl/dmd_ksel.sv
 rtl/dmd_regs_n0.sv
 rtl/dmd_regs_gain.sv
 rtl/dmd_regs_ctx.sv
+rtl/dmd_regs_adapt.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
 rtl/dmd_qrd_pkg.sv

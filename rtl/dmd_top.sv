@@ -145,6 +145,9 @@ module dmd_top
   logic                                        out_vin_done;
   logic        [       CTX_W-1:0]              out_vin_done_ctx;
   logic                                        out_regs_sent;
+  logic                                        out_regs_detected;
+  logic        [       CTX_W-1:0]              out_regs_detected_ctx;
+  logic        [       BIN_W-1:0]              out_regs_detected_bin;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -187,6 +190,9 @@ module dmd_top
       .llr_regs_sat_count    (llr_out_rec.sat_count),
       .llr_regs_clip_count   (llr_out_rec.clip_count),
       .out_regs_sent         (out_regs_sent),
+      .out_regs_detected     (out_regs_detected),
+      .out_regs_detected_ctx (out_regs_detected_ctx),
+      .out_regs_detected_bin (out_regs_detected_bin),
       .irq                   (irq)
   );
 
@@ -489,19 +495,22 @@ module dmd_top
   );
 
   dmd_out u_out (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .llr_out_valid   (llr_out_valid),
-      .llr_out_rec     (llr_out_rec),
-      .rec_tvalid      (rec_tvalid),
-      .rec_tready      (rec_tready),
-      .rec_tdata       (rec_tdata),
-      .rec_tlast       (rec_tlast),
-      .rec_tuser       (rec_tuser),
-      .out_vin_credit  (out_vin_credit),
-      .out_vin_done    (out_vin_done),
-      .out_vin_done_ctx(out_vin_done_ctx),
-      .out_regs_sent   (out_regs_sent)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .llr_out_valid        (llr_out_valid),
+      .llr_out_rec          (llr_out_rec),
+      .rec_tvalid           (rec_tvalid),
+      .rec_tready           (rec_tready),
+      .rec_tdata            (rec_tdata),
+      .rec_tlast            (rec_tlast),
+      .rec_tuser            (rec_tuser),
+      .out_vin_credit       (out_vin_credit),
+      .out_vin_done         (out_vin_done),
+      .out_vin_done_ctx     (out_vin_done_ctx),
+      .out_regs_sent        (out_regs_sent),
+      .out_regs_detected    (out_regs_detected),
+      .out_regs_detected_ctx(out_regs_detected_ctx),
+      .out_regs_detected_bin(out_regs_detected_bin)
   );
 
 endmodule

@@ -12,6 +12,8 @@ module dmd_regs_chk
     input logic                             apb_pwrite,
     input logic      [     11:0]            apb_paddr,
     input logic      [     31:0]            apb_pwdata,
+    input logic      [      3:0]            apb_pstrb,
+    input logic      [     31:0]            apb_prdata,
     input logic                             apb_pready,
     input logic                             apb_pslverr,
     input ctx_mode_t [ NCTX-1:0]            regs_mode_shadow,
@@ -26,7 +28,13 @@ module dmd_regs_chk
     input logic                             chin_regs_err_mode,
     input logic      [      6:0]            status_q,
     input logic      [      6:0]            irq_enable_q,
-    input logic                             irq
+    input logic                             irq,
+
+    // Bin counts and their events
+    input logic                             out_regs_detected,
+    input logic [CTX_W-1:0]                 out_regs_detected_ctx,
+    input logic [BIN_W-1:0]                 out_regs_detected_bin,
+    input logic [ NCTX-1:0][NBIN-1:0][31:0] cnt_bin_q
 );
 
   localparam int ACCESS_WAIT = 2;
@@ -219,29 +227,187 @@ module dmd_regs_chk
       |(status_q & irq_enable_q)
   )));
 
+  // ---------------------------------------------------------------------------
+  // Adaptive block
+  // ---------------------------------------------------------------------------
+  localparam logic [3:0] ADAPT_PAGE = 4'h2;
+  localparam int ADAPT_SHADOW_WORDS = NBIN + 1;
+  localparam int ADAPT_MAPPED_WORDS = 2 * ADAPT_SHADOW_WORDS + NBIN;
+  localparam logic [11:0] CTRL_ADDR = 12'h00C;
+
+  // Word of the block as the register map lays it out, written apart from
+  // the packing in the design
+  function automatic logic [31:0] adapt_word(adapt_mode_t adapt, int offset);
+    logic [31:0] word;
+    word = '0;
+    if (offset == 0) begin
+      word[0] = adapt.on;
+    end else if (offset <= NBIN - 1) begin
+      word[THRESH_W-1:0] = adapt.thresh[offset-1];
+    end else if (offset == NBIN) begin
+      word[4:0]   = adapt.k[0];
+      word[8:5]   = adapt.m[0];
+      word[14:10] = adapt.k[1];
+      word[18:15] = adapt.m[1];
+      word[24:20] = adapt.k[2];
+      word[28:25] = adapt.m[2];
+    end
+    return word;
+  endfunction
+
+  logic             adapt_access;
+  logic [CTX_W-1:0] adapt_ctx;
+  int               adapt_offset;
+  logic             adapt_shadow_word;
+  logic             adapt_done_write;
+  logic [     31:0] adapt_expect;
+  logic [     31:0] adapt_field_mask;
+  logic [     31:0] adapt_shadow_now;
+  logic [     31:0] adapt_strobe_mask;
+  logic             clear_seen;
+
+  assign adapt_access = (apb_paddr[11:8] == ADAPT_PAGE) && (apb_paddr[1:0] == 2'b00);
+  assign adapt_ctx = apb_paddr[7:6];
+  assign adapt_offset = int'(apb_paddr[5:2]);
+  assign adapt_shadow_word = adapt_access && (adapt_offset < ADAPT_SHADOW_WORDS);
+  assign adapt_done_write = apb_pready && apb_pwrite && !apb_pslverr;
+  assign adapt_field_mask = adapt_word('1, adapt_offset);
+  assign adapt_shadow_now = adapt_word(regs_mode_shadow[adapt_ctx].adapt, adapt_offset);
+  assign clear_seen = adapt_done_write && (apb_paddr == CTRL_ADDR) && apb_pwdata[0] && apb_pstrb[0];
+
+  for (genvar b = 0; b < 4; b++) begin : g_strobe
+    assign adapt_strobe_mask[8*b+:8] = {8{apb_pstrb[b]}};
+  end
+
+  // Value that a read of the current address returns from cycle 2
+  always_comb begin
+    adapt_expect = '0;
+    if (adapt_offset < ADAPT_SHADOW_WORDS) begin
+      adapt_expect = adapt_shadow_now;
+    end else if (adapt_offset < 2 * ADAPT_SHADOW_WORDS) begin
+      adapt_expect =
+          adapt_word(regs_mode_active[adapt_ctx].adapt, adapt_offset - ADAPT_SHADOW_WORDS);
+    end else if (adapt_offset < ADAPT_MAPPED_WORDS) begin
+      adapt_expect = cnt_bin_q[adapt_ctx][adapt_offset-2*ADAPT_SHADOW_WORDS];
+    end
+  end
+
+  a_adapt_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && adapt_access && adapt_offset >= ADAPT_MAPPED_WORDS) |->
+      (apb_pslverr && apb_prdata == '0));
+
+  a_adapt_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && apb_pwrite && adapt_access && adapt_offset >= ADAPT_SHADOW_WORDS) |->
+      apb_pslverr);
+
+  a_adapt_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && adapt_access && adapt_offset < ADAPT_MAPPED_WORDS &&
+      !(apb_pwrite && adapt_offset >= ADAPT_SHADOW_WORDS)) |-> !apb_pslverr);
+
+  a_adapt_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_pready && !apb_pwrite && adapt_access) |-> (apb_prdata == $past(
+      adapt_expect
+  )));
+
+  // The write lands at the edge that ends cycle 2, so cycle 3 shows the
+  // merge of the old word with the strobed bytes
+  a_adapt_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (adapt_done_write && adapt_shadow_word) |->
+      (adapt_shadow_now == ((($past(
+      adapt_shadow_now
+  ) & ~adapt_strobe_mask) | (apb_pwdata & adapt_strobe_mask)) & adapt_field_mask)));
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_adapt
+    a_adapt_shadow_by_write :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        regs_mode_shadow[c].adapt
+    ) |-> (adapt_done_write && adapt_shadow_word && adapt_ctx == CTX_W'(c)));
+
+    a_adapt_active_at_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        regs_mode_active[c].adapt
+    ) |-> $past(
+        copy[c]
+    ));
+
+    a_adapt_reset :
+    assert property (@(posedge clk) (powered_up && !rst_n) |->
+        (regs_mode_shadow[c].adapt == '0 && regs_mode_active[c].adapt == '0 &&
+        cnt_bin_q[c] == '0));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bin counts
+  // ---------------------------------------------------------------------------
+  // An event seen in cycle t shows in the count in cycle t + 2. A CNT_CLEAR
+  // completing in cycle t clears the count in cycle t + 1, over any event.
+  logic [NCTX-1:0][NBIN-1:0]       bin_seen_q;
+  logic [NCTX-1:0][NBIN-1:0]       bin_seen_qq;
+  logic                            clear_seen_q;
+  logic [NCTX-1:0][NBIN-1:0][31:0] cnt_bin_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_seen_q     <= '0;
+      bin_seen_qq    <= '0;
+      clear_seen_q   <= 1'b0;
+      cnt_bin_prev_q <= '0;
+    end else begin
+      for (int c = 0; c < NCTX; c++) begin
+        for (int b = 0; b < NBIN; b++) begin
+          bin_seen_q[c][b] <= out_regs_detected && (out_regs_detected_ctx == CTX_W'(c)) &&
+              (out_regs_detected_bin == BIN_W'(b));
+        end
+      end
+      bin_seen_qq    <= bin_seen_q;
+      clear_seen_q   <= clear_seen;
+      cnt_bin_prev_q <= cnt_bin_q;
+    end
+  end
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_cnt_bin
+    for (genvar b = 0; b < NBIN; b++) begin : g_bin
+      a_cnt_bin :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cnt_bin_q[c][b] == (clear_seen_q ? 32'd0 :
+          cnt_bin_prev_q[c][b] + 32'(bin_seen_qq[c][b])));
+    end
+  end
+
 endmodule
 
 bind dmd_regs dmd_regs_chk u_dmd_regs_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .apb_psel          (apb_psel),
-    .apb_penable       (apb_penable),
-    .apb_pwrite        (apb_pwrite),
-    .apb_paddr         (apb_paddr),
-    .apb_pwdata        (apb_pwdata),
-    .apb_pready        (apb_pready),
-    .apb_pslverr       (apb_pslverr),
-    .regs_mode_shadow  (regs_mode_shadow),
-    .regs_mode_active  (regs_mode_active),
-    .regs_arm          (regs_arm),
-    .regs_arm_gen      (regs_arm_gen),
-    .regs_chin_busy    (regs_chin_busy),
-    .chin_commit_valid (chin_commit_valid),
-    .chin_commit_ctx   (chin_commit_ctx),
-    .chin_commit_gen   (chin_commit_gen),
-    .chin_regs_err_chan(chin_regs_err_chan),
-    .chin_regs_err_mode(chin_regs_err_mode),
-    .status_q          (status_q),
-    .irq_enable_q      (irq_enable_q),
-    .irq               (irq)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pstrb            (apb_pstrb),
+    .apb_prdata           (apb_prdata),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .regs_mode_shadow     (regs_mode_shadow),
+    .regs_mode_active     (regs_mode_active),
+    .regs_arm             (regs_arm),
+    .regs_arm_gen         (regs_arm_gen),
+    .regs_chin_busy       (regs_chin_busy),
+    .chin_commit_valid    (chin_commit_valid),
+    .chin_commit_ctx      (chin_commit_ctx),
+    .chin_commit_gen      (chin_commit_gen),
+    .chin_regs_err_chan   (chin_regs_err_chan),
+    .chin_regs_err_mode   (chin_regs_err_mode),
+    .status_q             (status_q),
+    .irq_enable_q         (irq_enable_q),
+    .irq                  (irq),
+    .out_regs_detected    (out_regs_detected),
+    .out_regs_detected_ctx(out_regs_detected_ctx),
+    .out_regs_detected_bin(out_regs_detected_bin),
+    .cnt_bin_q            (u_adapt.cnt_bin_q)
 );
