@@ -177,6 +177,13 @@ module dmd_chin
         if (pair_mode[p].m > {pair_mode[p].nss, 1'b0}) begin
           pair_ok[p] = 1'b0;
         end
+        for (int b = 0; b < NBIN - 1; b++) begin
+          if (pair_mode[p].adapt.on && (pair_mode[p].adapt.k[b] == '0 ||
+              pair_mode[p].adapt.k[b] > K_W'(K_MAX) ||
+              pair_mode[p].adapt.m[b] > {pair_mode[p].nss, 1'b0})) begin
+            pair_ok[p] = 1'b0;
+          end
+        end
         if (pair_mode[p].length == '0 || pair_end > TONES_LIMIT) begin
           pair_ok[p] = 1'b0;
         end
