@@ -25,10 +25,10 @@ module dmd_regs_adapt
   // ---------------------------------------------------------------------------
   // Word offsets
   // ---------------------------------------------------------------------------
-  localparam logic [3:0] OFS_ACTIVE_FIRST = 4'(NBIN + 1);
-  localparam logic [3:0] OFS_CNT_FIRST = 4'(2 * (NBIN + 1));
-  localparam logic [3:0] OFS_CNT_LAST = 4'(2 * (NBIN + 1) + NBIN - 1);
-  localparam int WORD_W = $clog2(NBIN + 1);
+  localparam int OFS_W = 4;
+  localparam int BLOCK_WORDS = 2 ** OFS_W;
+  localparam int OFS_ACTIVE_FIRST = NBIN + 1;
+  localparam int OFS_CNT_FIRST = 2 * (NBIN + 1);
 
   // ---------------------------------------------------------------------------
   // Bin counters
@@ -70,15 +70,23 @@ module dmd_regs_adapt
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
+  // Every context lays out all sixteen words of its block, the unmapped ones
+  // zero, so the offset selects without a range compare
+  logic [NCTX-1:0][BLOCK_WORDS-1:0][31:0] block_words;
+
   always_comb begin
-    adapt_rd_word = '0;
-    if (adapt_rd_offset < OFS_ACTIVE_FIRST) begin
-      adapt_rd_word = adapt_rd_shadow[adapt_rd_ctx][WORD_W'(adapt_rd_offset)];
-    end else if (adapt_rd_offset < OFS_CNT_FIRST) begin
-      adapt_rd_word = adapt_rd_active[adapt_rd_ctx][WORD_W'(adapt_rd_offset-OFS_ACTIVE_FIRST)];
-    end else if (adapt_rd_offset <= OFS_CNT_LAST) begin
-      adapt_rd_word = cnt_bin_q[adapt_rd_ctx][BIN_W'(adapt_rd_offset-OFS_CNT_FIRST)];
+    block_words = '0;
+    for (int c = 0; c < NCTX; c++) begin
+      for (int w = 0; w <= NBIN; w++) begin
+        block_words[c][w]                  = adapt_rd_shadow[c][w];
+        block_words[c][OFS_ACTIVE_FIRST+w] = adapt_rd_active[c][w];
+      end
+      for (int b = 0; b < NBIN; b++) begin
+        block_words[c][OFS_CNT_FIRST+b] = cnt_bin_q[c][b];
+      end
     end
   end
+
+  assign adapt_rd_word = block_words[adapt_rd_ctx][adapt_rd_offset];
 
 endmodule
