@@ -255,6 +255,16 @@ module dmd_regs_chk
     return word;
   endfunction
 
+  function automatic logic adapt_bins_ok(ctx_mode_t mode);
+    logic ok;
+    ok = 1'b1;
+    for (int b = 0; b < NBIN - 1; b++) begin
+      if (mode.adapt.k[b] == '0 || int'(mode.adapt.k[b]) > K_MAX) ok = 1'b0;
+      if (int'(mode.adapt.m[b]) > 2 * int'(mode.nss)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   logic             adapt_access;
   logic [CTX_W-1:0] adapt_ctx;
   int               adapt_offset;
@@ -333,6 +343,13 @@ module dmd_regs_chk
         regs_mode_active[c].adapt
     ) |-> $past(
         copy[c]
+    ));
+
+    // Only a commit that passed the mode check sets the active fields
+    a_adapt_active_checked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_mode_active[c].adapt.on |-> adapt_bins_ok(
+        regs_mode_active[c]
     ));
 
     a_adapt_reset :
