@@ -97,6 +97,12 @@ module dmd_chfail_ref
     for (int n = 0; n < 4; n++) begin
       if (n < int'(sel_mode.nss) && sel_mode.mods[n] > MOD_LAST) mode_ok = 1'b0;
     end
+    for (int b = 0; b < NBIN - 1; b++) begin
+      if (sel_mode.adapt.on && (sel_mode.adapt.k[b] == '0 || int'(sel_mode.adapt.k[b]) > K_MAX ||
+          int'(sel_mode.adapt.m[b]) > 2 * int'(sel_mode.nss))) begin
+        mode_ok = 1'b0;
+      end
+    end
     for (int c = 0; c < NCTX; c++) begin
       other_end = (LEN_W + 1)'(regs_mode_active[c].base) + (LEN_W + 1)'(regs_mode_active[c].length);
       if (c != int'(ctx_q) && chst_state[c] != CTX_EMPTY &&
