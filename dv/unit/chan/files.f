@@ -7,6 +7,7 @@ dv/models/fakeregfile_32x46.sv
 rtl/dmd_regs_n0.sv
 rtl/dmd_regs_gain.sv
 rtl/dmd_regs_ctx.sv
+rtl/dmd_regs_adapt.sv
 rtl/dmd_regs.sv
 rtl/dmd_chin.sv
 rtl/dmd_chst.sv

@@ -202,6 +202,9 @@ module tb_chan;
       .llr_regs_sat_count    (llr_regs_sat_count),
       .llr_regs_clip_count   (llr_regs_clip_count),
       .out_regs_sent         (out_regs_sent),
+      .out_regs_detected     (1'b0),
+      .out_regs_detected_ctx ('0),
+      .out_regs_detected_bin ('0),
       .irq                   (irq)
   );
 
@@ -428,6 +431,7 @@ module tb_chan;
   function automatic ctx_mode_t words_to_mode(mwords_t w);
     /* verilator no_inline_task */
     ctx_mode_t m;
+    m           = '0;
     m.nss       = w.mode[2:0];
     m.mods[0]   = w.mode[6:4];
     m.mods[1]   = w.mode[10:8];
@@ -1557,7 +1561,7 @@ module tb_chan;
           12'h0FC,
           12'h17D,
           12'h1FE,
-          12'h200,
+          12'h238,
           12'hFFC,
           12'h002
       };
