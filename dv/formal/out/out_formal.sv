@@ -20,6 +20,7 @@ module out_formal
 
   typedef struct packed {
     logic                  last;
+    logic [BIN_W-1:0]      bin;
     logic [STATS_W-1:0]    stats;
     logic [TAG_USER_W-1:0] tag;
     logic [REC_DATA_W-1:0] data;
@@ -131,6 +132,7 @@ module out_formal
 
   always_comb begin
     written.last = llr_out_rec.tag.last;
+    written.bin = llr_out_rec.tag.bin;
     written.stats = u_dut.wr_entry.user.stats;
     written.tag = {
       record_status(llr_out_rec.tag.status),
@@ -140,7 +142,8 @@ module out_formal
     };
     written.data = REC_DATA_W'(llr_out_rec.data);
     seen.last = rec_tlast;
-    seen.stats = rec_tuser[REC_USER_W-1:TAG_USER_W];
+    seen.bin = rec_tuser[REC_USER_W-1-:BIN_W];
+    seen.stats = rec_tuser[REC_USER_W-BIN_W-1:TAG_USER_W];
     seen.tag = rec_tuser[TAG_USER_W-1:0];
     seen.data = rec_tdata;
   end
@@ -298,7 +301,8 @@ module out_formal
 
   always_comb begin
     watch_stored.last  = watch_word[BUF_W-1];
-    watch_stored.stats = watch_word[BUF_W-2-:STATS_W];
+    watch_stored.bin   = watch_word[BUF_W-2-:BIN_W];
+    watch_stored.stats = watch_word[BUF_W-2-BIN_W-:STATS_W];
     watch_stored.tag   = watch_word[DATA_W+:TAG_USER_W];
     watch_stored.data  = REC_DATA_W'(watch_word[DATA_W-1:0]);
   end
@@ -354,13 +358,14 @@ module out_formal
   logic [BUF_W-1:0] watch_word_in;
   logic [ROW_SEL_W-1:0] watch_row;
 
-  assign watch_word_in = {watch_q.last, watch_q.stats, watch_q.tag, DATA_W'(watch_q.data)};
+  assign watch_word_in = {watch_q.last, watch_q.bin, watch_q.stats, watch_q.tag, DATA_W'(watch_q.data)};
   assign watch_row = ROW_SEL_W'(watch_addr_q >> TILE_AW);
   assign slot_word = u_dut.slot_entry_q[watch_place[QUEUE_W-1:0]];
 
   always_comb begin
     watch_queued.last  = slot_word[BUF_W-1];
-    watch_queued.stats = slot_word[BUF_W-2-:STATS_W];
+    watch_queued.bin   = slot_word[BUF_W-2-:BIN_W];
+    watch_queued.stats = slot_word[BUF_W-2-BIN_W-:STATS_W];
     watch_queued.tag   = slot_word[DATA_W+:TAG_USER_W];
     watch_queued.data  = REC_DATA_W'(slot_word[DATA_W-1:0]);
   end
