@@ -27,6 +27,8 @@ Q_F = 16
 R_F = 6
 MOD_W = 3
 PERM_W = 2
+# Tone mode at the top of the entry: bin, K, M
+TMODE_W = (2, 5, 4)
 STEP = (46341, 20724, 10112, 5026, 2510, 1254)
 
 
@@ -223,11 +225,16 @@ def _field(value, width):
 def entry_width(nss_max, nrx_max=N_RX):
     """Bits of ``entry_t`` for a build."""
     noff = max(1, nss_max * (nss_max - 1) // 2)
-    return nss_max * (PERM_W + MOD_W + RD_W) + noff * 2 * RO_W + nss_max * nrx_max * 2 * Q_W
+    return (sum(TMODE_W) + nss_max * (PERM_W + MOD_W + RD_W) + noff * 2 * RO_W
+            + nss_max * nrx_max * 2 * Q_W)
 
 
 def pack_entry(entry, index=0):
-    """One entry as the integer of ``entry_t`` (first field most significant)."""
+    """One entry as the integer of ``entry_t`` (first field most significant).
+
+    The tone mode (``bin``, ``k``, ``m``, each ``(n,)``) is zero when the
+    entry does not hold it.
+    """
     nss_max = entry["rdiag"].shape[1]
     noff = max(1, nss_max * (nss_max - 1) // 2)
     word = 0
@@ -252,6 +259,8 @@ def pack_entry(entry, index=0):
         put(entry["mods"][index, p], MOD_W)
     for p in range(nss_max):
         put(entry["perm"][index, p], PERM_W)
+    for name, width in zip(("m", "k", "bin"), reversed(TMODE_W)):
+        put(entry[name][index] if name in entry else 0, width)
     return word
 
 

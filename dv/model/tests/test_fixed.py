@@ -449,9 +449,12 @@ def test_pack_entry_layout():
     entry["qh"][0, 0, 0] = [-2, 7]
     word = fq.pack_entry(entry)
     width = fq.entry_width(nss_max)
-    assert width == 4 * (2 + 3 + 23) + 6 * 48 + 16 * 36
-    assert word >> (width - 2) == 0  # perm[3]
-    assert (word >> (width - 8)) & 0xFF == 0b00111001  # perm[3..0] = 0, 3, 2, 1
+    assert width == 11 + 4 * (2 + 3 + 23) + 6 * 48 + 16 * 36
+    assert word >> (width - 11) == 0  # tone mode
+    assert word >> (width - 13) == 0  # perm[3]
+    assert (word >> (width - 19)) & 0xFF == 0b00111001  # perm[3..0] = 0, 3, 2, 1
+    moded = dict(entry, bin=np.array([2]), k=np.array([12]), m=np.array([3]))
+    assert fq.pack_entry(moded) >> (width - 11) == (2 << 9) | (12 << 4) | 3
     assert word & ((1 << 18) - 1) == (1 << 18) - 2
     assert (word >> 18) & ((1 << 18) - 1) == 7
     qh_bits = 16 * 36

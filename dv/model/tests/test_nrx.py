@@ -142,10 +142,10 @@ def test_pack_entry_at_eight_lanes():
     entry["qh"][0, 1, 7] = [3, -1]
     word = fq.pack_entry(entry)
     width = fq.entry_width(4, NRX_MAX)
-    assert width == 4 * (2 + 3 + 23) + 6 * 48 + 4 * 8 * 36
+    assert width == 11 + 4 * (2 + 3 + 23) + 6 * 48 + 4 * 8 * 36
     lsb = (NRX_MAX + 7) * 36
     assert (word >> lsb) & ((1 << 36) - 1) == ((1 << 18) - 1) << 18 | 3
-    assert (word >> (width - 8)) & 0xFF == 0b11100100
+    assert (word >> (width - 19)) & 0xFF == 0b11100100
 
 
 # ----------------------------------------------------------------------------
