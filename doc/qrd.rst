@@ -266,7 +266,26 @@ mods[p]     MOD(p)
 rdiag[p]    r~_pp
 roff[n]     r~_ij with n = j (j - 1) / 2 + i
 qh[p][c]    Q1^H(p, c)
+bin         Bin of the tone (section 6.4)
+k           K of the tone's bin
+m           M of the tone's bin
 ==========  ===========================================
+
+6.4 Tone Bin
+------------
+
+The output stage decides the bin of each tone from the active adaptive fields
+of the tone's context, which it reads from the register block when the tone
+reaches the stage (Datca-MLD Algorithm Specification, section 4.5). A
+threshold T_b is reached when rdiag[p] is at or above T_b at every active
+position p. Because the rounding and the saturation of rdiag are monotone,
+the stage compares the rounded level before saturation with T_b, in the same
+cycle as the saturation. For 1 <= T_b <= 2^23 - 1 that compare gives exactly
+the result on the saturated value, and a T_b of 0 is reached by every tone.
+The bin, K and M enter the entry in the cycle of the store write, with no
+cycle added to the QR unit. In the same cycle the stage issues the tone's slot
+table write to the vector ingress (context, tone as the store address less the
+context's BASE, and K above 8) from registers of its own.
 
 7 Pipeline and Latency
 ======================
