@@ -97,6 +97,10 @@ module dmd_rot
     end
   end
 
+  // K, M and the bin of the entry reach the stages in the slot meta
+  logic unused_tmode;
+  assign unused_tmode = ^vin_rot_entry.tmode;
+
   // Each stream's inputs and the slot fields load on copies of the valid of
   // their own, so no enable drives a thousand flops
   always_ff @(posedge clk) begin
