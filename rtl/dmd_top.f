@@ -19,6 +19,7 @@ rtl/dmd_qrd_out.sv
 rtl/dmd_qrd.sv
 rtl/dmd_chst.sv
 rtl/dmd_vin_prior.sv
+rtl/dmd_vin_slot.sv
 rtl/dmd_vin.sv
 rtl/dmd_rot.sv
 rtl/dmd_apri.sv

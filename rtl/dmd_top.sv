@@ -96,6 +96,10 @@ module dmd_top
   logic        [      ADDR_W-1:0]              qrd_chst_wr_addr;
   logic                                        qrd_chst_wr_last;
   entry_t                                      qrd_chst_wr_entry;
+  logic                                        qrd_vin_slot_valid;
+  logic        [       CTX_W-1:0]              qrd_vin_slot_ctx;
+  logic        [      TONE_W-1:0]              qrd_vin_slot_tone;
+  logic                                        qrd_vin_slot_two;
 
   ctx_state_e  [        NCTX-1:0]              chst_state;
   logic        [        NCTX-1:0][  GEN_W-1:0] chst_gen;
@@ -288,6 +292,10 @@ module dmd_top
       .chst_fail_gen         (chst_fail_gen),
       .chin_pending          (chin_pending),
       .chst_vin_rd_entry     (chst_vin_rd_entry),
+      .qrd_vin_slot_valid    (qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx      (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone     (qrd_vin_slot_tone),
+      .qrd_vin_slot_two      (qrd_vin_slot_two),
       .out_vin_credit        (out_vin_credit),
       .out_vin_done          (out_vin_done),
       .out_vin_done_ctx      (out_vin_done_ctx),

@@ -32,6 +32,12 @@ module dmd_vin
     input logic       [  NCTX-1:0]            chin_pending,
     input entry_t                             chst_vin_rd_entry,
 
+    // Slot table writes, beside the store writes
+    input logic              qrd_vin_slot_valid,
+    input logic [ CTX_W-1:0] qrd_vin_slot_ctx,
+    input logic [TONE_W-1:0] qrd_vin_slot_tone,
+    input logic              qrd_vin_slot_two,
+
     // Output buffer returns
     input logic             out_vin_credit,
     input logic             out_vin_done,
@@ -63,7 +69,6 @@ module dmd_vin
     output logic [      GAIN_W-1:0] vin_apri_gain
 );
 
-  localparam int KPAR_MAX = 8;
   localparam int SCALE_DIGIT = 2;
   localparam int SCALE_DIGITS = SCALE_W / SCALE_DIGIT;
   localparam int PP_W = INV_W + SCALE_DIGIT;
@@ -237,7 +242,34 @@ module dmd_vin
   end
 
   assign head_ok = (head_status == ST_OK);
-  assign head_two_slot = (K_MAX > KPAR_MAX) && head_ok && (head_mode.k > K_W'(KPAR_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Slot count
+  // ---------------------------------------------------------------------------
+  // A vector that reads its entry takes the slots of its tone, a tuser
+  // mismatch included, so the compare stays off this path. The table bit is
+  // read with the port's fields and loads only the slot registers.
+  logic head_slot_two;
+
+  if (SLOTS_MAX > 1) begin : g_slot
+    dmd_vin_slot u_slot (
+        .clk               (clk),
+        .qrd_vin_slot_valid(qrd_vin_slot_valid),
+        .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+        .qrd_vin_slot_tone (qrd_vin_slot_tone),
+        .qrd_vin_slot_two  (qrd_vin_slot_two),
+        .vin_slot_ctx      (head_ctx),
+        .vin_slot_tone     (head_tone),
+        .slot_vin_two      (head_slot_two)
+    );
+  end else begin : g_one_slot
+    logic unused_slot;
+    assign unused_slot = ^{qrd_vin_slot_valid, qrd_vin_slot_ctx, qrd_vin_slot_tone,
+                           qrd_vin_slot_two};
+    assign head_slot_two = 1'b0;
+  end
+
+  assign head_two_slot = head_ok && head_slot_two;
 
   // ---------------------------------------------------------------------------
   // Credits, slot and admission
@@ -515,7 +547,8 @@ module dmd_vin
   cpx16_t     [     NRX_MAX-1:0] s2_y_q;
   logic       [PRIOR_DATA_W-1:0] s2_prior_q;
   logic       [      GAIN_W-1:0] s2_gain_q;
-  // Only the detection and LLR fields of the mode are read here
+  // Only the detection and LLR fields of the mode are read here. K and M
+  // come from the entry.
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_mode_t                     s2_mode;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -542,8 +575,8 @@ module dmd_vin
       s2_meta_q.tag      <= s1_tag_q;
       if (s1_read_q) begin
         s2_meta_q.dmode.nss        <= s2_mode.nss;
-        s2_meta_q.dmode.k          <= s2_mode.k;
-        s2_meta_q.dmode.m          <= s2_mode.m;
+        s2_meta_q.dmode.k          <= '0;
+        s2_meta_q.dmode.m          <= '0;
         s2_meta_q.dmode.ped_shift  <= s2_mode.ped_shift;
         s2_meta_q.lmode.llr_factor <= ctx_factor_q[s1_tag_q.ctx];
         s2_meta_q.lmode.clip       <= s2_mode.clip;
@@ -627,9 +660,18 @@ module dmd_vin
     end
   end
 
+  // K and M of a slot that reads its entry come from the entry, and the bin
+  // only for a record with status OK. Error slots keep the error mode.
   always_comb begin
     vin_rot_meta       = align_meta_q[ALIGN-1];
     vin_rot_meta.valid = align_valid_q[ALIGN-1];
+    if (align_read_q[ALIGN-1]) begin
+      vin_rot_meta.dmode.k = chst_vin_rd_entry.tmode.k;
+      vin_rot_meta.dmode.m = chst_vin_rd_entry.tmode.m;
+    end
+    if (align_meta_q[ALIGN-1].tag.status == ST_OK) begin
+      vin_rot_meta.tag.bin = chst_vin_rd_entry.tmode.bin;
+    end
   end
 
   assign vin_rot_y      = align_y_q[ALIGN-1];
