@@ -28,6 +28,7 @@ module dmd_vin_chk
     input rec_status_e                               vin_regs_accept_status,
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta,
+    input entry_t                                    chst_vin_rd_entry,
     input logic        [   D_OUT_W-1:0]              credit_q,
     input logic                                      slot_busy_q,
     input logic                                      open_q,
@@ -39,6 +40,7 @@ module dmd_vin_chk
 );
 
   localparam int HIST = LAT_VIN + 1;
+  localparam int KPAR_MAX = 8;
 
   typedef struct packed {
     logic              valid;
@@ -246,6 +248,39 @@ module dmd_vin_chk
                     (adm_mode_prev_q.n0_inv == adm_mode_q.n0_inv) &&
                     (adm_mode_prev_q.llr_scale == adm_mode_q.llr_scale)));
 
+  // ---------------------------------------------------------------------------
+  // Slot count, K, M and bin from the entry
+  // ---------------------------------------------------------------------------
+  // A slot reads its entry when its vector's own outcome is OK, a tuser
+  // mismatch included. A second slot belongs to such a vector.
+  logic slot_reads;
+
+  assign slot_reads = vin_rot_meta.valid &&
+      (vin_rot_meta.second || (adm_hist_q[LAT_VIN-1].status == ST_OK));
+
+  a_slot_count_from_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_reads |-> (vin_rot_meta.two_slot == (chst_vin_rd_entry.tmode.k > K_W'(KPAR_MAX))));
+
+  a_mode_from_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_reads |-> ((vin_rot_meta.dmode.k == chst_vin_rd_entry.tmode.k) &&
+                      (vin_rot_meta.dmode.m == chst_vin_rd_entry.tmode.m)));
+
+  a_error_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vin_rot_meta.valid && !slot_reads) |->
+      ((vin_rot_meta.dmode.k == K_W'(1)) && (vin_rot_meta.dmode.m == '0) &&
+       !vin_rot_meta.two_slot));
+
+  // Every error record carries bin 0, a mismatch of a vector that read its
+  // entry included
+  a_bin_from_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vin_rot_meta.valid |-> (vin_rot_meta.tag.bin ==
+                              ((vin_rot_meta.tag.status == ST_OK) ?
+                               chst_vin_rd_entry.tmode.bin : BIN_W'(0))));
+
   // Error vectors never read the store. The read follows the admission by
   // one cycle, and the second slot's read by two.
   a_store_read_ok_only :
@@ -277,6 +312,7 @@ bind dmd_vin dmd_vin_chk u_dmd_vin_chk (
     .vin_regs_accept_status(vin_regs_accept_status),
     .vin_regs_inflight     (vin_regs_inflight),
     .vin_rot_meta          (vin_rot_meta),
+    .chst_vin_rd_entry     (chst_vin_rd_entry),
     .credit_q              (credit_q),
     .slot_busy_q           (slot_busy_q),
     .open_q                (open_q),

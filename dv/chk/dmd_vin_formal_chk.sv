@@ -23,13 +23,18 @@ module dmd_vin_formal_chk
     input logic        [     CTX_W-1:0]              vin_chst_fail_ctx,
     input logic        [     GEN_W-1:0]              vin_chst_fail_gen,
     input rec_status_e                               head_status,
+    input logic                                      head_slot_two,
+    input logic                                      slot_busy_q,
+    input logic                                      qrd_vin_slot_valid,
+    input logic        [     CTX_W-1:0]              qrd_vin_slot_ctx,
+    input logic        [    TONE_W-1:0]              qrd_vin_slot_tone,
+    input logic                                      qrd_vin_slot_two,
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta,
     input logic                                      beat_ok_q,
     input logic        [      NCTX-1:0]              realign_q
 );
 
-  localparam int KPAR_MAX = 8;
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
@@ -60,6 +65,9 @@ module dmd_vin_formal_chk
   logic              beatless;
   logic              blocked;
   logic              counts;
+  logic              own_ok;
+  logic              table_written;
+  logic              table_two;
 
   assign ctx = vec_tuser[CTX_W-1:0];
   assign tone = vec_tuser[CTX_W+:TONE_W];
@@ -92,8 +100,34 @@ module dmd_vin_formal_chk
   assign blocked = prior_bit ? (!realign && (!beat_ok_q || rule_held)) : rule_held;
   assign counts = (prior_bit && !realign && !beat_ok_q) ||
       ((!prior_bit || take) && rule_held && !chin_pending[ctx] && (chst_state[ctx] != CTX_WRITE));
-  assign two_slot = !beatless && rule3 && in_range && !rule_held &&
-      (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
+  assign two_slot = !beatless && rule3 && in_range && !rule_held && table_two;
+
+  // ---------------------------------------------------------------------------
+  // Slot table, as last written for every context and tone
+  // ---------------------------------------------------------------------------
+  // Like the table, the model keeps its bits through a reset. A context's
+  // written flags clear when it enters WRITE, so an OK admission must read a
+  // bit written by its own generation's tones.
+  logic       [NCTX-1:0][TONES-1:0] table_bit_q;
+  logic       [NCTX-1:0][TONES-1:0] table_set_q = '0;
+  ctx_state_e [NCTX-1:0]            state_prev_q;
+
+  always_ff @(posedge clk) begin
+    state_prev_q <= chst_state;
+    for (int c = 0; c < NCTX; c++) begin
+      if ((chst_state[c] == CTX_WRITE) && (state_prev_q[c] != CTX_WRITE)) begin
+        table_set_q[c] <= '0;
+      end
+    end
+    if (qrd_vin_slot_valid && (int'(qrd_vin_slot_tone) < TONES)) begin
+      table_bit_q[qrd_vin_slot_ctx][qrd_vin_slot_tone] <= qrd_vin_slot_two;
+      table_set_q[qrd_vin_slot_ctx][qrd_vin_slot_tone] <= 1'b1;
+    end
+  end
+
+  assign own_ok = !beatless && rule3 && in_range && !rule_held;
+  assign table_written = (int'(tone) < TONES) && table_set_q[ctx][tone];
+  assign table_two = (SLOTS_MAX > 1) && table_written && table_bit_q[ctx][tone];
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and slot, kept apart from the design
@@ -207,6 +241,20 @@ module dmd_vin_formal_chk
       vin_rot_meta.valid && vin_rot_meta.two_slot && !vin_rot_meta.second
   ));
 
+  // The table bit at the port is the one last written for the head's context
+  // and tone, and the slot register takes it at admission
+  a_slot_bit_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vec_tvalid && own_ok && table_written) |->
+      (head_slot_two == ((SLOTS_MAX > 1) && table_bit_q[ctx][tone])));
+
+  a_slot_busy_from_table :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q == second_due_q);
+
+  // Every vector admitted OK reads a bit written since its context's commit
+  a_slot_bit_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (accept && own_ok) |-> table_written);
+
   // Each accepted vector keeps its tlast
   a_slot_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,6 +284,12 @@ bind dmd_vin dmd_vin_formal_chk u_dmd_vin_formal_chk (
     .vin_chst_fail_ctx  (vin_chst_fail_ctx),
     .vin_chst_fail_gen  (vin_chst_fail_gen),
     .head_status        (head_status),
+    .head_slot_two      (head_slot_two),
+    .slot_busy_q        (slot_busy_q),
+    .qrd_vin_slot_valid (qrd_vin_slot_valid),
+    .qrd_vin_slot_ctx   (qrd_vin_slot_ctx),
+    .qrd_vin_slot_tone  (qrd_vin_slot_tone),
+    .qrd_vin_slot_two   (qrd_vin_slot_two),
     .vin_regs_inflight  (vin_regs_inflight),
     .vin_rot_meta       (vin_rot_meta),
     .beat_ok_q          (beat_ok_q),
