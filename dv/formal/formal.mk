@@ -4,7 +4,7 @@
 
 FORMAL_OUT   := $(BUILD)/formal
 FORMAL_UNITS := out vin chst chfail
-FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS)) formal-fold formal-prior
+FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS)) formal-fold formal-prior formal-slot
 FORMAL_JOBS  ?= $(shell nproc)
 # Seconds for one proof file; a proof cut off by the limit fails
 FORMAL_LIMIT ?= 900
@@ -24,8 +24,9 @@ formal-runs: formal-ksel formal-chan $(FORMAL_RUNS)
 # The two-slot fold sits beside the other selection network proofs
 FORMAL_SBY      = dv/formal/$*/$*.sby
 formal-fold: FORMAL_SBY = dv/formal/ksel/fold.sby
-# The prior pairing sits beside the admission proof
+# The prior pairing and the slot table sit beside the admission proof
 formal-prior: FORMAL_SBY = dv/formal/vin/prior.sby
+formal-slot: FORMAL_SBY = dv/formal/vin/slot.sby
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_OUT)

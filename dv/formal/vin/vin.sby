@@ -16,11 +16,12 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=16 -DDMD_TONES=64 -DFORMAL dmd_pkg.sv dmd_vin_prior.sv dmd_vin.sv vin_formal.sv --top vin_formal
+read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=16 -DDMD_TONES=64 -DFORMAL dmd_pkg.sv dmd_vin_prior.sv dmd_vin_slot.sv dmd_vin.sv vin_formal.sv --top vin_formal
 prep -top vin_formal
 
 [files]
 rtl/dmd_pkg.sv
 rtl/dmd_vin_prior.sv
+rtl/dmd_vin_slot.sv
 rtl/dmd_vin.sv
 dv/formal/vin/vin_formal.sv

@@ -23,12 +23,15 @@ module vin_formal
     input logic       [        NCTX-1:0][GEN_W-1:0] chst_fail_gen,
     input logic       [        NCTX-1:0]            chin_pending,
     input entry_t                                   chst_vin_rd_entry,
+    input logic                                     qrd_vin_slot_valid,
+    input logic       [       CTX_W-1:0]            qrd_vin_slot_ctx,
+    input logic       [      TONE_W-1:0]            qrd_vin_slot_tone,
+    input logic                                     qrd_vin_slot_two,
     input logic                                     out_vin_credit,
     input logic                                     out_vin_done,
     input logic       [       CTX_W-1:0]            out_vin_done_ctx
 );
 
-  localparam int KPAR_MAX = 8;
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
@@ -72,6 +75,10 @@ module vin_formal
       .chst_fail_gen         (chst_fail_gen),
       .chin_pending          (chin_pending),
       .chst_vin_rd_entry     (chst_vin_rd_entry),
+      .qrd_vin_slot_valid    (qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx      (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone     (qrd_vin_slot_tone),
+      .qrd_vin_slot_two      (qrd_vin_slot_two),
       .out_vin_credit        (out_vin_credit),
       .out_vin_done          (out_vin_done),
       .out_vin_done_ctx      (out_vin_done_ctx),
@@ -163,7 +170,9 @@ module vin_formal
   end
 
   assign accept   = vec_tvalid && vec_tready;
-  assign two_slot = (expect_status == ST_OK) && (regs_mode_active[ctx].k > K_W'(KPAR_MAX));
+  // The slot table is free here. The slot proof (slot_formal.sv) shows that
+  // its bit at the port is the one last written for the context and tone.
+  assign two_slot = (expect_status == ST_OK) && u_dut.head_slot_two;
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and in-flight counts kept apart from the design
@@ -245,6 +254,7 @@ module vin_formal
     adm_now.tag.gen    = gen;
     adm_now.tag.last   = vec_tlast;
     adm_now.tag.status = expect_status;
+    adm_now.tag.bin    = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,6 +290,14 @@ module vin_formal
       acc_status_q <= expect_status;
     end
   end
+
+  // The bin comes from the entry, which is a free input here, so tags are
+  // compared without it and the bin is checked against the entry alone
+  function automatic logic same_tag(vtag_t seen, vtag_t expected);
+    seen.bin     = '0;
+    expected.bin = '0;
+    return seen == expected;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -350,16 +368,29 @@ module vin_formal
       end
       if (meta_q.valid && meta_q.two_slot && !meta_q.second) begin
         assert (vin_rot_meta.valid && vin_rot_meta.second && vin_rot_meta.two_slot);
-        assert (vin_rot_meta.tag == meta_q.tag);
+        assert (same_tag(vin_rot_meta.tag, meta_q.tag));
       end
       if (vin_rot_meta.valid && vin_rot_meta.second) begin
         assert (meta_q.valid && meta_q.two_slot && !meta_q.second);
       end
 
+      // K, M and the bin of a slot that reads its entry come from the entry,
+      // and every error record carries bin 0 and the error mode
+      if (vin_rot_meta.valid && (vin_rot_meta.second || (adm_q[LAT_VIN-1].tag.status == ST_OK)))
+      begin
+        assert (vin_rot_meta.dmode.k == chst_vin_rd_entry.tmode.k);
+        assert (vin_rot_meta.dmode.m == chst_vin_rd_entry.tmode.m);
+        assert (vin_rot_meta.tag.bin == chst_vin_rd_entry.tmode.bin);
+      end else if (vin_rot_meta.valid) begin
+        assert (vin_rot_meta.dmode.k == K_W'(1));
+        assert (vin_rot_meta.dmode.m == '0);
+        assert (vin_rot_meta.tag.bin == '0);
+      end
+
       // First slots leave LAT_VIN cycles after admission, in order
       assert ((vin_rot_meta.valid && !vin_rot_meta.second) == adm_q[LAT_VIN-1].valid);
       if (adm_q[LAT_VIN-1].valid) begin
-        assert (vin_rot_meta.tag == adm_q[LAT_VIN-1].tag);
+        assert (same_tag(vin_rot_meta.tag, adm_q[LAT_VIN-1].tag));
         assert (vin_rot_meta.two_slot == adm_q[LAT_VIN-1].two_slot);
       end
     end

@@ -1,0 +1,27 @@
+# ==============================================================================
+# slot.sby : slot table bit at admission against its last write
+# ==============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DDMD_NSS_MAX=1 -DDMD_K_MAX=16 -DDMD_TONES=64 -DFORMAL dmd_pkg.sv dmd_vin_prior.sv dmd_vin_slot.sv dmd_vin.sv slot_formal.sv --top slot_formal
+prep -top slot_formal
+
+[files]
+rtl/dmd_pkg.sv
+rtl/dmd_vin_prior.sv
+rtl/dmd_vin_slot.sv
+rtl/dmd_vin.sv
+dv/formal/vin/slot_formal.sv
