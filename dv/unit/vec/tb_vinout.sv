@@ -11,6 +11,8 @@ module tb_vinout;
   localparam int PERIOD = 10;
   localparam int SAMPLE = 1;
   localparam int STAT_LSB = CTX_W + TONE_W + GEN_W + STATUS_W;
+  localparam int BIN_LSB = STAT_LSB + 3 * STAT_W;
+  localparam int KPAR_MAX = 8;
 
   typedef struct {
     logic [CTX_W-1:0]  ctx;
@@ -18,6 +20,7 @@ module tb_vinout;
     logic [GEN_W-1:0]  gen;
     logic              last;
     rec_status_e       status;
+    logic [BIN_W-1:0]  bin;
   } vec_t;
 
   // ---------------------------------------------------------------------------
@@ -38,6 +41,10 @@ module tb_vinout;
   logic        [      NCTX-1:0]              pending_write;
   logic        [      NCTX-1:0][  GEN_W-1:0] fail_gen;
   entry_t                                    store_entry;
+  logic                                      slot_write;
+  logic        [     CTX_W-1:0]              slot_write_ctx;
+  logic        [    TONE_W-1:0]              slot_write_tone;
+  logic                                      slot_write_two;
   logic                                      credit;
   logic                                      done;
   logic        [     CTX_W-1:0]              done_ctx;
@@ -84,6 +91,10 @@ module tb_vinout;
       .chst_fail_gen         (fail_gen),
       .chin_pending          (pending_write),
       .chst_vin_rd_entry     (store_entry),
+      .qrd_vin_slot_valid    (slot_write),
+      .qrd_vin_slot_ctx      (slot_write_ctx),
+      .qrd_vin_slot_tone     (slot_write_tone),
+      .qrd_vin_slot_two      (slot_write_two),
       .out_vin_credit        (credit),
       .out_vin_done          (done),
       .out_vin_done_ctx      (done_ctx),
@@ -126,9 +137,33 @@ module tb_vinout;
     forever #(PERIOD / 2) clk = ~clk;
   end
 
+  // ---------------------------------------------------------------------------
+  // Tone modes of the reference, and the store written from them
+  // ---------------------------------------------------------------------------
+  // Each context's tones get their own bin, K and M, unrelated to the mode's K
+  // and M, as the QR unit's output stage would store them
+  tone_mode_t tone_ref[NCTX][TONES];
+  tone_mode_t addr_mode[2**ADDR_W];
+
+  function automatic tone_mode_t random_tone_mode();
+    tone_mode_t t;
+    t.bin = BIN_W'($urandom_range(0, NBIN - 1));
+    t.k   = K_W'($urandom_range(1, K_MAX));
+    t.m   = M_W'($urandom_range(0, 2 * NSS_MAX));
+    return t;
+  endfunction
+
+  // Slot count of a tone by its K, one slot up to K of 8
+  function automatic logic two_of(int ctx, int tone);
+    return (K_MAX > KPAR_MAX) && (int'(tone_ref[ctx][tone].k) > KPAR_MAX);
+  endfunction
+
   // Test patterns of the store and the record data
   function automatic entry_t store_pattern(logic [ADDR_W-1:0] addr);
-    return entry_t'({($bits(entry_t) / ADDR_W + 1) {addr}});
+    entry_t e;
+    e = entry_t'({($bits(entry_t) / ADDR_W + 1) {addr}});
+    e.tmode = addr_mode[addr];
+    return e;
   endfunction
 
   function automatic rec_data_t data_pattern(vec_t v);
@@ -219,24 +254,37 @@ module tb_vinout;
       m  = mode[slot_meta.tag.ctx];
       ok = (slot_meta.tag.status == ST_OK);
       if (ok) begin
+        tone_mode_t t;
+        t = tone_ref[slot_meta.tag.ctx][slot_meta.tag.tone];
         if (slot_entry != store_pattern(m.base + ADDR_W'(slot_meta.tag.tone))) begin
           fail("slot entry is not the store entry of base + tone");
         end
-        if ((slot_meta.dmode.nss != m.nss) || (slot_meta.dmode.k != m.k) ||
-            (slot_meta.dmode.m != m.m) || (slot_meta.dmode.ped_shift != m.ped_shift)) begin
-          fail("slot detection mode differs from the context mode");
+        if ((slot_meta.dmode.nss != m.nss) || (slot_meta.dmode.ped_shift != m.ped_shift)) begin
+          fail("slot streams or PED shift differ from the context mode");
+        end
+        if ((slot_meta.dmode.k != t.k) || (slot_meta.dmode.m != t.m)) begin
+          $display("  slot K %0d M %0d, tone K %0d M %0d", slot_meta.dmode.k, slot_meta.dmode.m,
+                   t.k, t.m);
+          fail("slot K or M differs from the tone's");
+        end
+        if (slot_meta.tag.bin != t.bin) begin
+          fail("slot bin differs from the tone's");
         end
         if ((slot_meta.lmode.llr_factor != FACTOR_W'(int'(m.n0_inv) * int'(m.llr_scale))) ||
             (slot_meta.lmode.clip != m.clip) || (slot_meta.lmode.label_map != m.label_map) ||
             (slot_meta.lmode.label_inv != m.label_inv)) begin
           fail("slot LLR mode differs from the context mode");
         end
-        if (slot_meta.two_slot != ((K_MAX > 8) && (m.k > 8))) begin
-          fail("slot count does not follow K");
+        if (slot_meta.two_slot != two_of(slot_meta.tag.ctx, slot_meta.tag.tone)) begin
+          fail("slot count does not follow the tone's K");
         end
       end else begin
         if ((slot_entry != '0) || (slot_y != '0)) begin
           fail("error slot carries store or vector data");
+        end
+        if ((slot_meta.tag.bin != '0) || (slot_meta.dmode.k != K_W'(1)) ||
+            (slot_meta.dmode.m != '0)) begin
+          fail("error slot carries a bin or a mode other than K 1, M 0");
         end
         if (slot_meta.two_slot || slot_meta.second) begin
           fail("error vector took two slots");
@@ -287,6 +335,7 @@ module tb_vinout;
         user[CTX_W+:TONE_W] = v.tone;
         user[CTX_W+TONE_W+:GEN_W] = v.gen;
         user[CTX_W+TONE_W+GEN_W+:STATUS_W] = v.status;
+        user[BIN_LSB+:BIN_W] = v.bin;
         if (v.last) begin
           user[STAT_LSB+:STAT_W] = STAT_W'(clamp16(pkt_vectors[v.ctx]));
           user[STAT_LSB+STAT_W+:STAT_W] = STAT_W'(clamp16(pkt_errors[v.ctx]));
@@ -363,6 +412,7 @@ module tb_vinout;
     v.gen = GEN_W'(g);
     v.last = last;
     v.status = expected;
+    v.bin = (expected == ST_OK) ? tone_ref[ctx][tone].bin : BIN_W'(0);
     vec_tvalid = 1'b1;
     vec_tdata = y_pattern(send_count);
     vec_tlast = last;
@@ -435,6 +485,22 @@ module tb_vinout;
     end
   endtask
 
+  // Stores every tone of a context below its length, one a cycle, with the
+  // slot table write beside each store write
+  task automatic write_context(input int ctx);
+    for (int t = 0; t < int'(mode[ctx].length); t++) begin
+      int addr;
+      addr            = int'(mode[ctx].base) + t;
+      addr_mode[addr] = tone_ref[ctx][t];
+      slot_write      = 1'b1;
+      slot_write_ctx  = CTX_W'(ctx);
+      slot_write_tone = TONE_W'(t);
+      slot_write_two  = two_of(ctx, t);
+      @(negedge clk);
+    end
+    slot_write = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Context setup
   // ---------------------------------------------------------------------------
@@ -463,6 +529,9 @@ module tb_vinout;
   int first_send;
   int accepted;
   int k_two;
+  int slots;
+  int mixed_two;
+  int prev_two;
 
   initial begin
     errors = 0;
@@ -493,10 +562,29 @@ module tb_vinout;
     pending_write = '0;
     fail_gen = {GEN_W'(3), GEN_W'(0), GEN_W'(0), GEN_W'(0)};
 
-    // Reset: ready stays low
+    // Tone modes at random, then the tones that the directed sections name.
+    // K 8 takes one slot and K 9 two.
+    for (int c = 0; c < NCTX; c++) begin
+      for (int t = 0; t < TONES; t++) tone_ref[c][t] = random_tone_mode();
+    end
+    tone_ref[0][5].k = K_W'(3);
+    tone_ref[0][63].k = K_W'(8 < K_MAX ? 8 : K_MAX);
+    tone_ref[1][4].k = K_W'(1);
+    tone_ref[3][1].k = K_W'(k_two);
+    tone_ref[3][2].k = K_W'(5 < K_MAX ? 5 : K_MAX);
+    tone_ref[3][3].k = K_W'(K_MAX);
+    tone_ref[0][6].k = K_W'(9 < K_MAX ? 9 : K_MAX);
+    tone_ref[0][4].k = K_W'(k_two);
+
+    // Every context's tones are stored while reset is asserted. The slot
+    // table keeps them through the reset.
     rst_n = 1'b0;
+    slot_write = 1'b0;
+    for (int c = 0; c < NCTX; c++) write_context(c);
+
+    // Reset: ready stays low
     vec_tvalid = 1'b1;
-    vec_tuser = {GEN_W'(1), TONE_W'(0), CTX_W'(0)};
+    vec_tuser  = {GEN_W'(1), TONE_W'(0), CTX_W'(0)};
     repeat (4) begin
       @(negedge clk);
       if (vec_tready) fail("vector ready during reset");
@@ -566,13 +654,14 @@ module tb_vinout;
         pending_write[1] = 1'b0;
       end
     join
-    // and while the context is in WRITE, where the vector then goes OK
+    // and while the context is in WRITE, where the vector then goes OK once
+    // its tones are stored again, one a cycle
     state[2] = CTX_WRITE;
     gen[2]   = GEN_W'(2);
     fork
-      send_expect(2, 12, 2, 1'b0, ST_OK, 12);
+      send_expect(2, 12, 2, 1'b0, ST_OK, int'(mode[2].length));
       begin
-        repeat (12) @(negedge clk);
+        write_context(2);
         state[2] = CTX_READY;
       end
     join
@@ -601,12 +690,41 @@ module tb_vinout;
     join
     drain();
 
-    // Two-slot vectors leave a gap, error vectors of the same context do not
+    // Two-slot tones leave a gap whatever the context's mode K, one-slot
+    // tones and error vectors do not
     send_expect(3, 1, 0, 1'b0, ST_OK, 0);
-    send_expect(3, 2, 0, 1'b0, ST_OK, (K_MAX > 8) ? 1 : 0);
-    send_expect(3, 20, 0, 1'b0, ST_RANGE, (K_MAX > 8) ? 1 : 0);
-    send_expect(3, 3, 0, 1'b1, ST_OK, 0);
-    send_expect(0, 4, 1, 1'b0, ST_OK, (K_MAX > 8) ? 1 : 0);
+    send_expect(3, 20, 0, 1'b0, ST_RANGE, int'(two_of(3, 1)));
+    send_expect(3, 2, 0, 1'b0, ST_OK, 0);
+    send_expect(3, 3, 0, 1'b1, ST_OK, int'(two_of(3, 2)));
+    send_expect(0, 6, 1, 1'b0, ST_OK, int'(two_of(3, 3)));
+    send_expect(0, 4, 1, 1'b0, ST_OK, int'(two_of(0, 6)));
+    send_expect(0, 64, 1, 1'b0, ST_RANGE, int'(two_of(0, 4)));
+    drain();
+
+    // Mixed slots back to back over two contexts: every vector waits exactly
+    // the second slot of the one ahead of it, so the cycles equal the slots
+    prev_two = 0;
+    slots = 0;
+    mixed_two = 0;
+    for (int i = 0; i < 400; i++) begin
+      int ctx;
+      int tone;
+      ctx  = ($urandom_range(0, 1) == 0) ? 0 : 3;
+      tone = $urandom_range(0, int'(mode[ctx].length) - 1);
+      send_expect(ctx, tone, (ctx == 0) ? 1 : 0, 1'b0, ST_OK, prev_two);
+      if (i == 0) first_send = accept_cycle;
+      prev_two = int'(two_of(ctx, tone));
+      slots += 1 + prev_two;
+      mixed_two += prev_two;
+    end
+    if (accept_cycle - first_send + 1 + prev_two != slots) begin
+      $display("  400 vectors took %0d cycles for %0d slots",
+               accept_cycle - first_send + 1 + prev_two, slots);
+      fail("mixed-slot cycles differ from the slots taken");
+    end
+    if ((K_MAX > KPAR_MAX) && ((mixed_two == 0) || (mixed_two == 400))) begin
+      fail("mixed-slot run did not mix one- and two-slot tones");
+    end
     drain();
     if (idle != '1) fail("contexts not idle after the drain");
 

@@ -12,6 +12,7 @@ module tb_vinprior;
   localparam int PERIOD = 10;
   localparam int SAMPLE = 1;
   localparam int KPAR_MAX = 8;
+  localparam int BIN_LSB = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W;
 
   typedef struct {
     logic [CTX_W-1:0]        ctx;
@@ -19,6 +20,7 @@ module tb_vinprior;
     logic [GEN_W-1:0]        gen;
     logic                    last;
     rec_status_e             status;
+    logic [BIN_W-1:0]        bin;
     logic [PRIOR_DATA_W-1:0] prior;
   } vec_t;
 
@@ -45,6 +47,10 @@ module tb_vinprior;
   logic        [        NCTX-1:0]              pending_write;
   logic        [        NCTX-1:0][  GEN_W-1:0] fail_gen;
   entry_t                                      store_entry;
+  logic                                        slot_write;
+  logic        [       CTX_W-1:0]              slot_write_ctx;
+  logic        [      TONE_W-1:0]              slot_write_tone;
+  logic                                        slot_write_two;
   logic                                        credit;
   logic                                        done;
   logic        [       CTX_W-1:0]              done_ctx;
@@ -94,6 +100,10 @@ module tb_vinprior;
       .chst_fail_gen         (fail_gen),
       .chin_pending          (pending_write),
       .chst_vin_rd_entry     (store_entry),
+      .qrd_vin_slot_valid    (slot_write),
+      .qrd_vin_slot_ctx      (slot_write_ctx),
+      .qrd_vin_slot_tone     (slot_write_tone),
+      .qrd_vin_slot_two      (slot_write_two),
       .out_vin_credit        (credit),
       .out_vin_done          (done),
       .out_vin_done_ctx      (done_ctx),
@@ -136,6 +146,26 @@ module tb_vinprior;
     forever #(PERIOD / 2) clk = ~clk;
   end
 
+  // ---------------------------------------------------------------------------
+  // Tone modes of the reference, and the store written from them
+  // ---------------------------------------------------------------------------
+  tone_mode_t tone_ref[NCTX][TONES];
+  tone_mode_t addr_mode[2**ADDR_W];
+
+  // Tones of contexts 0 to 2 take one slot, so that the cycle counts below
+  // hold. Context 3 mixes both.
+  function automatic tone_mode_t random_tone_mode(int ctx);
+    tone_mode_t t;
+    t.bin = BIN_W'($urandom_range(0, NBIN - 1));
+    t.k   = K_W'($urandom_range(1, (ctx == 3) ? K_MAX : ((K_MAX < KPAR_MAX) ? K_MAX : KPAR_MAX)));
+    t.m   = M_W'($urandom_range(0, 2 * NSS_MAX));
+    return t;
+  endfunction
+
+  function automatic logic two_of(int ctx, int tone);
+    return (K_MAX > KPAR_MAX) && (int'(tone_ref[ctx][tone].k) > KPAR_MAX);
+  endfunction
+
   // Channel store: data RAM_RD_LAT cycles after the read
   logic   [RAM_RD_LAT-1:0] store_valid_q;
   entry_t [RAM_RD_LAT-1:0] store_entry_q;
@@ -143,7 +173,8 @@ module tb_vinprior;
   always_ff @(posedge clk) begin
     store_valid_q <= {store_valid_q[RAM_RD_LAT-2:0], rd_en};
     if (rd_en) begin
-      store_entry_q[0] <= entry_t'({($bits(entry_t) / ADDR_W + 1) {rd_addr}});
+      store_entry_q[0]       <= entry_t'({($bits(entry_t) / ADDR_W + 1) {rd_addr}});
+      store_entry_q[0].tmode <= addr_mode[rd_addr];
     end
     for (int d = 1; d < RAM_RD_LAT; d++) begin
       if (store_valid_q[d-1]) begin
@@ -206,6 +237,7 @@ module tb_vinprior;
   // ---------------------------------------------------------------------------
   logic [PRIOR_DATA_W-1:0] prior_q       [$];
   logic [      GAIN_W-1:0] gain_q        [$];
+  logic                    two_q         [$];
   logic [PRIOR_DATA_W-1:0] prior_first;
   int                      slots_checked;
 
@@ -216,10 +248,13 @@ module tb_vinprior;
           fail("slot with no accepted vector");
         end else begin
           logic [GAIN_W-1:0] gain_first;
+          logic              two_first;
           prior_first = prior_q.pop_front();
           gain_first  = gain_q.pop_front();
+          two_first   = two_q.pop_front();
           if (slot_prior != prior_first) fail("slot prior differs from the vector's beat");
           if (slot_gain != gain_first) fail("slot gain differs from the context's");
+          if (slot_meta.two_slot != two_first) fail("slot count differs from the tone's");
         end
       end else if (slot_prior != prior_first) begin
         fail("second slot prior differs from the first");
@@ -243,7 +278,8 @@ module tb_vinprior;
         v = expect_q.pop_front();
         if ((rec_tuser[CTX_W-1:0] != v.ctx) || (rec_tuser[CTX_W+:TONE_W] != v.tone) ||
             (rec_tuser[CTX_W+TONE_W+:GEN_W] != v.gen) ||
-            (rec_tuser[CTX_W+TONE_W+GEN_W+:STATUS_W] != v.status) || (rec_tlast != v.last)) begin
+            (rec_tuser[CTX_W+TONE_W+GEN_W+:STATUS_W] != v.status) || (rec_tlast != v.last) ||
+            (rec_tuser[BIN_LSB+:BIN_W] != v.bin)) begin
           $display("  record %h last %b, expected ctx %0d tone %0d status %0d", rec_tuser,
                    rec_tlast, v.ctx, v.tone, v.status);
           fail("record tag or status differs");
@@ -325,6 +361,7 @@ module tb_vinprior;
     v.gen = GEN_W'(g);
     v.last = last;
     v.status = expected;
+    v.bin = (expected == ST_OK) ? tone_ref[ctx][tone].bin : BIN_W'(0);
     v.prior = expected_prior;
     vec_tvalid = 1'b1;
     vec_tdata = {(VEC_DATA_W / 32) {$urandom}};
@@ -341,6 +378,7 @@ module tb_vinprior;
     prior_q.push_back(expected_prior);
     gain_q.push_back(((expected == ST_OK) || (accept_status_live(expected
                      ))) ? mode[ctx].gain : GAIN_W'(0));
+    two_q.push_back(((expected == ST_OK) || accept_status_live(expected)) && two_of(ctx, tone));
     accept_cycle = cycle;
     @(negedge clk);
     vec_tvalid = 1'b0;
@@ -376,6 +414,22 @@ module tb_vinprior;
                held_expected);
       fail("hold time differs");
     end
+  endtask
+
+  // Stores every tone of a context below its length, one a cycle, with the
+  // slot table write beside each store write
+  task automatic write_context(input int ctx);
+    for (int t = 0; t < int'(mode[ctx].length); t++) begin
+      int addr;
+      addr            = int'(mode[ctx].base) + t;
+      addr_mode[addr] = tone_ref[ctx][t];
+      slot_write      = 1'b1;
+      slot_write_ctx  = CTX_W'(ctx);
+      slot_write_tone = TONE_W'(t);
+      slot_write_two  = two_of(ctx, t);
+      @(negedge clk);
+    end
+    slot_write = 1'b0;
   endtask
 
   task automatic drain();
@@ -461,8 +515,18 @@ module tb_vinprior;
     // -------------------------------------------------------------------------
     // Reset: ready low throughout, high in the first cycle after it
     // -------------------------------------------------------------------------
+    for (int c = 0; c < NCTX; c++) begin
+      for (int t = 0; t < TONES; t++) tone_ref[c][t] = random_tone_mode(c);
+    end
+    tone_ref[3][1].k = K_W'(k_two);
+    tone_ref[3][2].k = K_W'(3);
+    tone_ref[3][7].k = K_W'(K_MAX);
+    tone_ref[3][8].k = K_W'(8 < K_MAX ? 8 : K_MAX);
+
     section("reset");
     rst_n = 1'b0;
+    slot_write = 1'b0;
+    for (int c = 0; c < NCTX; c++) write_context(c);
     repeat (4) begin
       @(negedge clk);
       if (prior_tready) fail("prior ready during reset");
@@ -661,7 +725,23 @@ module tb_vinprior;
     b = beat_q;
     settle_beats();
     send_expect(3, 1, 0, 1'b0, 1'b1, ST_OK, 1'b0, b[0].data, 0);
-    send_expect(3, 2, 0, 1'b1, 1'b1, ST_OK, 1'b0, b[1].data, (K_MAX > KPAR_MAX) ? 1 : 0);
+    send_expect(3, 2, 0, 1'b1, 1'b1, ST_OK, 1'b0, b[1].data, int'(two_of(3, 1)));
+    drain();
+
+    // -------------------------------------------------------------------------
+    // A mismatch keeps the slots of the vector's own outcome: two on a tone of
+    // K above 8, one on a tone of K 8
+    // -------------------------------------------------------------------------
+    section("mismatch on one- and two-slot tones");
+    beat_q.push_back(make_beat(3, 9, 0, 1'b1));  // tone differs
+    beat_q.push_back(make_beat(3, 9, 0, 1'b1));  // tone differs
+    settle_beats();
+    live_mismatch = 1'b1;
+    send_expect(3, 7, 0, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
+    send_expect(0, 20, 1, 1'b0, 1'b0, ST_OK, 1'b0, '0, int'(two_of(3, 7)));
+    send_expect(3, 8, 0, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
+    send_expect(0, 21, 1, 1'b0, 1'b0, ST_OK, 1'b0, '0, int'(two_of(3, 8)));
+    live_mismatch = 1'b0;
     drain();
 
     // -------------------------------------------------------------------------
@@ -680,6 +760,7 @@ module tb_vinprior;
     expect_q.delete();
     prior_q.delete();
     gain_q.delete();
+    two_q.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     #(SAMPLE);

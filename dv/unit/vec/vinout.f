@@ -4,6 +4,7 @@ dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_32x46.sv
 rtl/dmd_vin_prior.sv
+rtl/dmd_vin_slot.sv
 rtl/dmd_vin.sv
 rtl/dmd_out.sv
 dv/chk/dmd_vin_chk.sv
