@@ -10,11 +10,16 @@ module dmd_qrd
     input  logic                   rst_n,
     input  logic                   chin_qrd_valid,
     input  qrd_tone_t              chin_qrd_tone,
+    input  qrd_mode_t [  NCTX-1:0] regs_qrd_mode,
     output logic                   qrd_chst_wr_valid,
     output logic      [ CTX_W-1:0] qrd_chst_wr_ctx,
     output logic      [ADDR_W-1:0] qrd_chst_wr_addr,
     output logic                   qrd_chst_wr_last,
-    output entry_t                 qrd_chst_wr_entry
+    output entry_t                 qrd_chst_wr_entry,
+    output logic                   qrd_vin_slot_valid,
+    output logic      [ CTX_W-1:0] qrd_vin_slot_ctx,
+    output logic      [TONE_W-1:0] qrd_vin_slot_tone,
+    output logic                   qrd_vin_slot_two
 );
 
   // Last row and entry done, from row 0 at the array input
@@ -424,17 +429,22 @@ module dmd_qrd
   // Output stage
   // ---------------------------------------------------------------------------
   dmd_qrd_out u_out (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .out_valid_in     (done_valid[NSS_MAX-1]),
-      .out_r_in         (done_r),
-      .out_q_in         (done_q),
-      .out_tag_in       (tag),
-      .qrd_chst_wr_valid(qrd_chst_wr_valid),
-      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
-      .qrd_chst_wr_addr (qrd_chst_wr_addr),
-      .qrd_chst_wr_last (qrd_chst_wr_last),
-      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .out_valid_in      (done_valid[NSS_MAX-1]),
+      .out_r_in          (done_r),
+      .out_q_in          (done_q),
+      .out_tag_in        (tag),
+      .regs_qrd_mode     (regs_qrd_mode),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr  (qrd_chst_wr_addr),
+      .qrd_chst_wr_last  (qrd_chst_wr_last),
+      .qrd_chst_wr_entry (qrd_chst_wr_entry),
+      .qrd_vin_slot_valid(qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone (qrd_vin_slot_tone),
+      .qrd_vin_slot_two  (qrd_vin_slot_two)
   );
 
   // verilator lint_off UNUSEDSIGNAL

@@ -1,22 +1,27 @@
 // =============================================================================
-// dmd_qrd_out.sv : level scaling, rounding and entry register
+// dmd_qrd_out.sv : level scaling, rounding, bin and entry register
 // =============================================================================
 
 module dmd_qrd_out
   import dmd_pkg::*;
   import dmd_qrd_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   out_valid_in,
-    input  rrow_t    [NSS_MAX-1:0] out_r_in,
-    input  qrow_t    [NSS_MAX-1:0] out_q_in,
-    input  qrd_tag_t               out_tag_in,
-    output logic                   qrd_chst_wr_valid,
-    output logic     [  CTX_W-1:0] qrd_chst_wr_ctx,
-    output logic     [ ADDR_W-1:0] qrd_chst_wr_addr,
-    output logic                   qrd_chst_wr_last,
-    output entry_t                 qrd_chst_wr_entry
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    out_valid_in,
+    input  rrow_t     [NSS_MAX-1:0] out_r_in,
+    input  qrow_t     [NSS_MAX-1:0] out_q_in,
+    input  qrd_tag_t                out_tag_in,
+    input  qrd_mode_t [   NCTX-1:0] regs_qrd_mode,
+    output logic                    qrd_chst_wr_valid,
+    output logic      [  CTX_W-1:0] qrd_chst_wr_ctx,
+    output logic      [ ADDR_W-1:0] qrd_chst_wr_addr,
+    output logic                    qrd_chst_wr_last,
+    output entry_t                  qrd_chst_wr_entry,
+    output logic                    qrd_vin_slot_valid,
+    output logic      [  CTX_W-1:0] qrd_vin_slot_ctx,
+    output logic      [ TONE_W-1:0] qrd_vin_slot_tone,
+    output logic                    qrd_vin_slot_two
 );
 
   localparam int PROD_W = RW_W + D_PART_W + 1;
@@ -35,9 +40,24 @@ module dmd_qrd_out
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef prod_t [D_PARTS-1:0] parts_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  localparam scaled_t SCALED_MIN = {1'b1, {(SCALED_W - 1) {1'b0}}};
+  localparam int TWO_SLOT_K = 8;
+
+  // K and M of one bin, with the slot count of its K
+  typedef struct packed {
+    logic           two;
+    logic [K_W-1:0] k;
+    logic [M_W-1:0] m;
+  } bin_mode_t;
 
   if (D_PARTS != 6 || D_PARTS * D_PART_W < D_W) begin : g_part_check
     $error("the level step must be cut into six parts that cover it");
+  end
+
+  if (SCALED_W <= THRESH_W) begin : g_floor_check
+    $error("a threshold must fit the scaled level as a positive number");
   end
 
   // ---------------------------------------------------------------------------
@@ -223,11 +243,80 @@ module dmd_qrd_out
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage 3: active mode of the tone's context
+  // ---------------------------------------------------------------------------
+  // The active mode of a context holds while any of its tones is in the unit,
+  // so it is read here and not carried with the tone. Each threshold becomes
+  // the smallest scaled level that reaches it: rdiag >= T exactly when the
+  // level before saturation is at least T, except that T = 0 is always
+  // reached, even by a negative level.
+  logic                    s3_adapt_q;
+  scaled_t   [   NBIN-2:0] s3_floor_q;
+  bin_mode_t [   NBIN-1:0] s3_bin_mode_q;
+  logic      [ ADDR_W-1:0] s3_base_q;
+  logic      [NSS_MAX-1:0] s3_active_q;
+
+  always_ff @(posedge clk) begin
+    qrd_mode_t mode;
+    mode = regs_qrd_mode[s2_tag_q.ctx];
+    s3_adapt_q <= mode.adapt.on;
+    for (int b = 0; b < NBIN - 1; b++) begin
+      if (mode.adapt.thresh[b] == '0) begin
+        s3_floor_q[b] <= SCALED_MIN;
+      end else begin
+        s3_floor_q[b] <= SCALED_W'(mode.adapt.thresh[b]);
+      end
+    end
+    s3_bin_mode_q[0].k   <= mode.k;
+    s3_bin_mode_q[0].m   <= mode.m;
+    s3_bin_mode_q[0].two <= mode.k > K_W'(TWO_SLOT_K);
+    for (int b = 1; b < NBIN; b++) begin
+      s3_bin_mode_q[b].k   <= mode.adapt.k[b-1];
+      s3_bin_mode_q[b].m   <= mode.adapt.m[b-1];
+      s3_bin_mode_q[b].two <= mode.adapt.k[b-1] > K_W'(TWO_SLOT_K);
+    end
+    s3_base_q <= mode.base;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      s3_active_q[p] <= p >= NSS_MAX - int'(s2_tag_q.nss);
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
-  // NSS only sets the steps, and the diagonal has no Im word
+  // NSS only sets the steps and the active positions, and the diagonal has no
+  // Im word
   logic unused_nss;
   assign unused_nss = ^{s3_tag_q.nss, out_r_in, r_in_q};
   // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Bin of the tone
+  // ---------------------------------------------------------------------------
+  // Compared on the level before saturation, so the compare runs beside the
+  // saturation rather than after it
+  logic      [ NBIN-2:0] reach;
+  logic      [BIN_W-1:0] bin;
+  bin_mode_t             bin_mode;
+
+  always_comb begin
+    scaled_t lvl;
+    for (int b = 0; b < NBIN - 1; b++) begin
+      reach[b] = s3_adapt_q;
+      for (int p = 0; p < NSS_MAX; p++) begin
+        lvl = s3_sum_q[p][SUM_W-1:LVL_SHIFT];
+        if (s3_active_q[p] && lvl < s3_floor_q[b]) begin
+          reach[b] = 1'b0;
+        end
+      end
+    end
+    bin = '0;
+    for (int b = 0; b < NBIN - 1; b++) begin
+      if (reach[b]) begin
+        bin = BIN_W'(b + 1);
+      end
+    end
+    bin_mode = s3_bin_mode_q[bin];
+  end
 
   // ---------------------------------------------------------------------------
   // Entry register: shift and saturate
@@ -235,21 +324,25 @@ module dmd_qrd_out
   // Q1^H arrives already rounded, three cycles behind the R words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qrd_chst_wr_valid <= 1'b0;
+      qrd_chst_wr_valid  <= 1'b0;
+      qrd_vin_slot_valid <= 1'b0;
     end else begin
-      qrd_chst_wr_valid <= s3_valid_q;
+      qrd_chst_wr_valid  <= s3_valid_q;
+      qrd_vin_slot_valid <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     logic signed [SCALED_W-1:0] lvl;
-    qrd_chst_wr_ctx            <= s3_tag_q.ctx;
-    qrd_chst_wr_addr           <= s3_tag_q.addr;
-    qrd_chst_wr_last           <= s3_tag_q.last;
-    qrd_chst_wr_entry.tmode    <= '0;
-    qrd_chst_wr_entry.lat.perm <= s3_tag_q.perm;
-    qrd_chst_wr_entry.lat.mods <= s3_tag_q.mods;
-    qrd_chst_wr_entry.lat.roff <= '0;
+    qrd_chst_wr_ctx             <= s3_tag_q.ctx;
+    qrd_chst_wr_addr            <= s3_tag_q.addr;
+    qrd_chst_wr_last            <= s3_tag_q.last;
+    qrd_chst_wr_entry.tmode.bin <= bin;
+    qrd_chst_wr_entry.tmode.k   <= bin_mode.k;
+    qrd_chst_wr_entry.tmode.m   <= bin_mode.m;
+    qrd_chst_wr_entry.lat.perm  <= s3_tag_q.perm;
+    qrd_chst_wr_entry.lat.mods  <= s3_tag_q.mods;
+    qrd_chst_wr_entry.lat.roff  <= '0;
     for (int p = 0; p < NSS_MAX; p++) begin
       lvl = s3_sum_q[p][SUM_W-1:LVL_SHIFT];
       if (lvl < 0) begin
@@ -276,6 +369,17 @@ module dmd_qrd_out
       end
     end
     qrd_chst_wr_entry.qh <= q_in_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot table write
+  // ---------------------------------------------------------------------------
+  // Registers of their own beside the store write, so the table's write
+  // enable loads no store flop
+  always_ff @(posedge clk) begin
+    qrd_vin_slot_ctx  <= s3_tag_q.ctx;
+    qrd_vin_slot_tone <= TONE_W'(s3_tag_q.addr - s3_base_q);
+    qrd_vin_slot_two  <= bin_mode.two;
   end
 
 endmodule
