@@ -91,11 +91,19 @@ module dmd_top
   logic                                        chin_qrd_valid;
   qrd_tone_t                                   chin_qrd_tone;
 
+  qrd_mode_t   [        NCTX-1:0]              regs_qrd_mode;
   logic                                        qrd_chst_wr_valid;
   logic        [       CTX_W-1:0]              qrd_chst_wr_ctx;
   logic        [      ADDR_W-1:0]              qrd_chst_wr_addr;
   logic                                        qrd_chst_wr_last;
   entry_t                                      qrd_chst_wr_entry;
+  // verilator lint_off UNUSEDSIGNAL
+  // Slot table write, for the ingress
+  logic                                        qrd_vin_slot_valid;
+  logic        [       CTX_W-1:0]              qrd_vin_slot_ctx;
+  logic        [      TONE_W-1:0]              qrd_vin_slot_tone;
+  logic                                        qrd_vin_slot_two;
+  // verilator lint_on UNUSEDSIGNAL
 
   ctx_state_e  [        NCTX-1:0]              chst_state;
   logic        [        NCTX-1:0][  GEN_W-1:0] chst_gen;
@@ -223,16 +231,29 @@ module dmd_top
       .chin_qrd_tone     (chin_qrd_tone)
   );
 
+  // Active fields that the QR unit's output stage reads
+  for (genvar c = 0; c < NCTX; c++) begin : g_qrd_mode
+    assign regs_qrd_mode[c].adapt = regs_mode_active[c].adapt;
+    assign regs_qrd_mode[c].k     = regs_mode_active[c].k;
+    assign regs_qrd_mode[c].m     = regs_mode_active[c].m;
+    assign regs_qrd_mode[c].base  = regs_mode_active[c].base;
+  end
+
   dmd_qrd u_qrd (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .chin_qrd_valid   (chin_qrd_valid),
-      .chin_qrd_tone    (chin_qrd_tone),
-      .qrd_chst_wr_valid(qrd_chst_wr_valid),
-      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
-      .qrd_chst_wr_addr (qrd_chst_wr_addr),
-      .qrd_chst_wr_last (qrd_chst_wr_last),
-      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .chin_qrd_valid    (chin_qrd_valid),
+      .chin_qrd_tone     (chin_qrd_tone),
+      .regs_qrd_mode     (regs_qrd_mode),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr  (qrd_chst_wr_addr),
+      .qrd_chst_wr_last  (qrd_chst_wr_last),
+      .qrd_chst_wr_entry (qrd_chst_wr_entry),
+      .qrd_vin_slot_valid(qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone (qrd_vin_slot_tone),
+      .qrd_vin_slot_two  (qrd_vin_slot_two)
   );
 
   dmd_chst u_chst (
