@@ -13,6 +13,7 @@ dv/chk/dmd_llr_chk.sv
 dv/chk/dmd_llr_min_chk.sv
 dv/chk/dmd_out_chk.sv
 dv/chk/dmd_qrd_chk.sv
+dv/chk/dmd_qrd_mode_chk.sv
 dv/chk/dmd_qrd_pe_chk.sv
 dv/chk/dmd_qrd_delay_chk.sv
 dv/chk/dmd_qrd_front_chk.sv
