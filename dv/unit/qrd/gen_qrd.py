@@ -7,15 +7,29 @@
 Files in ``--out``:
 
 * ``stim.txt``: a line with the tone count and the first tone of the burst,
-  then one tone a line, ``gap ctx addr last nss nrx mod0..mod3 sigma`` and Re
-  and Im of h(r, j) for j = 0 to N - 1 and r = 0 to M - 1. Lanes at or above
-  NRX hold random values, which no output may depend on.
+  then one tone a line, ``gap phase ctx addr last nss nrx mod0..mod3 sigma``
+  and Re and Im of h(r, j) for j = 0 to N - 1 and r = 0 to M - 1. Lanes at or
+  above NRX hold random values, which no output may depend on. A tone with
+  gap 0 starts a new phase and is sent once the unit is empty.
+* ``modes.txt``: the phase count, then for every phase and context the
+  active fields the output stage reads, ``adapt T1 T2 T3 K1 M1 K2 M2 K3 M3 K
+  M BASE``.
+* ``exp_mode.txt``: per tone the model's ``bin K M`` and the slot table write,
+  ``tone two`` (store address minus BASE, and K above 8).
 * ``exp_float.txt``: per tone ``perm mods``, then ``value tol`` for every
   r~_pp, ``re im tol`` for every r~_ij and ``re im`` for every Q1^H
   element followed by the Q tolerance of every row, all in store LSBs.
 * ``exp_exact.txt``: per tone the entry fields of the fixed-point model. The
   script fails unless they equal those of its own copy of the reference
   procedure of the QR Arithmetic Specification, section 8.
+
+With ``--bin-edges`` the tones run in four phases. In each phase one context
+has its thresholds exactly at the metrics of three tones and another has them
+one LSB above, so every bin is seen at its threshold and one LSB below it. A
+third context has unordered thresholds and the fourth has ADAPT clear, and
+the roles rotate over the contexts from phase to phase. Half of the phases
+take their edge tones from tones with NSS below NSS_MAX whose inactive
+positions hold a smaller r~_pp than the active ones.
 
 The float values come from the sorted MMSE QR of the rows below NRX in double
 precision, taken with the exact ordering of the reference procedure.
@@ -43,7 +57,14 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
+from dmd_model import adapt  # noqa: E402
+
 STEP = (46341, 20724, 10112, 5026, 2510, 1254)
+NCTX = 4
+PHASES = 4
+TONE_W = 11
+K_MAX = 16
+TWO_SLOT_K = 8
 RD_W = 23
 RO_W = 24
 Q_W = 18
@@ -341,6 +362,113 @@ def exact_fields(e, t, nss_max, m):
 
 
 # ----------------------------------------------------------------------------
+# Active modes and tone modes
+# ----------------------------------------------------------------------------
+def make_mode(rng, nss_max, adapt_on, thresh):
+    """Active fields of one context, every bin with a K of its own."""
+    ks = rng.choice(np.arange(1, K_MAX + 1), size=4, replace=False)
+    ms = rng.integers(0, 2 * nss_max + 1, size=4)
+    return {"adapt": int(adapt_on), "thresh": [int(t) for t in thresh],
+            "bin_k": [int(v) for v in ks[1:]], "bin_m": [int(v) for v in ms[1:]],
+            "k": int(ks[0]), "m": int(ms[0]), "base": int(rng.integers(0, TONES))}
+
+
+def mode_line(mode):
+    words = [mode["adapt"]] + mode["thresh"]
+    for b in range(3):
+        words += [mode["bin_k"][b], mode["bin_m"][b]]
+    words += [mode["k"], mode["m"], mode["base"]]
+    return " ".join(str(w) for w in words)
+
+
+def tone_mode(mode, metric, addr):
+    """``(bin, K, M, slot tone, two)`` of a tone from the model's rules."""
+    bins = adapt.tone_bin(np.asarray([metric]), mode["adapt"], mode["thresh"])
+    k, m = adapt.tone_km(bins, mode["k"], mode["m"], mode["bin_k"], mode["bin_m"])
+    tone = (addr - mode["base"]) & ((1 << TONE_W) - 1)
+    return int(bins[0]), int(k[0]), int(m[0]), tone, int(k[0] > TWO_SLOT_K)
+
+
+def random_modes(rng, nss_max, metric):
+    """One phase: three adaptive contexts with thresholds at or one above
+    tone metrics, in any order, and one context with ADAPT clear."""
+    clear = int(rng.integers(0, NCTX))
+    modes = []
+    for c in range(NCTX):
+        picks = rng.choice(metric, size=3) + rng.integers(0, 2, size=3)
+        modes.append(make_mode(rng, nss_max, c != clear, np.minimum(picks, RD_MAX)))
+    return [modes]
+
+
+def edge_tones(rng, metric, pool, count):
+    """``count`` tones of the pool with distinct metrics, by rising metric."""
+    order = rng.permutation(pool)
+    chosen, seen = [], set()
+    for t in order:
+        if int(metric[t]) not in seen:
+            chosen.append(int(t))
+            seen.add(int(metric[t]))
+        if len(chosen) == count:
+            break
+    if len(chosen) < count:
+        sys.exit("gen_qrd: too few tones with distinct metrics for the bin edges")
+    return sorted(chosen, key=lambda t: int(metric[t]))
+
+
+def bin_edge_plan(rng, nss_max, nss, rdiag, metric):
+    """Modes of every phase and the tones sent, as (tone, phase, ctx)."""
+    base = np.arange(len(metric))
+    inner = (metric > 1) & (metric < RD_MAX - 1)
+    inactive = np.arange(nss_max)[None, :] < (nss_max - nss)[:, None]
+    hidden = np.where(inactive, rdiag, RD_MAX).min(axis=1) < metric
+    phases, sends = [], []
+    fillers = rng.permutation(base)
+    for p in range(PHASES):
+        narrow = base[inner & hidden]
+        pool = narrow if (p % 2 == 1 and len(narrow) >= 6) else base[inner]
+        x = edge_tones(rng, metric, pool, 3)
+        z = edge_tones(rng, metric, base[inner], 3)
+        mx = [int(metric[t]) for t in x]
+        mz = [int(metric[t]) for t in z]
+        unordered = ([mz[2], mz[1], mz[0]], [mz[1] + 1, mz[2], mz[0]],
+                     [mz[0], mz[2] + 1, mz[1]], [0, mz[2], mz[0] + 1])[p]
+        role_thresh = (mx, [v + 1 for v in mx], unordered, [0, 0, 0])
+        modes = [None] * NCTX
+        for role in range(NCTX):
+            c = (role - p) % NCTX
+            modes[c] = make_mode(rng, nss_max, role != 3, role_thresh[role])
+        phases.append(modes)
+        sent = []
+        for role, tones in ((0, x), (1, x), (2, z), (3, x + z)):
+            sent += [(t, p, (role - p) % NCTX) for t in tones]
+        for t in fillers[p::PHASES]:
+            sent.append((int(t), p, int(rng.integers(0, NCTX))))
+        sends += [sent[i] for i in rng.permutation(len(sent))]
+    return phases, sends
+
+
+def edge_counts(phases, sends, nss_max, nss, rdiag, metric):
+    """Tones at and one LSB below each threshold, and the special cases."""
+    at = [0] * 3
+    below = [0] * 3
+    unordered = clear = hidden = 0
+    for t, p, c in sends:
+        mode = phases[p][c]
+        thresh = mode["thresh"]
+        if mode["adapt"]:
+            for b in range(3):
+                at[b] += int(metric[t]) == thresh[b]
+                below[b] += int(metric[t]) == thresh[b] - 1
+            unordered += thresh != sorted(thresh)
+            every = int(rdiag[t].min())
+            if nss[t] < nss_max and tone_mode(mode, every, 0)[0] != tone_mode(mode, metric[t], 0)[0]:
+                hidden += 1
+        elif tone_mode(dict(mode, adapt=1), metric[t], 0)[0] != 0:
+            clear += 1
+    return at, below, unordered, clear, hidden
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
@@ -350,12 +478,15 @@ def main():
     parser.add_argument("--count", type=int, default=3)
     parser.add_argument("--burst", action="store_true",
                         help="end with a channel of 2048 tones four cycles apart")
+    parser.add_argument("--bin-edges", action="store_true",
+                        help="four phases of thresholds at and one LSB above tone metrics")
     parser.add_argument("--model", default="dmd_model.fixed_qrd")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     nss_max, m = args.nss_max, args.nrx_max
     rng = np.random.default_rng(0x51D + 16 * m + nss_max)
+    mode_rng = np.random.default_rng(0xB1D + 16 * m + nss_max)
     tones = scenario_tones(rng, m, nss_max, args.count)
     burst_first = len(tones)
     if args.burst:
@@ -377,37 +508,81 @@ def main():
         if not np.array_equal(np.asarray(ref[key]), own[key]):
             sys.exit(f"gen_qrd: {args.model} and the reference procedure differ in {key}")
     os.makedirs(args.out, exist_ok=True)
+    rdiag = np.asarray(ref["rdiag"], dtype=np.int64)
+    metric = adapt.tone_metric(rdiag, nss)
 
-    stim_lines, float_lines, exact_lines = [], [], []
-    for t in range(n):
-        if t >= burst_first:
+    if args.bin_edges:
+        phases, sends = bin_edge_plan(mode_rng, nss_max, nss, rdiag, metric)
+    else:
+        phases = random_modes(mode_rng, nss_max, metric)
+        sends = [(t, 0, None) for t in range(n)]
+
+    stim_lines, float_lines, exact_lines, mode_lines = [], [], [], []
+    placed = []
+    float_cache = {}
+    for index, (t, phase, ctx) in enumerate(sends):
+        if args.bin_edges:
+            gap = 0 if index == 0 or sends[index - 1][1] != phase else int(rng.integers(4, 12))
+            addr = index % TONES
+        elif t >= burst_first:
             gap = 4
+            addr = t % TONES
         else:
             gap = 4 if t < burst_first // 2 else int(rng.integers(4, 12))
-        words = [gap, int(rng.integers(0, 4)), t % TONES, int(rng.integers(0, 2)),
+            addr = t % TONES
+        if ctx is None:
+            ctx = int(rng.integers(0, 4))
+        placed.append((t, phase, ctx))
+        words = [gap, phase, ctx, addr, int(rng.integers(0, 2)),
                  int(nss[t]), int(nrx[t])] + [int(v) for v in mods[t]] + [int(sigma[t])]
         for j in range(nss_max):
             for r in range(m):
                 words += [int(h[t, r, j, 0]), int(h[t, r, j, 1])]
         stim_lines.append(" ".join(str(w) for w in words))
 
-        perm = [int(v) for v in ref["perm"][t]]
-        pos_mods = [int(v) for v in ref["mods"][t]]
-        fields = expected_float(h[t], int(sigma[t]), int(nss[t]), int(nrx[t]), perm, pos_mods,
-                                nss_max, m)
-        float_lines.append(" ".join(str(v) for v in perm + pos_mods)
-                           + " " + " ".join(f"{v:.4f}" for v in fields))
+        if t not in float_cache:
+            perm = [int(v) for v in ref["perm"][t]]
+            pos_mods = [int(v) for v in ref["mods"][t]]
+            fields = expected_float(h[t], int(sigma[t]), int(nss[t]), int(nrx[t]), perm,
+                                    pos_mods, nss_max, m)
+            float_cache[t] = (" ".join(str(v) for v in perm + pos_mods)
+                              + " " + " ".join(f"{v:.4f}" for v in fields))
+        float_lines.append(float_cache[t])
         exact_lines.append(" ".join(str(v) for v in exact_fields(ref, t, nss_max, m)))
+        mode_lines.append(" ".join(str(v) for v in tone_mode(phases[phase][ctx], metric[t], addr)))
 
-    first = burst_first if args.burst else n
+    at, below, unordered, clear, hidden = edge_counts(phases, placed, nss_max, nss, rdiag, metric)
+    bins = np.bincount([int(line.split()[0]) for line in mode_lines], minlength=4)
+    print(f"gen_qrd: tones by bin {' '.join(str(v) for v in bins)}; at T1..T3 "
+          f"{' '.join(str(v) for v in at)}, one LSB below {' '.join(str(v) for v in below)}; "
+          f"{unordered} under unordered thresholds, {clear} reaching a bin with ADAPT clear, "
+          f"{hidden} whose bin needs the active positions")
+    if args.bin_edges:
+        missing = [name for name, count in
+                   (("at T1", at[0]), ("at T2", at[1]), ("at T3", at[2]),
+                    ("below T1", below[0]), ("below T2", below[1]), ("below T3", below[2]),
+                    ("unordered", unordered), ("ADAPT clear", clear)) if count == 0]
+        if nss_max > 1 and hidden == 0:
+            missing.append("active positions")
+        if missing:
+            sys.exit(f"gen_qrd: the bin edges miss {', '.join(missing)}")
+
+    n_sent = len(sends)
+    first = burst_first if args.burst else n_sent
     with open(os.path.join(args.out, "stim.txt"), "w") as f:
-        f.write(f"{n} {first}\n" + "\n".join(stim_lines) + "\n")
+        f.write(f"{n_sent} {first}\n" + "\n".join(stim_lines) + "\n")
+    with open(os.path.join(args.out, "modes.txt"), "w") as f:
+        f.write(f"{len(phases)}\n"
+                + "\n".join(mode_line(mode) for modes in phases for mode in modes) + "\n")
     with open(os.path.join(args.out, "exp_float.txt"), "w") as f:
         f.write("\n".join(float_lines) + "\n")
     with open(os.path.join(args.out, "exp_exact.txt"), "w") as f:
         f.write("\n".join(exact_lines) + "\n")
-    print(f"gen_qrd: {n} tones ({n - first} in the burst), NSS_MAX {nss_max}, NRX_MAX {m}, "
-          f"expected entries from {args.model}, equal to the reference procedure")
+    with open(os.path.join(args.out, "exp_mode.txt"), "w") as f:
+        f.write("\n".join(mode_lines) + "\n")
+    print(f"gen_qrd: {n_sent} tones ({n_sent - first} in the burst), {len(phases)} phases, "
+          f"NSS_MAX {nss_max}, NRX_MAX {m}, expected entries from {args.model}, equal to the "
+          f"reference procedure, bins from the model's adapt")
 
 
 if __name__ == "__main__":

@@ -13,6 +13,8 @@ module tb_qrd;
   localparam int LAT_BASE = 19 * NRX_MAX + 2 * NELEM_T + 40 * NSS_MAX - 7;
   localparam int FRAME_WAIT_MAX = 3;
   localparam int SHOW_MAX = 12;
+  // bin, K, M, slot tone, two slots
+  localparam int TMODE_FIELDS = 5;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and unit
@@ -26,20 +28,46 @@ module tb_qrd;
   logic      [ADDR_W-1:0] qrd_chst_wr_addr;
   logic                   qrd_chst_wr_last;
   entry_t                 qrd_chst_wr_entry;
+  qrd_mode_t [  NCTX-1:0] regs_qrd_mode;
+  logic                   qrd_vin_slot_valid;
+  logic      [ CTX_W-1:0] qrd_vin_slot_ctx;
+  logic      [TONE_W-1:0] qrd_vin_slot_tone;
+  logic                   qrd_vin_slot_two;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   dmd_qrd u_qrd (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .chin_qrd_valid   (chin_qrd_valid),
-      .chin_qrd_tone    (chin_qrd_tone),
-      .qrd_chst_wr_valid(qrd_chst_wr_valid),
-      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
-      .qrd_chst_wr_addr (qrd_chst_wr_addr),
-      .qrd_chst_wr_last (qrd_chst_wr_last),
-      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chin_qrd_valid    (chin_qrd_valid),
+      .chin_qrd_tone     (chin_qrd_tone),
+      .regs_qrd_mode     (regs_qrd_mode),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr  (qrd_chst_wr_addr),
+      .qrd_chst_wr_last  (qrd_chst_wr_last),
+      .qrd_chst_wr_entry (qrd_chst_wr_entry),
+      .qrd_vin_slot_valid(qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone (qrd_vin_slot_tone),
+      .qrd_vin_slot_two  (qrd_vin_slot_two)
+  );
+
+  dmd_qrd_mode_chk u_mode_chk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chin_qrd_valid    (chin_qrd_valid),
+      .chin_qrd_tone     (chin_qrd_tone),
+      .regs_qrd_mode     (regs_qrd_mode),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr  (qrd_chst_wr_addr),
+      .qrd_chst_wr_entry (qrd_chst_wr_entry),
+      .qrd_vin_slot_valid(qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone (qrd_vin_slot_tone),
+      .qrd_vin_slot_two  (qrd_vin_slot_two)
   );
 
   // ---------------------------------------------------------------------------
@@ -48,6 +76,10 @@ module tb_qrd;
   int        ntones;
   int        burst_first;
   int        gap         [$];
+  int        phase_of    [$];
+  int        nphases;
+  qrd_mode_t phase_mode  [$];
+  int        exp_tmode   [$];
   qrd_tone_t tone        [$];
   int        exp_perm    [$];
   int        exp_mod     [$];
@@ -77,6 +109,8 @@ module tb_qrd;
       t = '0;
       code = $fscanf(fd, "%d", value);
       gap.push_back(value);
+      code = $fscanf(fd, "%d", value);
+      phase_of.push_back(value);
       code   = $fscanf(fd, "%d", value);
       t.ctx  = CTX_W'(value);
       code   = $fscanf(fd, "%d", value);
@@ -141,6 +175,48 @@ module tb_qrd;
     end
     $fclose(fd);
 
+    // Active fields of every context in each phase
+    fd = $fopen({dir, "/modes.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/modes.txt", dir);
+    code = $fscanf(fd, "%d", nphases);
+    for (int n = 0; n < nphases * NCTX; n++) begin
+      qrd_mode_t mode;
+      mode = '0;
+      code = $fscanf(fd, "%d", value);
+      mode.adapt.on = value[0];
+      for (int b = 0; b < NBIN - 1; b++) begin
+        code = $fscanf(fd, "%d", value);
+        mode.adapt.thresh[b] = THRESH_W'(value);
+      end
+      for (int b = 0; b < NBIN - 1; b++) begin
+        code = $fscanf(fd, "%d", value);
+        mode.adapt.k[b] = K_W'(value);
+        code = $fscanf(fd, "%d", value);
+        mode.adapt.m[b] = M_W'(value);
+      end
+      code = $fscanf(fd, "%d", value);
+      mode.k = K_W'(value);
+      code = $fscanf(fd, "%d", value);
+      mode.m = M_W'(value);
+      code = $fscanf(fd, "%d", value);
+      mode.base = ADDR_W'(value);
+      if (code != 1) $fatal(1, "modes.txt ends early at line %0d", n);
+      phase_mode.push_back(mode);
+    end
+    $fclose(fd);
+    foreach (phase_of[n]) begin
+      if (phase_of[n] < 0 || phase_of[n] >= nphases) $fatal(1, "tone %0d has no phase mode", n);
+    end
+
+    // Bin, K, M and the slot table write of every tone, from the model
+    fd = $fopen({dir, "/exp_mode.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/exp_mode.txt", dir);
+    while ($fscanf(fd, "%d", value) == 1) exp_tmode.push_back(value);
+    $fclose(fd);
+    if (exp_tmode.size() != ntones * TMODE_FIELDS) begin
+      $fatal(1, "exp_mode.txt holds %0d fields", exp_tmode.size());
+    end
+
     fd = $fopen({dir, "/exp_exact.txt"}, "r");
     exact = fd != 0;
     if (exact) begin
@@ -155,9 +231,12 @@ module tb_qrd;
   // ---------------------------------------------------------------------------
   // Drive: the first tones every four cycles, then with gaps
   // ---------------------------------------------------------------------------
+  // A tone with gap 0 starts a new phase of modes, and waits until every
+  // earlier tone is written
   longint cycle;
   longint sent_at    [$];
   bit     drive_done;
+  int     got;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -168,6 +247,7 @@ module tb_qrd;
     chin_qrd_tone = '0;
     rst_n = 1'b0;
     read_files();
+    set_phase(phase_of[0]);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -178,9 +258,62 @@ module tb_qrd;
       @(posedge clk);
       chin_qrd_valid <= 1'b0;
       chin_qrd_tone  <= 'x;
-      if (n + 1 < ntones) repeat (gap[n+1] - 1) @(posedge clk);
+      if (n + 1 < ntones && gap[n+1] == 0) begin
+        wait (got == n + 1);
+        @(posedge clk);
+        set_phase(phase_of[n+1]);
+      end else if (n + 1 < ntones) begin
+        repeat (gap[n+1] - 1) @(posedge clk);
+      end
     end
     drive_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active modes
+  // ---------------------------------------------------------------------------
+  // A context keeps its phase mode from the cycle a tone of it enters to the
+  // cycle its last tone is written. Outside that window it takes a new random
+  // mode every cycle, which no entry may depend on (+mode_break scrambles it
+  // inside the window too, to show that the checker fails).
+  qrd_mode_t [NCTX-1:0] mode_now;
+  qrd_mode_t [NCTX-1:0] mode_random_q;
+  int                   ctx_inside_q  [NCTX];
+  bit                   mode_break;
+
+  task automatic set_phase(input int phase);
+    for (int c = 0; c < NCTX; c++) mode_now[c] = phase_mode[phase*NCTX+c];
+  endtask
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NCTX; c++) begin
+      logic [4*32-1:0] bits;
+      bits = {$urandom, $urandom, $urandom, $urandom};
+      mode_random_q[c] <= qrd_mode_t'(bits[$bits(qrd_mode_t)-1:0]);
+      if (!rst_n) begin
+        ctx_inside_q[c] <= 0;
+      end else begin
+        ctx_inside_q[c] <= ctx_inside_q[c]
+                         + int'(chin_qrd_valid && chin_qrd_tone.ctx == CTX_W'(c))
+                         - int'(qrd_chst_wr_valid && qrd_chst_wr_ctx == CTX_W'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NCTX; c++) begin
+      if (!mode_break && (ctx_inside_q[c] != 0
+          || (chin_qrd_valid && chin_qrd_tone.ctx == CTX_W'(c)))) begin
+        regs_qrd_mode[c] = mode_now[c];
+      end else begin
+        regs_qrd_mode[c] = mode_random_q[c];
+      end
+    end
+  end
+
+  initial begin
+    mode_break = $test$plusargs("mode_break");
+    foreach (ctx_inside_q[c]) ctx_inside_q[c] = 0;
   end
 
   // ---------------------------------------------------------------------------
@@ -290,10 +423,12 @@ module tb_qrd;
   // ---------------------------------------------------------------------------
   // Check
   // ---------------------------------------------------------------------------
-  int got;
   int errors_exact;
   int errors_float;
   int errors_frame;
+  int errors_mode;
+  int bins_seen[NBIN];
+  int two_seen;
   int shown;
   int lat_min;
   int lat_max;
@@ -403,6 +538,9 @@ module tb_qrd;
     base = n * (3 * NSS_MAX + 2 * NOFF_T + 2 * NQ);
     f = base;
     want = '0;
+    want.tmode.bin = BIN_W'(exp_tmode[n*TMODE_FIELDS]);
+    want.tmode.k = K_W'(exp_tmode[n*TMODE_FIELDS+1]);
+    want.tmode.m = M_W'(exp_tmode[n*TMODE_FIELDS+2]);
     for (int p = 0; p < NSS_MAX; p++) want.lat.perm[p] = 2'(ex_field[f++]);
     for (int p = 0; p < NSS_MAX; p++) want.lat.mods[p] = MOD_W'(ex_field[f++]);
     for (int p = 0; p < NSS_MAX; p++) want.lat.rdiag[p] = RD_W'(ex_field[f++]);
@@ -455,8 +593,61 @@ module tb_qrd;
           || qrd_chst_wr_entry.lat.mods != want.lat.mods) begin
         report("exact ordering", n, "perm or mods differ");
       end
+      if (qrd_chst_wr_entry.tmode != want.tmode) begin
+        report("exact tmode", n, $sformatf(
+               "bin %0d K %0d M %0d, model %0d %0d %0d",
+               qrd_chst_wr_entry.tmode.bin,
+               qrd_chst_wr_entry.tmode.k,
+               qrd_chst_wr_entry.tmode.m,
+               want.tmode.bin,
+               want.tmode.k,
+               want.tmode.m
+               ));
+      end
     end
   endtask
+
+  // Bin, K and M, and the slot table write beside the store write
+  task automatic check_mode(input int n);
+    int f;
+    f = n * TMODE_FIELDS;
+    bins_seen[qrd_chst_wr_entry.tmode.bin]++;
+    if (qrd_vin_slot_two) two_seen++;
+    if (qrd_chst_wr_entry.tmode.bin != BIN_W'(exp_tmode[f])
+        || qrd_chst_wr_entry.tmode.k != K_W'(exp_tmode[f+1])
+        || qrd_chst_wr_entry.tmode.m != M_W'(exp_tmode[f+2])) begin
+      errors_mode++;
+      report("tmode", n, $sformatf(
+             "bin %0d K %0d M %0d, model %0d %0d %0d",
+             qrd_chst_wr_entry.tmode.bin,
+             qrd_chst_wr_entry.tmode.k,
+             qrd_chst_wr_entry.tmode.m,
+             exp_tmode[f],
+             exp_tmode[f+1],
+             exp_tmode[f+2]
+             ));
+    end
+    if (qrd_vin_slot_ctx != tone[n].ctx || qrd_vin_slot_tone != TONE_W'(exp_tmode[f+3])
+        || qrd_vin_slot_two != exp_tmode[f+4][0]) begin
+      errors_mode++;
+      report("slot write", n, $sformatf(
+             "ctx %0d tone %0d two %0d, expected %0d %0d %0d",
+             qrd_vin_slot_ctx,
+             qrd_vin_slot_tone,
+             qrd_vin_slot_two,
+             tone[n].ctx,
+             exp_tmode[f+3],
+             exp_tmode[f+4]
+             ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && qrd_vin_slot_valid != qrd_chst_wr_valid) begin
+      errors_mode++;
+      report("slot valid", got, "differs from the store write valid");
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && qrd_chst_wr_valid) begin
@@ -482,6 +673,7 @@ module tb_qrd;
         end
         check_float(got);
         if (exact) check_exact(got);
+        check_mode(got);
         for (int p = 0; p < NSS_MAX; p++) begin
           for (int c = int'(tone[got].nrx); c < NRX_MAX; c++) begin
             if (qrd_chst_wr_entry.qh[p][c] != '0) begin
@@ -511,6 +703,9 @@ module tb_qrd;
     errors_exact = 0;
     errors_float = 0;
     errors_frame = 0;
+    errors_mode = 0;
+    two_seen = 0;
+    foreach (bins_seen[b]) bins_seen[b] = 0;
     shown = 0;
     lat_min = 1 << 30;
     lat_max = 0;
@@ -545,12 +740,16 @@ module tb_qrd;
     end
     $display("tb_qrd: %0d order/latency/tag errors, %0d rate breaks at four-cycle spacing",
              errors_frame, rate_breaks);
+    $display(
+        "tb_qrd: %0d phases, tones by bin %0d %0d %0d %0d, %0d two-slot, %0d bin or slot errors",
+        nphases, bins_seen[0], bins_seen[1], bins_seen[2], bins_seen[3], two_seen, errors_mode);
     if (force_unused) check_forced();
     if (got != ntones) begin
       $error("tb_qrd: %0d entries for %0d tones", got, ntones);
       errors_frame++;
     end
-    if (errors_exact + errors_float + errors_frame + rate_breaks + errors_force != 0) begin
+    if (errors_exact + errors_float + errors_frame + rate_breaks + errors_force + errors_mode != 0)
+    begin
       $error("tb_qrd: FAIL");
     end else begin
       $display("tb_qrd: PASS");

@@ -16,9 +16,10 @@ QRD_FORCE     := +force_unused_rows +dmd_require_forced_rows
 QRD_VERILATOR := verilator --binary --timing --assert -Wno-fatal --top-module tb_qrd
 
 .PHONY: unit-qrd unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-verilator
+.PHONY: unit-qrd-bins unit-qrd-bins-default unit-qrd-bins-reduced
 .PHONY: unit-qrd-unused unit-qrd-unused-default unit-qrd-unused-reduced unit-qrd-unused-ss4-rx5
 
-unit-qrd: unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-unused
+unit-qrd: unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-unused unit-qrd-bins
 
 # Every NRX from NSS to 8, then a 2,048-tone channel four cycles apart
 unit-qrd-default:
@@ -58,6 +59,21 @@ unit-qrd-unused-ss4-rx5:
 	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 4 --nrx-max 5 --out $(QRD_BUILD)/unused_ss4_rx5
 	$(SIM_RUN) $(addprefix +define+,$(BUILD_ss4_rx5)) -f $(QRD_DIR)/files.f --top tb_qrd \
 	  +dir=$(QRD_BUILD)/unused_ss4_rx5 $(QRD_REQUIRE) $(QRD_FORCE)
+
+# Bin decision: thresholds at and one LSB above tone metrics, unordered
+# thresholds and ADAPT clear, in four phases of modes
+unit-qrd-bins: unit-qrd-bins-default unit-qrd-bins-reduced
+
+unit-qrd-bins-default:
+	mkdir -p $(QRD_BUILD)
+	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 4 --nrx-max 8 --bin-edges --out $(QRD_BUILD)/bins_default
+	$(SIM_RUN) -f $(QRD_DIR)/files.f --top tb_qrd +dir=$(QRD_BUILD)/bins_default $(QRD_REQUIRE)
+
+unit-qrd-bins-reduced:
+	mkdir -p $(QRD_BUILD)
+	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 2 --nrx-max 8 --bin-edges --out $(QRD_BUILD)/bins_reduced
+	$(SIM_RUN) $(QRD_SMALL) -f $(QRD_DIR)/files.f --top tb_qrd +dir=$(QRD_BUILD)/bins_reduced \
+	  $(QRD_REQUIRE)
 
 # Same testbench in Verilator, for coverage runs
 unit-qrd-verilator:
