@@ -91,6 +91,7 @@ module dmd_top
   logic                                        chin_qrd_valid;
   qrd_tone_t                                   chin_qrd_tone;
 
+  qrd_mode_t   [        NCTX-1:0]              regs_qrd_mode;
   logic                                        qrd_chst_wr_valid;
   logic        [       CTX_W-1:0]              qrd_chst_wr_ctx;
   logic        [      ADDR_W-1:0]              qrd_chst_wr_addr;
@@ -227,16 +228,29 @@ module dmd_top
       .chin_qrd_tone     (chin_qrd_tone)
   );
 
+  // Active fields that the QR unit's output stage reads
+  for (genvar c = 0; c < NCTX; c++) begin : g_qrd_mode
+    assign regs_qrd_mode[c].adapt = regs_mode_active[c].adapt;
+    assign regs_qrd_mode[c].k     = regs_mode_active[c].k;
+    assign regs_qrd_mode[c].m     = regs_mode_active[c].m;
+    assign regs_qrd_mode[c].base  = regs_mode_active[c].base;
+  end
+
   dmd_qrd u_qrd (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .chin_qrd_valid   (chin_qrd_valid),
-      .chin_qrd_tone    (chin_qrd_tone),
-      .qrd_chst_wr_valid(qrd_chst_wr_valid),
-      .qrd_chst_wr_ctx  (qrd_chst_wr_ctx),
-      .qrd_chst_wr_addr (qrd_chst_wr_addr),
-      .qrd_chst_wr_last (qrd_chst_wr_last),
-      .qrd_chst_wr_entry(qrd_chst_wr_entry)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .chin_qrd_valid    (chin_qrd_valid),
+      .chin_qrd_tone     (chin_qrd_tone),
+      .regs_qrd_mode     (regs_qrd_mode),
+      .qrd_chst_wr_valid (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx   (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr  (qrd_chst_wr_addr),
+      .qrd_chst_wr_last  (qrd_chst_wr_last),
+      .qrd_chst_wr_entry (qrd_chst_wr_entry),
+      .qrd_vin_slot_valid(qrd_vin_slot_valid),
+      .qrd_vin_slot_ctx  (qrd_vin_slot_ctx),
+      .qrd_vin_slot_tone (qrd_vin_slot_tone),
+      .qrd_vin_slot_two  (qrd_vin_slot_two)
   );
 
   dmd_chst u_chst (
