@@ -532,6 +532,7 @@ module tb_vinout;
   int slots;
   int mixed_two;
   int prev_two;
+  int last_tone;
 
   initial begin
     errors = 0;
@@ -655,16 +656,20 @@ module tb_vinout;
       end
     join
     // and while the context is in WRITE, where the vector then goes OK once
-    // its tones are stored again, one a cycle
+    // its tones are stored again, one a cycle. The last tone changes its slot
+    // count and is read in the first cycle of READY, right after its write.
     state[2] = CTX_WRITE;
-    gen[2]   = GEN_W'(2);
+    gen[2] = GEN_W'(2);
+    last_tone = int'(mode[2].length) - 1;
+    tone_ref[2][last_tone].k = two_of(2, last_tone) ? K_W'(3) : K_W'(K_MAX);
     fork
-      send_expect(2, 12, 2, 1'b0, ST_OK, int'(mode[2].length));
+      send_expect(2, last_tone, 2, 1'b0, ST_OK, int'(mode[2].length));
       begin
         write_context(2);
         state[2] = CTX_READY;
       end
     join
+    send_expect(2, 0, 2, 1'b0, ST_OK, int'(two_of(2, last_tone)));
     hold_limit = '0;
     drain();
 
