@@ -247,8 +247,9 @@ module dmd_vin
   // Slot count
   // ---------------------------------------------------------------------------
   // A vector that reads its entry takes the slots of its tone, a tuser
-  // mismatch included, so the compare stays off this path. The table bit is
-  // read with the port's fields and loads only the slot registers.
+  // mismatch included, so the compare stays off this path. The table bit
+  // never reaches the ready. It loads only the slot and open registers that
+  // close the next cycle and the slot's registered two-slot flag.
   logic head_slot_two;
 
   if (SLOTS_MAX > 1) begin : g_slot
