@@ -1566,7 +1566,7 @@ def apb_errors(name):
         case.read(addr, 0)
 
     # refused writes
-    for addr in [top.ID, top.BUILD, top.LATENCY, 0x020, 0x048, 0x01C, 0x04C, 0x0FC, 0x200, 0xFFC]:
+    for addr in [top.ID, top.BUILD, top.LATENCY, 0x020, 0x048, 0x01C, 0x04C, 0x0FC, 0x23C, 0x300, 0xFFC]:
         case.write_error(addr, 0xFFFFFFFF)
     for offset in [top.R_STATE, top.R_SIGMA, top.R_DERIVED, top.R_ACTIVE_MODE, top.R_ACTIVE_N0, top.R_CNT_CTX,
                    R_ACTIVE_NRX, top.R_PRIOR_GAIN]:
@@ -3862,7 +3862,7 @@ SCENARIOS.update(
 # ----------------------------------------------------------------------------
 ST_ALL = top.ST_FIELDS
 CNT_VECTORS, CNT_RECORDS, CNT_WRITES, CNT_STALE, CNT_MODE = 0x020, 0x024, 0x028, 0x030, 0x040
-UNMAPPED = [0x01C, 0x050, 0x05C, 0x0FC, 0x200, 0x400, 0xFFC]
+UNMAPPED = [0x01C, 0x050, 0x05C, 0x0FC, 0x238, 0x2FC, 0x300, 0x400, 0xFFC]
 PRIOR_GAIN_RESET = 0x1000
 
 
@@ -3911,7 +3911,7 @@ def apb_strobes_and_holes(name, build=top.DEFAULT):
     for addr, strb in ((top.ID, 0x0), (top.BUILD, 0x1), (CNT_VECTORS, 0x8), (ctx_addr(1, top.R_STATE), 0x2),
                        (ctx_addr(1, top.R_ACTIVE_MODE), 0x4)):
         write_bytes_error(case, addr, 0xFFFFFFFF, strb)
-    write_bytes_error(case, 0x200, 0xFFFFFFFF, 0x1)
+    write_bytes_error(case, 0x300, 0xFFFFFFFF, 0x1)
     case.read(top.BUILD, build.build_register())
 
     # shadow fields of context 0, each written in part with PPROT set
