@@ -16,7 +16,10 @@ import os
 import numpy as np
 
 import loop_sweep
+from dmd_model import adapt
 from dmd_model import constellation as cst
+from dmd_model import fixed_det as fd
+from dmd_model import fixed_qrd as fq
 from dmd_model import gen
 from dmd_model import loop
 from dmd_model import top
@@ -5599,3 +5602,787 @@ def prior_closed_loop_pass2(name, build=top.DEFAULT):
 
 
 SCENARIOS["prior_closed_loop_pass2"] = prior_closed_loop_pass2
+
+
+# ----------------------------------------------------------------------------
+# Adaptive K and M per tone
+# ----------------------------------------------------------------------------
+ADAPT_BASE = 0x200
+A_ADAPT, A_BINS, A_ACTIVE_ADAPT, A_ACTIVE_BINS = 0x00, 0x10, 0x14, 0x24
+A_THRESH = (0x04, 0x08, 0x0C)
+A_ACTIVE_THRESH = (0x18, 0x1C, 0x20)
+A_CNT_BIN = (0x28, 0x2C, 0x30, 0x34)
+A_UNMAPPED = (0x38, 0x3C)
+A_SHADOW = (A_ADAPT,) + A_THRESH + (A_BINS,)
+A_READ_ONLY = (A_ACTIVE_ADAPT,) + A_ACTIVE_THRESH + (A_ACTIVE_BINS,) + A_CNT_BIN
+THRESH_FIELD = (1 << adapt.THRESH_W) - 1
+BINS_FIELD = 0x1FF7FDFF
+BIN_STRIDE = 10
+BIN_M_LSB = 5
+# K above this takes two slots
+ONE_SLOT_K = 8
+
+
+def adapt_addr(ctx, offset):
+    return ADAPT_BASE + top.CTX_STRIDE * ctx + offset
+
+
+def bins_value(bins):
+    """BINS register of ``[(K1, M1), (K2, M2), (K3, M3)]``."""
+    value = 0
+    for b, (k, m) in enumerate(bins):
+        value |= (k & 0x1F) << (BIN_STRIDE * b) | (m & 0xF) << (BIN_STRIDE * b + BIN_M_LSB)
+    return value
+
+
+class Adaptive:
+    """Mode K and M of a context, its ADAPT bit, thresholds T1 to T3 and bins 1 to 3."""
+
+    def __init__(self, k, m, thresh, bins, on=True):
+        self.k = k
+        self.m = m
+        self.thresh = [int(t) for t in thresh]
+        self.bins = [(int(k_b), int(m_b)) for k_b, m_b in bins]
+        self.on = on
+
+    def fit(self, build, nss):
+        """The same setting on a smaller build, every K at most K_MAX and every M at most 2 NSS."""
+        def clip(k, m):
+            return min(k, build.k_max), min(m, 2 * nss)
+        return Adaptive(*clip(self.k, self.m), self.thresh, [clip(k, m) for k, m in self.bins], self.on)
+
+    def tone_modes(self, metrics):
+        """``(bin, K, M)`` of every tone from its metric."""
+        bins = adapt.tone_bin(metrics, self.on, self.thresh)
+        k, m = adapt.tone_km(bins, self.k, self.m, [b[0] for b in self.bins], [b[1] for b in self.bins])
+        return bins, k, m
+
+
+RESET_ADAPTIVE = Adaptive(0, 0, [0, 0, 0], [(0, 0)] * 3, on=False)
+
+
+def tone_metrics(case, link, n0=None):
+    """Metric of every tone of a link, from the model's QR of the beats that its write sends."""
+    build = case.build
+    h = np.zeros((link.length, build.nrx_max, build.nss_max, 2), dtype=np.int64)
+    h[:, : link.rows] = link.h_int
+    sigma = fd.noise_terms(link.n0_int if n0 is None else n0)[0]
+    entry = fq.qr_entry(h, link.nss, link.mods, sigma, nrx=link.nrx)
+    return adapt.tone_metric(entry["rdiag"], link.nss)
+
+
+def spread_thresholds(metrics, shares=(0.25, 0.5, 0.75)):
+    """Thresholds at tone metrics, each with about its share of the tones below it."""
+    ordered = np.sort(np.asarray(metrics))
+    return [int(ordered[min(len(ordered) - 1, int(share * len(ordered)))]) for share in shares]
+
+
+def write_adaptive(case, ctx, setting):
+    case.write(adapt_addr(ctx, A_ADAPT), int(setting.on))
+    for offset, value in zip(A_THRESH, setting.thresh):
+        case.write(adapt_addr(ctx, offset), value)
+    case.write(adapt_addr(ctx, A_BINS), bins_value(setting.bins))
+
+
+def program_adaptive(case, ctx, link, setting, base=0, arm_gen=None, **settings):
+    """Shadow registers of a context with its adaptive registers, then ARM when ``arm_gen`` is given."""
+    case.program(ctx, link, k=setting.k, m=setting.m, base=base, **settings)
+    write_adaptive(case, ctx, setting)
+    if arm_gen is not None:
+        case.arm(ctx, arm_gen)
+
+
+def read_active(case, ctx, setting):
+    """Active copies of a context's adaptive registers, given from the setting committed last."""
+    case.read(adapt_addr(ctx, A_ACTIVE_ADAPT), int(setting.on))
+    for offset, value in zip(A_ACTIVE_THRESH, setting.thresh):
+        case.read(adapt_addr(ctx, offset), value)
+    case.read(adapt_addr(ctx, A_ACTIVE_BINS), bins_value(setting.bins))
+
+
+def read_bin_counts(case, contexts=range(top.NCTX)):
+    for ctx in contexts:
+        for offset in A_CNT_BIN:
+            case.read(adapt_addr(ctx, offset))
+
+
+def adapt_finish(case, status=0):
+    """Every record in, then STATUS, the counters and the bin counts, with the latency of every record."""
+    case.check_latency = True
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, status)
+    case.read_counters()
+    read_bin_counts(case)
+    return case
+
+
+def adapt_setup(case, specs, hold_limit=0):
+    """Contexts written once at consecutive store ranges, READY before barrier ``ready``.
+
+    ``specs`` holds ``(link, setting)`` or ``(link, setting, settings)`` with
+    keyword settings of ``Case.program``.
+    """
+    base = 0
+    for ctx, (link, setting, *extra) in enumerate(specs):
+        program_adaptive(case, ctx, link, setting, base=base, arm_gen=0, **(extra[0] if extra else {}))
+        base += link.length
+    if hold_limit:
+        case.write(top.HOLD_LIMIT, hold_limit)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, (link, *_) in enumerate(specs):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(len(specs)):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+
+
+class SlotPacer:
+    """Vector source that gives each vector's wait from the slots of the vector before it.
+
+    A vector that reads its entry takes the slots of its tone's K, and one
+    that reads none takes one slot. The slots are summed for the cycle
+    check of a run.
+    """
+
+    def __init__(self, case):
+        self.case = case
+        self.tone_k = {}
+        self.next_wait = None
+        self.slots = 0
+        self.last_slots = 0
+
+    def set_tones(self, ctx, tone_k):
+        self.tone_k[ctx] = np.asarray(tone_k)
+
+    def slots_of(self, ctx, tone):
+        return 2 if self.tone_k[ctx][tone] > ONE_SLOT_K else 1
+
+    def pause(self):
+        """The next vector follows a barrier or a wait of its own, so its wait is not given."""
+        self.next_wait = None
+
+    def send(self, ctx, tone, gen_, y, tlast=False, reads_entry=True, wait="auto", prior=False, lanes=None):
+        if wait == "auto":
+            wait = self.next_wait
+        if wait is not None:
+            low, high = wait if isinstance(wait, tuple) else (wait, wait)
+            self.case.vec_pace(low, high)
+        self.case.vec_raw(ctx, tone, gen_, y, tlast, lanes=lanes, prior=prior)
+        slots = self.slots_of(ctx, tone) if reads_entry else 1
+        self.slots += slots
+        self.last_slots = slots
+        self.next_wait = slots - 1
+
+    def send_item(self, item, reads_entry=True, wait="auto"):
+        self.send(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], reads_entry, wait,
+                  item.get("prior", False), item.get("lanes"))
+
+
+def send_run(case, pacer, items, mark):
+    """Vectors back to back, which must be accepted in as many cycles as they take slots."""
+    start = pacer.slots
+    for index, item in enumerate(items):
+        pacer.send_item(item)
+        if index == 0:
+            case.vec_post(f"{mark}_first")
+    case.vec_post(f"{mark}_last")
+    span = pacer.slots - start - pacer.last_slots
+    case.cycles(f"{mark}_first", f"{mark}_last", span, span)
+
+
+def plain_items(case, ctx, gen_, link, count, last="end", tones=None):
+    """Vectors of a link with PRIOR clear, as the dicts of ``prior_vectors``."""
+    tones, y = link.draw(count, tones)
+    items = []
+    for i in range(count):
+        tlast = i == count - 1 if last == "end" else (i + 1) % last == 0 or i == count - 1
+        items.append({"ctx": ctx, "tone": int(tones[i]), "gen": gen_, "y": y[i], "tlast": tlast,
+                      "prior": False, "lanes": link.nrx})
+    return items
+
+
+def shuffle_contexts(case, parts):
+    """The items of every context dealt in a random order that keeps each context's own order."""
+    order = case.rng.permutation(np.repeat(np.arange(len(parts)), [len(p) for p in parts]))
+    cursors = [iter(p) for p in parts]
+    return [next(cursors[int(index)]) for index in order]
+
+
+# Four contexts whose bins mix one- and two-slot K: stream shape, mode (K, M)
+# and bins 1 to 3
+RATE_SHAPES = [
+    (4, [QAM16] * 4, 18.0, (16, 2), [(12, 1), (8, 2), (4, 3)]),
+    (2, [QAM64, QPSK], 20.0, (4, 1), [(10, 0), (6, 2), (16, 4)]),
+    (1, [QAM256], 26.0, (9, 0), [(2, 0), (14, 1), (1, 2)]),
+    (3, [QPSK] * 3, 10.0, (6, 0), [(8, 3), (9, 6), (3, 1)]),
+]
+
+
+def rate_links(case, shapes, length):
+    """Links, settings with thresholds at the quartiles of their metrics, and the pacer."""
+    pacer = SlotPacer(case)
+    specs = []
+    for ctx, (nss, mods, snr, (k, m), bins) in enumerate(shapes):
+        link = Link(case, nss, mods, snr, length)
+        metrics = tone_metrics(case, link)
+        setting = Adaptive(k, m, spread_thresholds(metrics), bins).fit(case.build, link.nss)
+        pacer.set_tones(ctx, setting.tone_modes(metrics)[1])
+        specs.append((link, setting))
+    return specs, pacer
+
+
+def adapt_rate_case(name, build, prior, count):
+    case = Case(name, build)
+    specs, pacer = rate_links(case, RATE_SHAPES, min(64, build.tones // top.NCTX))
+    if prior:
+        specs = [(link, setting, {"ext": ctx & 1, "llr_scale": 12 + 4 * ctx})
+                 for ctx, (link, setting) in enumerate(specs)]
+    adapt_setup(case, specs)
+    choice = case.rng.integers(0, len(specs), count)
+    parts = []
+    for ctx, (link, *_) in enumerate(specs):
+        share = int(np.sum(choice == ctx))
+        if prior:
+            parts.append(iter(prior_vectors(case, ctx, 0, link, share, last=100, send=False)))
+        else:
+            parts.append(iter(plain_items(case, ctx, 0, link, share, last=100)))
+    items = [next(parts[int(ctx)]) for ctx in choice]
+    send_run(case, pacer, items, "run")
+    for item in items:
+        if item["prior"]:
+            case.prior_beat(*beat_of_item(item))
+    case.orders = 1
+    return adapt_finish(case)
+
+
+def adapt_rate_mixed_bins(name, build=top.DEFAULT):
+    """Every bin of four contexts in every packet, one- and two-slot tones interleaved at full rate."""
+    return adapt_rate_case(name, build, False, 10000 if build == top.DEFAULT else 2000)
+
+
+def adapt_rate_mixed_bins_prior(name, build=top.DEFAULT):
+    """As adapt_rate_mixed_bins with PRIOR set and a beat on every vector."""
+    return adapt_rate_case(name, build, True, 10000 if build == top.DEFAULT else 2000)
+
+
+def adapt_threshold_edges(name, build=top.DEFAULT):
+    """Tones whose metric equals a threshold, and the same tones with the threshold one LSB above.
+
+    Contexts 0 and 1 hold one channel and contexts 2 and 3 another at fewer
+    streams. The even context sets T_b to the metric of a tone t_b, so t_b
+    is in bin b. The odd one sets every threshold one LSB higher, so t_b
+    falls to bin b - 1. The edge tones are sent several times each.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    shapes = [
+        (4, [QAM16] * 4, 18.0, (16, 2), [(12, 1), (6, 3), (2, 8)]),
+        (2, [QAM64, QAM16], 22.0, (3, 1), [(9, 0), (16, 2), (5, 4)]),
+    ]
+    writes = []
+    for pair, (nss, mods, snr, (k, m), bins) in enumerate(shapes):
+        link = Link(case, nss, mods, snr, length)
+        metrics = tone_metrics(case, link)
+        values = np.unique(metrics)
+        edges = [int(values[int(share * (len(values) - 1))]) for share in (0.25, 0.5, 0.75)]
+        if len(set(edges)) != 3:
+            raise top.CaseError(f"{name}: the channel gives fewer than three distinct metrics")
+        edge_tones = [int(np.flatnonzero(metrics == t)[0]) for t in edges]
+        tones = np.concatenate([np.arange(length), np.repeat(edge_tones, 4)])
+        for thresh in (edges, [t + 1 for t in edges]):
+            writes.append((link, Adaptive(k, m, thresh, bins).fit(build, link.nss), tones))
+    return adapt_each_context(case, writes)
+
+
+def adapt_each_context(case, writes):
+    """One write per context of ``(link, setting, tones)``, then those tones of every context shuffled."""
+    length = max(link.length for link, _, _ in writes)
+    for ctx, (link, setting, _) in enumerate(writes):
+        program_adaptive(case, ctx, link, setting, base=ctx * length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, (link, _, _) in enumerate(writes):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(len(writes)):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    parts = [plain_items(case, ctx, 0, link, len(tones), tones=case.rng.permutation(tones))
+             for ctx, (link, _, tones) in enumerate(writes)]
+    for item in shuffle_contexts(case, parts):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"])
+    return adapt_finish(case)
+
+
+def adapt_unordered_thresholds(name, build=top.DEFAULT):
+    """One channel on four contexts, each with its thresholds at the quartiles in another order.
+
+    Decreasing thresholds leave bins 1 and 2 empty, and equal T1 and T2
+    leave bin 1 empty. The unused T3 of context 3 is the field's top, which
+    no tone of this channel reaches.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, length)
+    low, mid, high = spread_thresholds(tone_metrics(case, link))
+    bins = [(12, 1), (4, 2), (8, 0)]
+    orders = [(high, mid, low), (low, high, mid), (mid, low, high), (mid, mid, THRESH_FIELD)]
+    tones = np.tile(np.arange(length), 2)
+    return adapt_each_context(case, [(link, Adaptive(16, 2, thresh, bins).fit(build, link.nss), tones)
+                                     for thresh in orders])
+
+
+def adapt_bin_extremes(name, build=top.DEFAULT):
+    """Bins at K of 1 and K_MAX, at M of 0 and of the full depth, and bins with equal K and M.
+
+    Bins 1 and 2 of context 1, and bins 2 and 3 of context 2, have the same
+    K and M, so their records differ only in the bin field and their counts
+    by bin.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    k_max = build.k_max
+    shapes = [
+        (4, [QAM16] * 4, 18.0, (6, 2), [(1, 0), (k_max, 8), (5, 3)]),
+        (2, [QAM64, QPSK], 22.0, (9, 0), [(6, 2), (6, 2), (1, 4)]),
+        (1, [QAM256], 26.0, (k_max, 0), [(1, 2), (16, 0), (16, 0)]),
+    ]
+    writes = []
+    for nss, mods, snr, (k, m), bins in shapes:
+        link = Link(case, nss, mods, snr, length)
+        setting = Adaptive(k, m, spread_thresholds(tone_metrics(case, link)), bins).fit(build, link.nss)
+        writes.append((link, setting, np.concatenate([np.arange(length), case.rng.integers(0, length, 120)])))
+    return adapt_each_context(case, writes)
+
+
+def adapt_near_singular(name, build=top.DEFAULT):
+    """Near-singular channels at the N0 floor in adaptive contexts.
+
+    Context 0 has T1 at 0, which every tone reaches, and context 1 has T1
+    one LSB above its weakest tone's metric, so that tone alone stays in
+    bin 0. The other thresholds sit at the median and the top metric of
+    each channel.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    links = [
+        Link(case, 4, [QAM16] * 4, 60.0, length, channel="nearsing"),
+        Link(case, 2, [QAM64] * 2, 60.0, length, channel="nearsing"),
+    ]
+    bins = [[(16, 0), (8, 2), (2, 8)], [(16, 1), (12, 0), (4, 4)]]
+    for ctx, link in enumerate(links):
+        metrics = tone_metrics(case, link, n0=top.N0_MIN)
+        first = 0 if ctx == 0 else int(np.min(metrics)) + 1
+        thresh = [first, int(np.median(metrics)), int(np.max(metrics))]
+        setting = Adaptive(8, 2 * ctx, thresh, bins[ctx]).fit(build, link.nss)
+        program_adaptive(case, ctx, link, setting, base=ctx * length, arm_gen=0, n0=top.N0_MIN)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, link in enumerate(links):
+        case.chan_write(ctx, 0, link)
+    case.vec_wait("configured")
+    for ctx, link in enumerate(links):
+        case.vectors(ctx, 0, link, 150)
+    return adapt_finish(case)
+
+
+def adapt_drain_rewrite(name, build=top.DEFAULT):
+    """A context rewritten with new thresholds and bins while its last vectors drain, then with ADAPT clear.
+
+    Every write of context 0 carries the same channel, so only its bins
+    change the records. The host writes each new setting while the vectors
+    of the write before are still detected, and the first beat of each
+    rewrite is accepted right behind the packet's tlast vector, in DRAIN.
+    Context 1 streams throughout.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, length)
+    other = Link(case, 1, [QAM64], 20.0, length)
+    low, mid, high = spread_thresholds(tone_metrics(case, link))
+    settings = [
+        Adaptive(2, 0, [low, mid, high], [(12, 1), (4, 2), (16, 4)]),
+        Adaptive(10, 2, [high, low, mid], [(3, 1), (16, 0), (8, 4)]),
+        Adaptive(5, 1, [low, mid, high], [(3, 1), (16, 0), (8, 4)], on=False),
+    ]
+    settings = [s.fit(build, link.nss) for s in settings]
+    other_setting = Adaptive(6, 1, spread_thresholds(tone_metrics(case, other)), [(16, 0), (1, 2), (9, 1)])
+    program_adaptive(case, 0, link, settings[0], base=0, arm_gen=0)
+    program_adaptive(case, 1, other, other_setting.fit(build, other.nss), base=length, arm_gen=0)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.chan_write(1, 0, other)
+
+    others = plain_items(case, 1, 0, other, 500)
+    for gen_, setting in enumerate(settings):
+        if gen_:
+            case.apb_wait(f"streaming{gen_ - 1}")
+            program_adaptive(case, 0, link, setting, base=0, arm_gen=gen_)
+            case.apb_post(f"rearmed{gen_}")
+            case.chan_wait(f"rearmed{gen_}")
+            case.chan_wait(f"drained{gen_ - 1}")
+            case.chan_write(0, gen_, link)
+        else:
+            case.vec_wait("configured")
+        own = plain_items(case, 0, gen_, link, 120)
+        for i, item in enumerate(own):
+            case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"])
+            if i == 20:
+                case.vec_post(f"streaming{gen_}")
+            if i % 2:
+                mate = others.pop(0)
+                case.vec_raw(mate["ctx"], mate["tone"], mate["gen"], mate["y"], False)
+        case.vec_post(f"drained{gen_}")
+    for mate in others:
+        case.vec_raw(mate["ctx"], mate["tone"], mate["gen"], mate["y"], mate is others[-1])
+    case.apb_count("REC", case.vector_count())
+    read_active(case, 0, settings[-1])
+    case.read(ctx_addr(0, top.R_STATE), top.READY | 2 << 4, STATE_MASK)
+    return adapt_finish(case)
+
+
+def adapt_error_records(name, build=top.DEFAULT):
+    """RANGE, STALE, HOLD and NOCHAN records between detected vectors of an adaptive context.
+
+    Every bin of context 0 takes two slots, so a detected vector delays the
+    next one by a cycle, and each error record, which reads no entry, takes
+    one slot. The head vector of the next generation expires after exactly
+    the hold limit, and its generation answers NOCHAN from the second cycle
+    after the expiry.
+    """
+    case = Case(name, build)
+    hold = 48
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    metrics = tone_metrics(case, link)
+    setting = Adaptive(16, 0, spread_thresholds(metrics), [(12, 1), (9, 2), (16, 4)]).fit(build, link.nss)
+    pacer = SlotPacer(case)
+    pacer.set_tones(0, setting.tone_modes(metrics)[1])
+    adapt_setup(case, [(link, setting)], hold_limit=hold)
+
+    tones, y = link.draw(40)
+    draws = iter(zip(tones.tolist(), y))
+
+    def detected(count, tlast=False):
+        for i in range(count):
+            tone, vector = next(draws)
+            pacer.send(0, tone, 0, vector, tlast and i == count - 1)
+
+    detected(4)
+    pacer.send(0, link.length + 3, 0, next(draws)[1], reads_entry=False)
+    detected(2)
+    for stale_gen in (2, 3):
+        tone, vector = next(draws)
+        pacer.send(0, tone, stale_gen, vector, reads_entry=False)
+        detected(2)
+    tone, vector = next(draws)
+    pacer.send(0, tone, 1, vector, reads_entry=False, wait=hold)
+    tone, vector = next(draws)
+    pacer.send(0, tone, 1, vector, tlast=True, reads_entry=False, wait=1)
+    detected(6, tlast=True)
+    case.orders = 1
+    return adapt_finish(case, top.ST_NOCHAN | top.ST_STALE | top.ST_RANGE | top.ST_HOLD)
+
+
+def adapt_prior_mismatch(name, build=top.DEFAULT):
+    """PRIOR mismatches on one- and two-slot tones of an adaptive context.
+
+    A vector whose own outcome is OK still reads its entry when its beat
+    does not match, so it takes its tone's slots and its PRIOR record
+    carries bin 0. The vectors of a realigning packet, and a RANGE vector
+    with a mismatched beat, read no entry and take one slot.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QPSK], 18.0, 16)
+    metrics = tone_metrics(case, link)
+    setting = Adaptive(4, 1, spread_thresholds(metrics), [(12, 0), (6, 2), (16, 4)]).fit(build, link.nss)
+    tone_k = setting.tone_modes(metrics)[1]
+    pacer = SlotPacer(case)
+    pacer.set_tones(0, tone_k)
+    adapt_setup(case, [(link, setting)])
+    two = [t for t in range(link.length) if tone_k[t] > ONE_SLOT_K]
+    one = [t for t in range(link.length) if tone_k[t] <= ONE_SLOT_K]
+    picks = [t for pair in zip((two * 3)[:3], (one * 3)[:3]) for t in pair]
+    beats = []
+
+    # packets of one vector, matched and then mismatched in the tone, each
+    # beat with tlast so nothing is dropped or realigned
+    for tone in picks:
+        for mismatch in (False, True):
+            item = prior_vectors(case, 0, 0, link, 1, tones=np.array([tone]), send=False)[0]
+            beat = beat_of_item(item)
+            if mismatch:
+                beat[1] = (tone + 1) % link.length
+            pacer.send_item(item)
+            beats.append(beat)
+
+    # a packet whose second beat is for another tone: the beats behind it are
+    # dropped and the packet's later PRIOR vectors read no entry, while a
+    # vector with PRIOR clear is detected as usual
+    items = prior_vectors(case, 0, 0, link, 6, tones=np.array((picks * 2)[:6]), send=False)
+    clear = plain_items(case, 0, 0, link, 1, tones=np.array([picks[0]]))[0]
+    clear["tlast"] = False
+    packet_beats = [beat_of_item(item) for item in items]
+    packet_beats[1][1] = (packet_beats[1][1] + 1) % link.length
+    beats += packet_beats
+    for index, item in enumerate(items):
+        pacer.send_item(item, reads_entry=index <= 1)
+        if index == 2:
+            pacer.send_item(clear)
+
+    # a RANGE vector that takes a beat of another tone, after the drop
+    pacer.pause()
+    item = prior_vectors(case, 0, 0, link, 1, tones=np.array([0]), send=False)[0]
+    beat = beat_of_item(item)
+    item["tone"] = link.length
+    pacer.send_item(item, reads_entry=False)
+    beats.append(beat)
+
+    tail = prior_vectors(case, 0, 0, link, 8, send=False)
+    for item in tail:
+        pacer.send_item(item)
+    beats += [beat_of_item(item) for item in tail]
+    for beat in beats:
+        case.prior_beat(*beat)
+    case.orders = 1
+    return adapt_finish(case, top.ST_PRIOR)
+
+
+def adapt_reset_mid_traffic(name, build=top.DEFAULT):
+    """Reset while one- and two-slot vectors of two adaptive contexts are in flight.
+
+    A third context holds an armed adaptive mode for a write that never
+    comes. After the reset every adaptive register reads 0, read right
+    behind the testbench's first access, and context 0 is written at once
+    with the reset mode, so its records carry bin 0. Context 1 is set up
+    again with other bins, and its vectors are detected with them.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+    specs, pacer = rate_links(case, RATE_SHAPES[:2], length)
+    pending = Link(case, 1, [QAM64], 20.0, length)
+    program_adaptive(case, 2, pending, Adaptive(4, 1, [1, 2, 3], [(9, 0), (2, 2), (1, 1)]).fit(build, 1),
+                     base=2 * length, arm_gen=1)
+    adapt_setup(case, specs)
+    choice = case.rng.integers(0, len(specs), 300)
+    parts = [iter(plain_items(case, ctx, 0, link, int(np.sum(choice == ctx)), last=50))
+             for ctx, (link, _) in enumerate(specs)]
+    for index, ctx in enumerate(choice):
+        pacer.send_item(next(parts[int(ctx)]))
+        if index == 150:
+            case.vec_post("mid")
+    case.reset_after = ("mid", build.latency // 2)
+    case.apb_count("REC", case.vector_count())
+    case.orders = 1
+    case.next_phase()
+
+    for ctx in range(3):
+        for offset in A_SHADOW + A_READ_ONLY:
+            case.read(adapt_addr(ctx, offset), 0)
+    plain = Link(case, 1, [QPSK], 10.0, 64)
+    case.chan_write(0, 0, plain)
+    case.vectors(0, 0, plain, 40, last=20)
+    case.vec_post("plain_sent")
+
+    link = specs[1][0]
+    metrics = tone_metrics(case, link)
+    setting = Adaptive(12, 0, spread_thresholds(metrics, (0.1, 0.4, 0.9)), [(4, 2), (16, 1), (1, 0)])
+    setting = setting.fit(build, link.nss)
+    program_adaptive(case, 1, link, setting, base=64, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(1, 0)
+    case.apb_post("ready")
+    case.chan_wait("configured")
+    case.chan_write(1, 0, link)
+    case.vec_wait("ready")
+    case.vectors(1, 0, link, 60)
+    case.apb_count("REC", case.vector_count())
+    read_active(case, 0, RESET_ADAPTIVE)
+    read_active(case, 1, setting)
+    return adapt_finish(case)
+
+
+def adapt_invalid_commit(name, build=top.DEFAULT):
+    """Bins with K of 0, K above K_MAX and M above 2 NSS refused with ADAPT set, accepted with it clear.
+
+    Each refused write keeps the active copies of the write before it and
+    answers its vectors NOCHAN. The accepted writes include bins at K_MAX,
+    at K of 1 and at M of 2 NSS.
+    """
+    case = Case(name, build)
+    nss = min(2, build.nss_max)
+    k_max = build.k_max
+    good = [(k_max, 2 * nss), (1, 0), (min(8, k_max), nss)]
+    steps = [
+        (True, [(0, 1), good[1], good[2]], False),
+        (True, [good[0], (k_max + 1, 1), good[2]], False),
+        (True, [good[0], good[1], (2, 2 * nss + 1)], False),
+        (False, [(0, 1), (k_max + 1, 1), (2, 2 * nss + 1)], True),
+        (True, good, True),
+        (True, [(0x1F, 0), good[1], good[2]], False),
+        (True, [good[0], (1, 0xF), good[2]], False),
+        (True, [good[2], good[0], good[1]], True),
+    ]
+    active = RESET_ADAPTIVE
+    for i, (on, bins, valid) in enumerate(steps):
+        gen_ = i % 4
+        link = Link(case, nss, [QAM16] * nss, 18.0, 8)
+        setting = Adaptive(min(4, k_max), 1, spread_thresholds(tone_metrics(case, link)), bins, on)
+        if i:
+            case.apb_wait(f"sent{i - 1}")
+        program_adaptive(case, 0, link, setting, base=0, arm_gen=gen_)
+        case.apb_post(f"armed{i}")
+        if valid:
+            case.wait_ready(0, gen_)
+            active = setting
+        else:
+            case.poll(ctx_addr(0, top.R_STATE), top.EMPTY | 1 << 6 | gen_ << 8, 0x343)
+        read_active(case, 0, active)
+
+        case.chan_wait(f"armed{i}")
+        if i:
+            case.chan_wait(f"sent{i - 1}")
+        case.chan_write(0, gen_, link)
+        if valid:
+            case.vectors(0, gen_, link, link.length, tones=np.arange(link.length))
+        else:
+            _, y = link.draw(2)
+            case.vec_raw(0, 1, gen_, y[0])
+            case.vec_raw(0, 2, gen_, y[1], True)
+        case.vec_post(f"sent{i}")
+    return adapt_finish(case, top.ST_NOCHAN | top.ST_MODE)
+
+
+def adapt_registers(name, build=top.DEFAULT):
+    """Reset values, field masks, strobes, refused accesses, commits and the bin counts.
+
+    Context 1 commits bins that would be invalid with ADAPT clear, so they
+    are copied unchecked. A commit without ARM keeps the active copies, and
+    CNT_CLEAR clears every bin count.
+    """
+    case = Case(name, build)
+    length = min(32, build.tones // top.NCTX)
+
+    # reset values and holes
+    for ctx in range(top.NCTX):
+        for offset in A_SHADOW + A_READ_ONLY:
+            case.read(adapt_addr(ctx, offset), 0)
+        for offset in A_UNMAPPED:
+            refused_read(case, adapt_addr(ctx, offset))
+
+    # field masks, in the shadow alone
+    case.write(adapt_addr(1, A_ADAPT), MASK32)
+    case.read(adapt_addr(1, A_ADAPT), 1)
+    for offset in A_THRESH:
+        case.write(adapt_addr(1, offset), MASK32)
+        case.read(adapt_addr(1, offset), THRESH_FIELD)
+    case.write(adapt_addr(1, A_BINS), MASK32)
+    case.read(adapt_addr(1, A_BINS), BINS_FIELD)
+    for offset in A_READ_ONLY:
+        case.read(adapt_addr(1, offset), 0)
+
+    # read-only and unmapped words refuse writes of any strobes
+    for offset in A_READ_ONLY + A_UNMAPPED:
+        case.write_error(adapt_addr(2, offset), 0x12345678)
+    write_bytes_error(case, adapt_addr(2, A_CNT_BIN[1]), MASK32, 0x1)
+    write_bytes_error(case, adapt_addr(3, A_ACTIVE_BINS), MASK32, 0x0)
+    for offset in A_READ_ONLY:
+        case.read(adapt_addr(2, offset), 0)
+    refused_read(case, adapt_addr(2, A_UNMAPPED[0]))
+
+    # strobes keep the bytes whose strobe is low
+    case.write(adapt_addr(3, A_THRESH[0]), 0x00123456)
+    write_bytes(case, adapt_addr(3, A_THRESH[0]), 0xFFFFABFF, 0x2, 5)
+    case.read(adapt_addr(3, A_THRESH[0]), 0x0012AB56)
+    write_bytes(case, adapt_addr(3, A_THRESH[0]), MASK32, 0x4)
+    case.read(adapt_addr(3, A_THRESH[0]), 0x007FAB56)
+    write_bytes(case, adapt_addr(3, A_ADAPT), 0x01, 0x0)
+    case.read(adapt_addr(3, A_ADAPT), 0)
+    write_bytes(case, adapt_addr(3, A_ADAPT), 0xFFFFFF01, 0x1, 2)
+    case.read(adapt_addr(3, A_ADAPT), 1)
+    write_bytes(case, adapt_addr(3, A_ADAPT), 0, 0xE)
+    case.read(adapt_addr(3, A_ADAPT), 1)
+    case.write(adapt_addr(3, A_BINS), bins_value([(4, 1), (8, 2), (12, 3)]))
+    write_bytes(case, adapt_addr(3, A_BINS), MASK32, 0x8)
+    case.read(adapt_addr(3, A_BINS), bins_value([(4, 1), (8, 2), (28, 15)]))
+    write_bytes(case, adapt_addr(3, A_BINS), 0, 0x3)
+    case.read(adapt_addr(3, A_BINS), bins_value([(0, 0), (0, 2), (28, 15)]))
+
+    # commits: context 0 adaptive, context 1 with ADAPT clear and every bin
+    # field at its top
+    link0 = Link(case, 2, [QAM16, QPSK], 18.0, length)
+    link1 = Link(case, 1, [QAM64], 20.0, length)
+    setting0 = Adaptive(6, 1, spread_thresholds(tone_metrics(case, link0)), [(16, 2), (2, 0), (9, 4)])
+    setting0 = setting0.fit(build, link0.nss)
+    setting1 = Adaptive(3, 2, [THRESH_FIELD] * 3, [(0x1F, 0xF)] * 3, on=False)
+    program_adaptive(case, 0, link0, setting0, base=0, arm_gen=0)
+    case.program(1, link1, k=setting1.k, m=setting1.m, base=length)
+    case.write(adapt_addr(1, A_ADAPT), 0)
+    case.arm(1, 0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.wait_ready(1, 0)
+    read_active(case, 0, setting0)
+    read_active(case, 1, setting1)
+
+    # a new shadow without ARM is not taken by the next write
+    changed = Adaptive(setting0.k, setting0.m, [0, 0, 0], [(1, 0)] * 3)
+    write_adaptive(case, 0, changed)
+    case.read(adapt_addr(0, A_THRESH[1]), 0)
+    read_active(case, 0, setting0)
+    case.apb_post("ready")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link0)
+    case.chan_write(1, 0, link1)
+    case.vec_wait("ready")
+    case.vectors(0, 0, link0, 60, last="none")
+    _, y = link0.draw(1)
+    case.vec_raw(0, link0.length, 0, y[0], True)
+    case.vectors(1, 0, link1, 40)
+    case.vec_post("first_sent")
+
+    # counts of OK records by bin, then CNT_CLEAR
+    case.apb_count("REC", case.vector_count())
+    case.read(CNT_RECORDS)
+    read_bin_counts(case, (0, 1))
+    case.write(top.CTRL, 1)
+    read_bin_counts(case)
+    case.apb_post("cleared")
+
+    # the next write of context 0 keeps its active copies
+    case.chan_wait("first_sent")
+    case.chan_write(0, 1, link0)
+    case.vec_wait("cleared")
+    case.vectors(0, 1, link0, 30)
+    case.apb_count("REC", case.vector_count())
+    read_active(case, 0, setting0)
+    return adapt_finish(case, top.ST_RANGE)
+
+
+ADAPT_CASES = {
+    "adapt_threshold_edges": adapt_threshold_edges,
+    "adapt_unordered_thresholds": adapt_unordered_thresholds,
+    "adapt_rate_mixed_bins": adapt_rate_mixed_bins,
+    "adapt_rate_mixed_bins_prior": adapt_rate_mixed_bins_prior,
+    "adapt_bin_extremes": adapt_bin_extremes,
+    "adapt_near_singular": adapt_near_singular,
+    "adapt_drain_rewrite": adapt_drain_rewrite,
+    "adapt_error_records": adapt_error_records,
+    "adapt_prior_mismatch": adapt_prior_mismatch,
+    "adapt_reset_mid_traffic": adapt_reset_mid_traffic,
+    "adapt_invalid_commit": adapt_invalid_commit,
+    "adapt_registers": adapt_registers,
+}
+SCENARIOS.update(ADAPT_CASES)
+SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in ADAPT_CASES.items()})
+
+# The K_MAX 8 corner keeps no slot table: every bin takes one slot
+ADAPT_BUILDS = {
+    "k8": (top.Build(2, 8, 128, 8), ["adapt_rate_mixed_bins", "adapt_threshold_edges", "adapt_bin_extremes",
+                                     "adapt_invalid_commit"]),
+}
+SCENARIOS.update({f"{build_name}_{name}": on_build(ADAPT_CASES[name], build)
+                  for build_name, (build, names) in ADAPT_BUILDS.items() for name in names})
