@@ -1789,6 +1789,7 @@ package dmd_tb_pkg;
     function void compare(rec_beat_t seen, rec_beat_t want, int index);
       localparam int STATUS_LSB = VEC_USER_W;
       localparam int COUNTS_LSB = VEC_USER_W + STATUS_W;
+      localparam int BIN_LSB = COUNTS_LSB + 3 * STAT_W;
       string fields;
       if (seen === want) begin
         records_passed++;
@@ -1799,8 +1800,10 @@ package dmd_tb_pkg;
       if (seen.user[VEC_USER_W-1:0] !== want.user[VEC_USER_W-1:0]) fields = {fields, " tag"};
       if (seen.user[COUNTS_LSB-1:STATUS_LSB] !== want.user[COUNTS_LSB-1:STATUS_LSB])
         fields = {fields, " status"};
-      if (seen.user[REC_USER_W-1:COUNTS_LSB] !== want.user[REC_USER_W-1:COUNTS_LSB])
+      if (seen.user[BIN_LSB-1:COUNTS_LSB] !== want.user[BIN_LSB-1:COUNTS_LSB])
         fields = {fields, " counts"};
+      if (seen.user[REC_USER_W-1:BIN_LSB] !== want.user[REC_USER_W-1:BIN_LSB])
+        fields = {fields, " bin"};
       if (seen.last !== want.last) fields = {fields, " tlast"};
       if (seen.data !== want.data) fields = {fields, " tdata"};
       $error("[cycle %0d] record %0d (phase %0d index %0d) differs in%s\n%s\n%s", cycle,
