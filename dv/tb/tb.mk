@@ -71,6 +71,12 @@ TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat p
                     prior_reset_mid_traffic prior_closed_loop_pass2
 # Prior cases without a reduced run: the closed loop needs four streams at K 8
 TB_CASES_PRIOR_DEFAULT_ONLY ?= prior_closed_loop_pass2
+# Per-tone adaptive K and M: the rate cases count every cycle against the slots
+# taken, so they have no stress run
+TB_CASES_ADAPT_RATE ?= adapt_rate_mixed_bins adapt_rate_mixed_bins_prior
+TB_CASES_ADAPT   ?= adapt_threshold_edges adapt_unordered_thresholds adapt_bin_extremes \
+                    adapt_near_singular adapt_drain_rewrite adapt_error_records adapt_prior_mismatch \
+                    adapt_reset_mid_traffic adapt_invalid_commit adapt_registers
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
@@ -81,10 +87,10 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
                     $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK) $(TB_CASES_REGS) \
                     $(TB_CASES_REGS_ALIGNED) $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED) \
-                    $(TB_CASES_PRIOR)
+                    $(TB_CASES_PRIOR) $(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
                     $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH) $(TB_CASES_REGS_ALIGNED) \
-                    $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED), \
+                    $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED) $(TB_CASES_ADAPT_RATE), \
                     $(TB_CASES_DEFAULT))
 TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     reduced_arm_gen_mismatch reduced_arm_late_and_pending reduced_arm_commit_race \
@@ -97,18 +103,22 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     $(addprefix reduced_,$(TB_CASES_NRX_SOAK)) \
                     $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED)) \
                     $(addprefix reduced_,prior_four_ctx_every prior_four_ctx_mixed \
-                    $(TB_CASES_PRIOR_ALIGNED) $(filter-out $(TB_CASES_PRIOR_DEFAULT_ONLY),$(TB_CASES_PRIOR)))
+                    $(TB_CASES_PRIOR_ALIGNED) $(filter-out $(TB_CASES_PRIOR_DEFAULT_ONLY),$(TB_CASES_PRIOR))) \
+                    $(addprefix reduced_,$(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
-# and nrx_four_ctx_throughput@3000 at full rate over contexts of NRX 8, 4, 2 and 1)
+# nrx_four_ctx_throughput@3000 at full rate over contexts of NRX 8, 4, 2 and 1, and the
+# adaptive cases among one- and two-slot vectors of every bin)
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620 \
-                    commit_offset_sweep@2000 nrx_four_ctx_throughput@3000 prior_four_ctx_mixed@3000
+                    commit_offset_sweep@2000 nrx_four_ctx_throughput@3000 prior_four_ctx_mixed@3000 \
+                    adapt_rate_mixed_bins@3000 adapt_reset_mid_traffic@850
 
 TB_SMALL_DEFINES := $(addprefix +define+,$(BUILD_reduced))
 
-# Stream and antenna builds, a few cases each, named BUILD_CASE
-TB_ANTENNA_BUILDS ?= $(ANTENNA_BUILDS)
+# Stream and antenna builds, and the K_MAX 8 corner with no slot table, a few
+# cases each, named BUILD_CASE
+TB_ANTENNA_BUILDS ?= $(ANTENNA_BUILDS) k8
 TB_CASES_ss1_rx1 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode \
                     nrx_chan_full_store_rate \
                     prior_four_ctx_mixed
@@ -122,6 +132,7 @@ TB_CASES_ss4_rx4 ?= nrx_four_ctx_throughput nrx_invalid_commit nrx_legacy_mode n
 TB_CASES_ss1_rx8 ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_drain_change \
                     nrx_fullscale_4096qam $(TB_CASES_NRX_SOAK) \
                     prior_four_ctx_mixed
+TB_CASES_k8      ?= adapt_rate_mixed_bins adapt_threshold_edges adapt_bin_extremes adapt_invalid_commit
 tb_antenna_cases  = $(addprefix $1_,$(TB_CASES_$1))
 
 TB_RUNS_DEFAULT  := $(addprefix top-case-,$(TB_CASES_DEFAULT)) \
