@@ -42,7 +42,8 @@ module dmd_cover
     input logic       [CHAN_USER_W-1:0] chan_tuser,
     input logic                         chin_qrd_valid,
     input qrd_tone_t                    chin_qrd_tone,
-    input logic                         chin_regs_err_mode
+    input logic                         chin_regs_err_mode,
+    input ctx_mode_t  [       NCTX-1:0] regs_mode_active
 );
 
   localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
@@ -392,6 +393,63 @@ module dmd_cover
         chin_regs_err_mode && (refused_nrx != '0) && (refused_nrx < NRX_W'(refused_nss)));
   end
 
+  // ---------------------------------------------------------------------------
+  // Adaptive bins
+  // ---------------------------------------------------------------------------
+  localparam int BIN_LSB = STATUS_LSB + STATUS_W + 3 * STAT_W;
+
+  logic        [   BIN_W-1:0] rec_bin;
+  logic        [   BIN_W-1:0] slot_bin;
+  logic        [THRESH_W-1:0] slot_metric;
+  adapt_mode_t                slot_adapt;
+
+  assign rec_bin    = rec_tuser[BIN_LSB+:BIN_W];
+  assign slot_bin   = vin_rot_entry.tmode.bin;
+  assign slot_adapt = regs_mode_active[vin_rot_meta.tag.ctx].adapt;
+
+  // Smallest stored r~_pp over the active positions. The context's active
+  // mode cannot change while one of its vectors is in flight, so it is the
+  // mode that binned the tone.
+  always_comb begin
+    slot_metric = '1;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      if ((p >= NSS_MAX - 32'(slot_nss)) && (vin_rot_entry.lat.rdiag[p] < slot_metric)) begin
+        slot_metric = vin_rot_entry.lat.rdiag[p];
+      end
+    end
+  end
+
+  `define DMD_COVER_BIN(BIN) \
+  cover_bin``BIN : \
+  cover property (@(posedge clk) disable iff (!rst_n) \
+      rec_beat && (rec_status == ST_OK) && (rec_bin == BIN_W'(BIN))); \
+  cover_bin``BIN``_one_slot : \
+  cover property (@(posedge clk) disable iff (!rst_n) \
+      vector_ok && (slot_bin == BIN_W'(BIN)) && !vin_rot_meta.two_slot); \
+  if (SLOTS_MAX > 1) begin : g_bin``BIN``_two_slot \
+    cover_bin``BIN``_two_slot : \
+    cover property (@(posedge clk) disable iff (!rst_n) \
+        vector_ok && (slot_bin == BIN_W'(BIN)) && vin_rot_meta.two_slot); \
+  end
+
+  `DMD_COVER_BIN(0)
+  `DMD_COVER_BIN(1)
+  `DMD_COVER_BIN(2)
+  `DMD_COVER_BIN(3)
+
+  `undef DMD_COVER_BIN
+
+  `define DMD_COVER_METRIC_AT(BIN) \
+  cover_metric_at_thresh``BIN : \
+  cover property (@(posedge clk) disable iff (!rst_n) \
+      vector_ok && slot_adapt.on && (slot_metric == slot_adapt.thresh[BIN-1]));
+
+  `DMD_COVER_METRIC_AT(1)
+  `DMD_COVER_METRIC_AT(2)
+  `DMD_COVER_METRIC_AT(3)
+
+  `undef DMD_COVER_METRIC_AT
+
 endmodule
 
 bind dmd_top dmd_cover u_dmd_cover (
@@ -432,5 +490,6 @@ bind dmd_top dmd_cover u_dmd_cover (
     .chan_tuser         (chan_tuser),
     .chin_qrd_valid     (chin_qrd_valid),
     .chin_qrd_tone      (chin_qrd_tone),
-    .chin_regs_err_mode (chin_regs_err_mode)
+    .chin_regs_err_mode (chin_regs_err_mode),
+    .regs_mode_active   (regs_mode_active)
 );
