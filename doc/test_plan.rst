@@ -179,6 +179,8 @@ Differences keep the sign of the unclamped sums              Model tests, near-s
 prior_tready high exactly when fewer than four beats held    Testbench (every run), prior_beat_timing
 A vector takes its beat two cycles after acceptance or later Testbench (every run), prior_beat_timing
 Every beat taken or dropped once, in order                   Testbench scoreboard and pairing, prior cases
+A vector takes its tone's slots, or one when it reads no     Testbench, adapt_rate_mixed_bins,
+entry                                                        adapt_error_records, adapt_prior_mismatch
 ===========================================================  ============================================
 
 4 Test List
@@ -645,6 +647,13 @@ top-case-nrx_reset_mid_traffic          LATENCY / 2 cycles after the 120th vecto
                                         contexts of NRX 8, 5 and 3, with records in flight,
                                         then phase 2 from the first cycle after it (also on
                                         the reduced build)
+top-reset-adapt_rate_mixed_bins@3000    At full rate among one- and two-slot vectors of every
+                                        bin over four adaptive contexts
+top-reset-adapt_reset_mid_traffic@850   In phase 1, among one- and two-slot vectors of two
+                                        adaptive contexts with a third armed, then phase 2
+                                        from the first cycle after it
+top-case-adapt_reset_mid_traffic        LATENCY / 2 cycles after the 151st vector of the same
+                                        traffic, then phase 2 (also on the reduced build)
 top-random-1 to top-random-6            reset_mid_traffic from a random initial state
 ======================================  ======================================================
 
@@ -662,6 +671,84 @@ sink stall. After it, a vector of the generation that failed before the
 reset, offered from the first cycle, and the head vectors of two other
 contexts each expire after exactly the new HOLD_LIMIT, and a second stall
 again takes exactly D_OUT vectors.
+
+4.1 Per-Tone Adaptive K and M
+-----------------------------
+
+The cases of the adaptive bins are listed below. Each one sets ADAPT, the
+thresholds and the bins in the shadow before the ARM of its write, and ends
+with STATUS, the counters and CNT_BIN0 to CNT_BIN3 of every context read
+against the model.
+
+=================================  ================================================================
+Case                               Purpose
+=================================  ================================================================
+adapt_threshold_edges              A tone's metric equal to each of T1 to T3, and the same tones
+                                   with every threshold one LSB above, at four and two streams
+adapt_unordered_thresholds         Decreasing, rotated and equal thresholds, and an unused T3 at
+                                   0x7F_FFFF, on one channel written to four contexts
+adapt_rate_mixed_bins              10,000 vectors over four contexts, every bin in every packet,
+                                   one- and two-slot tones interleaved with the sink always ready
+adapt_rate_mixed_bins_prior        As adapt_rate_mixed_bins with PRIOR set and a beat on every
+                                   vector, EXT set on two contexts
+adapt_bin_extremes                 Bins at K of 1 and K_MAX and at M of 0 and 2 NSS, and two pairs
+                                   of bins with equal K and M whose records and counts differ only
+                                   by bin
+adapt_near_singular                Near-singular channels at the N0 floor, T1 at 0 on one context
+                                   and one LSB above the weakest tone's metric on the other
+adapt_drain_rewrite                A context rewritten with new thresholds and bins, then with
+                                   ADAPT clear, each setting written while the vectors of the
+                                   write before are detected and committed at the end of a drain
+adapt_error_records                RANGE, STALE, HOLD and NOCHAN records between two-slot vectors
+adapt_prior_mismatch               Mismatched beats on one- and two-slot tones, a packet realigned
+                                   after a mismatch, and a RANGE vector with a mismatched beat
+adapt_reset_mid_traffic            Reset among one- and two-slot vectors, every adaptive register
+                                   read back 0 after it, then a context at its reset mode and one
+                                   with new bins
+adapt_invalid_commit               Bins with K of 0, K above K_MAX, M above 2 NSS and the fields'
+                                   top values refused with ADAPT set, the same bins accepted with
+                                   ADAPT clear, and the active copies read after every write
+adapt_registers                    Reset values, field masks, strobes, refused writes, the
+                                   unmapped offsets 0x38 and 0x3C, commits with and without ARM,
+                                   the bin counts and CNT_CLEAR
+=================================  ================================================================
+
+A case places a metric exactly at a threshold by computing the metric of
+every tone with the model's QR from the beats that the write sends, and by
+taking its thresholds from those metrics. adapt_threshold_edges takes the
+distinct metrics at a quarter, a half and three quarters of the channel's
+range as T1 to T3, so each of these tones lies in the bin of its threshold,
+and repeats the write on a second context with every threshold one LSB
+higher, where each falls to the bin below. The other cases set their
+thresholds at the quartiles of the tones' metrics, so that every bin holds
+tones.
+
+A vector that reads its entry takes two slots when its tone's K is 9 to 16
+and one slot otherwise, and every vector that reads no entry takes one. The
+rate cases give every vector back to back with the wait that the slot of
+the vector ahead of it fixes, and they check that the span from the first to
+the last acceptance equals the slots of every vector but the last, so the
+total cycles equal the sum of the slots. They have no stress run. In
+adapt_error_records each error record follows a two-slot vector and is
+followed without a wait, and in adapt_prior_mismatch a mismatched beat
+leaves the wait of the tone's slots while the records of the realigned
+vectors and of the RANGE vector take one. The other adaptive cases also run
+with random sink stalls and source gaps.
+
+Every adaptive case also runs on the reduced build with the prefix
+``reduced_``, where every bin takes one slot and the rate cases send 2,000
+vectors. The K_MAX 8 corner build (two streams, 128 tones) has no slot table
+and runs adapt_rate_mixed_bins, adapt_threshold_edges, adapt_bin_extremes
+and adapt_invalid_commit, named with the prefix ``k8_``. Their bins are
+fitted to the build as the reduced cases are, so with ADAPT set every vector
+takes one slot.
+
+After the reset of adapt_reset_mid_traffic the testbench reads ID in the
+first access cycle, and the case reads every adaptive register of three
+contexts right behind it. Context 0 is then written from the first cycle
+with its reset mode, so its records carry bin 0. The cases that never set
+ADAPT show that every record with ADAPT clear is unchanged apart from its
+bin field of 0.
 
 5 Unit Tests
 ============
@@ -714,6 +801,9 @@ The cover points below are collected in the testbench.
   beat offered.
 * A PRIOR vector accepted right after a vector with PRIOR clear.
 * A PRIOR record, and a PRIOR record with tlast.
+* A record with status OK in every bin, and a one-slot and a two-slot vector
+  in every bin.
+* A tone whose metric equals T1, T2 and T3 of its context.
 
 The cover points inside the datapath are counted by the model tests over
 the prior cases and are listed below.
