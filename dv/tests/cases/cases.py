@@ -6102,8 +6102,9 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     pacer = SlotPacer(case)
     pacer.set_tones(0, tone_k)
     adapt_setup(case, [(link, setting)])
-    two = [t for t in range(link.length) if tone_k[t] > ONE_SLOT_K]
+    # a build with K_MAX of 8 or less has one-slot tones alone
     one = [t for t in range(link.length) if tone_k[t] <= ONE_SLOT_K]
+    two = [t for t in range(link.length) if tone_k[t] > ONE_SLOT_K] or one
     picks = [t for pair in zip((two * 3)[:3], (one * 3)[:3]) for t in pair]
     beats = []
 
