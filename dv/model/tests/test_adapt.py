@@ -259,6 +259,35 @@ def test_per_tone_detection_equals_each_group_run_alone():
             assert top.record_words(got, case.build)[2] == top.record_words(want, alone.build)[2]
 
 
+def test_a_rewrite_stores_the_bins_of_its_own_mode():
+    first = (1, None, (2, 3, 4), (0, 1, 2))
+
+    def thresholds(values):
+        ranked = sorted_metrics(values)
+        return ranked[3], ranked[6], ranked[9]
+
+    case, link, metrics = adaptive_case("adapt_rewrite", 2, [QAM16, QPSK], 5, 1, 24.0, 12, 30, first, thresholds)
+    # the next generation puts T_1 on the lowest metric, so no tone stays in bin 0
+    second = (ranked := sorted_metrics(metrics))[0], ranked[5], ranked[9]
+    case.apb_count("REC", 30)
+    for offset, value in zip((0x04, 0x08, 0x0C, 0x10), second + (bins_word((6, 7, 8), (2, 3, 4)),)):
+        case.write(adapt_addr(1, offset), value)
+    case.arm(1, 1)
+    case.apb_post("rearmed")
+    case.chan_wait("rearmed")
+    case.chan_write(1, 1, link)
+    case.vec_wait("rearmed")
+    case.vectors(1, 1, link, 30, tones=np.arange(30) % 12)
+    records, _, _ = run(case)
+    assert [r.gen for r in records] == [0] * 30 + [1] * 30
+    old = [bin_of(metrics[r.tone], 1, thresholds(metrics)) for r in records[:30]]
+    new = [bin_of(metrics[r.tone], 1, second) for r in records[30:]]
+    assert [r.bin for r in records] == old + new
+    assert set(new) == {1, 2, 3} and 0 in old
+    for r in records[30:]:
+        assert r.tone_mode[1:] == ((6, 2), (6, 2), (7, 3), (8, 4))[r.bin]
+
+
 # ----------------------------------------------------------------------------
 # Registers
 # ----------------------------------------------------------------------------
@@ -531,3 +560,12 @@ def test_register_values_of_a_setting():
     assert top.bin_counter_addrs(1) == [0x268, 0x26C, 0x270, 0x274]
     assert len(top.bin_counter_addrs()) == 16 and top.bin_counter_addrs()[-1] == 0x2F4
     assert top.adapt_addr(3, 0x10) == 0x2D0
+
+
+@pytest.mark.parametrize("n0,snr_db,expected", [(256, 20.0, 10240), (100, 0.0, 640), (16, 10.0, 810)])
+def test_threshold_of_a_layer_snr(n0, snr_db, expected):
+    # 64 sqrt(256 100) = 10240, 64 sqrt(100) = 640, 64 sqrt(160) = 809.55, so 810
+    threshold = ad.threshold_of_snr(n0, snr_db)
+    assert threshold == expected
+    assert (threshold / 64.0) ** 2 / n0 >= 10.0 ** (snr_db / 10.0) * (1 - 1e-12)
+    assert ((threshold - 1) / 64.0) ** 2 / n0 < 10.0 ** (snr_db / 10.0)
