@@ -1787,8 +1787,8 @@ package dmd_tb_pkg;
     endfunction
 
     function void compare(rec_beat_t seen, rec_beat_t want, int index);
-      localparam int STATUS_LSB = VEC_USER_W;
-      localparam int COUNTS_LSB = VEC_USER_W + STATUS_W;
+      localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
+      localparam int COUNTS_LSB = STATUS_LSB + STATUS_W;
       localparam int BIN_LSB = COUNTS_LSB + 3 * STAT_W;
       string fields;
       if (seen === want) begin
@@ -1797,7 +1797,7 @@ package dmd_tb_pkg;
       end
       records_failed++;
       fields = "";
-      if (seen.user[VEC_USER_W-1:0] !== want.user[VEC_USER_W-1:0]) fields = {fields, " tag"};
+      if (seen.user[STATUS_LSB-1:0] !== want.user[STATUS_LSB-1:0]) fields = {fields, " tag"};
       if (seen.user[COUNTS_LSB-1:STATUS_LSB] !== want.user[COUNTS_LSB-1:STATUS_LSB])
         fields = {fields, " status"};
       if (seen.user[BIN_LSB-1:COUNTS_LSB] !== want.user[BIN_LSB-1:COUNTS_LSB])
