@@ -714,7 +714,7 @@ top-case-nrx_reset_mid_traffic          LATENCY / 2 cycles after the 120th vecto
                                         the reduced build)
 top-reset-adapt_rate_mixed_bins@3000    At full rate among one- and two-slot vectors of every
                                         bin over four adaptive contexts
-top-reset-adapt_reset_mid_traffic@850   In phase 1, among one- and two-slot vectors of two
+top-reset-adapt_reset_mid_traffic@1200  In phase 1, among one- and two-slot vectors of two
                                         adaptive contexts with a third armed, then phase 2
                                         from the first cycle after it
 top-case-adapt_reset_mid_traffic        LATENCY / 2 cycles after the 151st vector of the same

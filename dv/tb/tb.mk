@@ -112,7 +112,7 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
 # adaptive cases among one- and two-slot vectors of every bin)
 TB_RESETS        ?= four_ctx_throughput@3000 stale_and_hold@700 reset_mid_traffic@620 \
                     commit_offset_sweep@2000 nrx_four_ctx_throughput@3000 prior_four_ctx_mixed@3000 \
-                    adapt_rate_mixed_bins@3000 adapt_reset_mid_traffic@850
+                    adapt_rate_mixed_bins@3000 adapt_reset_mid_traffic@1200
 
 TB_SMALL_DEFINES := $(addprefix +define+,$(BUILD_reduced))
 
