@@ -780,9 +780,10 @@ adapt_registers                    Reset values, field masks, strobes, refused w
 
 A case places a metric exactly at a threshold by computing the metric of
 every tone with the model's QR from the beats that the write sends, and by
-taking its thresholds from those metrics. adapt_threshold_edges takes the
-distinct metrics at a quarter, a half and three quarters of the channel's
-range as T1 to T3, so each of these tones lies in the bin of its threshold,
+taking its thresholds from those metrics. adapt_threshold_edges lists the
+channel's distinct metrics in order and takes those a quarter, a half and
+three quarters along as T1 to T3, so each of these tones lies in the bin of
+its threshold,
 and repeats the write on a second context with every threshold one LSB
 higher, where each falls to the bin below. The other cases set their
 thresholds at the quartiles of the tones' metrics, so that every bin holds
@@ -790,14 +791,15 @@ tones.
 
 A vector that reads its entry takes two slots when its tone's K is 9 to 16
 and one slot otherwise, and every vector that reads no entry takes one. The
-rate cases give every vector back to back with the wait that the slot of
-the vector ahead of it fixes, and they check that the span from the first to
-the last acceptance equals the slots of every vector but the last, so the
-total cycles equal the sum of the slots. They have no stress run. In
-adapt_error_records each error record follows a two-slot vector and is
-followed without a wait, and in adapt_prior_mismatch a mismatched beat
-leaves the wait of the tone's slots while the records of the realigned
-vectors and of the RANGE vector take one. The other adaptive cases also run
+rate cases offer their vectors back to back and give the wait of each, one
+cycle behind a two-slot vector and none behind a one-slot one. They also
+check that the span from the first to the last acceptance equals the slots
+of every vector but the last, so the total cycles equal the sum of the slots.
+They have no stress run. Every bin of adapt_error_records takes two slots,
+so a detected vector delays the next one by a cycle and an error record
+delays it by none. In adapt_prior_mismatch a vector with a mismatched beat
+takes its tone's slots, and the realigned vectors and the RANGE vector take
+one. The other adaptive cases also run
 with random sink stalls and source gaps.
 
 Every adaptive case also runs on the reduced build with the prefix
