@@ -53,9 +53,11 @@ all: check
 # beside the others, because the coverage build's front end runs on one core
 # for minutes and lint leaves most cores idle. Their output is held in logs of
 # their own and printed after the other checks, and one that ends without an
-# exit status fails.
+# exit status fails. The case folders that test and coverage both read are
+# written before any check starts, and the checks only read them.
 CHECKS        ?= lint elab test coverage formal mutants
 CHECKS_BESIDE ?= coverage formal
+CHECK_INPUTS  := $(if $(filter test coverage,$(CHECKS)),tb-cases)
 CHECK_OUT     := $(BUILD)/check
 JOBS          ?= $(shell nproc)
 CHECK_JOBS    ?= $(JOBS)
@@ -74,9 +76,14 @@ check:
 	run() { \
 	  jobs=$(CHECK_JOBS); [ $$1 = lint ] && jobs=$(LINT_JOBS); [ $$1 = test ] && jobs=$(TEST_JOBS); \
 	  echo "=== make $$1"; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -k -j $$jobs $$1; rc=$$?; \
+	  $(MAKE) --no-print-directory -k -j $$jobs $$1 TB_CASES_MADE=1; rc=$$?; \
 	  echo "=== make $$1: $$(( $$(date +%s) - start )) s"; return $$rc; \
 	}; \
+	for target in $(CHECK_INPUTS); do \
+	  echo "=== make $$target"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j $(CHECK_JOBS) $$target; \
+	  echo "=== make $$target: $$(( $$(date +%s) - start )) s"; \
+	done; \
 	for target in $$beside; do \
 	  ( run $$target > $(CHECK_OUT)/$$target.log 2>&1; \
 	    echo $$? > $(CHECK_OUT)/$$target.rc.new; mv $(CHECK_OUT)/$$target.rc.new $(CHECK_OUT)/$$target.rc ) & \

@@ -3,7 +3,6 @@
 # ==============================================================================
 
 COVER_OUT        := $(BUILD)/cover
-COVER_CASE_OUT   := $(abspath $(COVER_OUT))/cases
 COVER_DAT        := $(COVER_OUT)/dat
 COVER_BIN        := $(COVER_OUT)/top/Vtb
 COVER_SEED       ?= 1
@@ -79,16 +78,10 @@ $(COVER_BIN): $(TB_SOURCES) dv/cover/dmd_cover.sv dv/cover/cover.vlt
 cover-build: $(COVER_BIN)
 
 # ------------------------------------------------------------------------------
-# Case folders, written by the model's case writer
+# Case folders: the top-level tests' own, written by tb-cases
 # ------------------------------------------------------------------------------
-$(COVER_CASE_OUT)/%/config.txt: $(TB_MODEL_SRC)
-	@rm -rf $(COVER_CASE_OUT)/$*
-	@mkdir -p $(COVER_CASE_OUT)
-	@cd dv/model && $(PYTHON) -m dmd_model.make_case --case $* --out $(COVER_CASE_OUT)/$* \
-	  > $(COVER_CASE_OUT)/$*.log 2>&1 || { tail -n 20 $(COVER_CASE_OUT)/$*.log; exit 1; }
-	@test -f $@ || { echo "cover: case $* has no config.txt"; exit 1; }
-
-.PRECIOUS: $(COVER_CASE_OUT)/%/config.txt
+tb-case-files: $(call tb_case_files,$(COVER_CASES) $(COVER_STRESS) \
+    $(call tb_reset_cases,$(COVER_RESETS)))
 
 # ------------------------------------------------------------------------------
 # One run: its own database, passed only with every record matched and no error
@@ -98,7 +91,7 @@ define cover_run
 	@mkdir -p $(COVER_OUT)/logs $(COVER_DAT)
 	@rm -f $(COVER_DAT)/$(1).dat
 	@start=$$(date +%s); \
-	$(COVER_BIN) +case=$(COVER_CASE_OUT)/$(2) +seed=$(COVER_SEED) $(3) \
+	$(COVER_BIN) +case=$(TB_CASE_OUT)/$(2) +seed=$(COVER_SEED) $(3) \
 	  +verilator+error+limit+1000000 +verilator+coverage+file+$(COVER_DAT)/$(1).dat \
 	  > $(COVER_OUT)/logs/$(1).log 2>&1; \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
@@ -115,16 +108,16 @@ define cover_run
 	fi
 endef
 
-$(addprefix cover-case-,$(COVER_CASES)): cover-case-%: $(COVER_BIN) $(COVER_CASE_OUT)/%/config.txt
+$(addprefix cover-case-,$(COVER_CASES)): cover-case-%: $(COVER_BIN) $(TB_CASE_OUT)/%/config.txt
 	$(call cover_run,case-$*,$*,)
 
 $(addprefix cover-stress-,$(COVER_STRESS)): cover-stress-%: $(COVER_BIN) \
-    $(COVER_CASE_OUT)/%/config.txt
+    $(TB_CASE_OUT)/%/config.txt
 	$(call cover_run,stress-$*,$*,$(COVER_STRESS_ARGS))
 
 # $(1) CASE@CYCLE
 define cover_reset_rule
-cover-reset-$(1): $(COVER_BIN) $(COVER_CASE_OUT)/$(word 1,$(subst @, ,$(1)))/config.txt
+cover-reset-$(1): $(COVER_BIN) $(TB_CASE_OUT)/$(word 1,$(subst @, ,$(1)))/config.txt
 	$$(call cover_run,reset-$(subst @,-,$(1)),$(word 1,$(subst @, ,$(1))),+reset_at=$(word 2,$(subst @, ,$(1))))
 endef
 $(foreach r,$(COVER_RESETS),$(eval $(call cover_reset_rule,$(r))))
@@ -150,9 +143,9 @@ cover-report:
 
 # The report is written even when a run failed, and the target fails then too
 coverage: SHELL := /bin/bash
-coverage:
+coverage: tb-cases
 	@start=$$(date +%s); rm -rf $(COVER_DAT); \
-	$(MAKE) --no-print-directory -k -j $(COVER_JOBS) cover-runs; runs=$$?; \
+	$(MAKE) --no-print-directory -k -j $(COVER_JOBS) cover-runs TB_CASES_MADE=1; runs=$$?; \
 	$(MAKE) --no-print-directory cover-report; report=$$?; \
 	echo "cover: $$(( $$(date +%s) - start )) s in all"; \
 	if [ $$runs -ne 0 ]; then echo "FAIL coverage: a run failed"; fi; \

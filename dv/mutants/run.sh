@@ -53,7 +53,7 @@ need_verdict() {
 }
 
 # A make started from the top Makefile must not pass on its variables
-unset MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES
+unset MAKEFLAGS MFLAGS MAKELEVEL MAKEOVERRIDES TB_CASES_MADE
 
 # ------------------------------------------------------------------------------
 # Table rows, as: id unit file line test old new result note

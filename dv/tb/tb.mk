@@ -137,20 +137,23 @@ TOP_TESTS += top-test-default top-test-small top-test-antenna
         tb-verilator top-test-verilator $(TB_RUNS_DEFAULT) $(TB_RUNS_SMALL) $(TB_RUNS_ANTENNA)
 
 # The runs are independent, so they go in parallel even when make was called
-# without -j
+# without -j. Each run set is a make of its own, so the case folders are all
+# written first by tb-cases, and the run sets only read them.
 TB_JOBS ?= $(shell nproc)
+
+top-test-default top-test-small top-test-antenna: tb-cases
 
 top-test-default:
 	@test -n "$(TB_CASES_DEFAULT)" || { echo "tb: no default-build case is listed"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-default
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-default TB_CASES_MADE=1
 
 top-test-small:
 	@test -n "$(TB_CASES_SMALL)" || { echo "tb: no reduced-build case is listed"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-small
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-small TB_CASES_MADE=1
 
 top-test-antenna:
 	@test -n "$(TB_RUNS_ANTENNA)" || { echo "tb: no antenna-build case is listed"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-antenna
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-antenna TB_CASES_MADE=1
 
 tb-runs-default: $(TB_RUNS_DEFAULT)
 
@@ -161,11 +164,40 @@ tb-runs-antenna: $(TB_RUNS_ANTENNA)
 # ------------------------------------------------------------------------------
 # Case folders from the model
 # ------------------------------------------------------------------------------
+# tb-cases writes every folder that the run sets and coverage read, in one
+# make. Makes started with TB_CASES_MADE set only read the folders, and one
+# that finds a folder missing or older than the model fails.
+TB_CASES_MADE ?=
+tb_case_files  = $(foreach case,$(sort $(1)),$(TB_CASE_OUT)/$(case)/config.txt)
+tb_reset_cases = $(foreach reset,$(1),$(word 1,$(subst @, ,$(reset))))
+
+.PHONY: tb-cases tb-case-files
+
+tb-cases:
+	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) tb-case-files
+
+tb-case-files: $(call tb_case_files,$(TB_CASES_DEFAULT) $(TB_CASES_STRESS) \
+    $(call tb_reset_cases,$(TB_RESETS)) $(TB_CASES_SMALL) \
+    $(foreach b,$(TB_ANTENNA_BUILDS),$(call tb_antenna_cases,$(b))))
+	@echo "tb: $(words $^) case folders in $(TB_CASE_OUT)"
+
+# A folder is written under a temporary name and renamed into place, so a
+# reader never sees one half written. An older folder is renamed aside first
+# and then removed.
 $(TB_CASE_OUT)/%/config.txt: $(TB_MODEL_SRC)
-	@rm -rf $(TB_CASE_OUT)/$*
+ifeq ($(TB_CASES_MADE),)
 	@mkdir -p $(TB_CASE_OUT)
-	cd dv/model && $(PYTHON) -m dmd_model.make_case --case $* --out $(TB_CASE_OUT)/$*
-	@test -f $@ || { echo "tb: case $* has no config.txt"; exit 1; }
+	@new=$(TB_CASE_OUT)/.$*.$$$$; rm -rf $$new $$new.old; mkdir $$new || exit 1; \
+	if ! (cd dv/model && $(PYTHON) -m dmd_model.make_case --case $* --out $$new) \
+	    || [ ! -f $$new/config.txt ]; then \
+	  rm -rf $$new; echo "tb: case $* was not written"; exit 1; \
+	fi; \
+	if [ -e $(TB_CASE_OUT)/$* ]; then mv -T $(TB_CASE_OUT)/$* $$new.old || exit 1; fi; \
+	mv -T $$new $(TB_CASE_OUT)/$* || exit 1; \
+	rm -rf $$new.old
+else
+	@echo "tb: case $* is missing or out of date, and only make tb-cases writes it"; exit 1
+endif
 
 .PRECIOUS: $(TB_CASE_OUT)/%/config.txt
 
@@ -259,11 +291,13 @@ TOP_TESTS += top-test-random
 
 .PHONY: top-test-random tb-runs-random $(TB_RUNS_RANDOM)
 
-top-test-random:
+top-test-random: tb-cases
 	@test -n "$(TB_RANDOM_SEEDS)" || { echo "tb: no random-start seed is listed"; exit 1; }
-	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-random
+	@$(MAKE) --no-print-directory -j $(TB_JOBS) tb-runs-random TB_CASES_MADE=1
 
 tb-runs-random: $(TB_RUNS_RANDOM)
+
+tb-case-files: $(call tb_case_files,$(TB_RANDOM_CASE))
 
 $(TB_RUNS_RANDOM): top-random-%: $(TB_CASE_OUT)/$(TB_RANDOM_CASE)/config.txt
 	$(call tb_run,random-$*,$(call SIM_RANDOM_START,$*,dmd_top),$(TB_RANDOM_CASE),,$@)
