@@ -460,3 +460,8 @@ the plan.
      - Low
      - The PRIOR bit only selects between registered terms, and the pop takes its enable through no more logic than the admission.
      - make synth (whole-design worst slack), make synth-unit UNIT=dmd_vin (vec_tready path)
+   * - P6
+     - Consistent Gaussian priors on 4x4 64-QAM and 256-QAM channels at the accuracy settings of the test plan. The extrinsic mutual information rises up to I_A 0.75 and falls at I_A 0.95 (0.98010 to 0.97994 at 64-QAM and 0.98223 to 0.98169 at 256-QAM in fixed point), and the floating-point K-best falls the same way, so the target that it never decreases with I_A is missed. The list is formed without priors, and a bit whose counter-hypothesis is missing from the list is clipped.
+     - Low
+     - None. A prior term in the layer keys would break the sorted child lists that the Schnorr-Euchner enumeration and the merge network rely on. The target stays as written and stays missed.
+     - make prior-accuracy (the figures), the strict expected failure test_extrinsic_information_does_not_decrease of make model-test, which fails the run if it passes
