@@ -20,7 +20,7 @@ import tempfile
 # Units and the tests that own them
 # ------------------------------------------------------------------------------
 UNIT_TESTS = {
-    "chan": "unit-chan",
+    "chan": "unit-chan top-case-adapt_invalid_commit top-case-adapt_registers",
     "ksel": "unit-ksel-sim-16 unit-ksel-sim-8 unit-ksel-sim-4 unit-ksel-sim-2",
     "qrd": "unit-qrd",
     "stage": "unit-stage",
@@ -28,7 +28,8 @@ UNIT_TESTS = {
 }
 
 UNIT_FILES = {
-    "chan": ["dmd_regs_n0.sv", "dmd_regs_gain.sv", "dmd_regs_ctx.sv", "dmd_regs.sv", "dmd_chin.sv",
+    "chan": ["dmd_regs_n0.sv", "dmd_regs_gain.sv", "dmd_regs_ctx.sv", "dmd_regs_adapt.sv", "dmd_regs.sv",
+             "dmd_chin.sv",
              "dmd_chst.sv"],
     "ksel": ["dmd_merge.sv", "dmd_ksel.sv"],
     "qrd": ["dmd_cordic.sv", "dmd_qrd_front.sv", "dmd_qrd_delay.sv", "dmd_qrd_pe.sv",
@@ -37,7 +38,7 @@ UNIT_FILES = {
               "dmd_zfl.sv", "dmd_psum.sv", "dmd_ked.sv", "dmd_kupd.sv", "dmd_slot_pair.sv",
               "dmd_stage.sv"],
     "vec": ["dmd_rot.sv", "dmd_apri.sv", "dmd_llr_min.sv", "dmd_llr.sv", "dmd_vin.sv",
-            "dmd_vin_prior.sv", "dmd_out.sv"],
+            "dmd_vin_prior.sv", "dmd_vin_slot.sv", "dmd_out.sv"],
 }
 
 # Packages, the top level and the shared wrappers are not drawn from
