@@ -169,14 +169,24 @@ module dmd_llr_min
     end
   end
 
+  // The permutation and modulations arrive a cycle ahead of the survivors.
+  // Their register sits in this unit, because the modulations fan out to
+  // every label, and a register in the delay line outside would drive those
+  // loads through the unit's port with no buffer tree.
+  llr_lat_t lat_q;
+
+  always_ff @(posedge clk) begin
+    lat_q.perm <= stage_llr_lat.perm;
+    lat_q.mods <= stage_llr_lat.mods;
+  end
+
   // The input registers load in every cycle with no enable. The input valid
   // is a single flop outside the unit, and as their enable it would drive
   // some 9,000 flops at the default build. Stage 2 takes them only on its own
   // valid copies.
   always_ff @(posedge clk) begin
     s1_meta_q     <= stage_llr_meta;
-    s1_lat_q.perm <= stage_llr_lat.perm;
-    s1_lat_q.mods <= stage_llr_lat.mods;
+    s1_lat_q      <= lat_q;
     s1_pair_q     <= stage_llr_pair;
     for (int c = 0; c < PAR; c++) begin
       s1_cand_q[c] <= stage_llr_surv[c].valid;
@@ -194,7 +204,7 @@ module dmd_llr_min
     always_comb begin
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a_x = 0; a_x < 2; a_x++) begin
-          s1_label[p][a_x] = gray_label(stage_llr_surv[c].sym[p][a_x], stage_llr_lat.mods[p]);
+          s1_label[p][a_x] = gray_label(stage_llr_surv[c].sym[p][a_x], lat_q.mods[p]);
           s1_offer[p][a_x] = stage_llr_surv[c].valid && s1_zf_layer[p][a_x];
           for (int j = 0; j < BITS_MAX; j++) begin
             band_t                        band;

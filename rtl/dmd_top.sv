@@ -435,31 +435,41 @@ module dmd_top
   // ---------------------------------------------------------------------------
   // Fields read only after detection, beside the stage chain
   // ---------------------------------------------------------------------------
+  // The permutation and modulations leave a cycle ahead of the tag, because
+  // the LLR unit registers them itself
+  localparam int SIDE_DEPTH = LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE;
+
   typedef struct packed {
-    vtag_t                         tag;
-    lmode_t                        lmode;
-    logic [NSS_MAX-1:0][1:0]       perm;
-    logic [NSS_MAX-1:0][MOD_W-1:0] mods;
+    vtag_t  tag;
+    lmode_t lmode;
   } side_t;
 
-  side_t side_in;
-  side_t side_out;
+  side_t    side_in;
+  side_t    side_out;
+  llr_lat_t side_lat_in;
+  llr_lat_t side_lat_out;
 
-  assign side_in = '{
-          tag: stage_meta[0].tag,
-          lmode: stage_meta[0].lmode,
-          perm: stage_lat[0].perm,
-          mods: stage_lat[0].mods
-      };
+  assign side_in = '{tag: stage_meta[0].tag, lmode: stage_meta[0].lmode};
+  assign side_lat_in = '{perm: stage_lat[0].perm, mods: stage_lat[0].mods};
 
   dmd_delay #(
       .WIDTH($bits(side_t)),
-      .DEPTH(LAT_STAGE1 + (NSS_MAX - 1) * LAT_STAGE)
+      .DEPTH(SIDE_DEPTH)
   ) u_side_delay (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .delay_in_data (side_in),
       .delay_out_data(side_out)
+  );
+
+  dmd_delay #(
+      .WIDTH($bits(llr_lat_t)),
+      .DEPTH(SIDE_DEPTH - 1)
+  ) u_side_lat_delay (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .delay_in_data (side_lat_in),
+      .delay_out_data(side_lat_out)
   );
 
   // The last stage's slot fields are brought back in line with its survivors
@@ -496,8 +506,8 @@ module dmd_top
     llr_meta.tag   = side_out.tag;
     llr_meta.lmode = side_out.lmode;
     llr_lat        = '0;
-    llr_lat.perm   = side_out.perm;
-    llr_lat.mods   = side_out.mods;
+    llr_lat.perm   = side_lat_out.perm;
+    llr_lat.mods   = side_lat_out.mods;
   end
 
   // ---------------------------------------------------------------------------

@@ -70,26 +70,36 @@ module tb_llr;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Prior sums trail the survivors of their slot by LAT_PRIOR cycles
-  ped_t [PAR-1:0] drive_prior;
-  ped_t [PAR-1:0] prior_line  [LAT_PRIOR];
+  // The lattice fields lead their slot by a cycle, so every other input is
+  // driven a cycle late, and the prior sums trail the survivors of their slot
+  // by LAT_PRIOR cycles more
+  slot_meta_t                 drive_meta;
+  surv_t      [    PAR-1:0]   drive_surv;
+  zfpen_t     [    PAR-1:0]   drive_pen;
+  apri_pos_t  [NSS_MAX-1:0]   drive_pair;
+  ped_t       [    PAR-1:0]   drive_prior;
+  ped_t       [    PAR-1:0]   prior_line  [LAT_PRIOR+1];
 
   always @(posedge clk) begin
+    in_meta <= drive_meta;
+    in_surv <= drive_surv;
+    in_pen  <= drive_pen;
+    in_pair <= drive_pair;
     prior_line[0] <= drive_prior;
-    for (int d = 1; d < LAT_PRIOR; d++) prior_line[d] <= prior_line[d-1];
+    for (int d = 1; d <= LAT_PRIOR; d++) prior_line[d] <= prior_line[d-1];
   end
 
-  assign in_prior = prior_line[LAT_PRIOR-1];
+  assign in_prior = prior_line[LAT_PRIOR];
 
   // Between vectors every input but the valid carries noise
   task automatic drive_idle();
-    in_meta = slot_meta_t'({
+    drive_meta = slot_meta_t'({
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
     });
-    in_meta.valid = 1'b0;
+    drive_meta.valid = 1'b0;
     in_lat = lattice_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
     for (int c = 0; c < PAR; c++) begin
-      in_surv[c] = surv_t'({
+      drive_surv[c] = surv_t'({
         $urandom(),
         $urandom(),
         $urandom(),
@@ -103,13 +113,13 @@ module tb_llr;
       });
       for (int p = 0; p < NSS_MAX; p++) begin
         for (int a = 0; a < 2; a++) begin
-          for (int j = 0; j < BITS_MAX; j++) in_pen[c][p][a][j] = band_t'($urandom());
+          for (int j = 0; j < BITS_MAX; j++) drive_pen[c][p][a][j] = band_t'($urandom());
         end
       end
       drive_prior[c] = ped_t'($urandom());
     end
     for (int p = 0; p < NSS_MAX; p++)
-      in_pair[p] = apri_pos_t'({
+      drive_pair[p] = apri_pos_t'({
         $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
       });
   endtask
@@ -226,18 +236,18 @@ module tb_llr;
     end
     expected.sat_count = next_int();
     expected.clip_count = next_int();
-    expected.cycle = cycle + LAT_LLR;
+    expected.cycle = cycle + 1 + LAT_LLR;
     expect_q.push_back(expected);
 
     slots = meta.two_slot ? 2 : 1;
     for (int s = 0; s < slots; s++) begin
       meta.second = 1'(s);
-      in_meta = meta;
+      drive_meta = meta;
       in_lat = lat;
-      in_pair = pair;
+      drive_pair = pair;
       for (int c = 0; c < PAR; c++) begin
-        in_surv[c]     = surv[s*PAR+c];
-        in_pen[c]      = pen[s*PAR+c];
+        drive_surv[c]     = surv[s*PAR+c];
+        drive_pen[c]      = pen[s*PAR+c];
         drive_prior[c] = prior[s*PAR+c];
       end
       @(negedge clk);
