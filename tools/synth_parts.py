@@ -366,6 +366,11 @@ def main():
     if worst is None:
         fail(f"{timing / 'worst_path.rpt'} has no start and end point")
 
+    slot_report = timing / "slot_path.rpt"
+    slot = path_ends(slot_report.read_text()) if slot_report.is_file() else None
+    if slot is None:
+        fail(f"{slot_report} has no start and end point")
+
     crossing = None
     endpoints = timing / "endpoints.rpt"
     if not endpoints.is_file():
@@ -410,6 +415,7 @@ def main():
 
     lines.append(f"worst path: {ends(worst)}")
     lines.append(f"worst path passes through: {' '.join(path_units(worst_report, parts))}")
+    lines.append(f"vector port through the slot table: {ends(slot)}")
     if crossing:
         lines.append(f"worst path between parts: {ends(crossing)}")
     else:
