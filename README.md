@@ -112,22 +112,45 @@ make check
 
 It runs `lint`, `elab`, `test` and `mutants` in turn, with `coverage` and
 `formal` started beside them, each with as many parallel jobs as the machine
-has cores, and ends with a tally of the targets that passed. A full run of
-`.ci/run` on commit 8442dcc, from a fresh clone with an empty home folder and
-an empty environment apart from the search path (Python 3.11 first on it),
-passed 6 of 6 targets in 28.6 minutes on an 8-core machine that was also
-running `make pnr` with two layouts at a time (lint 7.6, elab 0.1, test 18.0
-and mutants 2.8 minutes in turn, coverage 26.2 and formal 5.9 minutes beside
-them). The same run on commit 97ce7ff, whose files other than this README are
-those of 8442dcc, with only `/usr/local/bin:/usr/bin:/bin` on the search path,
-so that Debian's Python 3.13 came first and its pip refused to install, set up
-`build/venv` and passed 6 of 6 targets in 16.0 minutes (lint 5.1, elab 0.1,
-test 9.0 and mutants 1.6 minutes in turn, coverage 14.1 and formal 3.8
-minutes beside them), with a gate-level synthesis and two gate-level runs
-beside it for part of the time. CPU times were not measured. The release 1.1
-run of the same script took 55.5 minutes when held to two cores by CPU
-affinity. Setting `CHECKS_BESIDE=` runs the six targets one after
-another.
+has cores, and ends with a tally of the targets that passed. The case folders
+that `test` and `coverage` both read are written first, by `make tb-cases` in
+one make, and no check writes them again (`dv/tb/README.rst`, section 2).
+Setting `CHECKS_BESIDE=` runs the six targets one after another.
+
+The release runs below were made on commit 98654e2, whose files other than
+the documents are those of this README's commit. Each started from a fresh
+clone with an empty build folder, an empty home folder and an environment
+holding only `CI=true` and the search path `/usr/local/bin:/usr/bin:/bin`, so
+that Debian's Python 3.13 came first. Its pip refused to install, so every
+`.ci/run` set up `build/venv`. The 8-core machine was shared with other
+engineers' runs throughout, with load averages from about 15 to over 300, so
+the times are longer and vary more than on an idle machine. CPU times were
+not measured. The three runs of `.ci/run` are listed below, with the time of
+each target in seconds.
+
+| Run | Result | tb-cases | lint | elab | test | mutants | coverage, beside | formal, beside | make check | Wall |
+|---|---|---|---|---|---|---|---|---|---|---|
+| 1 | 6 passed, 0 failed | 68 | 290 | 4 | 857 | 123 | 1,137 | 194 | 1,342 | 1,350 |
+| 2 | 6 passed, 0 failed | 57 | 207 | 3 | 441 | 85 | 637 | 153 | 793 | 803 |
+| 3 | 6 passed, 0 failed | 65 | 141 | 2 | 335 | 84 | 478 | 81 | 627 | 634 |
+
+In each of them `test` passed 306 model tests with the 2 expected failures,
+every unit test and 253 top-level runs, `coverage` reached 97.5% of lines,
+96.8% of branches and 71 of 71 cover points, and `mutants` killed 36 planted
+faults and passed with 7 surviving, as its table lists them.
+
+`make test` was then run three times in the same way, from fresh clones and
+empty build folders, with its jobs at twice the core count (`make -k -j 16
+test JOBS=16 TEST_JOBS=16 TB_JOBS=16`) and the Python of the first run's
+`build/venv`. The model tests set the time of each (402, 933 and 649 s). In
+all six runs each of the 190 case folders was written once, by `tb-cases`.
+The runs are listed below.
+
+| Run | Result | Wall, seconds |
+|---|---|---|
+| 1 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 403 |
+| 2 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 935 |
+| 3 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 653 |
 
 | Target | What it runs |
 |---|---|
