@@ -285,13 +285,23 @@ parts, the rotation and the delay lines were laid out on the release RTL, and
 the other units on commit 0e5b4fd, whose sources of those units and whose
 layout scripts are those of the release.
 
-Release 1.2, the a priori input, is not named. Its RTL passes every CI target
-(`.ci/run`, 6 of 6), the rate, latency, QR-rate and accuracy targets, and
-`make synth` in every part and in the whole design (+28.9 ps), but the plan's
-target that the extrinsic mutual information never decreases with the a
-priori information is missed at I_A 0.95 (Known Issues). `make pnr` passes on
-every unit of the reduced build with a decided proof each, and `make
-pnr-gates` passes with a prior case beside the usual one.
+Release 1.2 adds the a priori LLR input and is tagged `release-1.2`. On its
+RTL every check of the release rule passed: `.ci/run` from a fresh clone with
+an empty home folder and the distribution's Python first on the search path
+(6 of 6 targets three times on commit 98654e2, whose files other than the
+documents are those of the tag, in 22.5, 13.4 and 10.6 minutes, Running
+above), the throughput and latency targets with a prior beat on every vector
+(100 cycles), the QR-rate target, the accuracy targets of the requirements and
+of the a priori input, non-negative slack in every part and in the whole
+design (`make synth`, +28.9 ps, 4,628,708 cells), `make pnr` on every unit of
+the reduced build with a decided proof each (22 laid-out units, the delay
+lines of depth zero proved without layout), and `make pnr-gates` (200 of 200
+and 180 of 180 records, every control output known from reset). The figures
+of `make synth`, `make pnr` and `make pnr-gates` were measured on earlier
+commits whose RTL and synthesis and layout scripts are those of the tag
+(`make pnr` on commit 9c44e4c). The plan's target that the extrinsic mutual information never
+decreases with the a priori information is missed at I_A 0.95 (Known Issues).
+A missed target does not hold a release back under the requirements.
 
 ## Known Issues
 
