@@ -5113,10 +5113,19 @@ def prior_setup(case, specs, hold_limit=0):
     ``specs`` holds ``(link, k, m)`` or ``(link, k, m, settings)`` with
     keyword settings of ``Case.program``.
     """
-    base = 0
-    for ctx, (link, k, m, *extra) in enumerate(specs):
+    def program(ctx, spec, base):
+        link, k, m, *extra = spec
         case.program(ctx, link, k=k, m=m, base=base, arm_gen=0, **(extra[0] if extra else {}))
-        base += link.length
+
+    write_ready(case, specs, program, hold_limit)
+
+
+def write_ready(case, specs, program, hold_limit):
+    """Each spec programmed by ``program(ctx, spec, base)`` and written, all READY at ``ready``."""
+    base = 0
+    for ctx, spec in enumerate(specs):
+        program(ctx, spec, base)
+        base += spec[0].length
     if hold_limit:
         case.write(top.HOLD_LIMIT, hold_limit)
     case.apb_post("configured")
@@ -5722,20 +5731,11 @@ def adapt_setup(case, specs, hold_limit=0):
     ``specs`` holds ``(link, setting)`` or ``(link, setting, settings)`` with
     keyword settings of ``Case.program``.
     """
-    base = 0
-    for ctx, (link, setting, *extra) in enumerate(specs):
+    def program(ctx, spec, base):
+        link, setting, *extra = spec
         program_adaptive(case, ctx, link, setting, base=base, arm_gen=0, **(extra[0] if extra else {}))
-        base += link.length
-    if hold_limit:
-        case.write(top.HOLD_LIMIT, hold_limit)
-    case.apb_post("configured")
-    case.chan_wait("configured")
-    for ctx, (link, *_) in enumerate(specs):
-        case.chan_write(ctx, 0, link)
-    for ctx in range(len(specs)):
-        case.wait_ready(ctx, 0)
-    case.apb_post("ready")
-    case.vec_wait("ready")
+
+    write_ready(case, specs, program, hold_limit)
 
 
 class SlotPacer:
