@@ -162,6 +162,14 @@ The runs are listed below.
 | 2 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 935 |
 | 3 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 653 |
 
+On the RTL with per-tone adaptive K and M, `.ci/run` passed in the same way
+from a fresh clone of commit 185f547, whose files other than the documents
+and one case script refactored without a change to any case folder are those
+of this README's commit: 6 of 6 targets in 20.2 minutes (tb-cases 76, lint
+181, elab 2, test 854 and mutants 91 seconds in turn, coverage 987 and formal
+124 seconds beside them), with 357 model tests passed and the 2 expected
+failures, every unit test and 293 top-level runs, on the same shared machine.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall on the shipped builds and on the corners whose generate blocks differ from theirs, slang on every build and corner |
@@ -173,6 +181,8 @@ The runs are listed below.
 | `make snr` | Floating-point BER sweep that fixed the accuracy SNRs |
 | `make loop-snr` | Closed-loop sweep of detection and LDPC decoding that fixed the closed-loop SNR |
 | `make prior-accuracy` | Accuracy with consistent Gaussian priors: BER, sign agreement and extrinsic mutual information against floating point |
+| `make adapt-sweep` | Floating-point sweep of thresholds and bins that fixed the adaptive K and M setting |
+| `make adapt-accuracy` | Accuracy of the adaptive setting: mean slots, BER against fixed K 16 and K 8, floating and fixed point |
 | `make mutants-equiv` | The equivalence proofs of the surviving planted faults (`mutants-equiv-controls` runs planted faults that must fail them) |
 | `make synth` | Bottom-up synthesis of the default build and one timing run of the whole design |
 | `make synth-unit UNIT=dmd_stage STAGE=2` | One unit alone, with the same port budgets as in `make synth` |
@@ -191,14 +201,17 @@ in `tools/README.rst`.
 
 ## Measured Results
 
-The results below were measured in this repository on the RTL with the a
-priori input. Each names the make target that produced it.
+The results below were measured in this repository on the RTL with per-tone
+adaptive K and M, except the layout and gate-level figures, which were
+measured on the RTL of release 1.2 and have not been measured again (Known
+Issues). Each names the make target that produced it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Rate, K up to 8 | 1 vector per cycle | 1.0000 with a prior beat on every vector (10,000 vectors over four contexts, every cycle counted), with PRIOR on about half the vectors, without priors, and without priors over four contexts of NRX 8, 4, 2 and 1 | `make top-test` (prior_four_ctx_every, prior_four_ctx_mixed, four_ctx_throughput, nrx_four_ctx_throughput) |
 | Rate, K 9 to 16 | 1 vector per 2 cycles | 0.5000 (10,000 vectors in 19,999 cycles) with a prior beat on every vector, with PRIOR on about half, and over four contexts of NRX 8, 4, 2 and 1; 0.5001 (3,000 vectors at NRX 8) | `make top-test` (prior_two_slot_every, prior_two_slot_mixed, nrx_two_slot_throughput, two_slot_throughput) |
-| Latency | at most 100, constant | 100 on every record, with PRIOR set or clear and at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each rate case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 49 in the reduced build. Every run also checks each record's first valid cycle exactly, with the sink's ready random too | `make top-test` |
+| Rate, adaptive K and M | total cycles equal the sum of the slots taken | 10,000 vectors of four contexts, with tones of every bin and one- and two-slot tones interleaved, accepted in 14,350 cycles for 14,350 slots (1.435 slots per vector), and in 14,360 cycles for 14,360 slots with a prior beat on every vector | `make top-test` (adapt_rate_mixed_bins, adapt_rate_mixed_bins_prior) |
+| Latency | at most 100, constant | 100 on every record, in every bin, with PRIOR set or clear and at every NRX (432 records over 18 modes in latency_every_mode, 10,000 in each rate case, 807 mixed one- and two-slot records with holds in latency_mixed_slots); 49 in the reduced build. Every run also checks each record's first valid cycle exactly, with the sink's ready random too | `make top-test` |
 | Records against the fixed-point model | bit-exact | every record of every case, in every build, priors included | `make top-test` |
 | 64-QAM 4x4, K 8, M 2, 20 dB | fixed BER at most 1.10 x float | 9.925e-3 against 9.933e-3 (ratio 0.999), signs agree on 99.998% | `make model-test` |
 | 256-QAM 4x4, K 16, M 2, 26 dB | fixed BER at most 1.10 x float | 1.088e-2 against 1.088e-2 (ratio 1.000), signs agree on 99.997% | `make model-test` |
@@ -206,20 +219,22 @@ priori input. Each names the make target that produced it.
 | 256-QAM 8x4, K 16, M 2, 18.5 dB | fixed BER at most 1.10 x float | 9.739e-3 against 9.720e-3 (ratio 1.002), signs agree on 100.000% of 623,701 bits | `make model-test` |
 | 64-QAM 4x4, K 8, M 2, 20 dB, Gaussian priors at I_A 0.5 | a posteriori BER at most 1.10 x float, signs 99% in both modes | 2.617e-3 against 2.596e-3 (ratio 1.008), signs agree on 99.997% (a posteriori) and 99.998% (extrinsic) | `make prior-accuracy`, `make model-test` |
 | 256-QAM 4x4, K 16, M 2, 26 dB, Gaussian priors at I_A 0.5 | as above | 2.491e-3 against 2.517e-3 (ratio 0.989), signs agree on 99.992% and 99.991% | `make prior-accuracy`, `make model-test` |
+| 256-QAM 4x4, 26 dB, adaptive setting of the test plan (bins K 8 M 2, K 4 M 2, K 2 M 3 above K 16 M 2) | mean slots at most 1.5, float BER at most 1.10 x that of K 16 M 2, fixed at most 1.10 x float, signs 99% | 1.030 slots per vector; float 1.124e-2 against 1.088e-2 at K 16 M 2 (ratio 1.033); fixed 1.123e-2 (ratio 0.999 to float); signs agree on 99.996% of 624,854 bits. For comparison, fixed K 8 M 2 takes 1.000 slots at float 1.185e-2 (ratio 1.090) and fixed 1.182e-2 | `make adapt-accuracy`, `make model-test` |
 | Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
 | Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.5% lines, 96.8% branches, 71 of 71 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 43 rows: 36 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 29 tasks pass: 14 proofs by k-induction or in one step, 4 bounded runs and 11 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8) and the failed generations of the channel input and the store at three builds (k-induction, depth 12) | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +27.4 ps, stage 2 +202.7 ps, stage 3 +148.4 ps, stage 4 +191.6 ps, a priori unit +288.1 ps, ingress +299.5 ps, LLR unit +145.5 ps, rotation +235.7 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.5 ps, QR glue +737.2 ps, store +814.3 ps, channel ingest +259.2 ps, registers +324.3 ps, output +246.6 ps, delay lines +797.9 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +28.9 ps, from the record stream's ready port into the output buffer's prefetch slots | `make synth` |
-| Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 | `make synth` |
-| Cells, one detection stage, default build | at most 800,000 (plan) | 632,150, 789,697, 709,510 and 630,236 (STAGE 1 to 4) | `make synth` |
+| RTL line and branch coverage | 90% each | 97.6% lines, 97.1% branches, 86 of 86 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| Formal proofs | every task decided | 31 tasks pass: 15 proofs by k-induction or in one step, 4 bounded runs and 12 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) | `make formal` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +282.5 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +20.9 ps, from the vector port's tone field through the ingress slot table into the register that blocks the next slot, which is also the path that the plan's review names (row A1) | `make synth` |
+| Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 40,835 above release 1.2's 4,628,708 | `make synth` |
+| Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 (measured on the RTL of release 1.2) | `make synth` |
+| Cells, one detection stage, default build | at most 800,000 (plan) | 633,325, 789,866, 710,403 and 629,398 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
-| Cells, QR unit, default build | at most 1.33 million (plan) | 1,255,216: front 55,817, elements 68,224 to 188,825 (eight), output stage 34,969, glue 135,825 | `make synth` |
-| Cells, rotation, default build | at most 130,000 (plan) | 117,049 | `make synth` |
-| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,628,708, of them 1,009,025 flops (a priori unit 28,316, LLR unit 277,690, pair delay lines 53,987); the whole-design timing run took 19.5 GB | `make synth` |
+| Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,158: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,903, glue 135,833 | `make synth` |
+| Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,543, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 20.2 GB | `make synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 22 laid out (table below), no DRC violation, worst setup +48.7 ps at WC and +834.6 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +4.7 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
 | Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 180 of 180 of reduced_prior_ext_and_app (priors in both output modes) bit-exact on the synthesized reduced netlist (1,037,714 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_prior_ext_and_app` |
 
@@ -313,6 +328,10 @@ commits whose RTL and synthesis and layout scripts are those of the tag
 decreases with the a priori information is missed at I_A 0.95 (Known Issues).
 A missed target does not hold a release back under the requirements.
 
+Per-tone adaptive K and M is built and tested on `main` after release 1.2,
+but is not yet a release: `make pnr` and `make pnr-gates` have not been run on
+its RTL (Known Issues). Its `make synth` figures are in Measured Results.
+
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
@@ -327,6 +346,25 @@ by review, with its reason.
   a counter-hypothesis is clipped), not the arithmetic. The test stays in
   `make model-test` as an expected failure that fails the run if it passes
   (`make prior-accuracy` prints the figures).
+- Per-tone adaptive K and M is in the RTL, wired into the top and tested
+  there, and `make synth` meets 575 MHz with it, but `make pnr` and `make
+  pnr-gates` have not been run on its RTL. Every unit of the reduced build
+  changed, because the record's bin rides in every slot's tag, so the layout
+  figures above belong to the RTL of release 1.2. The reduced netlist has not
+  run an adaptive case either.
+- The QR output stage compares the rounded diagonal before saturation with
+  each threshold. That it equals the compare on the stored value rests on the
+  monotone rounding and saturation. A sum exactly on a rounding boundary, a
+  negative level and a saturated metric at a threshold of 2^23 - 1 are not
+  reached by the unit test or any case.
+- The slot table proof takes the table writes as free inputs. That every bit
+  a detected vector reads was written by its own generation's write is
+  checked by a concurrent assertion in every simulation, not proved.
+- The adaptive reset case reads the ID register in the first cycle after
+  reset, as every reset case does, and the adaptive registers only after it.
+  The adaptive near-singular case has no tone whose metric is 0, and the
+  K_MAX 8 corner, which keeps no slot table, has one-slot tones only by
+  construction.
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
@@ -336,18 +374,19 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: the default build is 4,628,708 cells against the eight-antenna
-  plan's 4.5 million, while the a priori input's own budget of 450,000 cells
-  above release 1.1 is met (356,463). Every stage has just over a fifth of its
+- Cells: the default build is 4,669,543 cells against the eight-antenna
+  plan's 4.5 million, while the budgets of the a priori input (450,000 cells
+  above release 1.1, 356,463 used) and of the adaptive K and M (60,000 above
+  release 1.2, 40,835 used) are met. Every stage has just over a fifth of its
   cells in flops (20.9% to 21.1%) against the plan's fifth, and stage 2 is
-  789,697 cells, under the a priori plan's 800,000 but over the area plan's
+  789,866 cells, under the a priori plan's 800,000 but over the area plan's
   700,000. The parts outside the stages are well above the four-antenna
   plan's 500,000 (`make synth`).
-- The whole design meets 575 MHz before layout by 28.9 ps, on the path from
-  the record stream's ready port into the output buffer's prefetch slots, and
-  by 30.6 ps on the path from the rotation unit's lattice register into stage
-  1's base multiples of the diagonal. Stage 1 alone meets it by 27.4 ps on the
-  same multiples. Stage 1 takes its lattice in the cycle of its first
+- The whole design meets 575 MHz before layout by 20.9 ps, on the path from
+  the vector port's tone field through the ingress slot table (a 13-bit
+  one-hot select over 8,192 bits) into the register that blocks the slot
+  after a two-slot vector. Stage 1 alone meets it by 26.3 ps on the base
+  multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
   enumeration step, because a lead there would add to the latency.
 - The ingress decodes its admission table (every context and generation) from
   the state, generation, failed-generation and pending registers of the store
