@@ -247,10 +247,10 @@ module dmd_qrd_out
   // Stage 3: active mode of the tone's context
   // ---------------------------------------------------------------------------
   // The active mode of a context holds while any of its tones is in the unit,
-  // so it is read here and not carried with the tone. Each threshold becomes
-  // the smallest scaled level that reaches it: rdiag >= T exactly when the
-  // level before saturation is at least T, except that T = 0 is always
-  // reached, even by a negative level.
+  // so it is read here rather than carried with the tone. A threshold T is
+  // reached exactly when the level before saturation is at least T. T = 0 is
+  // reached by every level, a negative one included, so it is kept as the
+  // most negative level.
   logic                    s3_adapt_q;
   scaled_t   [   NBIN-2:0] s3_floor_q;
   bin_mode_t [   NBIN-1:0] s3_bin_mode_q;
@@ -321,16 +321,22 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Entry register: shift and saturate
   // ---------------------------------------------------------------------------
+  // The slot table takes a write enable of its own, kept apart from the
+  // store's so that synthesis cannot merge the two
+  (* keep *) logic slot_valid_q;
+
   // Q1^H arrives already rounded, three cycles behind the R words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qrd_chst_wr_valid  <= 1'b0;
-      qrd_vin_slot_valid <= 1'b0;
+      qrd_chst_wr_valid <= 1'b0;
+      slot_valid_q      <= 1'b0;
     end else begin
-      qrd_chst_wr_valid  <= s3_valid_q;
-      qrd_vin_slot_valid <= s3_valid_q;
+      qrd_chst_wr_valid <= s3_valid_q;
+      slot_valid_q      <= s3_valid_q;
     end
   end
+
+  assign qrd_vin_slot_valid = slot_valid_q;
 
   always_ff @(posedge clk) begin
     logic signed [SCALED_W-1:0] lvl;
@@ -374,8 +380,6 @@ module dmd_qrd_out
   // ---------------------------------------------------------------------------
   // Slot table write
   // ---------------------------------------------------------------------------
-  // Registers of their own beside the store write, so the table's write
-  // enable loads no store flop
   always_ff @(posedge clk) begin
     qrd_vin_slot_ctx  <= s3_tag_q.ctx;
     qrd_vin_slot_tone <= TONE_W'(s3_tag_q.addr - s3_base_q);
