@@ -226,15 +226,15 @@ Issues). Each names the make target that produced it.
 | RTL line and branch coverage | 90% each | 97.6% lines, 97.1% branches, 86 of 86 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 31 tasks pass: 15 proofs by k-induction or in one step, 4 bounded runs and 12 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +282.5 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +20.9 ps, from the vector port's tone field through the ingress slot table into the register that blocks the next slot, which is also the path that the plan's review names (row A1) | `make synth` |
-| Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 40,835 above release 1.2's 4,628,708 | `make synth` |
+| Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 40,929 above release 1.2's 4,628,708 | `make synth` |
 | Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 (measured on the RTL of release 1.2) | `make synth` |
 | Cells, one detection stage, default build | at most 800,000 (plan) | 633,325, 789,866, 710,403 and 629,398 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
-| Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,158: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,903, glue 135,833 | `make synth` |
+| Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
-| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,543, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 20.2 GB | `make synth` |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,637, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 19.8 GB | `make synth` |
 | Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 22 laid out (table below), no DRC violation, worst setup +48.7 ps at WC and +834.6 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +4.7 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
 | Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 180 of 180 of reduced_prior_ext_and_app (priors in both output modes) bit-exact on the synthesized reduced netlist (1,037,714 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_prior_ext_and_app` |
 
@@ -374,10 +374,10 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: the default build is 4,669,543 cells against the eight-antenna
+- Cells: the default build is 4,669,637 cells against the eight-antenna
   plan's 4.5 million, while the budgets of the a priori input (450,000 cells
   above release 1.1, 356,463 used) and of the adaptive K and M (60,000 above
-  release 1.2, 40,835 used) are met. Every stage has just over a fifth of its
+  release 1.2, 40,929 used) are met. Every stage has just over a fifth of its
   cells in flops (20.9% to 21.1%) against the plan's fifth, and stage 2 is
   789,866 cells, under the a priori plan's 800,000 but over the area plan's
   700,000. The parts outside the stages are well above the four-antenna
