@@ -357,6 +357,10 @@ by review, with its reason.
   monotone rounding and saturation. A sum exactly on a rounding boundary, a
   negative level and a saturated metric at a threshold of 2^23 - 1 are not
   reached by the unit test or any case.
+- The equivalence proof of planted fault m03, in the QR output stage, was
+  made before the stage gained its bin decision and has not been run again
+  (`make mutants-equiv`). Its line is unchanged and the fault still survives
+  the unit's tests.
 - The slot table proof takes the table writes as free inputs. That every bit
   a detected vector reads was written by its own generation's write is
   checked by a concurrent assertion in every simulation, not proved.
