@@ -163,12 +163,12 @@ The runs are listed below.
 | 3 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 653 |
 
 On the RTL with per-tone adaptive K and M, `.ci/run` passed in the same way
-from a fresh clone of commit 185f547, whose files other than the documents
-and one case script refactored without a change to any case folder are those
-of this README's commit: 6 of 6 targets in 20.2 minutes (tb-cases 76, lint
-181, elab 2, test 854 and mutants 91 seconds in turn, coverage 987 and formal
-124 seconds beside them), with 357 model tests passed and the 2 expected
-failures, every unit test and 293 top-level runs, on the same shared machine.
+from a fresh clone of commit 5f29603, whose files other than this README are
+those of this README's commit: 6 of 6 targets in 26.9 minutes (tb-cases 101,
+lint 254, elab 3, test 1,000 and mutants 244 seconds in turn, coverage 1,172
+and formal 184 seconds beside them), with 357 model tests passed and the 2
+expected failures, every unit test and 293 top-level runs, while layout jobs
+shared the machine.
 
 | Target | What it runs |
 |---|---|
@@ -202,9 +202,7 @@ in `tools/README.rst`.
 ## Measured Results
 
 The results below were measured in this repository on the RTL with per-tone
-adaptive K and M, except the layout and gate-level figures, which were
-measured on the RTL of release 1.2 and have not been measured again (Known
-Issues). Each names the make target that produced it.
+adaptive K and M. Each names the make target that produced it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -235,8 +233,8 @@ Issues). Each names the make target that produced it.
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,637, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 19.8 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | every unit passes: 22 laid out (table below), no DRC violation, worst setup +48.7 ps at WC and +834.6 ps at BC (stage 1), worst hold +11.6 ps at WC (store) and +4.7 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 180 of 180 of reduced_prior_ext_and_app (priors in both output modes) bit-exact on the synthesized reduced netlist (1,037,714 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_prior_ext_and_app` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | 22 of 23 laid-out units pass (table below): no DRC violation, worst setup +190.4 ps at WC and +911.6 ps at BC (stage 1), worst hold +20.2 ps at WC (a delay line) and +7.8 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout. The LLR unit's layout had not finished its equivalence jobs (Known Issues) | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) bit-exact on the synthesized reduced netlist (1,042,926 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -248,35 +246,36 @@ state row (188,825 cells).
 `make pnr` lays out the reduced build (two streams, eight antennas) unit by
 unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
-boxes. The run above was made on commit 9c44e4c, whose RTL and layout scripts
-are those of this README's commit, with two layouts at a time and a CI run
-beside them for most of it. The units and their figures are listed in the
+boxes. The run above was made on commit 876a1a4, three units at a time, and
+the units that a full disk stopped (the rotation, the ingress, both stages and
+the LLR unit) were laid out again on commit 5f29603. Both commits have the RTL
+and layout scripts of this README's commit. The units and their figures are listed in the
 table below (slack in ps, WC then BC).
 
 | Unit | Cells | Setup slack | Hold slack |
 |---|---|---|---|
-| dmd_apri | 16,038 | 401.8 / 1089.2 | 44.1 / 16.3 |
-| dmd_chin | 6,500 | 617.2 / 1083.2 | 30.6 / 19.2 |
-| dmd_chst | 10,628 | 1070.3 / 1296.4 | 11.6 / 10.0 |
+| dmd_apri | 16,209 | 406.0 / 1092.2 | 20.8 / 12.7 |
+| dmd_chin | 6,858 | 573.1 / 1059.1 | 34.0 / 23.4 |
+| dmd_chst | 10,940 | 1064.8 / 1288.8 | 30.9 / 10.3 |
 | dmd_delay, WIDTH 1008, DEPTH 15 | 41,376 | 1202.3 / 1358.0 | 42.6 / 14.4 |
-| dmd_delay, WIDTH 122, DEPTH 29 | 8,054 | 1278.9 / 1402.9 | 46.4 / 18.3 |
-| dmd_delay, WIDTH 132, DEPTH 2 | 1,080 | 1338.1 / 1445.2 | 20.7 / 22.2 |
+| dmd_delay, WIDTH 10, DEPTH 28 | 615 | 1345.1 / 1447.7 | 35.9 / 24.4 |
+| dmd_delay, WIDTH 114, DEPTH 29 | 7,711 | 1261.6 / 1397.6 | 44.7 / 15.0 |
+| dmd_delay, WIDTH 134, DEPTH 2 | 1,096 | 1338.4 / 1445.4 | 20.2 / 22.1 |
 | dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 |
 | dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 |
-| dmd_llr | 136,455 | 84.1 / 838.9 | 53.1 / 14.3 |
-| dmd_out | 13,096 | 591.7 / 1074.3 | 41.8 / 4.7 |
-| dmd_qrd (glue) | 59,298 | 736.8 / 1141.0 | 48.5 / 18.1 |
+| dmd_out | 13,356 | 582.7 / 1065.5 | 46.1 / 7.8 |
+| dmd_qrd (glue) | 58,819 | 710.9 / 1128.4 | 49.5 / 18.9 |
 | dmd_qrd_front | 33,701 | 390.6 / 1092.0 | 43.0 / 16.7 |
-| dmd_qrd_out | 15,045 | 418.6 / 1092.3 | 47.2 / 18.7 |
+| dmd_qrd_out | 17,821 | 438.2 / 1101.7 | 46.5 / 21.7 |
 | dmd_qrd_pe, POS 0, ELEM 0 | 94,668 | 367.9 / 1064.5 | 41.4 / 13.2 |
 | dmd_qrd_pe, POS 0, ELEM 1 | 160,555 | 329.9 / 1050.0 | 44.2 / 15.5 |
 | dmd_qrd_pe, POS 1, ELEM 0 | 71,822 | 334.2 / 1056.9 | 50.3 / 20.9 |
 | dmd_qrd_pe, POS 1, ELEM 1 | 134,083 | 330.9 / 1054.5 | 41.4 / 17.0 |
-| dmd_regs | 15,469 | 457.8 / 1051.7 | 76.9 / 35.2 |
-| dmd_rot | 68,119 | 350.6 / 1066.3 | 52.0 / 18.7 |
-| dmd_stage, STAGE 1 | 183,260 | 48.7 / 834.6 | 35.6 / 14.3 |
-| dmd_stage, STAGE 2 | 153,532 | 169.3 / 893.4 | 39.3 / 14.6 |
-| dmd_vin | 19,877 | 363.9 / 953.2 | 41.5 / 19.6 |
+| dmd_regs | 23,037 | 464.4 / 1023.0 | 77.2 / 35.4 |
+| dmd_rot | 68,586 | 378.1 / 1039.5 | 62.6 / 23.2 |
+| dmd_stage, STAGE 1 | 182,725 | 190.4 / 911.6 | 33.6 / 10.9 |
+| dmd_stage, STAGE 2 | 154,118 | 374.9 / 991.0 | 38.4 / 12.0 |
+| dmd_vin | 20,153 | 352.9 / 954.3 | 41.1 / 18.8 |
 
 Every routed netlist is proved equal to the word-level reference of its own
 synthesis and to the equivalence checker's independent reference of the RTL,
@@ -329,8 +328,10 @@ decreases with the a priori information is missed at I_A 0.95 (Known Issues).
 A missed target does not hold a release back under the requirements.
 
 Per-tone adaptive K and M is built and tested on `main` after release 1.2,
-but is not yet a release: `make pnr` and `make pnr-gates` have not been run on
-its RTL (Known Issues). Its `make synth` figures are in Measured Results.
+but is not yet release 1.3. Its `.ci/run`, rate, latency, accuracy, `make
+synth` and `make pnr-gates` figures meet the release rule, and every unit of
+the reduced build but the LLR unit passes `make pnr` with a decided proof. The
+LLR unit's proof had not ended (Known Issues).
 
 ## Known Issues
 
@@ -346,12 +347,10 @@ by review, with its reason.
   a counter-hypothesis is clipped), not the arithmetic. The test stays in
   `make model-test` as an expected failure that fails the run if it passes
   (`make prior-accuracy` prints the figures).
-- Per-tone adaptive K and M is in the RTL, wired into the top and tested
-  there, and `make synth` meets 575 MHz with it, but `make pnr` and `make
-  pnr-gates` have not been run on its RTL. Every unit of the reduced build
-  changed, because the record's bin rides in every slot's tag, so the layout
-  figures above belong to the RTL of release 1.2. The reduced netlist has not
-  run an adaptive case either.
+- The LLR unit of the adaptive RTL was routed by `make pnr`, but its
+  equivalence jobs had not ended when these results were written, so its
+  layout has no decided proof yet and release 1.3 is not named. Every other
+  unit of the reduced build passes (Measured Results).
 - The QR output stage compares the rounded diagonal before saturation with
   each threshold. That it equals the compare on the stored value rests on the
   monotone rounding and saturation. A sum exactly on a rounding boundary, a
