@@ -72,11 +72,13 @@ TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat p
 # Prior cases without a reduced run: the closed loop needs four streams at K 8
 TB_CASES_PRIOR_DEFAULT_ONLY ?= prior_closed_loop_pass2
 # Per-tone adaptive K and M: the rate cases count every cycle against the slots
-# taken, so they have no stress run
-TB_CASES_ADAPT_RATE ?= adapt_rate_mixed_bins adapt_rate_mixed_bins_prior
+# taken, and adapt_slot_first_ready gives the wait of every vector from them,
+# so they have no stress run
+TB_CASES_ADAPT_RATE ?= adapt_rate_mixed_bins adapt_rate_mixed_bins_prior adapt_slot_first_ready
 TB_CASES_ADAPT   ?= adapt_threshold_edges adapt_unordered_thresholds adapt_bin_extremes \
                     adapt_near_singular adapt_drain_rewrite adapt_error_records adapt_prior_mismatch \
-                    adapt_reset_mid_traffic adapt_invalid_commit adapt_registers
+                    adapt_reset_mid_traffic adapt_invalid_commit adapt_registers \
+                    adapt_reset_every_register adapt_floor_metric adapt_full_scale_metric
 TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_2ss_k16 \
                     mixed_mod_2ss_swap m_full_depth m_zero m_odd_1ss equal_peds \
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \

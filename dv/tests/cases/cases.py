@@ -6363,6 +6363,272 @@ def adapt_registers(name, build=top.DEFAULT):
     return adapt_finish(case, top.ST_RANGE)
 
 
+# ----------------------------------------------------------------------------
+# Adaptive reset, metric limits and slot counts at READY
+# ----------------------------------------------------------------------------
+def read_adaptive_reset(case, contexts=range(top.NCTX)):
+    """Every adaptive register of the contexts at its reset value, 0."""
+    for ctx in contexts:
+        for offset in A_SHADOW + A_READ_ONLY:
+            case.read(adapt_addr(ctx, offset), 0)
+
+
+def adapt_reset_every_register(name, build=top.DEFAULT):
+    """Every adaptive register of every context read at 0 right after reset, at power-on and mid-traffic.
+
+    Before the mid-traffic reset every context holds a committed adaptive
+    mode, a different shadow and counts in every bin, and contexts 0 and 2
+    hold an ARM for a write that never comes. The reset falls among
+    vectors of all four contexts. After it, context 1 is written with its
+    mode alone, so its records carry bin 0, and context 3 is set up again
+    with bins of its own.
+    """
+    case = Case(name, build)
+    length = min(16, build.tones // top.NCTX)
+    read_adaptive_reset(case)
+
+    # committed modes with every bin in use
+    specs, _ = rate_links(case, RATE_SHAPES, length)
+    for ctx, (link, setting) in enumerate(specs):
+        used = np.unique(setting.tone_modes(tone_metrics(case, link))[0])
+        if len(used) != adapt.NBIN:
+            raise top.CaseError(f"{name}: context {ctx} leaves bins {sorted(set(range(4)) - set(used))} empty")
+    adapt_setup(case, specs)
+    parts = [plain_items(case, ctx, 0, link, 2 * length, last=length,
+                         tones=case.rng.permutation(np.tile(np.arange(length), 2)))
+             for ctx, (link, _) in enumerate(specs)]
+    for item in shuffle_contexts(case, parts):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"])
+    case.apb_count("REC", case.vector_count())
+    read_bin_counts(case)
+
+    # new shadows, unlike the active copies, and two pending ARMs
+    for ctx, (link, setting) in enumerate(specs):
+        read_active(case, ctx, setting)
+        shadow = Adaptive(setting.k, setting.m, [t + 3 for t in setting.thresh[::-1]], setting.bins[::-1])
+        write_adaptive(case, ctx, shadow)
+        case.read(adapt_addr(ctx, A_THRESH[0]), shadow.thresh[0])
+        case.read(adapt_addr(ctx, A_BINS), bins_value(shadow.bins))
+    for ctx in (0, 2):
+        case.arm(ctx, 1)
+    case.apb_post("shadowed")
+
+    # reset among the vectors of every context
+    case.vec_wait("shadowed")
+    parts = [plain_items(case, ctx, 0, link, 60, last=20) for ctx, (link, _) in enumerate(specs)]
+    for index, item in enumerate(shuffle_contexts(case, parts)):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"])
+        if index == 120:
+            case.vec_post("mid")
+    case.reset_after = ("mid", build.latency // 2)
+    case.apb_count("REC", case.vector_count())
+    case.orders = 1
+    case.next_phase()
+
+    read_adaptive_reset(case)
+    for ctx in range(top.NCTX):
+        case.read(ctx_addr(ctx, top.R_ARM), 0)
+    plain = specs[1][0]
+    case.program(1, plain, k=4, m=1, base=length, arm_gen=0)
+    link = specs[3][0]
+    metrics = tone_metrics(case, link)
+    setting = Adaptive(6, 0, spread_thresholds(metrics, (0.2, 0.5, 0.8)), [(2, 2), (16, 0), (1, 5)])
+    setting = setting.fit(build, link.nss)
+    program_adaptive(case, 3, link, setting, base=3 * length, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(1, 0)
+    case.wait_ready(3, 0)
+    case.apb_post("ready")
+    case.chan_wait("configured")
+    case.chan_write(1, 0, plain)
+    case.chan_write(3, 0, link)
+    case.vec_wait("ready")
+    parts = [plain_items(case, 1, 0, plain, 40, last=20), plain_items(case, 3, 0, link, 40, last=20)]
+    for item in shuffle_contexts(case, parts):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"])
+    case.apb_count("REC", case.vector_count())
+    read_active(case, 1, RESET_ADAPTIVE)
+    read_active(case, 3, setting)
+    return adapt_finish(case)
+
+
+def floor_channel(case, length, rows):
+    """Tones of five kinds in turn: column 0 zero, column 1 zero, both zero, equal columns and i.i.d."""
+    h = gen.iid_channel(case.rng, length, nrx=rows)[:, :, : case.build.nss_max]
+    kind = np.arange(length) % 5
+    h[kind == 0, :, 0] = 0
+    h[kind == 1, :, 1] = 0
+    h[kind == 2, :, :2] = 0
+    h[kind == 3, :, 1] = h[kind == 3, :, 0]
+    return h
+
+
+def adapt_floor_metric(name, build=top.DEFAULT):
+    """Tones at the smallest metric the store can hold, against thresholds of 0, 1 and one LSB apart.
+
+    A zero column keeps r~_pp at sigma in level units, and at the N0 floor
+    that is the smallest metric of any tone: 5 for 4096-QAM and 40 for
+    64-QAM. A metric of 0 cannot occur. The 64-QAM value lies exactly on a
+    rounding boundary (39.5 rounded up). Contexts 0 and 1 hold a 4096-QAM
+    and QPSK channel, contexts 2 and 3 a 64-QAM and 16-QAM one, and each
+    pair places its floor tones on both sides of a threshold.
+    """
+    case = Case(name, build)
+    length = min(30, build.tones // top.NCTX)
+    rows = min(4, build.nrx_max)
+    deep = Link(case, 2, [QAM4096, QPSK], 60.0, length, h=floor_channel(case, length, rows))
+    tie = Link(case, 2, [QAM64, QAM16], 60.0, length, h=floor_channel(case, length, rows))
+    floors = []
+    for link in (deep, tie):
+        metrics = tone_metrics(case, link, n0=top.N0_MIN)
+        floor = int(np.min(metrics))
+        if np.any(metrics[0::5] != floor) or np.any(metrics[2::5] != floor) or np.min(metrics[1::5]) <= floor:
+            raise top.CaseError(f"{name}: the zero-column tones are not alone at the floor metric")
+        floors.append(floor)
+    deep_floor, tie_floor = floors
+    shapes = [
+        (deep, (16, 1), [1, 0, deep_floor + 1], [(12, 2), (3, 0), (8, 4)]),
+        (deep, (2, 0), [deep_floor, deep_floor + 1, THRESH_FIELD], [(16, 3), (1, 0), (4, 1)]),
+        (tie, (8, 2), [1, tie_floor, tie_floor + 1], [(6, 1), (16, 4), (2, 0)]),
+        (tie, (4, 4), [0, tie_floor + 1, THRESH_FIELD], [(9, 0), (1, 2), (16, 1)]),
+    ]
+    for ctx, (link, (k, m), thresh, bins) in enumerate(shapes):
+        setting = Adaptive(k, m, thresh, bins).fit(build, link.nss)
+        program_adaptive(case, ctx, link, setting, base=ctx * length, arm_gen=0, n0=top.N0_MIN)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, (link, *_) in enumerate(shapes):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(top.NCTX):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    parts = []
+    for ctx, (link, *_) in enumerate(shapes):
+        tones = np.concatenate([np.arange(length), np.arange(0, length, 5), case.rng.integers(0, length, 50)])
+        parts.append(plain_items(case, ctx, 0, link, len(tones), last=40, tones=case.rng.permutation(tones)))
+    for item in shuffle_contexts(case, parts):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"])
+    return adapt_finish(case)
+
+
+def full_scale_channel(case, length, rows):
+    """Tones of four kinds in turn: every sample at -2^15 on both parts, random signs at
+    2^15 - 1, random signs at half scale, and i.i.d. at four times unit power."""
+    scale = ((1 << 15) - 1) / float(1 << gen.FRAC_BITS)
+    shape = (length, rows, case.build.nss_max)
+    signs = case.rng.choice([-1.0, 1.0], shape + (2,))
+    kind = np.arange(length) % 4
+    h = 4.0 * gen.iid_channel(case.rng, length, nrx=rows)[:, :, : case.build.nss_max]
+    h[kind == 0] = -(1 << 15) / float(1 << gen.FRAC_BITS) * (1 + 1j)
+    h[kind == 1] = scale * (signs[kind == 1, ..., 0] + 1j * signs[kind == 1, ..., 1])
+    h[kind == 2] = 0.5 * scale * (signs[kind == 2, ..., 0] + 1j * signs[kind == 2, ..., 1])
+    return h
+
+
+def adapt_full_scale_metric(name, build=top.DEFAULT):
+    """The largest metrics of full-scale channels against thresholds of 2^23 - 1 and 2^23 - 2.
+
+    A one-stream QPSK tone whose every sample is -2^15 on both parts, on
+    every antenna and at the largest N0, gives the largest metric a tone
+    can have (about 6.6 x 10^6), so no tone reaches the saturated 2^23 - 1.
+    Contexts 0 and 1 take that metric as a threshold and as a threshold one
+    LSB above. Context 2 has the same channel at a smaller N0 with T1 of 0,
+    and context 3 four streams with the top thresholds around its median.
+    """
+    case = Case(name, build)
+    length = 16
+    nrx = build.nrx_max
+    top_field = THRESH_FIELD
+    channel = full_scale_channel(case, length, nrx)
+    n0_top = MASK32
+    n0_mid = 1 << 20
+    single = Link(case, 1, [QPSK], 20.0, length, h=channel, nrx=nrx)
+    wide = Link(case, 4, [QPSK] * 4, 20.0, length, h=channel, nrx=nrx)
+    metrics = tone_metrics(case, single, n0=n0_top)
+    highest = int(np.max(metrics))
+    second = int(np.max(metrics[metrics < highest]))
+    if np.any(metrics[0::4] != highest) or highest >= top_field - 1:
+        raise top.CaseError(f"{name}: the full-scale tones do not give the largest metric")
+    wide_median = int(np.median(tone_metrics(case, wide, n0=n0_top)))
+    shapes = [
+        (single, n0_top, (16, 0), [top_field, top_field - 1, highest], [(2, 1), (12, 2), (1, 0)]),
+        (single, n0_top, (1, 2), [second, highest + 1, top_field - 1], [(9, 0), (4, 2), (16, 1)]),
+        (single, n0_mid, (8, 1), [0, top_field - 1, top_field], [(3, 2), (16, 0), (1, 1)]),
+        (wide, n0_top, (4, 2), [top_field - 1, wide_median, top_field], [(16, 8), (1, 3), (6, 0)]),
+    ]
+    for ctx, (link, n0, (k, m), thresh, bins) in enumerate(shapes):
+        setting = Adaptive(k, m, thresh, bins).fit(build, link.nss)
+        program_adaptive(case, ctx, link, setting, base=ctx * length, arm_gen=0, n0=n0, clip=100)
+    case.apb_post("configured")
+    case.chan_wait("configured")
+    for ctx, (link, *_) in enumerate(shapes):
+        case.chan_write(ctx, 0, link)
+    for ctx in range(top.NCTX):
+        case.wait_ready(ctx, 0)
+    case.apb_post("ready")
+    case.vec_wait("ready")
+    low, high = -(1 << 15), (1 << 15) - 1
+    for ctx, (link, *_) in enumerate(shapes):
+        for tone in range(length):
+            corners = case.rng.choice([low, high], (nrx, 2))
+            case.vec_raw(ctx, tone, 0, corners, lanes=nrx)
+            case.vec_raw(ctx, tone, 0, np.full((nrx, 2), low), lanes=nrx)
+        case.vectors(ctx, 0, link, 30)
+    return adapt_finish(case)
+
+
+def adapt_slot_first_ready(name, build=top.DEFAULT):
+    """The slot count of the last tone of a write read in the first cycle of READY, over four rewrites.
+
+    The vector at the head of the stream is for tone LENGTH - 1 of the next
+    generation, so it is held until its write is READY and is accepted in
+    the first cycle of READY. Every vector behind it follows back to back
+    with the wait of the slots before it. The rewrites move tone LENGTH - 1
+    between one and two slots: T1 at its metric and then one LSB above,
+    ADAPT clear at K 16, and T1 of 0 with K1 of 2.
+    """
+    case = Case(name, build)
+    length = 16
+    last = length - 1
+    link = Link(case, 2, [QAM16, QAM16], 18.0, length)
+    metrics = tone_metrics(case, link)
+    edge = int(metrics[last])
+    unused = [THRESH_FIELD, THRESH_FIELD]
+    settings = [
+        Adaptive(4, 1, [edge] + unused, [(12, 2), (1, 0), (16, 4)]),
+        Adaptive(4, 1, [edge + 1] + unused, [(12, 2), (1, 0), (16, 4)]),
+        Adaptive(16, 2, [edge] + unused, [(2, 0), (1, 0), (3, 4)], on=False),
+        Adaptive(16, 0, [0] + unused, [(2, 3), (16, 0), (16, 4)]),
+    ]
+    pacer = SlotPacer(case)
+    for gen_, setting in enumerate(settings):
+        setting = setting.fit(build, link.nss)
+        if gen_:
+            case.apb_wait(f"admitted{gen_ - 1}")
+        program_adaptive(case, 0, link, setting, arm_gen=gen_)
+        case.apb_post(f"armed{gen_}")
+
+        # every write but the first waits for the vectors of the one before
+        case.chan_wait(f"armed{gen_}")
+        if gen_:
+            case.chan_wait(f"sent{gen_ - 1}")
+        timed_write(case, 0, gen_, link, f"write{gen_}", waits=gen_ > 0)
+
+        pacer.set_tones(0, setting.tone_modes(metrics)[1])
+        pacer.pause()
+        tones = np.concatenate([[last, last, last - 1, last], case.rng.integers(0, length, 20), [last]])
+        items = plain_items(case, 0, gen_, link, len(tones), tones=tones)
+        for index, item in enumerate(items):
+            pacer.send_item(item)
+            if index == 0:
+                case.vec_post(f"admitted{gen_}")
+        ready_check(case, f"write{gen_}", f"admitted{gen_}", length)
+        case.vec_post(f"sent{gen_}")
+    case.orders = 1
+    return adapt_finish(case)
+
+
 ADAPT_CASES = {
     "adapt_threshold_edges": adapt_threshold_edges,
     "adapt_unordered_thresholds": adapt_unordered_thresholds,
@@ -6376,6 +6642,10 @@ ADAPT_CASES = {
     "adapt_reset_mid_traffic": adapt_reset_mid_traffic,
     "adapt_invalid_commit": adapt_invalid_commit,
     "adapt_registers": adapt_registers,
+    "adapt_reset_every_register": adapt_reset_every_register,
+    "adapt_floor_metric": adapt_floor_metric,
+    "adapt_full_scale_metric": adapt_full_scale_metric,
+    "adapt_slot_first_ready": adapt_slot_first_ready,
 }
 SCENARIOS.update(ADAPT_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in ADAPT_CASES.items()})
