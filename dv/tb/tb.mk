@@ -72,9 +72,11 @@ TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat p
 # Prior cases without a reduced run: the closed loop needs four streams at K 8
 TB_CASES_PRIOR_DEFAULT_ONLY ?= prior_closed_loop_pass2
 # Per-tone adaptive K and M: the rate cases count every cycle against the slots
-# taken, and adapt_slot_first_ready gives the wait of every vector from them,
-# so they have no stress run
-TB_CASES_ADAPT_RATE ?= adapt_rate_mixed_bins adapt_rate_mixed_bins_prior adapt_slot_first_ready
+# taken, adapt_slot_first_ready gives the wait of every vector from them, and
+# adapt_cnt_bin_cycle places reads and CNT_CLEAR in chosen cycles, so they have
+# no stress run
+TB_CASES_ADAPT_RATE ?= adapt_rate_mixed_bins adapt_rate_mixed_bins_prior adapt_slot_first_ready \
+                    adapt_cnt_bin_cycle
 TB_CASES_ADAPT   ?= adapt_threshold_edges adapt_unordered_thresholds adapt_bin_extremes \
                     adapt_near_singular adapt_drain_rewrite adapt_error_records adapt_prior_mismatch \
                     adapt_reset_mid_traffic adapt_invalid_commit adapt_registers \

@@ -6629,6 +6629,84 @@ def adapt_slot_first_ready(name, build=top.DEFAULT):
     return adapt_finish(case)
 
 
+def adapt_cnt_bin_cycle(name, build=top.DEFAULT):
+    """The cycle from which CNT_BINb reads a record sent in cycle L, and CNT_CLEAR beside its event.
+
+    The timing is that of ``cnt_records_cycle``: the host posts ``go`` in
+    cycle c, the vector is accepted in c + 1 and its record leaves in
+    L = c + 1 + LATENCY, so the send is an event of cycle L + 1. A read with
+    cycle 2 in L + 2 returns the bin count before it and one in L + 3 the
+    count after it, each step on a tone of another bin. A CNT_CLEAR write
+    whose cycle 2 is L + 1 leaves the bin count at 0, and one whose cycle 2
+    is L leaves it at 1 while the admission of cycle c + 2 is cleared.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QPSK], 18.0, 16)
+    metrics = tone_metrics(case, link)
+    setting = Adaptive(2, 0, spread_thresholds(metrics), [(1, 1), (3, 2), (4, 0)]).fit(build, link.nss)
+    bins = setting.tone_modes(metrics)[0]
+    tone_of = [int(np.flatnonzero(bins == b)[0]) for b in range(adapt.NBIN)]
+    latency = build.latency
+    adapt_setup(case, [(link, setting)])
+
+    def one_vector(tag, b, order=None):
+        case.vec_wait(f"go_{tag}")
+        if order is not None:
+            case.vec.append(("O", order))
+        case.vec_pace(0)
+        _, y = link.draw(1, np.array([tone_of[b]]))
+        case.vec_raw(0, tone_of[b], 0, y[0], True)
+        case.vec_post(f"sent_{tag}")
+        case.cycles(f"go_{tag}", f"sent_{tag}", 1, 1)
+
+    def go(tag):
+        case.apb_count("REC", case.vector_count())
+        case.idle(8)
+        case.apb_post(f"go_{tag}")
+
+    # CNT_CLEAR one cycle ahead of the send event: the model takes the
+    # clear first, and the admission it cannot place is given by the rule
+    go("clear_early")
+    case.idle(latency - 2)
+    case.write(top.CTRL, 1)
+    case.apb_post("cleared_early")
+    case.apb_count("REC", case.vector_count() + 1)
+    spec_read(case, adapt_addr(0, A_CNT_BIN[1]), 1)
+    spec_read(case, CNT_RECORDS, 1)
+    spec_read(case, CNT_VECTORS, 0)
+    spec_read(case, ctx_addr(0, top.R_CNT_CTX), 0)
+    one_vector("clear_early", 1, order="cleared_early")
+
+    # the model's counts meet the design's again
+    case.write(top.CTRL, 1)
+    read_bin_counts(case, (0,))
+
+    # CNT_CLEAR in the cycle of the send event
+    go("clear_same")
+    case.idle(latency - 1)
+    case.apb_model_order("sent_clear_same")
+    case.write(top.CTRL, 1)
+    case.apb_count("REC", case.vector_count() + 1)
+    case.read(adapt_addr(0, A_CNT_BIN[2]), 0)
+    case.read(CNT_RECORDS, 0)
+    case.read(CNT_VECTORS, 0)
+    one_vector("clear_same", 2)
+
+    # reads on either side of the count
+    counts = [0] * adapt.NBIN
+    for tag, cycle_two, counted, b in (("l2", 2, False, 3), ("l3", 3, True, 0), ("l4", 4, True, 1)):
+        go(tag)
+        case.idle(latency + cycle_two - 2)
+        spec_read(case, adapt_addr(0, A_CNT_BIN[b]), counts[b] + int(counted))
+        counts[b] += 1
+        case.apb_count("REC", case.vector_count() + 1)
+        case.idle(8)
+        case.read(adapt_addr(0, A_CNT_BIN[b]), counts[b])
+        one_vector(tag, b)
+    case.orders = 1
+    return adapt_finish(case)
+
+
 ADAPT_CASES = {
     "adapt_threshold_edges": adapt_threshold_edges,
     "adapt_unordered_thresholds": adapt_unordered_thresholds,
@@ -6646,6 +6724,7 @@ ADAPT_CASES = {
     "adapt_floor_metric": adapt_floor_metric,
     "adapt_full_scale_metric": adapt_full_scale_metric,
     "adapt_slot_first_ready": adapt_slot_first_ready,
+    "adapt_cnt_bin_cycle": adapt_cnt_bin_cycle,
 }
 SCENARIOS.update(ADAPT_CASES)
 SCENARIOS.update({"reduced_" + name: on_reduced(scenario) for name, scenario in ADAPT_CASES.items()})
