@@ -776,6 +776,18 @@ adapt_invalid_commit               Bins with K of 0, K above K_MAX, M above 2 NS
 adapt_registers                    Reset values, field masks, strobes, refused writes, the
                                    unmapped offsets 0x38 and 0x3C, commits with and without ARM,
                                    the bin counts and CNT_CLEAR
+adapt_reset_every_register         Every adaptive register of all four contexts read 0 right after
+                                   reset, at power-on and after a reset among vectors of four
+                                   committed contexts with counts in every bin, other shadows and
+                                   pending ARMs
+adapt_floor_metric                 Zero-column tones at the smallest metric, against thresholds of
+                                   0, 1, the metric and one LSB above, one metric on a rounding tie
+adapt_full_scale_metric            The largest metric of full-scale channels against thresholds of
+                                   2^23 - 1 and 2^23 - 2, the metric and one LSB above
+adapt_slot_first_ready             The vector of tone LENGTH - 1 accepted in the first READY cycle,
+                                   with the wait behind it, over rewrites that change its slots
+adapt_cnt_bin_cycle                CNT_BINb read on either side of a record's count, and CNT_CLEAR
+                                   in the cycle of the send event and one cycle before it
 =================================  ================================================================
 
 A case places a metric exactly at a threshold by computing the metric of
@@ -789,13 +801,26 @@ higher, where each falls to the bin below. The other cases set their
 thresholds at the quartiles of the tones' metrics, so that every bin holds
 tones.
 
+No tone can have a metric of 0 or of 2^23 - 1. A zero column keeps r~_pp at
+SIGMA x 2^6 scaled by its D, so at the N0 floor of 16 the smallest metric is
+5 (4096-QAM), and 40 for 64-QAM, which is 39.5 rounded up. The column norm
+bound of the QR Arithmetic Specification (section 3) keeps every metric
+below 6.64 x 10^6. The largest that the model gives, 6,631,784, is reached
+by one QPSK stream whose every sample is -2^15 on both parts, on eight
+antennas at an N0 of 2^32 - 1. adapt_floor_metric and
+adapt_full_scale_metric therefore place these two metrics at their
+thresholds.
+
 A vector that reads its entry takes two slots when its tone's K is 9 to 16
 and one slot otherwise, and every vector that reads no entry takes one. The
 rate cases offer their vectors back to back and give the wait of each, one
 cycle behind a two-slot vector and none behind a one-slot one. They also
 check that the span from the first to the last acceptance equals the slots
 of every vector but the last, so the total cycles equal the sum of the slots.
-They have no stress run. Every bin of adapt_error_records takes two slots,
+adapt_slot_first_ready does the same behind a vector held until its write is
+READY, and checks that it is accepted within the window of the first READY
+cycle that the channel cases use. These cases and adapt_cnt_bin_cycle have no
+stress run. Every bin of adapt_error_records takes two slots,
 so a detected vector delays the next one by a cycle and an error record
 delays it by none. In adapt_prior_mismatch a vector with a mismatched beat
 takes its tone's slots, and the realigned vectors and the RANGE vector take
@@ -813,7 +838,9 @@ takes one slot.
 After the reset of adapt_reset_mid_traffic the testbench reads ID in the
 first access cycle, and the case reads every adaptive register of three
 contexts right behind it. Context 0 is then written from the first cycle
-with its reset mode, so its records carry bin 0. The cases that never set
+with its reset mode, so its records carry bin 0. adapt_reset_every_register
+reads the adaptive registers of all four contexts right behind the
+testbench's opening reads, after power-on and after its reset. The cases that never set
 ADAPT show that every record with ADAPT clear is unchanged apart from its
 bin field of 0.
 
