@@ -6486,6 +6486,9 @@ def adapt_floor_metric(name, build=top.DEFAULT):
             raise top.CaseError(f"{name}: the zero-column tones are not alone at the floor metric")
         floors.append(floor)
     deep_floor, tie_floor = floors
+    level = (fd.noise_terms(top.N0_MIN)[0] << fq.SIGMA_SHIFT) * fq.STEP[QAM64]
+    if level % (1 << 20) != 1 << 19 or (level + (1 << 19)) >> 20 != tie_floor:
+        raise top.CaseError(f"{name}: the 64-QAM floor metric is not on a rounding tie")
     shapes = [
         (deep, (16, 1), [1, 0, deep_floor + 1], [(12, 2), (3, 0), (8, 4)]),
         (deep, (2, 0), [deep_floor, deep_floor + 1, THRESH_FIELD], [(16, 3), (1, 0), (4, 1)]),
@@ -6513,8 +6516,11 @@ def adapt_floor_metric(name, build=top.DEFAULT):
 
 
 def full_scale_channel(case, length, rows):
-    """Tones of four kinds in turn: every sample at -2^15 on both parts, random signs at
-    2^15 - 1, random signs at half scale, and i.i.d. at four times unit power."""
+    """Tones of four kinds in turn, at full scale and below.
+
+    The kinds are every sample at -2^15 on both parts, random signs at
+    2^15 - 1, random signs at half scale, and i.i.d. at four times unit power.
+    """
     scale = ((1 << 15) - 1) / float(1 << gen.FRAC_BITS)
     shape = (length, rows, case.build.nss_max)
     signs = case.rng.choice([-1.0, 1.0], shape + (2,))
@@ -6664,8 +6670,8 @@ def adapt_cnt_bin_cycle(name, build=top.DEFAULT):
         case.idle(8)
         case.apb_post(f"go_{tag}")
 
-    # CNT_CLEAR one cycle ahead of the send event: the model takes the
-    # clear first, and the admission it cannot place is given by the rule
+    # CNT_CLEAR one cycle ahead of the send event. The model takes the clear
+    # before the vector, so these counts are given from the counter rule.
     go("clear_early")
     case.idle(latency - 2)
     case.write(top.CTRL, 1)
