@@ -233,7 +233,7 @@ adaptive K and M. Each names the make target that produced it.
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,637, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 19.8 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | 22 of 23 laid-out units pass (table below): no DRC violation, worst setup +190.4 ps at WC and +911.6 ps at BC (stage 1), worst hold +20.2 ps at WC (a delay line) and +7.8 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout. The LLR unit's layout had not finished its equivalence jobs (Known Issues) | `make pnr` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +65.0 ps at WC and +821.5 ps at BC (LLR unit), worst hold +20.2 ps at WC (a delay line) and +7.8 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
 | Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) bit-exact on the synthesized reduced netlist (1,042,926 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
@@ -248,8 +248,11 @@ unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
 boxes. The run above was made on commit 876a1a4, three units at a time, and
 the units that a full disk stopped (the rotation, the ingress, both stages and
-the LLR unit) were laid out again on commit 5f29603. Both commits have the RTL
-and layout scripts of this README's commit. The units and their figures are listed in the
+the LLR unit) were laid out again on commit 5f29603. The LLR unit's
+equivalence jobs had not ended then, so it was laid out once more, alone and
+from a fresh clone, on commit 271db31, where its word-level job ended
+EQUIVALENT after 3,071 s of its 3,600 s budget. These commits have the RTL and
+layout scripts of this README's commit. The units and their figures are listed in the
 table below (slack in ps, WC then BC).
 
 | Unit | Cells | Setup slack | Hold slack |
@@ -263,6 +266,7 @@ table below (slack in ps, WC then BC).
 | dmd_delay, WIDTH 134, DEPTH 2 | 1,096 | 1338.4 / 1445.4 | 20.2 / 22.1 |
 | dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 |
 | dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 |
+| dmd_llr | 133,937 | 65.0 / 821.5 | 33.1 / 18.1 |
 | dmd_out | 13,356 | 582.7 / 1065.5 | 46.1 / 7.8 |
 | dmd_qrd (glue) | 58,819 | 710.9 / 1128.4 | 49.5 / 18.9 |
 | dmd_qrd_front | 33,701 | 390.6 / 1092.0 | 43.0 / 16.7 |
@@ -327,11 +331,23 @@ commits whose RTL and synthesis and layout scripts are those of the tag
 decreases with the a priori information is missed at I_A 0.95 (Known Issues).
 A missed target does not hold a release back under the requirements.
 
-Per-tone adaptive K and M is built and tested on `main` after release 1.2,
-but is not yet release 1.3. Its `.ci/run`, rate, latency, accuracy, `make
-synth` and `make pnr-gates` figures meet the release rule, and every unit of
-the reduced build but the LLR unit passes `make pnr` with a decided proof. The
-LLR unit's proof had not ended (Known Issues).
+Release 1.3 adds per-tone adaptive K and M and is tagged `release-1.3`. On
+its RTL every check of the release rule passed: `.ci/run` from a fresh clone
+with an empty home folder and the distribution's Python first on the search
+path (6 of 6 targets on commit 5f29603, whose files other than this README are
+those of the tag, in 26.9 minutes), the rate target of the adaptive case
+(14,350 cycles for 14,350 slots, also with a prior beat on every vector), the
+latency (100 cycles on every record in every bin), the accuracy targets of the
+adaptive setting, non-negative slack in every part and in the whole design
+with the slot-table path named (`make synth` on commit 876a1a4, +20.9 ps,
+4,669,637 cells, 19.8 GB), `make pnr` on every unit of the reduced build with
+a decided proof each (23 laid-out units and the two delay lines of depth zero
+proved without layout, on commits 876a1a4, 5f29603 and 271db31), and `make
+pnr-gates` with the adaptive case reduced_adapt_rate_mixed_bins on the
+synthesized reduced netlist (2,000 of 2,000 records, every control output
+known from reset). The figures of `make synth`, `make pnr` and `make
+pnr-gates` were measured on earlier commits whose RTL and synthesis and layout
+scripts are those of the tag.
 
 ## Known Issues
 
@@ -347,10 +363,11 @@ by review, with its reason.
   a counter-hypothesis is clipped), not the arithmetic. The test stays in
   `make model-test` as an expected failure that fails the run if it passes
   (`make prior-accuracy` prints the figures).
-- The LLR unit of the adaptive RTL was routed by `make pnr`, but its
-  equivalence jobs had not ended when these results were written, so its
-  layout has no decided proof yet and release 1.3 is not named. Every other
-  unit of the reduced build passes (Measured Results).
+- The word-level equivalence job of the routed LLR unit took 3,071 s of its
+  3,600 s budget on a loaded machine, against 26 s for an earlier version of
+  the unit (`tools/README.rst`). A slower machine or a further change to the
+  unit can run it out of budget, which fails `make pnr` with no answer rather
+  than a verdict.
 - The QR output stage compares the rounded diagonal before saturation with
   each threshold. That it equals the compare on the stored value rests on the
   monotone rounding and saturation. A sum exactly on a rounding boundary, a
@@ -388,9 +405,29 @@ by review, with its reason.
 - The whole design meets 575 MHz before layout by 20.9 ps, on the path from
   the vector port's tone field through the ingress slot table (a 13-bit
   one-hot select over 8,192 bits) into the register that blocks the slot
-  after a two-slot vector. Stage 1 alone meets it by 26.3 ps on the base
+  after a two-slot vector. The reduced build has no slot table, so this path
+  is not in `make pnr`. Laid out alone at the default build (`make pnr
+  PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), the ingress with its
+  table routes with no DRC violation and proved equal to the RTL, 64,140
+  cells, worst setup slack +397.6 ps at WC and worst hold +26.8 ps at BC, with
+  the unit's port budget of 250 ps at its inputs in place of the top's 350 ps.
+  Stage 1 alone meets it by 26.3 ps on the base
   multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
   enumeration step, because a lead there would add to the latency.
+- The layouts of this release do not time the release of reset. The unit
+  runs take the synchronized reset at the port rst_n, which the SDC cuts as
+  it does the raw reset at the top, and sign-off checks only setup and hold,
+  so recovery and removal at the asynchronous clears and the paths that read
+  the synchronized reset as data (chan_tready, prior_tready) are untimed.
+- The slot table's write (the QR output stage's slot valid and the tone's
+  two-slot bit) reaches all 8,192 table flops across the QR unit and the
+  ingress. These flops hold their value through a select, not an enable pin,
+  so the count of enable loads above does not include them, and no layout
+  covers them at the reduced build.
+- The ingress drives the rotation's entry and the vector's K, M and bin from
+  the store's read data through a select, with no register of its own. The
+  path is timed by the unit port budgets and the whole-design run. A register
+  there would add a cycle of latency.
 - The ingress decodes its admission table (every context and generation) from
   the state, generation, failed-generation and pending registers of the store
   and the channel input, about three gate levels beside the port's select, and
