@@ -49,7 +49,10 @@ set_load 4 $port_outputs
 # Exceptions
 # ------------------------------------------------------------------------------
 
-# rst_n reaches only asynchronous clears. At the top it feeds the reset
-# synchronizer, whose release is retimed there, and in a unit run it is the
-# synchronized reset, whose recovery is timed in layout.
-set_false_path -from [get_ports rst_n]
+# At the top rst_n is the raw asynchronous reset and feeds only the reset
+# synchronizer, so it is not timed. In a unit run the port carries the
+# synchronized reset from a register in the top, so it keeps the input delay
+# above and is timed to the clears (recovery and removal) and as data.
+if {$port_budget ne "unit"} {
+  set_false_path -from [get_ports rst_n]
+}
