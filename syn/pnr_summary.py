@@ -20,6 +20,10 @@ SLACK_LIMIT = 1.0e6
 FIRST_JOB = "words"
 SECOND_JOBS = ("reference", "trust")
 
+# Late and early checks, each read at every corner
+TIMING_CHECKS = ("setup", "hold", "recovery", "removal")
+RESET_CHECKS = ("recovery", "removal")
+
 
 # ------------------------------------------------------------------------------
 # Sign-off report
@@ -35,9 +39,12 @@ def read_signoff(path):
         words = line.split()
         if not words:
             continue
-        if words[0] in ("setup", "hold") and len(words) == 3:
+        if words[0] in RESET_CHECKS and len(words) == 3 and words[2] in ("none", "unfound"):
+            values[f"{words[0]} {words[1]}"] = words[2]
+        elif words[0] in TIMING_CHECKS and len(words) == 3:
             values[f"{words[0]} {words[1]}"] = float(words[2])
-        elif words[0] in ("faults", "open_nets", "cells") and len(words) == 2:
+        elif words[0] in ("faults", "open_nets", "cells", "clears", "tied_clears",
+                          "untimed_clears") and len(words) == 2:
             values[words[0]] = int(words[1])
         elif words[0] == "area_um2" and len(words) == 2:
             values["area"] = float(words[1])
@@ -49,25 +56,48 @@ def read_signoff(path):
             unread.append(line)
 
     # Every section must be there, and every line must be understood
-    needed = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    needed += ["faults", "open_nets", "cells", "area", "result"]
+    slacks = [f"{check} {corner}" for corner in CORNERS for check in TIMING_CHECKS]
+    needed = slacks + ["clears", "tied_clears", "untimed_clears", "faults", "open_nets",
+                       "cells", "area", "result"]
     errors = drc_errors + [f"unread line: {line}" for line in unread]
     missing = [key for key in needed if key not in values]
     if missing:
         errors.append(f"{path} lacks {', '.join(missing)}")
-    for key in needed:
-        if key.startswith(("setup", "hold")) and key in values \
-                and not abs(values[key]) < SLACK_LIMIT:
-            errors.append(f"{path}: {key} slack {values[key]} means no timed path")
+    errors += slack_errors(path, values, slacks)
     if errors:
         return None, errors
 
-    met = (values["open_nets"] == 0 and values["faults"] == 0
-           and all(values[key] >= 0 for key in needed if key.startswith(("setup", "hold"))))
+    # A unit without clears has no reset check to meet
+    timed = [key for key in slacks if values[key] != "none"]
+    met = (values["open_nets"] == 0 and values["faults"] == 0 and values["untimed_clears"] == 0
+           and all(values[key] >= 0 for key in timed))
     if met != (values["result"] == "pass"):
         return None, [f"{path}: the result disagrees with its figures"]
     values["met"] = met
     return values, []
+
+
+# Every slack must come from a timed path. Reset checks may read none only in
+# a unit that has no clear, and untimed clears stand as a failure of their own.
+def slack_errors(path, values, slacks):
+    errors = []
+    clears = values.get("clears")
+    for key in slacks:
+        if key not in values:
+            continue
+        value = values[key]
+        if value == "unfound":
+            errors.append(f"{path}: no {key} path to {clears} clears")
+        elif value == "none":
+            if clears != 0:
+                errors.append(f"{path}: {key} reads none with {clears} clears")
+        elif not abs(value) < SLACK_LIMIT:
+            errors.append(f"{path}: {key} slack {value} means no timed path")
+    return errors
+
+
+def slack_text(value):
+    return value if isinstance(value, str) else f"{value:.1f}"
 
 
 # ------------------------------------------------------------------------------
@@ -106,8 +136,11 @@ def table(values):
         ("Router DRC violations", f"{values['faults']}"),
     ]
     for corner in CORNERS:
-        rows.append((f"Setup slack {corner} (ps)", f"{values['setup ' + corner]:.1f}"))
-        rows.append((f"Hold slack {corner} (ps)", f"{values['hold ' + corner]:.1f}"))
+        for check in TIMING_CHECKS:
+            rows.append((f"{check.capitalize()} slack {corner} (ps)",
+                         slack_text(values[f"{check} {corner}"])))
+    rows.append(("Asynchronous clears", f"{values['clears']}"))
+    rows.append(("Untimed clears", f"{values['untimed_clears']}"))
     rows.append(("Cells", f"{values['cells']}"))
     rows.append(("Area (um2)", f"{values['area']:.1f}"))
     rows.append(("Result", values["result"]))
@@ -120,11 +153,13 @@ def line(unit, values, errors, proved, equivalence):
         print(f"{unit}: {'; '.join(errors)}, equivalence {equivalence} fail")
         return False
     passed = values["met"] and proved is True
-    setup = " ".join(f"{values['setup ' + corner]:.1f}" for corner in CORNERS)
-    hold = " ".join(f"{values['hold ' + corner]:.1f}" for corner in CORNERS)
+    slacks = " ".join(
+        f"{check} " + " ".join(slack_text(values[f"{check} {corner}"]) for corner in CORNERS)
+        for check in TIMING_CHECKS)
     print(f"{unit}: cells {values['cells']} area {values['area']:.1f} um2 "
           f"drc {values['faults']} open {values['open_nets']} "
-          f"setup {setup} ps hold {hold} ps ({'/'.join(CORNERS)}) "
+          f"clears {values['clears']} untimed {values['untimed_clears']} "
+          f"{slacks} ps ({'/'.join(CORNERS)}) "
           f"equivalence {equivalence} {'pass' if passed else 'fail'}")
     return passed
 

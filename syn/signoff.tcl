@@ -14,13 +14,77 @@ set report [open $::env(REPORTS_DIR)/signoff.rpt w]
 # ------------------------------------------------------------------------------
 # Setup and hold slack at every corner
 # ------------------------------------------------------------------------------
+# These are the worst late and early checks of every kind, so they include the
+# recovery and removal checks reported on their own below.
 foreach corner $::env(CORNERS) {
   foreach {check side} {setup -max hold -min} {
     set slack [worst_slack $side -corner $corner]
-    puts $report [format "%-6s %-3s %10.2f" $check $corner $slack]
+    puts $report [format "%-8s %-3s %10.2f" $check $corner $slack]
     if {$slack < 0} {
       incr failures
     }
+  }
+}
+
+# ------------------------------------------------------------------------------
+# Recovery and removal at the asynchronous clears
+# ------------------------------------------------------------------------------
+# Set and clear pins tied to a constant have no check. Every other one must be
+# timed, because a clear with an infinite slack means a cut reset. A unit with
+# no clear at all (a delay line in flops) reports none in place of a slack.
+set clears {}
+set tied 0
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] in {0 1}} {
+    incr tied
+  } else {
+    lappend clears $pin
+  }
+}
+
+set untimed 0
+foreach pin $clears {
+  foreach property {slack_max slack_min} {
+    set slack [get_property $pin $property]
+    if {![string is double -strict $slack] || !(abs($slack) < 1e20)} {
+      incr untimed
+      break
+    }
+  }
+}
+puts $report [format "%-14s %10d" clears [llength $clears]]
+puts $report [format "%-14s %10d" tied_clears $tied]
+puts $report [format "%-14s %10d" untimed_clears $untimed]
+if {$untimed > 0} {
+  incr failures
+}
+
+# Worst path of each check
+set reset_paths $::env(REPORTS_DIR)/signoff_reset.rpt
+close [open $reset_paths w]
+foreach corner $::env(CORNERS) {
+  foreach {check side} {recovery max removal min} {
+    if {[llength $clears] == 0} {
+      puts $report [format "%-8s %-3s %10s" $check $corner none]
+      continue
+    }
+    set worst ""
+    foreach path [find_timing_paths -to $clears -path_delay $side -corner $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      puts $report [format "%-8s %-3s %10s" $check $corner unfound]
+      incr failures
+      continue
+    }
+    puts $report [format "%-8s %-3s %10.2f" $check $corner $worst]
+    if {$worst < 0} {
+      incr failures
+    }
+    report_checks -to $clears -path_delay $side -corner $corner -group_path_count 1 >> $reset_paths
   }
 }
 
