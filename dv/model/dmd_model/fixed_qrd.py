@@ -178,14 +178,27 @@ def triangularize(h_perm, sigma, nrx=None):
     return r_re, r_im, z_re, z_im
 
 
-def qr_entry(h, nss, mods, sigma, nrx=None):
-    """Store entries of the QR unit for a batch of tones.
+# ----------------------------------------------------------------------------
+# Level units
+# ----------------------------------------------------------------------------
+LEVEL_SHIFT = 20
+LEVEL_HALF = 1 << (LEVEL_SHIFT - 1)
+RD_MAX = (1 << RD_W) - 1
 
-    ``h`` is ``(n, M, N, 2)`` with M the lanes of the build, ``nss``,
-    ``sigma`` (u20.4) and ``nrx`` are scalars or ``(n,)``, ``mods`` the
-    modulation code of each original stream, ``(4,)`` or ``(n, 4)``. ``nrx``
-    defaults to M, every row entering.
-    """
+
+def level(word, step):
+    """R word times its step, rounded half up to u23.6, before saturation."""
+    word = np.asarray(word, dtype=np.int64)
+    return (word * np.asarray(step, dtype=np.int64) + LEVEL_HALF) >> LEVEL_SHIFT
+
+
+def rdiag_of(word, step):
+    """r~_pp of a diagonal R word: its level saturated to 0 .. 2^23 - 1."""
+    return np.clip(level(word, step), 0, RD_MAX)
+
+
+def _decompose(h, nss, mods, sigma, nrx):
+    """Ordering, final state rows and the level step of every position."""
     h = np.asarray(h, dtype=np.int64)
     n, rows, nss_max, _ = h.shape
     nss = _per_tone(nss, n)
@@ -200,15 +213,34 @@ def qr_entry(h, nss, mods, sigma, nrx=None):
 
     pos_active = np.arange(nss_max)[None, :] >= (nss_max - nss)[:, None]
     step = np.where(pos_active, np.asarray(STEP, dtype=np.int64)[pos_mods], 1 << 16)
-    half = 1 << 19
+    return perm, pos_mods, (r_re, r_im, z_re, z_im), step
+
+
+def qr_diag(h, nss, mods, sigma, nrx=None):
+    """``(diag, step)``: the diagonal R words ``(n, N)`` that reach the level
+    units, and the step each is scaled by. Arguments as for ``qr_entry``."""
+    _, _, (r_re, _, _, _), step = _decompose(h, nss, mods, sigma, nrx)
+    return np.diagonal(r_re, axis1=1, axis2=2).copy(), step
+
+
+def qr_entry(h, nss, mods, sigma, nrx=None):
+    """Store entries of the QR unit for a batch of tones.
+
+    ``h`` is ``(n, M, N, 2)`` with M the lanes of the build, ``nss``,
+    ``sigma`` (u20.4) and ``nrx`` are scalars or ``(n,)``, ``mods`` the
+    modulation code of each original stream, ``(4,)`` or ``(n, 4)``. ``nrx``
+    defaults to M, every row entering.
+    """
+    perm, pos_mods, (r_re, r_im, z_re, z_im), step = _decompose(h, nss, mods, sigma, nrx)
+    n, nss_max = step.shape
     diag = np.diagonal(r_re, axis1=1, axis2=2)
-    rdiag = np.clip((diag * step + half) >> 20, 0, (1 << RD_W) - 1)
+    rdiag = rdiag_of(diag, step)
     roff = np.zeros((n, max(0, nss_max * (nss_max - 1) // 2), 2), dtype=np.int64)
     for j in range(1, nss_max):
         for i in range(j):
             index = j * (j - 1) // 2 + i
             for part, source in ((0, r_re), (1, r_im)):
-                value = (source[:, i, j] * step[:, j] + half) >> 20
+                value = level(source[:, i, j], step[:, j])
                 roff[:, index, part] = np.clip(value, -(1 << (RO_W - 1)), (1 << (RO_W - 1)) - 1)
     qh = np.stack([z_re, z_im], axis=-1)
     qh = np.clip((qh + 2) >> 2, -(1 << (Q_W - 1)), (1 << (Q_W - 1)) - 1)
