@@ -3,7 +3,7 @@
 # ==============================================================================
 
 FORMAL_OUT   := $(BUILD)/formal
-FORMAL_UNITS := out vin chst chfail
+FORMAL_UNITS := out vin chst chfail qrd
 FORMAL_RUNS  := $(addprefix formal-,$(FORMAL_UNITS)) formal-fold formal-prior formal-slot
 FORMAL_JOBS  ?= $(shell nproc)
 # Seconds for one proof file; a proof cut off by the limit fails
