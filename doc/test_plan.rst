@@ -826,7 +826,12 @@ The unit testbenches are listed below.
 Unit       Checks
 =========  =========================================================================
 QR         Bit-exact against the model's QR, tolerance against the floating-point QR,
-           also with random rows at or above NRX forced past the front into the array
+           also with random rows at or above NRX forced past the front into the array.
+           Bin, K and M at thresholds equal to and one LSB above a metric on a
+           rounding boundary, a negative level and levels of 2^23 - 2 and above
+           beside a T3 of 2^23 - 1, the last two with diagonal words forced into
+           the output stage. Formal proof of the output stage's bin, K and M
+           against the stored diagonal
 Selection  Independent sort, ties, saturated and invalid keys, every K, formal proof
 Stage      Enumeration, zero-forcing penalties and update against the model, and
            prior sums and penalty bands with random priors against a reference

@@ -9,6 +9,7 @@ rtl/dmd_qrd.sv
 dv/chk/dmd_chk_pkg.sv
 dv/chk/dmd_qrd_chk.sv
 dv/chk/dmd_qrd_mode_chk.sv
+dv/chk/dmd_qrd_out_chk.sv
 dv/chk/dmd_qrd_pe_chk.sv
 dv/chk/dmd_qrd_delay_chk.sv
 dv/chk/dmd_qrd_front_chk.sv

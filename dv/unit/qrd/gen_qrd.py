@@ -31,6 +31,16 @@ the roles rotate over the contexts from phase to phase. Half of the phases
 take their edge tones from tones with NSS below NSS_MAX whose inactive
 positions hold a smaller r~_pp than the active ones.
 
+With ``--corners`` the scenario tones are followed by one phase per corner
+tone of the bin decision, which is sent to every context with its thresholds
+at the tone's metric and one LSB above it, in rotating roles. The corners are
+a level exactly on a rounding boundary, found by the model among 64-QAM tones
+of one stream, a negative level, a metric saturated at 2^23 - 1 and levels of
+2^23 - 1 and 2^23 - 2 beside a threshold of 2^23 - 1. The array never gives
+a negative or saturated diagonal, so those tones have diagonal words forced
+at the output stage's input (``force.txt``, ``send p word``), and their
+r~_pp come from the model's level units applied to the forced words.
+
 The float values come from the sorted MMSE QR of the rows below NRX in double
 precision, taken with the exact ordering of the reference procedure.
 
@@ -469,6 +479,129 @@ def edge_counts(phases, sends, nss_max, nss, rdiag, metric):
 
 
 # ----------------------------------------------------------------------------
+# Corners of the bin decision
+# ----------------------------------------------------------------------------
+# 64-QAM puts a level on a rounding boundary once in 2^13 words, the best odds
+# of any modulation
+EDGE_MOD = 2
+EDGE_POOL = 1 << 14
+EDGE_BATCHES = 16
+EDGE_TONES = 3
+QPSK = 0
+WORD_MAX = (1 << 28) - 1
+WORD_MIN = -(1 << 28)
+
+
+def on_boundary(fixed, word, step):
+    """Level of ``word`` exactly half an LSB above a u23.6 value."""
+    product = np.asarray(word, dtype=np.int64) * np.asarray(step, dtype=np.int64)
+    return (product & ((1 << fixed.LEVEL_SHIFT) - 1)) == fixed.LEVEL_HALF
+
+
+def word_of_level(fixed, value, step):
+    """Smallest R word whose level is ``value``."""
+    word = -(-(value * (1 << fixed.LEVEL_SHIFT) - fixed.LEVEL_HALF) // step)
+    if int(fixed.level(word, step)) != value:
+        sys.exit(f"gen_qrd: no R word gives level {value} at step {step}")
+    return int(word)
+
+
+def edge_search(rng, fixed, m, nss_max):
+    """Tones of one 64-QAM stream whose level lies on a rounding boundary.
+
+    The first is a zero channel at N0 16, whose diagonal is its SIGMA of 64
+    (u20.4), a level of exactly 39.5 before rounding. The others are drawn in batches
+    until enough are found."""
+    rows = min(2, m)
+    picks = []
+    for batch in range(EDGE_BATCHES):
+        h = np.zeros((EDGE_POOL, m, nss_max, 2), dtype=np.int64)
+        h[:, :rows, 0, :] = rng.integers(-(1 << 15), 1 << 15, size=(EDGE_POOL, rows, 2))
+        nrx = rng.integers(1, rows + 1, size=EDGE_POOL)
+        n0 = rng.integers(16, 1 << 24, size=EDGE_POOL)
+        if batch == 0:
+            h[0] = 0
+            n0[0] = 16
+        sigma = np.array([sigma_of(v) for v in n0], dtype=np.int64)
+        mods = np.full((EDGE_POOL, 4), EDGE_MOD, dtype=np.int64)
+        diag, step = fixed.qr_diag(h, 1, mods, sigma, nrx=nrx)
+        for t in np.flatnonzero(on_boundary(fixed, diag[:, -1], step[:, -1])):
+            picks.append({"h": h[t], "nss": 1, "nrx": int(nrx[t]), "n0": int(n0[t]),
+                          "mods": mods[t], "force": {}})
+        if len(picks) >= EDGE_TONES:
+            return picks[:EDGE_TONES]
+    sys.exit("gen_qrd: the model gives too few 64-QAM tones on a rounding boundary")
+
+
+def forced_tones(rng, fixed, m, nss_max):
+    """Tones whose diagonal words are forced, every active stream QPSK."""
+    step = STEP[QPSK]
+    first = nss_max - 1
+    every = range(nss_max)
+
+    def tone(force, nss=nss_max):
+        h = channel(rng, "iid", m, nss_max, 6000)
+        return {"h": h, "nss": nss, "nrx": m, "n0": int(rng.integers(16, 1 << 20)),
+                "mods": np.full(4, QPSK, dtype=np.int64), "force": force}
+
+    def others(word):
+        return {p: WORD_MAX for p in every if p != first} | {first: word}
+
+    # negative levels of -1, the lowest word and one on a boundary
+    tones = [
+        tone(others(-(fixed.LEVEL_HALF // step) - 1)),
+        tone(others(WORD_MIN)),
+        tone(others(-fixed.LEVEL_HALF)),
+    ]
+
+    # a boundary, then saturated levels and levels at and below 2^23 - 1
+    tones += [
+        tone(others(3 * (1 << fixed.LEVEL_SHIFT) + fixed.LEVEL_HALF)),
+        tone({p: WORD_MAX for p in every}),
+        tone({p: word_of_level(fixed, RD_MAX + 1, step) for p in every}),
+        tone(others(word_of_level(fixed, RD_MAX, step))),
+        tone(others(word_of_level(fixed, RD_MAX - 1, step))),
+    ]
+    if nss_max > 1:
+        tones.append(tone({first: WORD_MAX}, nss=1))
+    return tones
+
+
+def corner_modes(rng, nss_max, metric, phase):
+    """Every context adaptive, with the metric as T1, T2, T3 or none of them
+    and one LSB above it elsewhere."""
+    at = int(metric)
+    above = min(at + 1, RD_MAX)
+    modes = [None] * NCTX
+    for role in range(NCTX):
+        thresh = [above] * 3
+        if role < 3:
+            thresh[role] = at
+        modes[(role + phase) % NCTX] = make_mode(rng, nss_max, True, thresh)
+    return modes
+
+
+def corner_counts(corner_sends, phases):
+    """Sends that reach each corner, from the model's levels."""
+    counts = {"on a boundary at the metric": 0, "on a boundary, natural": 0,
+              "negative at the metric": 0, "saturated, T 2^23 - 1": 0,
+              "2^23 - 2, T 2^23 - 1": 0}
+    for send in corner_sends:
+        mode = phases[send["phase"]][send["ctx"]]
+        active = send["active"]
+        levels = send["level"][active]
+        at_metric = send["rdiag"][active] == send["metric"]
+        edges = send["edge"][active] & at_metric & (levels > 0) & (levels < RD_MAX)
+        top = RD_MAX in mode["thresh"]
+        counts["on a boundary at the metric"] += int(edges.any() and send["metric"] in mode["thresh"])
+        counts["on a boundary, natural"] += int(edges.any() and not send["force"])
+        counts["negative at the metric"] += int((levels < 0).any())
+        counts["saturated, T 2^23 - 1"] += int((levels > RD_MAX).all() and top)
+        counts["2^23 - 2, T 2^23 - 1"] += int(send["metric"] == RD_MAX - 1 and top)
+    return counts
+
+
+# ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
@@ -480,6 +613,8 @@ def main():
                         help="end with a channel of 2048 tones four cycles apart")
     parser.add_argument("--bin-edges", action="store_true",
                         help="four phases of thresholds at and one LSB above tone metrics")
+    parser.add_argument("--corners", action="store_true",
+                        help="one phase per corner tone of the bin decision, some forced")
     parser.add_argument("--model", default="dmd_model.fixed_qrd")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -487,10 +622,18 @@ def main():
     nss_max, m = args.nss_max, args.nrx_max
     rng = np.random.default_rng(0x51D + 16 * m + nss_max)
     mode_rng = np.random.default_rng(0xB1D + 16 * m + nss_max)
+    fixed = importlib.import_module(args.model)
     tones = scenario_tones(rng, m, nss_max, args.count)
     burst_first = len(tones)
     if args.burst:
         tones += burst_tones(rng, m, nss_max)
+    corner_first = len(tones)
+    corners = []
+    if args.corners:
+        corner_rng = np.random.default_rng(0xC0E + 16 * m + nss_max)
+        corners = (edge_search(corner_rng, fixed, m, nss_max)
+                   + forced_tones(corner_rng, fixed, m, nss_max))
+        tones += [(c["h"], c["nss"], c["nrx"], c["n0"]) for c in corners]
     n = len(tones)
 
     h = np.stack([t[0] for t in tones])
@@ -498,8 +641,9 @@ def main():
     nrx = np.array([t[2] for t in tones], dtype=np.int64)
     sigma = np.array([sigma_of(t[3]) for t in tones], dtype=np.int64)
     mods = rng.integers(0, 6, size=(n, 4)).astype(np.int64)
+    for i, c in enumerate(corners):
+        mods[corner_first + i] = c["mods"]
 
-    fixed = importlib.import_module(args.model)
     ref = model_entry(fixed, h, nss, nrx, mods, sigma)
     if ref is None:
         sys.exit(f"gen_qrd: {args.model}.qr_entry takes no NRX, the exact check cannot run")
@@ -508,20 +652,41 @@ def main():
         if not np.array_equal(np.asarray(ref[key]), own[key]):
             sys.exit(f"gen_qrd: {args.model} and the reference procedure differ in {key}")
     os.makedirs(args.out, exist_ok=True)
+
+    # Forced diagonal words take the model's level units in place of the array's
+    forced = {}
+    if corners:
+        diag, step = fixed.qr_diag(h, nss, mods, sigma, nrx=nrx)
+        level = fixed.level(diag, step)
+        for i, c in enumerate(corners):
+            t = corner_first + i
+            for p, word in c["force"].items():
+                forced[(t, p)] = word
+                diag[t, p] = word
+                level[t, p] = fixed.level(word, step[t, p])
+                ref["rdiag"][t, p] = fixed.rdiag_of(word, step[t, p])
+        edge = on_boundary(fixed, diag, step)
     rdiag = np.asarray(ref["rdiag"], dtype=np.int64)
     metric = adapt.tone_metric(rdiag, nss)
 
     if args.bin_edges:
         phases, sends = bin_edge_plan(mode_rng, nss_max, nss, rdiag, metric)
+    elif args.corners:
+        phases = random_modes(mode_rng, nss_max, metric[:corner_first])
+        sends = [(t, 0, None) for t in range(corner_first)]
+        for t in range(corner_first, n):
+            phases.append(corner_modes(mode_rng, nss_max, metric[t], len(phases)))
+            sends += [(t, len(phases) - 1, c) for c in range(NCTX)]
     else:
         phases = random_modes(mode_rng, nss_max, metric)
         sends = [(t, 0, None) for t in range(n)]
 
-    stim_lines, float_lines, exact_lines, mode_lines = [], [], [], []
+    stim_lines, float_lines, exact_lines, mode_lines, force_lines = [], [], [], [], []
+    corner_sends = []
     placed = []
     float_cache = {}
     for index, (t, phase, ctx) in enumerate(sends):
-        if args.bin_edges:
+        if args.bin_edges or phase > 0:
             gap = 0 if index == 0 or sends[index - 1][1] != phase else int(rng.integers(4, 12))
             addr = index % TONES
         elif t >= burst_first:
@@ -545,11 +710,20 @@ def main():
             pos_mods = [int(v) for v in ref["mods"][t]]
             fields = expected_float(h[t], int(sigma[t]), int(nss[t]), int(nrx[t]), perm,
                                     pos_mods, nss_max, m)
+            for p in range(nss_max):
+                if (t, p) in forced:
+                    fields[2 * p:2 * p + 2] = [float(rdiag[t, p]), 0.5]
             float_cache[t] = (" ".join(str(v) for v in perm + pos_mods)
                               + " " + " ".join(f"{v:.4f}" for v in fields))
         float_lines.append(float_cache[t])
         exact_lines.append(" ".join(str(v) for v in exact_fields(ref, t, nss_max, m)))
         mode_lines.append(" ".join(str(v) for v in tone_mode(phases[phase][ctx], metric[t], addr)))
+        force_lines += [f"{index} {p} {forced[(t, p)]}" for p in range(nss_max) if (t, p) in forced]
+        if t >= corner_first and corners:
+            corner_sends.append({
+                "phase": phase, "ctx": ctx, "force": corners[t - corner_first]["force"],
+                "active": np.arange(nss_max) >= nss_max - nss[t], "level": level[t],
+                "edge": edge[t], "rdiag": rdiag[t], "metric": int(metric[t])})
 
     at, below, unordered, clear, hidden = edge_counts(phases, placed, nss_max, nss, rdiag, metric)
     bins = np.bincount([int(line.split()[0]) for line in mode_lines], minlength=4)
@@ -567,6 +741,14 @@ def main():
         if missing:
             sys.exit(f"gen_qrd: the bin edges miss {', '.join(missing)}")
 
+    if args.corners:
+        counts = corner_counts(corner_sends, phases)
+        print("gen_qrd: corner sends: " + "; ".join(f"{v} {k}" for k, v in counts.items())
+              + f"; {len(force_lines)} forced words")
+        missing = [k for k, v in counts.items() if v == 0]
+        if missing:
+            sys.exit(f"gen_qrd: the corners miss {', '.join(missing)}")
+
     n_sent = len(sends)
     first = burst_first if args.burst else n_sent
     with open(os.path.join(args.out, "stim.txt"), "w") as f:
@@ -580,6 +762,12 @@ def main():
         f.write("\n".join(exact_lines) + "\n")
     with open(os.path.join(args.out, "exp_mode.txt"), "w") as f:
         f.write("\n".join(mode_lines) + "\n")
+    force_path = os.path.join(args.out, "force.txt")
+    if args.corners:
+        with open(force_path, "w") as f:
+            f.write("".join(line + "\n" for line in force_lines))
+    elif os.path.exists(force_path):
+        os.remove(force_path)
     print(f"gen_qrd: {n_sent} tones ({n_sent - first} in the burst), {len(phases)} phases, "
           f"NSS_MAX {nss_max}, NRX_MAX {m}, expected entries from {args.model}, equal to the "
           f"reference procedure, bins from the model's adapt")

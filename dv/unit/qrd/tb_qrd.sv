@@ -92,6 +92,13 @@ module tb_qrd;
   bit        exact;
   int        ex_field    [$];
   string     dir;
+  bit        files_read;
+
+  // Diagonal words to force, by tone and position
+  bit        force_diag;
+  bit        force_on    [$];
+  int        force_word  [$];
+  int        force_lines;
 
   task automatic read_files();
     int fd;
@@ -226,6 +233,31 @@ module tb_qrd;
         $fatal(1, "exp_exact.txt holds %0d fields", ex_field.size());
       end
     end
+
+    // Diagonal words to force, as tone, position and word
+    for (int k = 0; k < ntones * NSS_MAX; k++) begin
+      force_on.push_back(1'b0);
+      force_word.push_back(0);
+    end
+    fd = $fopen({dir, "/force.txt"}, "r");
+    force_diag = fd != 0;
+    force_lines = 0;
+    if (force_diag) begin
+      int n;
+      int p;
+      code = $fscanf(fd, "%d %d %d", n, p, value);
+      while (code == 3) begin
+        if (n < 0 || n >= ntones || p < 0 || p >= NSS_MAX) begin
+          $fatal(1, "force.txt names tone %0d position %0d", n, p);
+        end
+        force_on[n*NSS_MAX+p]   = 1'b1;
+        force_word[n*NSS_MAX+p] = value;
+        force_lines++;
+        code = $fscanf(fd, "%d %d %d", n, p, value);
+      end
+      $fclose(fd);
+    end
+    files_read = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -418,6 +450,53 @@ module tb_qrd;
                e, line);
     end
     $display("tb_qrd: %0d forcing errors", errors_force);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Diagonal words forced at the output stage (force.txt)
+  // ---------------------------------------------------------------------------
+  // The array never hands over a negative or saturating diagonal, so the
+  // listed words replace the stage's registered diagonal in the cycle its
+  // tone is there. Every other word passes through a copy of that register.
+  typedef logic signed [dmd_qrd_pkg::RW_W-1:0] rword_t;
+
+  rword_t [NSS_MAX-1:0] diag_pass_q;
+  rword_t [NSS_MAX-1:0] diag_word;
+  int                   stage_tones;
+  int                   forced_diag;
+  int                   errors_diag;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NSS_MAX; p++) diag_pass_q[p] <= u_qrd.done_r[p][p].re;
+    if (rst_n && u_qrd.u_out.valid_in_q) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (stage_tones < ntones && force_on[stage_tones*NSS_MAX+p]) forced_diag++;
+      end
+      stage_tones <= stage_tones + 1;
+    end
+  end
+
+  always @* begin
+    diag_word = diag_pass_q;
+    if (files_read && u_qrd.u_out.valid_in_q && stage_tones < ntones) begin
+      for (int p = 0; p < NSS_MAX; p++) begin
+        if (force_on[stage_tones*NSS_MAX+p])
+          diag_word[p] = rword_t'(force_word[stage_tones*NSS_MAX+p]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NSS_MAX; p++) begin : g_force
+    initial begin
+      wait (files_read);
+      if (force_diag) force u_qrd.u_out.g_r_row[p].g_r_word[p].g_diag.diag_q = diag_word[p];
+    end
+  end
+
+  task automatic check_diag_forced();
+    $display("tb_qrd: %0d diagonal words forced at the output stage, %0d listed", forced_diag,
+             force_lines);
+    if (forced_diag != force_lines) errors_diag++;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -719,6 +798,9 @@ module tb_qrd;
     forced_words = 0;
     forced_nonzero = 0;
     errors_force = 0;
+    stage_tones = 0;
+    forced_diag = 0;
+    errors_diag = 0;
     foreach (forced_by_nrx[nrx]) forced_by_nrx[nrx] = 0;
     foreach (unused_pivots[e, p]) unused_pivots[e][p] = 0;
     wait (drive_done);
@@ -744,12 +826,13 @@ module tb_qrd;
         "tb_qrd: %0d phases, tones by bin %0d %0d %0d %0d, %0d two-slot, %0d bin or slot errors",
         nphases, bins_seen[0], bins_seen[1], bins_seen[2], bins_seen[3], two_seen, errors_mode);
     if (force_unused) check_forced();
+    if (force_diag) check_diag_forced();
     if (got != ntones) begin
       $error("tb_qrd: %0d entries for %0d tones", got, ntones);
       errors_frame++;
     end
-    if (errors_exact + errors_float + errors_frame + rate_breaks + errors_force + errors_mode != 0)
-    begin
+    if (errors_exact + errors_float + errors_frame + rate_breaks + errors_force + errors_mode
+        + errors_diag != 0) begin
       $error("tb_qrd: FAIL");
     end else begin
       $display("tb_qrd: PASS");

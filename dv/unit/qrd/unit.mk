@@ -17,9 +17,11 @@ QRD_VERILATOR := verilator --binary --timing --assert -Wno-fatal --top-module tb
 
 .PHONY: unit-qrd unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-verilator
 .PHONY: unit-qrd-bins unit-qrd-bins-default unit-qrd-bins-reduced
+.PHONY: unit-qrd-corners unit-qrd-corners-default unit-qrd-corners-reduced
 .PHONY: unit-qrd-unused unit-qrd-unused-default unit-qrd-unused-reduced unit-qrd-unused-ss4-rx5
 
-unit-qrd: unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-unused unit-qrd-bins
+unit-qrd: unit-qrd-default unit-qrd-reduced unit-qrd-nrx4 unit-qrd-unused unit-qrd-bins \
+  unit-qrd-corners
 
 # Every NRX from NSS to 8, then a 2,048-tone channel four cycles apart
 unit-qrd-default:
@@ -74,6 +76,21 @@ unit-qrd-bins-reduced:
 	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 2 --nrx-max 8 --bin-edges --out $(QRD_BUILD)/bins_reduced
 	$(SIM_RUN) $(QRD_SMALL) -f $(QRD_DIR)/files.f --top tb_qrd +dir=$(QRD_BUILD)/bins_reduced \
 	  $(QRD_REQUIRE)
+
+# Bin decision at a level on a rounding boundary, a negative level and a
+# saturated level, the last two with diagonal words forced at the output stage
+unit-qrd-corners: unit-qrd-corners-default unit-qrd-corners-reduced
+
+unit-qrd-corners-default:
+	mkdir -p $(QRD_BUILD)
+	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 4 --nrx-max 8 --corners --out $(QRD_BUILD)/corners_default
+	$(SIM_RUN) -f $(QRD_DIR)/files.f --top tb_qrd +dir=$(QRD_BUILD)/corners_default $(QRD_REQUIRE)
+
+unit-qrd-corners-reduced:
+	mkdir -p $(QRD_BUILD)
+	$(PYTHON) $(QRD_DIR)/gen_qrd.py --nss-max 2 --nrx-max 8 --corners --out $(QRD_BUILD)/corners_reduced
+	$(SIM_RUN) $(QRD_SMALL) -f $(QRD_DIR)/files.f --top tb_qrd \
+	  +dir=$(QRD_BUILD)/corners_reduced $(QRD_REQUIRE)
 
 # Same testbench in Verilator, for coverage runs
 unit-qrd-verilator:
