@@ -11,7 +11,9 @@ stream starts a context's next write only after the vector stream has posted
 that the last vector of the current generation was accepted.
 """
 
+import importlib.util
 import os
+import sys
 
 import numpy as np
 
@@ -3858,6 +3860,18 @@ SCENARIOS.update(
         for word in words
     }
 )
+
+
+# ----------------------------------------------------------------------------
+# Mixed-feature soak
+# ----------------------------------------------------------------------------
+# The soak's module reads this one's helpers as ``cases``, bound before it runs
+MIX_SOAK_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mix_soak.py")
+_mix_spec = importlib.util.spec_from_file_location("dmd_mix_soak", MIX_SOAK_FILE)
+mix_soak = importlib.util.module_from_spec(_mix_spec)
+mix_soak.cases = sys.modules[__name__]
+_mix_spec.loader.exec_module(mix_soak)
+SCENARIOS.update(mix_soak.SCENARIOS)
 
 
 # ----------------------------------------------------------------------------

@@ -1,0 +1,607 @@
+# ----------------------------------------------------------------------------
+# mix_soak.py: seeded soak of priors, bins and rewrites
+# ----------------------------------------------------------------------------
+"""Seeded random soak of the antenna counts, a priori input and adaptive bins.
+
+The soak follows the rounds of the antenna soak in cases.py, and each write
+also draws its ADAPT bit, thresholds and bins, its EXT bit and the share of
+its vectors that set PRIOR. The prior beats are written once the vector
+stream is complete, so that the source knows which vectors take a beat.
+
+cases.py runs this file with its own module bound to ``cases`` before the
+first line, so every helper of the other scenarios is reached through it.
+"""
+
+import dataclasses
+import os
+
+import numpy as np
+
+from dmd_model import top
+
+# ----------------------------------------------------------------------------
+# Draw chances
+# ----------------------------------------------------------------------------
+MIX_ADAPT_CHANCE = 0.6
+MIX_SORTED_CHANCE = 0.3
+MIX_JUNK_BINS_CHANCE = 0.3
+MIX_BIN_REFUSAL_CHANCE = 0.5
+MIX_EXT_CHANCE = 0.5
+MIX_PRIOR_CONTEXT_CHANCE = 0.75
+MIX_PRIOR_ROUND_CHANCE = 0.7
+MIX_ZERO_LIMIT_CHANCE = 0.3
+MIX_TLAST_CHANCE = 0.1
+MIX_BAD_BEAT_CHANCE = 0.03
+MIX_BAD_TLAST_CHANCE = 0.3
+MIX_FODDER_MAX = 3
+MIX_PRIOR_GAP_MAX = 30
+MIX_QUIET_READ_CHANCE = 0.6
+MIX_CLEAR_CHANCE = 0.4
+
+# threshold kinds and their weights
+MIX_THRESHOLD_KINDS = ["metric", "above", "below", "share", "zero", "top", "any"]
+MIX_THRESHOLD_WEIGHTS = [0.40, 0.10, 0.05, 0.20, 0.05, 0.05, 0.15]
+MIX_PRIOR_KINDS = ["true", "random", "strongest", "contrary", "zero"]
+MIX_PRIOR_WEIGHTS = [0.45, 0.25, 0.1, 0.1, 0.1]
+MIX_BAD_BEATS = ["ctx", "tone", "gen", "lost", "repeat"]
+
+
+# ----------------------------------------------------------------------------
+# Draws of one write
+# ----------------------------------------------------------------------------
+class MixContext(cases.SoakContext):
+    """What the scripts of the soak know of one context, priors and bins included."""
+
+    def __init__(self, gen_):
+        super().__init__(gen_)
+        self.prior_share = 0.0
+        self.prior_kind = "true"
+
+
+def mix_threshold(rng, metrics):
+    """One threshold, often exactly at a tone metric of the model's QR."""
+    kind = rng.choice(MIX_THRESHOLD_KINDS, p=MIX_THRESHOLD_WEIGHTS)
+    metric = int(rng.choice(metrics))
+    if kind == "metric":
+        return metric
+    if kind == "above":
+        return min(metric + 1, cases.THRESH_FIELD)
+    if kind == "below":
+        return max(metric - 1, 0)
+    if kind == "share":
+        return cases.spread_thresholds(metrics, (float(rng.uniform(0.0, 1.0)),))[0]
+    if kind == "zero":
+        return 0
+    if kind == "top":
+        return cases.THRESH_FIELD
+    return int(rng.integers(0, min(2 * int(np.max(metrics)) + 2, cases.THRESH_FIELD + 1)))
+
+
+def mix_bins(rng, build, nss):
+    """K and M of bins 1 to 3, each valid for the mode."""
+    return [(int(rng.integers(1, build.k_max + 1)), int(rng.integers(0, 2 * nss + 1))) for _ in range(3)]
+
+
+def mix_bad_bins(rng, build, nss):
+    """Bins with exactly one field that the commit check refuses while ADAPT is set."""
+    bins = mix_bins(rng, build, nss)
+    b = int(rng.integers(0, 3))
+    k, m = bins[b]
+    kind = int(rng.integers(0, 3))
+    if kind == 0:
+        k = 0
+    elif kind == 1:
+        k = int(rng.integers(build.k_max + 1, 32))
+    else:
+        m = int(rng.integers(2 * nss + 1, 16))
+    bins[b] = (k, m)
+    return bins
+
+
+def mix_adaptive(case, link, settings, refused):
+    """The adaptive setting of a write, with ADAPT set and a bad bin when the write is ``refused``."""
+    rng = case.rng
+    build = case.build
+    nss = link.nss
+    if not refused and rng.random() >= MIX_ADAPT_CHANCE:
+        if rng.random() < MIX_JUNK_BINS_CHANCE:
+            # unchecked while ADAPT is clear
+            thresh = [int(t) for t in rng.integers(0, cases.THRESH_FIELD + 1, 3)]
+            return cases.Adaptive(settings["k"], settings["m"], thresh, mix_bad_bins(rng, build, nss), on=False)
+        return cases.Adaptive(settings["k"], settings["m"], [0, 0, 0], [(0, 0)] * 3, on=False)
+    metrics = cases.tone_metrics(case, link)
+    thresh = [mix_threshold(rng, metrics) for _ in range(3)]
+    if rng.random() < MIX_SORTED_CHANCE:
+        thresh.sort()
+    bins = mix_bad_bins(rng, build, nss) if refused else mix_bins(rng, build, nss)
+    return cases.Adaptive(settings["k"], settings["m"], thresh, bins)
+
+
+def mix_write(case, ctx, previous_nrx, valid):
+    """Link, register settings, adaptive setting and NRX of one random write.
+
+    A refused write has an invalid NRX, or a valid NRX and ADAPT set with an
+    invalid bin.
+    """
+    rng = case.rng
+    by_bins = not valid and rng.random() < MIX_BIN_REFUSAL_CHANCE
+    link, settings, rows = cases.soak_write(case, ctx, previous_nrx, valid or by_bins)
+    settings["ext"] = int(rng.random() < MIX_EXT_CHANCE)
+    return link, settings, mix_adaptive(case, link, settings, by_bins), rows
+
+
+def mix_prior_draw(case, state):
+    """Share of PRIOR vectors and the kind of their LLRs for a context's new write."""
+    rng = case.rng
+    state.prior_share = float(rng.uniform(0.3, 1.0)) if rng.random() < MIX_PRIOR_CONTEXT_CHANCE else 0.0
+    state.prior_kind = str(rng.choice(MIX_PRIOR_KINDS, p=MIX_PRIOR_WEIGHTS))
+
+
+def mix_limit(rng, build, priors):
+    """HOLD_LIMIT of a round, and whether a round may wait for it to expire.
+
+    A round whose vectors set PRIOR takes 0 or a limit that no prior wait
+    reaches, because a vector waiting for its beat counts towards the limit
+    in any state of its context.
+    """
+    if not priors:
+        return cases.soak_hold_limit(rng, build)
+    if rng.random() < MIX_ZERO_LIMIT_CHANCE:
+        return 0, False
+    return int(rng.integers(16 * build.latency, cases.SOAK_HOLD_FIELD + 1)), False
+
+
+# ----------------------------------------------------------------------------
+# Prior beats
+# ----------------------------------------------------------------------------
+def beat_lasts(vectors, priors):
+    """tlast of each beat: the last PRIOR vector of each packet of each context."""
+    lasts = {}
+    open_prior = {}
+    for index, op in vectors:
+        ctx = top.tuser_fields(op[1])[0]
+        if index in priors:
+            lasts[index] = False
+            open_prior[ctx] = index
+        if op[2] and ctx in open_prior:
+            lasts[open_prior.pop(ctx)] = True
+    return lasts
+
+
+def bad_beat(case, natural, previous, upcoming, length):
+    """A beat that the vector of ``natural`` takes in place of its own."""
+    rng = case.rng
+    kind = str(rng.choice(MIX_BAD_BEATS))
+    ctx, tone, gen_, llrs, tlast = natural
+    if kind == "lost" and upcoming is not None:
+        return list(upcoming)
+    if kind == "repeat" and previous is not None:
+        return list(previous)
+    if kind == "ctx":
+        ctx = (ctx + int(rng.integers(1, top.NCTX))) % top.NCTX
+    elif kind == "gen":
+        gen_ = (gen_ + int(rng.integers(1, 4))) & 3
+    else:
+        tone = (tone + int(rng.integers(1, length + 1))) % (1 << 11)
+    return [ctx, tone, gen_, llrs, bool(rng.random() < MIX_BAD_TLAST_CHANCE) or tlast]
+
+
+def fodder(case):
+    """Beats that a drop takes, the last one with tlast."""
+    rng = case.rng
+    low, high = cases.llr_range(case.build)
+    count = int(rng.integers(0, MIX_FODDER_MAX)) + 1
+    for i in range(count):
+        llrs = rng.integers(low, high + 1, (case.build.nss_max, top.LABEL_BITS))
+        case.prior_beat(int(rng.integers(0, top.NCTX)), int(rng.integers(0, 1 << 11)), int(rng.integers(0, 4)),
+                        llrs, i == count - 1)
+
+
+def write_prior_beats(case, priors, lengths):
+    """The prior stream of a complete vector stream.
+
+    ``priors`` maps the index of every vector with PRIOR set in ``case.vec``
+    to its LLRs. The source follows the pairing rules, so it sends no beat
+    for a vector of a realigning context, and after a mismatched beat
+    without tlast it sends the beats that the drop takes. A few vectors take
+    a beat of another context, tone or generation, the next vector's beat
+    (their own lost) or a copy of the beat before.
+    """
+    vectors = [(index, op) for index, op in enumerate(case.vec) if op[0] == "T"]
+    lasts = beat_lasts(vectors, priors)
+    realigning = [False] * top.NCTX
+    previous = None
+    for position, (index, op) in enumerate(vectors):
+        ctx, tone, gen_ = top.tuser_fields(op[1])
+        mismatch = False
+        if index in priors and not realigning[ctx]:
+            natural = [ctx, tone, gen_, priors[index], lasts[index]]
+            beat = natural
+            if case.rng.random() < MIX_BAD_BEAT_CHANCE:
+                upcoming = next(([*top.tuser_fields(later[1]), priors[at], lasts[at]]
+                                 for at, later in vectors[position + 1 :] if at in priors), None)
+                beat = bad_beat(case, natural, previous, upcoming, lengths[ctx])
+            case.prior_beat(*beat)
+            mismatch = tuple(beat[:3]) != (ctx, tone, gen_)
+            if mismatch and not beat[4]:
+                fodder(case)
+            previous = natural
+        if realigning[ctx] and op[2]:
+            realigning[ctx] = False
+        elif mismatch and not op[2]:
+            realigning[ctx] = True
+
+
+# ----------------------------------------------------------------------------
+# Soak
+# ----------------------------------------------------------------------------
+def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
+    """Random antenna counts, modes, bins, priors, rewrites and hold limits on four contexts.
+
+    Each round rewrites one context behind its tlast vector while the others
+    keep streaming, as in the antenna soak, so the context drains and the
+    write changes its NRX, bins and LLR output mode. About one write in
+    seven is refused, for its NRX or for a bin while ADAPT is set. The
+    thresholds sit at tone metrics of the model's QR, one LSB off them, at
+    0, at the field's top or anywhere, mostly unordered.
+
+    A round either lets its vectors set PRIOR, with a hold limit of 0 or one
+    that no wait reaches, or sets a limit that its holds may reach and keeps
+    PRIOR clear. The host writes a reachable limit only once every PRIOR
+    vector is in, and the vectors of the next PRIOR round wait for the
+    limit that replaces it.
+    """
+    case = cases.Case(name, build)
+    case.ignored_lanes = "random"
+    case.check_latency = True
+    rng = case.rng
+    case.prior_gaps = int(rng.integers(0, MIX_PRIOR_GAP_MAX + 1))
+    d_out = build.latency + 4
+    contexts = [MixContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
+    counter = {"stall": 0, "vectors": 0}
+    priors = {}
+    lengths = [1] * top.NCTX
+    flags = {"prior": True}
+
+    def live():
+        return [c for c, s in enumerate(contexts) if s.link is not None and s.wait is None]
+
+    def vector(ctx, gen_, link, tone, tlast=False, prior=None):
+        state = contexts[ctx]
+        if prior is None:
+            prior = flags["prior"] and rng.random() < state.prior_share
+        _, y, sent = link.draw_bits(1, [tone % link.length])
+        if prior:
+            priors[len(case.vec)] = cases.priors_of(case, sent, state.prior_kind)[0]
+        case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows, prior=prior)
+        counter["vectors"] += 1
+
+    def two_slot(state):
+        return state.k > build.par
+
+    def short_stall():
+        counter["stall"] += 1
+        mark = f"stall{counter['stall']}"
+        cycles = int(rng.integers(1, 3 * build.latency))
+        case.sink_stall(mark, cycles, 0)
+        case.vec_post(mark)
+        case.vec_gap(cycles + 8)
+        case.extra_cycles += cycles + 8
+
+    def traffic(count):
+        """Vectors over the live contexts, with error vectors, gaps and stalls between them."""
+        for _ in range(count):
+            ctxs = live()
+            if not ctxs:
+                return
+            ready = [c for c in ctxs if contexts[c].held_off == 0] or ctxs
+            ctx = int(rng.choice(ready))
+            state = contexts[ctx]
+            link = state.link
+            draw = rng.random()
+            if draw < cases.SOAK_RANGE_CHANCE:
+                vector(ctx, state.gen, link, int(rng.integers(link.length, 1 << 11)))
+            elif draw < cases.SOAK_RANGE_CHANCE + cases.SOAK_STALE_CHANCE:
+                vector(ctx, (state.gen + 2) & 3, link, int(rng.integers(0, link.length)))
+            else:
+                tlast = rng.random() < MIX_TLAST_CHANCE
+                vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
+            for other in ctxs:
+                if other != ctx and contexts[other].held_off:
+                    contexts[other].held_off -= 1
+            draw = rng.random()
+            if draw < cases.SOAK_SHORT_GAP_CHANCE:
+                case.vec_gap(int(rng.integers(1, 12)))
+            elif draw < cases.SOAK_SHORT_GAP_CHANCE + cases.SOAK_LONG_GAP_CHANCE:
+                gap = int(rng.integers(100, 800))
+                case.vec_gap(gap)
+                case.extra_cycles += gap
+            if rng.random() < cases.SOAK_STALL_CHANCE:
+                short_stall()
+
+    def trailing_gap():
+        gap = 0
+        for op in reversed(case.vec):
+            if op[0] == "T":
+                break
+            if op[0] == "G":
+                gap += op[1]
+        return gap
+
+    def credit_stall(index):
+        """Every credit taken with the sink stalled, from an empty output buffer."""
+        after, mark = f"credit{index}_after", f"credit{index}"
+        ctxs = live()
+        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
+        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
+        case.sink_stall(mark, cycles, d_out)
+        case.vec_post(after)
+        case.apb_wait(after)
+        for c in ctxs:
+            settled(c, contexts[c])
+        case.apb_count("REC", counter["vectors"])
+        case.idle(4)
+        if rng.random() < MIX_QUIET_READ_CHANCE:
+            quiet_reads()
+        case.apb_post(mark)
+        case.vec_wait(mark)
+        case.vec_gap(4)
+        for _ in range(d_out + int(rng.integers(4, 40))):
+            ctx = int(rng.choice(ctxs))
+            state = contexts[ctx]
+            tlast = rng.random() < MIX_TLAST_CHANCE
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
+        for c in ctxs:
+            contexts[c].held_off = 0
+
+    def quiet_reads():
+        """Counters, bin counts and STATUS while no vector is in flight and no write is open.
+
+        Every live context is READY and every record is out, so the counts
+        are settled. CNT_CLEAR and a STATUS clear then restart them.
+        """
+        case.read_counters()
+        cases.read_bin_counts(case)
+        if rng.random() < MIX_CLEAR_CHANCE:
+            case.write(top.CTRL, 1)
+            case.read(cases.CNT_RECORDS, 0)
+            cases.read_bin_counts(case)
+        if rng.random() < MIX_CLEAR_CHANCE:
+            case.write(top.STATUS, int(rng.integers(1, 0x80)))
+            case.read(top.STATUS)
+
+    def settled(ctx, state):
+        """Host poll until the last write of the context is stored or refused."""
+        case.apb_wait(state.written)
+        if state.valid:
+            case.wait_ready(ctx, state.gen)
+        else:
+            case.poll(cases.ctx_addr(ctx, top.R_STATE), top.EMPTY | 1 << 6 | state.gen << 8, 0x343)
+
+    def read_actives(ctx):
+        """Active mode, NRX and adaptive copies, as the model holds them."""
+        case.read(cases.ctx_addr(ctx, top.R_ACTIVE_MODE))
+        case.read(cases.ctx_addr(ctx, cases.R_ACTIVE_NRX))
+        for offset in (cases.A_ACTIVE_ADAPT,) + cases.A_ACTIVE_THRESH + (cases.A_ACTIVE_BINS,):
+            case.read(cases.adapt_addr(ctx, offset))
+
+    def release(ctx):
+        """The context's vectors resume once its write has committed, refused ones as NOCHAN."""
+        state = contexts[ctx]
+        if state.wait is None:
+            return
+        case.vec_wait(state.wait)
+        state.wait = None
+        if state.closer is not None:
+            gen_, link, mark = state.closer
+            count = int(rng.integers(1, 4))
+            for i in range(count):
+                vector(ctx, gen_, link, int(rng.integers(0, link.length)), i == count - 1)
+            case.vec_post(mark)
+            state.closer = None
+
+    def expiry(ctx, gen_, link, mark, limit):
+        """The head vector of a generation with no write expires, and any behind it answer NOCHAN."""
+        count = int(rng.integers(1, 4))
+        tlast = rng.random() < 0.5
+        for i in range(count):
+            if i == 0:
+                # exactly the limit, unless the output buffer is short of credits
+                case.vec_pace(limit, limit + d_out)
+            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1, prior=False)
+        case.vec_post(mark)
+        case.extra_cycles += limit + 4 * count
+
+    def program(ctx, link, settings, setting, gen_):
+        case.program(ctx, link, **settings)
+        cases.write_adaptive(case, ctx, setting)
+        case.arm(ctx, gen_)
+        case.read(cases.ctx_addr(ctx, cases.R_NRX), settings["nrx"] & cases.NRX_FIELD)
+        case.read(cases.ctx_addr(ctx, top.R_PRIOR_GAIN))
+        case.read(cases.adapt_addr(ctx, cases.A_ADAPT), int(setting.on))
+        case.read(cases.adapt_addr(ctx, cases.A_BINS), cases.bins_value(setting.bins))
+
+    def adopt(state, link, settings, setting):
+        state.link, state.active_link = link, link
+        state.k = max([settings["k"]] + ([k for k, _ in setting.bins] if setting.on else []))
+        state.active_nrx = settings["nrx"]
+        lengths[contexts.index(state)] = link.length
+        mix_prior_draw(case, state)
+
+    # first write of each context
+    for ctx, state in enumerate(contexts):
+        link, settings, setting, rows = mix_write(case, ctx, None, True)
+        program(ctx, link, settings, setting, state.gen)
+        case.apb_post(f"init{ctx}")
+        case.chan_wait(f"init{ctx}")
+        state.written = f"init{ctx}_written"
+        cases.soak_chan_write(case, ctx, state.gen, link, rows, state.written)
+        adopt(state, link, settings, setting)
+    traffic(chunk)
+
+    # The first vectors may wait for an empty context, so the limit is set
+    # only once every context is stored.
+    for ctx, state in enumerate(contexts):
+        settled(ctx, state)
+        read_actives(ctx)
+    expired = None
+
+    # at least one refused write
+    refused = int(rng.integers(rounds // 2, rounds))
+    for index in range(rounds):
+        ctx = int(rng.integers(0, top.NCTX))
+        state = contexts[ctx]
+        valid = index != refused and rng.random() >= cases.SOAK_INVALID_CHANCE
+        draw = rng.random()
+        if draw < cases.SOAK_CUT_CHANCE:
+            kind = "cut"
+        elif draw < cases.SOAK_CUT_CHANCE + cases.SOAK_AGAIN_CHANCE and valid:
+            kind = "again"
+        else:
+            kind = "plain"
+        was_prior = flags["prior"]
+        prior_round = rng.random() < MIX_PRIOR_ROUND_CHANCE
+        limit, reachable = mix_limit(rng, build, prior_round)
+        expire = reachable and rng.random() < cases.SOAK_EXPIRY_CHANCE
+        next_gen = (state.gen + 1) & 3
+        new_gen = (state.gen + 2) & 3 if kind == "cut" else next_gen
+        previous_nrx = state.link.nrx if state.link is not None else None
+        link, settings, setting, rows = mix_write(case, ctx, previous_nrx, valid)
+        armed, closed = f"armed{index}", f"closed{index}"
+        cut, cut_closed = f"cut{index}", f"cut{index}_closed"
+        commit = f"commit{index}"
+        quiet, limited = f"quiet{index}", f"limit{index}"
+
+        # A reachable limit waits for every PRIOR vector before it, and PRIOR
+        # vectors wait for the limit that replaces a reachable one.
+        if not prior_round:
+            case.vec_post(quiet)
+            case.apb_wait(quiet)
+        if expired is not None:
+            case.apb_wait(expired)
+        case.write(top.HOLD_LIMIT, limit)
+        case.read(top.HOLD_LIMIT, limit)
+        case.apb_post(limited)
+        if prior_round and not was_prior:
+            case.vec_wait(limited)
+        flags["prior"] = prior_round
+
+        # host settles the last write and arms the next, two generations
+        # ahead past a cut
+        settled(ctx, state)
+        case.read(cases.ctx_addr(ctx, top.R_ARM), 0)
+        read_actives(ctx)
+        if rng.random() < 0.5:
+            case.write(top.IRQ_ENABLE, int(rng.integers(0, 0x80)))
+        if rng.random() < 0.3:
+            case.idle(int(rng.integers(1, 300)))
+        program(ctx, link, settings, setting, new_gen)
+        case.apb_post(armed)
+
+        # old packet closes behind mixed traffic
+        traffic(int(rng.integers(chunk // 2, chunk + 1)))
+        case.vec_wait(armed)
+        waits = [armed]
+        if state.link is not None:
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
+            case.vec_post(closed)
+            waits.append(closed)
+        else:
+            waits.append(state.closed_by)
+
+        # vectors of the next generation expire before its write starts
+        expired = None
+        if expire:
+            expired = f"expired{index}"
+            expiry(ctx, next_gen, link, expired, limit)
+            waits.append(expired)
+        state.wait = commit
+
+        # rewrite as early as the source rule allows
+        for mark in waits:
+            case.chan_wait(mark)
+        if rng.random() < cases.SOAK_REWRITE_GAP_CHANCE:
+            case.chan.append(("G", int(rng.integers(1, 40))))
+        state.written = f"written{index}"
+        if kind == "cut":
+            active = state.active_link
+            cut_beat = int(rng.integers(build.nss_max, active.length * build.nss_max - 1))
+            posts = {}
+            tone = cut_beat // build.nss_max - 2
+            if tone >= 0:
+                posts[(tone + 1) * build.nss_max - 1] = f"cut{index}_stored"
+                cases.soak_qr_wait(case, f"cut{index}_stored", commit)
+            cases.soak_chan_write(case, ctx, next_gen, active, active.rows, cut, posts=posts, cut=cut_beat)
+            case.chan_wait(cut_closed)
+            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+            case.vec_wait(cut)
+            vector(ctx, next_gen, active, int(rng.integers(0, active.length)), True)
+            case.vec_post(cut_closed)
+        elif kind == "again":
+            cases.soak_chan_write(case, ctx, new_gen, link, rows, f"first{index}")
+            cases.soak_qr_wait(case, f"first{index}", commit)
+            link = cases.soak_rechannel(case, link)
+            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+        else:
+            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+
+        state.gen, state.valid, state.closed_by = new_gen, valid, None
+        if valid:
+            adopt(state, link, settings, setting)
+            state.held_off = int(rng.integers(0, 3 * chunk))
+        else:
+            state.link = None
+            state.closed_by = f"nochan{index}"
+            state.closer = (new_gen, link, state.closed_by)
+
+        traffic(int(rng.integers(chunk // 2, chunk + 1)))
+        release(ctx)
+        if rng.random() < cases.SOAK_CREDIT_STALL_CHANCE and live():
+            credit_stall(index)
+
+    # closing packets and final reads
+    for ctx, state in enumerate(contexts):
+        release(ctx)
+        if state.link is not None:
+            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
+    case.apb_count("REC", counter["vectors"])
+    for ctx, state in enumerate(contexts):
+        settled(ctx, state)
+        read_actives(ctx)
+    case.read(top.HOLD_LIMIT)
+    case.read(top.STATUS)
+    case.read_counters()
+    cases.read_bin_counts(case)
+    write_prior_beats(case, priors, lengths)
+    return case
+
+
+# ----------------------------------------------------------------------------
+# Seeds
+# ----------------------------------------------------------------------------
+# The short seeds run in the suite on the default and reduced builds. Long
+# seeds run by hand and are registered only when named in
+# DMD_MIX_SOAK_SEEDS, with DMD_MIX_SOAK_ROUNDS rounds each, because the
+# model tests replay every registered scenario.
+MIX_SOAK_SEEDS = ["dune", "fern"]
+MIX_SOAK_ROUNDS = 6
+MIX_SOAK_LONG_SEEDS = os.environ.get("DMD_MIX_SOAK_SEEDS", "").split()
+MIX_SOAK_LONG_ROUNDS = int(os.environ.get("DMD_MIX_SOAK_ROUNDS", "60"))
+MIX_SOAK_BUILDS = {
+    "": top.DEFAULT,
+    "reduced_": cases.REDUCED,
+    "k8_": dataclasses.replace(cases.REDUCED, k_max=8),
+}
+
+
+def mix_scenario(build, rounds):
+    return lambda name: mix_soak(name, build, rounds)
+
+
+SCENARIOS = {
+    f"{prefix}mix_soak_{kind}seed_{word}": mix_scenario(build, rounds)
+    for prefix, build in MIX_SOAK_BUILDS.items()
+    for kind, words, rounds in [("", MIX_SOAK_SEEDS if prefix != "k8_" else [], MIX_SOAK_ROUNDS),
+                                ("long_", MIX_SOAK_LONG_SEEDS, MIX_SOAK_LONG_ROUNDS)]
+    for word in words
+}
