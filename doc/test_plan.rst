@@ -625,6 +625,8 @@ prior_reset_mid_traffic            yes            yes
 prior_closed_loop_pass2            yes            no
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
+mix_soak_seed_dune                 yes            yes
+mix_soak_seed_fern                 yes            yes
 =================================  =============  =============
 
 The reduced build has no run of prior_closed_loop_pass2. Its two streams and
@@ -681,6 +683,35 @@ rest answer NOCHAN. Every other vector of a new write is offered only once
 that write has committed, so it is never held while its count advances and
 the limit decides no other record. Longer seeds of 100 rounds run by hand,
 with their words in ``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
+
+The mixed soak cases mix_soak_seed_dune and mix_soak_seed_fern run six
+rounds of the antenna soak with the a priori input and per-tone adaptive K
+and M added. Each write also draws ADAPT, thresholds T1 to T3, the K and M
+of bins 1 to 3, EXT and the share of its vectors that set PRIOR. Most
+thresholds sit exactly at a tone metric of the model's QR of the write, one
+LSB above or below one, or at a quantile of the metrics, and the others at
+0, at 0x7F_FFFF or anywhere below twice the largest metric. Three sets in
+ten are sorted, and the rest keep the order in which they were drawn. A refused write has an invalid NRX, or a valid NRX
+with ADAPT set and one bin whose K is 0 or above K_MAX or whose M is above
+2 NSS. A write with ADAPT clear may carry such bins and is accepted.
+
+The prior beats follow the pairing rules, so the source sends no beat for a
+vector of a realigning context. About three beats in a hundred are replaced
+by a beat of another context, tone or generation, by the next vector's beat
+(its own being lost) or by a copy of the beat before. When such a beat
+lacks tlast, the beats that the drop takes follow it. Because a vector that
+waits for its beat counts towards HOLD_LIMIT in any state of its context, a
+round either lets its vectors set PRIOR under a limit of 0 or of at least
+16 LATENCY, or draws the antenna soak's limits and expiries with PRIOR
+clear. The host writes a reachable limit only once every PRIOR vector has
+been accepted.
+
+The shadow NRX, ADAPT, BINS and PRIOR_GAIN are read after each programming,
+and the active MODE, NRX and adaptive copies whenever a write has settled.
+When a credit stall finds every record out and every live context READY,
+the host may read every counter, the bin counts and STATUS, then clear the
+counters and STATUS bits. Longer seeds, and runs at the K_MAX 8 corner, are
+started by hand (dv/tb/README.rst, section 8).
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.

@@ -52,6 +52,11 @@ TB_CASES_NRX     ?= nrx_four_ctx_throughput nrx_ignored_lanes nrx_unknown_lanes 
 # and 1/8 builds. A long seed runs by hand, with WORD in DMD_NRX_SOAK_SEEDS
 # and this list set to nrx_soak_long_seed_WORD.
 TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber nrx_soak_seed_birch
+# Seeded random soak of priors, adaptive bins, antenna counts and rewrites, run
+# on the default and reduced builds. A long seed runs by hand, with WORD in
+# DMD_MIX_SOAK_SEEDS and this list set to mix_soak_long_seed_WORD
+# (dv/tb/README.rst, section 8).
+TB_CASES_MIX_SOAK ?= mix_soak_seed_dune mix_soak_seed_fern
 # Register rules: strobes, refused reads, irq, store ranges and ARM generations
 TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_states arm_gen_reuse
 # Register events placed in the cycle of an APB write, so free of stalls and gaps
@@ -87,7 +92,7 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \
                     $(TB_CASES_NRX_DATAPATH) $(TB_CASES_NRX_SOAK) $(TB_CASES_REGS) \
                     $(TB_CASES_REGS_ALIGNED) $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED) \
-                    $(TB_CASES_PRIOR) $(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT)
+                    $(TB_CASES_PRIOR) $(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT) $(TB_CASES_MIX_SOAK)
 TB_CASES_STRESS  ?= $(filter-out $(TB_CASES_RATE) $(TB_CASES_ALIGNED) $(TB_CASES_CHAN) \
                     $(TB_CASES_NRX_TIMED) $(TB_CASES_NRX_DATAPATH) $(TB_CASES_REGS_ALIGNED) \
                     $(TB_CASES_PRIOR_RATE) $(TB_CASES_PRIOR_ALIGNED) $(TB_CASES_ADAPT_RATE), \
@@ -104,7 +109,8 @@ TB_CASES_SMALL   ?= reduced_qpsk_2ss reduced_16qam_k4_m1 reduced_throughput \
                     $(addprefix reduced_,$(TB_CASES_REGS) $(TB_CASES_REGS_ALIGNED)) \
                     $(addprefix reduced_,prior_four_ctx_every prior_four_ctx_mixed \
                     $(TB_CASES_PRIOR_ALIGNED) $(filter-out $(TB_CASES_PRIOR_DEFAULT_ONLY),$(TB_CASES_PRIOR))) \
-                    $(addprefix reduced_,$(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT))
+                    $(addprefix reduced_,$(TB_CASES_ADAPT_RATE) $(TB_CASES_ADAPT)) \
+                    $(addprefix reduced_,$(TB_CASES_MIX_SOAK))
 
 # Mid-traffic resets, as CASE@CYCLE
 # (commit_offset_sweep@2000 falls in a drain, with a commit pending and vectors in flight,
