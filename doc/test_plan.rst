@@ -691,9 +691,13 @@ of bins 1 to 3, EXT and the share of its vectors that set PRIOR. Most
 thresholds sit exactly at a tone metric of the model's QR of the write, one
 LSB above or below one, or at a quantile of the metrics, and the others at
 0, at 0x7F_FFFF or anywhere below twice the largest metric. Three sets in
-ten are sorted, and the rest keep the order in which they were drawn. A refused write has an invalid NRX, or a valid NRX
-with ADAPT set and one bin whose K is 0 or above K_MAX or whose M is above
-2 NSS. A write with ADAPT clear may carry such bins and is accepted.
+ten are sorted, and the rest keep the order in which they were drawn.
+
+A refused write has an invalid NRX, ADAPT set with one bin whose K is 0 or
+above K_MAX or whose M is above 2 NSS, or a store range that overlaps the
+active range of a context that is not EMPTY. A write with ADAPT clear may
+carry such bins and is accepted. One round in five first writes an ARM
+whose generation is not ahead of the last write's, which must be refused.
 
 The prior beats follow the pairing rules, so the source sends no beat for a
 vector of a realigning context. About three beats in a hundred are replaced

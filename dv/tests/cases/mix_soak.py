@@ -25,7 +25,7 @@ from dmd_model import top
 MIX_ADAPT_CHANCE = 0.6
 MIX_SORTED_CHANCE = 0.3
 MIX_JUNK_BINS_CHANCE = 0.3
-MIX_BIN_REFUSAL_CHANCE = 0.5
+MIX_BAD_ARM_CHANCE = 0.2
 MIX_EXT_CHANCE = 0.5
 MIX_PRIOR_CONTEXT_CHANCE = 0.75
 MIX_PRIOR_ROUND_CHANCE = 0.7
@@ -56,6 +56,7 @@ class MixContext(cases.SoakContext):
         super().__init__(gen_)
         self.prior_share = 0.0
         self.prior_kind = "true"
+        self.active_range = None
 
 
 def mix_threshold(rng, metrics):
@@ -117,17 +118,25 @@ def mix_adaptive(case, link, settings, refused):
     return cases.Adaptive(settings["k"], settings["m"], thresh, bins)
 
 
-def mix_write(case, ctx, previous_nrx, valid):
+def mix_write(case, ctx, previous_nrx, valid, taken):
     """Link, register settings, adaptive setting and NRX of one random write.
 
-    A refused write has an invalid NRX, or a valid NRX and ADAPT set with an
-    invalid bin.
+    A refused write has an invalid NRX, a valid NRX and ADAPT set with an
+    invalid bin, or a store range that overlaps one of ``taken``, the
+    active ranges ``(base, length)`` of the other contexts that are not
+    EMPTY.
     """
     rng = case.rng
-    by_bins = not valid and rng.random() < MIX_BIN_REFUSAL_CHANCE
-    link, settings, rows = cases.soak_write(case, ctx, previous_nrx, valid or by_bins)
+    reasons = ["nrx", "bins"] + (["range"] if taken else [])
+    reason = None if valid else str(rng.choice(reasons))
+    link, settings, rows = cases.soak_write(case, ctx, previous_nrx, reason != "nrx")
     settings["ext"] = int(rng.random() < MIX_EXT_CHANCE)
-    return link, settings, mix_adaptive(case, link, settings, by_bins), rows
+    if reason == "range":
+        base, length = taken[int(rng.integers(0, len(taken)))]
+        low = max(0, base - link.length + 1)
+        high = min(case.build.tones - link.length, base + length - 1)
+        settings["base"] = int(rng.integers(low, high + 1))
+    return link, settings, mix_adaptive(case, link, settings, reason == "bins"), rows
 
 
 def mix_prior_draw(case, state):
@@ -241,7 +250,9 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     Each round rewrites one context behind its tlast vector while the others
     keep streaming, as in the antenna soak, so the context drains and the
     write changes its NRX, bins and LLR output mode. About one write in
-    seven is refused, for its NRX or for a bin while ADAPT is set. The
+    seven is refused, for its NRX, for a bin while ADAPT is set or for a
+    store range that overlaps another context's, and some rounds first write
+    an ARM that is refused for its generation. The
     thresholds sit at tone metrics of the model's QR, one LSB off them, at
     0, at the field's top or anywhere, mostly unordered.
 
@@ -425,12 +436,13 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         state.link, state.active_link = link, link
         state.k = max([settings["k"]] + ([k for k, _ in setting.bins] if setting.on else []))
         state.active_nrx = settings["nrx"]
+        state.active_range = (settings["base"], link.length)
         lengths[contexts.index(state)] = link.length
         mix_prior_draw(case, state)
 
     # first write of each context
     for ctx, state in enumerate(contexts):
-        link, settings, setting, rows = mix_write(case, ctx, None, True)
+        link, settings, setting, rows = mix_write(case, ctx, None, True, [])
         program(ctx, link, settings, setting, state.gen)
         case.apb_post(f"init{ctx}")
         case.chan_wait(f"init{ctx}")
@@ -466,7 +478,8 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         next_gen = (state.gen + 1) & 3
         new_gen = (state.gen + 2) & 3 if kind == "cut" else next_gen
         previous_nrx = state.link.nrx if state.link is not None else None
-        link, settings, setting, rows = mix_write(case, ctx, previous_nrx, valid)
+        taken = [contexts[c].active_range for c in range(top.NCTX) if c != ctx and contexts[c].valid]
+        link, settings, setting, rows = mix_write(case, ctx, previous_nrx, valid, taken)
         armed, closed = f"armed{index}", f"closed{index}"
         cut, cut_closed = f"cut{index}", f"cut{index}_closed"
         commit = f"commit{index}"
@@ -495,6 +508,10 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             case.write(top.IRQ_ENABLE, int(rng.integers(0, 0x80)))
         if rng.random() < 0.3:
             case.idle(int(rng.integers(1, 300)))
+        if rng.random() < MIX_BAD_ARM_CHANCE:
+            # not ahead of the last write's generation, so refused
+            case.write_error(cases.ctx_addr(ctx, top.R_ARM), 1 | ((state.gen + int(rng.choice([0, 3]))) & 3) << 4)
+            case.read(cases.ctx_addr(ctx, top.R_ARM), 0)
         program(ctx, link, settings, setting, new_gen)
         case.apb_post(armed)
 
