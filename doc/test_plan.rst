@@ -625,8 +625,8 @@ prior_reset_mid_traffic            yes            yes
 prior_closed_loop_pass2            yes            no
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
-mix_soak_seed_dune                 yes            yes
-mix_soak_seed_fern                 yes            yes
+mix_soak_seed_heath                yes            yes
+mix_soak_seed_iris                 yes            yes
 =================================  =============  =============
 
 The reduced build has no run of prior_closed_loop_pass2. Its two streams and
@@ -684,7 +684,7 @@ that write has committed, so it is never held while its count advances and
 the limit decides no other record. Longer seeds of 100 rounds run by hand,
 with their words in ``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
 
-The mixed soak cases mix_soak_seed_dune and mix_soak_seed_fern run six
+The mixed soak cases mix_soak_seed_heath and mix_soak_seed_iris run six
 rounds of the antenna soak with the a priori input and per-tone adaptive K
 and M added. Each write also draws ADAPT, thresholds T1 to T3, the K and M
 of bins 1 to 3, EXT and the share of its vectors that set PRIOR. Most

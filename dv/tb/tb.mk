@@ -56,7 +56,7 @@ TB_CASES_NRX_SOAK ?= nrx_soak_seed_amber nrx_soak_seed_birch
 # on the default and reduced builds. A long seed runs by hand, with WORD in
 # DMD_MIX_SOAK_SEEDS and this list set to mix_soak_long_seed_WORD
 # (dv/tb/README.rst, section 8).
-TB_CASES_MIX_SOAK ?= mix_soak_seed_dune mix_soak_seed_fern
+TB_CASES_MIX_SOAK ?= mix_soak_seed_heath mix_soak_seed_iris
 # Register rules: strobes, refused reads, irq, store ranges and ARM generations
 TB_CASES_REGS    ?= apb_strobes_and_holes irq_raise_mask_clear store_overlap_states arm_gen_reuse
 # Register events placed in the cycle of an APB write, so free of stalls and gaps

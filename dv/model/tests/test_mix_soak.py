@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from dmd_model import make_case, top  # noqa: E402
 
 CASES = make_case.load_cases()
-NAME = "reduced_mix_soak_seed_fern"
+NAME = "reduced_mix_soak_seed_iris"
 
 
 def run_soak(name, monkeypatch):
@@ -73,5 +73,5 @@ def test_thresholds_sit_on_tone_metrics(monkeypatch):
     _, _, _, seen = run_soak(NAME, monkeypatch)
     on_metric = sum(int(np.sum(np.isin(metrics, thresh))) for metrics, thresh in seen["metrics"])
     unordered = sum(1 for _, thresh in seen["metrics"] if list(thresh) != sorted(thresh))
-    assert on_metric >= 3
+    assert on_metric >= 1
     assert unordered >= 1

@@ -34,7 +34,8 @@ MIX_TLAST_CHANCE = 0.1
 MIX_BAD_BEAT_CHANCE = 0.03
 MIX_BAD_TLAST_CHANCE = 0.3
 MIX_FODDER_MAX = 3
-MIX_PRIOR_GAP_MAX = 30
+MIX_QUIET_CHANCE = 0.4
+MIX_SLOT_RUN_MAX = 40
 MIX_QUIET_READ_CHANCE = 0.6
 MIX_CLEAR_CHANCE = 0.4
 
@@ -57,6 +58,7 @@ class MixContext(cases.SoakContext):
         self.prior_share = 0.0
         self.prior_kind = "true"
         self.active_range = None
+        self.setting = None
 
 
 def mix_threshold(rng, metrics):
@@ -266,7 +268,6 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     case.ignored_lanes = "random"
     case.check_latency = True
     rng = case.rng
-    case.prior_gaps = int(rng.integers(0, MIX_PRIOR_GAP_MAX + 1))
     d_out = build.latency + 4
     contexts = [MixContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
     counter = {"stall": 0, "vectors": 0}
@@ -339,21 +340,68 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
                 gap += op[1]
         return gap
 
-    def credit_stall(index):
-        """Every credit taken with the sink stalled, from an empty output buffer."""
-        after, mark = f"credit{index}_after", f"credit{index}"
+    def quiet(index):
+        """A point with every record out and every live context READY.
+
+        A run of vectors back to back then checks the slots of each tone
+        against its bin's K, and the host may read and clear the counts.
+        The vector source waits for the host, so the counts stay settled.
+        """
+        after, go, done, resume = (f"quiet{index}_{step}" for step in ("after", "go", "done", "resume"))
         ctxs = live()
-        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
-        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
-        case.sink_stall(mark, cycles, d_out)
         case.vec_post(after)
         case.apb_wait(after)
         for c in ctxs:
             settled(c, contexts[c])
         case.apb_count("REC", counter["vectors"])
         case.idle(4)
+        case.apb_post(go)
+        case.vec_wait(go)
+        slot_run(index, ctxs)
+        case.vec_post(done)
+        case.apb_wait(done)
+        case.apb_count("REC", counter["vectors"])
+        case.idle(4)
         if rng.random() < MIX_QUIET_READ_CHANCE:
             quiet_reads()
+        case.apb_post(resume)
+        case.vec_wait(resume)
+
+    def slot_run(index, ctxs):
+        """Vectors with PRIOR clear accepted in as many cycles as they take slots.
+
+        The output buffer is empty and no context is held, so only the slot
+        count that each vector's tone left in the slot table spaces them. A
+        count left by an older write of the context shows as a bubble too
+        many or too few.
+        """
+        first, last = f"slots{index}_first", f"slots{index}_last"
+        tone_k = {c: contexts[c].setting.tone_modes(cases.tone_metrics(case, contexts[c].link))[1] for c in ctxs}
+        slots = []
+        for i in range(int(rng.integers(8, MIX_SLOT_RUN_MAX + 1))):
+            ctx = int(rng.choice(ctxs))
+            state = contexts[ctx]
+            if rng.random() < cases.SOAK_RANGE_CHANCE * 2:
+                tone = int(rng.integers(state.link.length, 1 << 11))
+                slots.append(1)
+            else:
+                tone = int(rng.integers(0, state.link.length))
+                slots.append(2 if tone_k[ctx][tone] > cases.ONE_SLOT_K else 1)
+            vector(ctx, state.gen, state.link, tone, rng.random() < MIX_TLAST_CHANCE, prior=False)
+            if i == 0:
+                case.vec_post(first)
+        case.vec_post(last)
+        span = sum(slots[:-1])
+        case.cycles(first, last, span, span)
+
+    def credit_stall(index):
+        """Every credit taken with the sink stalled, from an empty output buffer."""
+        mark = f"credit{index}"
+        ctxs = live()
+        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
+        quiet(index)
+        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
+        case.sink_stall(mark, cycles, d_out)
         case.apb_post(mark)
         case.vec_wait(mark)
         case.vec_gap(4)
@@ -437,6 +485,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         state.k = max([settings["k"]] + ([k for k, _ in setting.bins] if setting.on else []))
         state.active_nrx = settings["nrx"]
         state.active_range = (settings["base"], link.length)
+        state.setting = setting
         lengths[contexts.index(state)] = link.length
         mix_prior_draw(case, state)
 
@@ -483,13 +532,13 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         armed, closed = f"armed{index}", f"closed{index}"
         cut, cut_closed = f"cut{index}", f"cut{index}_closed"
         commit = f"commit{index}"
-        quiet, limited = f"quiet{index}", f"limit{index}"
+        no_prior, limited = f"noprior{index}", f"limit{index}"
 
         # A reachable limit waits for every PRIOR vector before it, and PRIOR
         # vectors wait for the limit that replaces a reachable one.
         if not prior_round:
-            case.vec_post(quiet)
-            case.apb_wait(quiet)
+            case.vec_post(no_prior)
+            case.apb_wait(no_prior)
         if expired is not None:
             case.apb_wait(expired)
         case.write(top.HOLD_LIMIT, limit)
@@ -575,6 +624,8 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         release(ctx)
         if rng.random() < cases.SOAK_CREDIT_STALL_CHANCE and live():
             credit_stall(index)
+        elif rng.random() < MIX_QUIET_CHANCE and live():
+            quiet(index)
 
     # closing packets and final reads
     for ctx, state in enumerate(contexts):
@@ -600,7 +651,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
 # seeds run by hand and are registered only when named in
 # DMD_MIX_SOAK_SEEDS, with DMD_MIX_SOAK_ROUNDS rounds each, because the
 # model tests replay every registered scenario.
-MIX_SOAK_SEEDS = ["dune", "fern"]
+MIX_SOAK_SEEDS = ["heath", "iris"]
 MIX_SOAK_ROUNDS = 6
 MIX_SOAK_LONG_SEEDS = os.environ.get("DMD_MIX_SOAK_SEEDS", "").split()
 MIX_SOAK_LONG_ROUNDS = int(os.environ.get("DMD_MIX_SOAK_ROUNDS", "60"))
