@@ -708,7 +708,10 @@ waits for its beat counts towards HOLD_LIMIT in any state of its context, a
 round either lets its vectors set PRIOR under a limit of 0 or of at least
 16 LATENCY, or draws the antenna soak's limits and expiries with PRIOR
 clear. The host writes a reachable limit only once every PRIOR vector has
-been accepted.
+been accepted. In two expiries in five the head vector sets PRIOR and the
+prior source holds its next beat back until the vector is answered, so the
+vector expires after exactly HOLD_LIMIT cycles as a PRIOR record without a
+beat, and its generation does not fail.
 
 The shadow NRX, ADAPT, BINS and PRIOR_GAIN are read after each programming,
 and the active MODE, NRX and adaptive copies whenever a write has settled.

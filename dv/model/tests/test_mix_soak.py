@@ -48,8 +48,8 @@ def test_every_beat_is_taken_or_dropped(monkeypatch):
 
 
 def test_prior_records_come_from_pairing_alone(monkeypatch):
-    # no vector waits out the hold limit for its beat, so every PRIOR record
-    # is a mismatch or a vector of a realigning context
+    # every PRIOR record is a mismatch, a vector of a realigning context or
+    # an expiry without a beat, and none is left to a prior wait by timing
     _, records, model, _ = run_soak(NAME, monkeypatch)
     kinds = [kind for kind, _ in model.pairing]
     assert len(kinds) == len(records)

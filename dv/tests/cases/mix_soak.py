@@ -35,6 +35,8 @@ MIX_BAD_BEAT_CHANCE = 0.03
 MIX_BAD_TLAST_CHANCE = 0.3
 MIX_FODDER_MAX = 3
 MIX_QUIET_CHANCE = 0.4
+MIX_PRIOR_EXPIRY_CHANCE = 0.4
+MIX_CLEAN_BEATS = 64
 MIX_SLOT_RUN_MAX = 40
 MIX_QUIET_READ_CHANCE = 0.6
 MIX_CLEAR_CHANCE = 0.4
@@ -208,27 +210,38 @@ def fodder(case):
                         llrs, i == count - 1)
 
 
-def write_prior_beats(case, priors, lengths):
+def write_prior_beats(case, priors, expiries, lengths):
     """The prior stream of a complete vector stream.
 
-    ``priors`` maps the index of every vector with PRIOR set in ``case.vec``
-    to its LLRs. The source follows the pairing rules, so it sends no beat
-    for a vector of a realigning context, and after a mismatched beat
-    without tlast it sends the beats that the drop takes. A few vectors take
-    a beat of another context, tone or generation, the next vector's beat
-    (their own lost) or a copy of the beat before.
+    ``priors`` maps the index of every vector in ``case.vec`` that takes a
+    beat to its LLRs, and ``expiries`` the index of every PRIOR vector that
+    must expire without one to the barrier posted behind it. The source
+    follows the pairing rules, so it sends no beat for a vector of a
+    realigning context, and after a mismatched beat without tlast it sends
+    the beats that the drop takes. A few vectors take a beat of another
+    context, tone or generation, the next vector's beat (their own lost) or
+    a copy of the beat before, except shortly before an expiry, where a drop
+    could still be running.
     """
     vectors = [(index, op) for index, op in enumerate(case.vec) if op[0] == "T"]
     lasts = beat_lasts(vectors, priors)
+    expiry_positions = [position for position, (index, _) in enumerate(vectors) if index in expiries]
     realigning = [False] * top.NCTX
     previous = None
+    hold_back = None
     for position, (index, op) in enumerate(vectors):
         ctx, tone, gen_ = top.tuser_fields(op[1])
         mismatch = False
-        if index in priors and not realigning[ctx]:
+        if index in expiries:
+            hold_back = expiries[index]
+        elif index in priors and not realigning[ctx]:
+            if hold_back is not None:
+                case.prior_wait(hold_back)
+                hold_back = None
             natural = [ctx, tone, gen_, priors[index], lasts[index]]
             beat = natural
-            if case.rng.random() < MIX_BAD_BEAT_CHANCE:
+            clean = any(position < at <= position + MIX_CLEAN_BEATS for at in expiry_positions)
+            if not clean and case.rng.random() < MIX_BAD_BEAT_CHANCE:
                 upcoming = next(([*top.tuser_fields(later[1]), priors[at], lasts[at]]
                                  for at, later in vectors[position + 1 :] if at in priors), None)
                 beat = bad_beat(case, natural, previous, upcoming, lengths[ctx])
@@ -272,6 +285,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     contexts = [MixContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
     counter = {"stall": 0, "vectors": 0}
     priors = {}
+    expiries = {}
     lengths = [1] * top.NCTX
     flags = {"prior": True}
 
@@ -460,14 +474,24 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             state.closer = None
 
     def expiry(ctx, gen_, link, mark, limit):
-        """The head vector of a generation with no write expires, and any behind it answer NOCHAN."""
-        count = int(rng.integers(1, 4))
+        """The head vector of a generation with no write expires, and any behind it answer NOCHAN.
+
+        A head vector with PRIOR set finds no beat, because the prior source
+        waits for ``mark``, so it expires as a PRIOR record alone and the
+        generation does not fail.
+        """
+        with_prior = rng.random() < MIX_PRIOR_EXPIRY_CHANCE
+        count = 1 if with_prior else int(rng.integers(1, 4))
         tlast = rng.random() < 0.5
         for i in range(count):
             if i == 0:
                 # exactly the limit, unless the output buffer is short of credits
                 case.vec_pace(limit, limit + d_out)
-            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1, prior=False)
+            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1, prior=with_prior)
+        if with_prior:
+            index = len(case.vec) - 1
+            del priors[index]
+            expiries[index] = mark
         case.vec_post(mark)
         case.extra_cycles += limit + 4 * count
 
@@ -640,7 +664,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     case.read(top.STATUS)
     case.read_counters()
     cases.read_bin_counts(case)
-    write_prior_beats(case, priors, lengths)
+    write_prior_beats(case, priors, expiries, lengths)
     return case
 
 
