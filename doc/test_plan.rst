@@ -691,7 +691,9 @@ of bins 1 to 3, EXT and the share of its vectors that set PRIOR. Most
 thresholds sit exactly at a tone metric of the model's QR of the write, one
 LSB above or below one, or at a quantile of the metrics, and the others at
 0, at 0x7F_FFFF or anywhere below twice the largest metric. Three sets in
-ten are sorted, and the rest keep the order in which they were drawn.
+ten are sorted, and the rest keep the order in which they were drawn. One
+channel in ten is scaled up by 3 to 10 and often saturates, so that its
+metrics reach the upper bits of the thresholds.
 
 A refused write has an invalid NRX, ADAPT set with one bin whose K is 0 or
 above K_MAX or whose M is above 2 NSS, or a store range that overlaps the

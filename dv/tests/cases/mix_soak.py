@@ -17,6 +17,7 @@ import os
 
 import numpy as np
 
+from dmd_model import gen
 from dmd_model import top
 
 # ----------------------------------------------------------------------------
@@ -27,6 +28,8 @@ MIX_SORTED_CHANCE = 0.3
 MIX_JUNK_BINS_CHANCE = 0.3
 MIX_BAD_ARM_CHANCE = 0.2
 MIX_EXT_CHANCE = 0.5
+MIX_LOUD_CHANCE = 0.1
+MIX_LOUD_GAIN = (3.0, 10.0)
 MIX_PRIOR_CONTEXT_CHANCE = 0.75
 MIX_PRIOR_ROUND_CHANCE = 0.7
 MIX_ZERO_LIMIT_CHANCE = 0.3
@@ -135,6 +138,10 @@ def mix_write(case, ctx, previous_nrx, valid, taken):
     reason = None if valid else str(rng.choice(reasons))
     link, settings, rows = cases.soak_write(case, ctx, previous_nrx, reason != "nrx")
     settings["ext"] = int(rng.random() < MIX_EXT_CHANCE)
+    if rng.random() < MIX_LOUD_CHANCE:
+        # a channel near full scale, often saturated, gives metrics in the top bits of the thresholds
+        link.h = link.h * float(rng.uniform(*MIX_LOUD_GAIN))
+        link.h_int = gen.quantize(link.h)
     if reason == "range":
         base, length = taken[int(rng.integers(0, len(taken)))]
         low = max(0, base - link.length + 1)
@@ -267,9 +274,9 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     write changes its NRX, bins and LLR output mode. About one write in
     seven is refused, for its NRX, for a bin while ADAPT is set or for a
     store range that overlaps another context's, and some rounds first write
-    an ARM that is refused for its generation. The
-    thresholds sit at tone metrics of the model's QR, one LSB off them, at
-    0, at the field's top or anywhere, mostly unordered.
+    an ARM that is refused for its generation. The thresholds sit at tone
+    metrics of the model's QR, one LSB off them, at 0, at the field's top or
+    anywhere, mostly unordered, and one channel in ten is near full scale.
 
     A round either lets its vectors set PRIOR, with a hold limit of 0 or one
     that no wait reaches, or sets a limit that its holds may reach and keeps
