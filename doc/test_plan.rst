@@ -717,10 +717,15 @@ beat, and its generation does not fail.
 
 The shadow NRX, ADAPT, BINS and PRIOR_GAIN are read after each programming,
 and the active MODE, NRX and adaptive copies whenever a write has settled.
-When a credit stall finds every record out and every live context READY,
-the host may read every counter, the bin counts and STATUS, then clear the
-counters and STATUS bits. Longer seeds, and runs at the K_MAX 8 corner, are
-started by hand (dv/tb/README.rst, section 8).
+Before each credit stall, and in about a third of the other rounds, the
+streams wait until every record is out and every live context is READY.
+Then 8 to 40 vectors with PRIOR clear are sent back to back, and they must
+be accepted in as many cycles as the slots that the K of their tones' bins
+give, so a slot count left by an older write shows. The host may then read
+every counter, the bin counts and STATUS, and clear the counters and STATUS
+bits. The case sets no prior gaps, so the plain runs keep every pace and
+span check. Longer seeds, and runs at the K_MAX 8 corner, are started by
+hand (dv/tb/README.rst, section 8).
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
