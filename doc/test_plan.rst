@@ -717,7 +717,7 @@ beat, and its generation does not fail.
 
 The shadow NRX, ADAPT, BINS and PRIOR_GAIN are read after each programming,
 and the active MODE, NRX and adaptive copies whenever a write has settled.
-Before each credit stall, and in about a third of the other rounds, the
+Before each credit stall, and in two of the other rounds in five, the
 streams wait until every record is out and every live context is READY.
 Then 8 to 40 vectors with PRIOR clear are sent back to back, and they must
 be accepted in as many cycles as the slots that the K of their tones' bins
