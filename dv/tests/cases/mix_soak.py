@@ -690,7 +690,10 @@ MIX_SOAK_BUILDS = {
     "": top.DEFAULT,
     "reduced_": cases.REDUCED,
     "k8_": dataclasses.replace(cases.REDUCED, k_max=8),
+    "ss4_rx5_": top.ANTENNA_BUILDS["ss4_rx5"],
+    "ss1_rx8_": top.ANTENNA_BUILDS["ss1_rx8"],
 }
+MIX_SOAK_CI_BUILDS = ("", "reduced_")
 
 
 def mix_scenario(build, rounds):
@@ -700,7 +703,7 @@ def mix_scenario(build, rounds):
 SCENARIOS = {
     f"{prefix}mix_soak_{kind}seed_{word}": mix_scenario(build, rounds)
     for prefix, build in MIX_SOAK_BUILDS.items()
-    for kind, words, rounds in [("", MIX_SOAK_SEEDS if prefix != "k8_" else [], MIX_SOAK_ROUNDS),
+    for kind, words, rounds in [("", MIX_SOAK_SEEDS if prefix in MIX_SOAK_CI_BUILDS else [], MIX_SOAK_ROUNDS),
                                 ("long_", MIX_SOAK_LONG_SEEDS, MIX_SOAK_LONG_ROUNDS)]
     for word in words
 }
