@@ -27,7 +27,7 @@ def run_soak(name, monkeypatch):
         return out
 
     def spy_fail_write(model, ctx, gen, bit, counter):
-        seen["refusals"].append((bit, model.contexts[ctx].shadow.get(top.ADAPT_KEY + top.R_ADAPT, 0)))
+        seen["refusals"].append(bit)
         return fail_write(model, ctx, gen, bit, counter)
 
     monkeypatch.setattr(top.Mode, "tone_modes", spy_tone_modes)
@@ -66,7 +66,7 @@ def test_bins_priors_and_errors_mix(monkeypatch):
     assert any(r.prior is not None and r.bin for r in ok)
     assert any(r.prior is not None and r.tone_mode[1] > 8 for r in ok) or max(r.tone_mode[1] for r in ok) <= 8
     assert {top.NOCHAN, top.STALE, top.RANGE, top.PRIOR} <= {r.status for r in records}
-    assert any(bit == top.ST_MODE for bit, _ in seen["refusals"])
+    assert top.ST_MODE in seen["refusals"]
 
 
 def test_thresholds_sit_on_tone_metrics(monkeypatch):
