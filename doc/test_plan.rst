@@ -625,6 +625,8 @@ prior_reset_mid_traffic            yes            yes
 prior_closed_loop_pass2            yes            no
 nrx_soak_seed_amber                yes            yes
 nrx_soak_seed_birch                yes            yes
+mix_soak_seed_heath                yes            yes
+mix_soak_seed_iris                 yes            yes
 =================================  =============  =============
 
 The reduced build has no run of prior_closed_loop_pass2. Its two streams and
@@ -681,6 +683,49 @@ rest answer NOCHAN. Every other vector of a new write is offered only once
 that write has committed, so it is never held while its count advances and
 the limit decides no other record. Longer seeds of 100 rounds run by hand,
 with their words in ``DMD_NRX_SOAK_SEEDS`` (see dv/tb/tb.mk).
+
+The mixed soak cases mix_soak_seed_heath and mix_soak_seed_iris run six
+rounds of the antenna soak with the a priori input and per-tone adaptive K
+and M added. Each write also draws ADAPT, thresholds T1 to T3, the K and M
+of bins 1 to 3, EXT and the share of its vectors that set PRIOR. Most
+thresholds sit exactly at a tone metric of the model's QR of the write, one
+LSB above or below one, or at a quantile of the metrics, and the others at
+0, at 0x7F_FFFF or anywhere below twice the largest metric. Three sets in
+ten are sorted, and the rest keep the order in which they were drawn. One
+channel in ten is scaled up by 3 to 10 and often saturates, so that its
+metrics reach the upper bits of the thresholds.
+
+A refused write has an invalid NRX, ADAPT set with one bin whose K is 0 or
+above K_MAX or whose M is above 2 NSS, or a store range that overlaps the
+active range of a context that is not EMPTY. A write with ADAPT clear may
+carry such bins and is accepted. One round in five first writes an ARM
+whose generation is not ahead of the last write's, which must be refused.
+
+The prior beats follow the pairing rules, so the source sends no beat for a
+vector of a realigning context. About three beats in a hundred are replaced
+by a beat of another context, tone or generation, by the next vector's beat
+(its own being lost) or by a copy of the beat before. When such a beat
+lacks tlast, the beats that the drop takes follow it. Because a vector that
+waits for its beat counts towards HOLD_LIMIT in any state of its context, a
+round either lets its vectors set PRIOR under a limit of 0 or of at least
+16 LATENCY, or draws the antenna soak's limits and expiries with PRIOR
+clear. The host writes a reachable limit only once every PRIOR vector has
+been accepted. In two expiries in five the head vector sets PRIOR and the
+prior source holds its next beat back until the vector is answered, so the
+vector expires after exactly HOLD_LIMIT cycles as a PRIOR record without a
+beat, and its generation does not fail.
+
+The shadow NRX, ADAPT, BINS and PRIOR_GAIN are read after each programming,
+and the active MODE, NRX and adaptive copies whenever a write has settled.
+Before each credit stall, and in two of the other rounds in five, the
+streams wait until every record is out and every live context is READY.
+Then 8 to 40 vectors with PRIOR clear are sent back to back, and they must
+be accepted in as many cycles as the slots that the K of their tones' bins
+give, so a slot count left by an older write shows. The host may then read
+every counter, the bin counts and STATUS, and clear the counters and STATUS
+bits. The case sets no prior gaps, so the plain runs keep every pace and
+span check. Longer seeds, and runs at the K_MAX 8 corner, are started by
+hand (dv/tb/README.rst, section 8).
 
 The detector has one clock domain and one reset, so every reset run tests
 that reset alone. The runs that assert it are listed below.
