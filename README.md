@@ -223,7 +223,7 @@ adaptive K and M. Each names the make target that produced it.
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
 | RTL line and branch coverage | 90% each | 97.6% lines, 97.1% branches, 86 of 86 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 31 tasks pass: 15 proofs by k-induction or in one step, 4 bounded runs and 12 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) | `make formal` |
+| Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
 | Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +20.9 ps, from the vector port's tone field through the ingress slot table into the register that blocks the next slot, which is also the path that the plan's review names (row A1) | `make synth` |
 | Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 40,929 above release 1.2's 4,628,708 | `make synth` |
@@ -368,23 +368,40 @@ by review, with its reason.
   the unit (`tools/README.rst`). A slower machine or a further change to the
   unit can run it out of budget, which fails `make pnr` with no answer rather
   than a verdict.
-- The QR output stage compares the rounded diagonal before saturation with
-  each threshold. That it equals the compare on the stored value rests on the
-  monotone rounding and saturation. A sum exactly on a rounding boundary, a
-  negative level and a saturated metric at a threshold of 2^23 - 1 are not
-  reached by the unit test or any case.
-- The equivalence proof of planted fault m03, in the QR output stage, was
-  made before the stage gained its bin decision and has not been run again
-  (`make mutants-equiv`). Its line is unchanged and the fault still survives
-  the unit's tests.
+- The QR output stage's bin, K and M are proved against the stored diagonal
+  for every input, with the QR unit's front and array left out (`make
+  formal`). The array never gives a negative or saturated diagonal (the
+  largest level is 6,631,784 against 2^23 - 1), so the QR unit test reaches
+  those levels only with diagonal words forced at the output stage, and no
+  top-level case can reach them. A level exactly on a rounding boundary is
+  reached at the top too (adapt_floor_metric, a 64-QAM zero column at the N0
+  floor, 39.5 rounded to 40, against thresholds of 40 and 41). That each
+  stored diagonal entry follows the rounding of `doc/qrd.rst` rests on the
+  unit test's bit-exact check, not on a proof.
 - The slot table proof takes the table writes as free inputs. That every bit
   a detected vector reads was written by its own generation's write is
   checked by a concurrent assertion in every simulation, not proved.
-- The adaptive reset case reads the ID register in the first cycle after
-  reset, as every reset case does, and the adaptive registers only after it.
-  The adaptive near-singular case has no tone whose metric is 0, and the
-  K_MAX 8 corner, which keeps no slot table, has one-slot tones only by
+- Every reset case reads ID (and LATENCY and BUILD at power-on) in its first
+  accesses after reset, because the testbench opens every phase that way.
+  adapt_reset_every_register reads every adaptive register of all four
+  contexts right behind those reads, after power-on and after a reset in
+  mid-traffic. No tone can have a metric of 0, because a zero column keeps
+  its diagonal entry at sigma (5 for 4096-QAM at the N0 floor), so
+  adapt_floor_metric reaches thresholds of 0 and 1 with metrics of 5 and 40.
+  The K_MAX 8 corner, which keeps no slot table, has one-slot tones only by
   construction.
+- The mixed soak (mix_soak_seed_heath and mix_soak_seed_iris, long seeds by
+  hand) lets vectors set PRIOR only under a HOLD_LIMIT of 0 or of at least 16
+  times the latency, apart from one planned expiry without a beat, because a
+  prior wait that counts towards a reachable limit decides a record by
+  timing, which the model cannot predict. Its prior source knows the pairing,
+  so it sends the beats that each drop takes and no beat for a realigning
+  vector. Misalignment that spreads across interleaved contexts is tested
+  only by the directed prior cases.
+- The stress runs of the soaks skip the slot-run spans, the expiry waits and
+  the commit spans, because the testbench turns its timing checks off under
+  stalls and gaps. Two-slot tones appear in the mixed soak only on the
+  default build, since the other builds have a K_MAX of 8 or less.
 - The routed LLR unit has no decided proof against the equivalence checker's
   independent reference. That job ended with no answer (no relation found
   between the registers) in three layouts of the unit, once with a 25-minute
@@ -480,11 +497,13 @@ by review, with its reason.
   are both undefined and defined. A planted fault in the prior gain's ceiling
   flag passed that way. The script now proves every partition with the sby
   strategy (k-induction), and `make mutants-equiv-controls` runs four planted
-  faults that must fail (three ran to their failure; the fourth, in the LLR
-  minimum search, was stopped once eqy had reported unequal partitions, so the
-  target has not run to its end). Rows m03, m17 and m26 were proved again with
-  the new setup, every one of their `make mutants-equiv` runs ending
-  equivalent (2 to 19 minutes each).
+  faults that must fail. The whole target ran to its end with all four
+  failing as planted (the one in the LLR minimum search finds 24 of 3,421
+  partitions unequal in 38 minutes at the reduced build). Rows m03, m17 and
+  m26 were proved again with the new setup, every one of their `make
+  mutants-equiv` runs ending equivalent (2 to 19 minutes each), and m03 once
+  more on the output stage that decides the bin (1,965 of 1,965 partitions,
+  36 minutes).
   Rows m65 and m67 are proved by SymbiYosys checks bound into the unchanged
   units (`make mutants-equiv-lemmas`) rather than by eqy, because m65 changes
   the gain unit's output while its division runs, in cycles that no other unit
