@@ -30,8 +30,11 @@ package dmd_pkg;
   localparam int NRX_MAX = `DMD_NRX_MAX;
 
   localparam int NCTX = 4;
-  localparam int PAR = (K_MAX < 8) ? K_MAX : 8;
-  localparam int SLOTS_MAX = (K_MAX > 8) ? 2 : 1;
+
+  // K above SLOT_K takes two slots
+  localparam int SLOT_K = 8;
+  localparam int PAR = (K_MAX < SLOT_K) ? K_MAX : SLOT_K;
+  localparam int SLOTS_MAX = (K_MAX > SLOT_K) ? 2 : 1;
   localparam int NOFF = (NSS_MAX * (NSS_MAX - 1)) / 2;
   localparam int NOFF_A = (NOFF > 0) ? NOFF : 1;
 
@@ -48,6 +51,10 @@ package dmd_pkg;
   localparam int K_W = 5;
   localparam int M_W = 4;
   localparam int BITS_MAX = 6;
+  localparam int BITS_W = $clog2(BITS_MAX + 1);
+  localparam int SLICE_W = BITS_MAX + 1;
+  localparam int SLICE_RADIX = 8;
+  localparam int SLICE_HITS = SLICE_RADIX - 1;
   localparam int LABEL_BITS = 12;
   localparam int MAP_W = 4;
   localparam int LVL_W = 7;
@@ -81,6 +88,12 @@ package dmd_pkg;
   localparam int PCOST_W = 17;
   localparam int BAND_W = 21;
   localparam int STAT_W = 16;
+  localparam int COUNT_W = 6;
+  localparam int REG_W = 32;
+  localparam int REG_OFS_W = 4;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_STRB_W = REG_W / 8;
+  localparam int APB_PROT_W = 3;
   localparam int NBIN = 4;
   localparam int BIN_W = 2;
   localparam int THRESH_W = RD_W;
@@ -105,7 +118,9 @@ package dmd_pkg;
   function automatic logic [ODD_W-1:0] odd_multiple(input odd_table_t odd_table, input int m);
     int odd;
     int shift;
-    if (m <= 0) return '0;
+    if (m <= 0) begin
+      return '0;
+    end
     odd   = m;
     shift = 0;
     while ((odd % 2) == 0) begin
@@ -119,7 +134,7 @@ package dmd_pkg;
   // Latency budget
   // ---------------------------------------------------------------------------
   localparam int MERGE_LEVELS = $clog2(PAR);
-  localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > 8) ? 2 : 0);
+  localparam int LAT_SEL = MERGE_LEVELS + ((K_MAX > SLOT_K) ? 2 : 0);
   // Store read: address register, then the RAM wrapper's read
   localparam int RAM_RD_LAT = 3;
   localparam int LAT_VIN = 1 + RAM_RD_LAT;
@@ -214,10 +229,10 @@ package dmd_pkg;
   // ---------------------------------------------------------------------------
   // Adaptive bins 1 to 3, [bin - 1]. Bin 0 is the mode's own K and M.
   typedef struct packed {
-    logic                             on;
-    logic [NBIN-2:0][THRESH_W-1:0]    thresh;
-    logic [NBIN-2:0][K_W-1:0]         k;
-    logic [NBIN-2:0][M_W-1:0]         m;
+    logic                          on;
+    logic [NBIN-2:0][THRESH_W-1:0] thresh;
+    logic [NBIN-2:0][K_W-1:0]      k;
+    logic [NBIN-2:0][M_W-1:0]      m;
   } adapt_mode_t;
 
   typedef struct packed {
@@ -324,15 +339,15 @@ package dmd_pkg;
 
   // Slot mode and layer kinds along a detection stage
   typedef struct packed {
-    logic            valid;
-    logic            two_slot;
-    logic            second;
-    logic [K_W-1:0]  k;
-    logic [SH_W-1:0] shift;
-    logic [2:0]      bits;
-    logic            re_zf;
-    logic            im_zf;
-    logic            bypass;
+    logic              valid;
+    logic              two_slot;
+    logic              second;
+    logic [K_W-1:0]    k;
+    logic [SH_W-1:0]   shift;
+    logic [BITS_W-1:0] bits;
+    logic              re_zf;
+    logic              im_zf;
+    logic              bypass;
   } stage_ctl_t;
 
   // Survivor record, [position][axis] with axis 0 the Re layer
@@ -395,11 +410,11 @@ package dmd_pkg;
   // Result of one vector, with the label bits of its best candidate and the
   // priors of its natural bits
   typedef struct packed {
-    slot_meta_t                meta;
-    llr_lat_t                  lat;
-    llr_hyp_t                  hyp;
-    llr_bits_t                 best;
-    apri_pos_t [NSS_MAX-1:0]   pair;
+    slot_meta_t              meta;
+    llr_lat_t                lat;
+    llr_hyp_t                hyp;
+    llr_bits_t               best;
+    apri_pos_t [NSS_MAX-1:0] pair;
   } llr_min_t;
 
   // Label bits per axis of a modulation code
@@ -413,10 +428,10 @@ package dmd_pkg;
   } rec_data_t;
 
   typedef struct packed {
-    vtag_t      tag;
-    rec_data_t  data;
-    logic [5:0] sat_count;
-    logic [5:0] clip_count;
+    vtag_t              tag;
+    rec_data_t          data;
+    logic [COUNT_W-1:0] sat_count;
+    logic [COUNT_W-1:0] clip_count;
   } llr_rec_t;
 
 endpackage
