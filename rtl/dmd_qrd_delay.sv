@@ -30,7 +30,7 @@ module dmd_qrd_delay
   // Each group of SPAN stages has a ring of its own, to bound the load of one
   // strobe. A strobe register fed from a shared ring would be merged with it
   // by synthesis, so every copy runs on its own state.
-  logic [FRAME-1:0] ring_q [COPIES];
+  logic [ FRAME-1:0] ring_q [COPIES];
   logic [COPIES-1:0] strobe;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -43,7 +43,6 @@ module dmd_qrd_out
   typedef logic signed [SCALED_W-1:0] scaled_t;
 
   localparam scaled_t SCALED_MIN = {1'b1, {(SCALED_W - 1) {1'b0}}};
-  localparam int TWO_SLOT_K = 8;
 
   // K and M of one bin, with the slot count of its K
   typedef struct packed {
@@ -244,7 +243,7 @@ module dmd_qrd_out
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: active mode of the tone's context
+  // Active mode of the tone's context
   // ---------------------------------------------------------------------------
   // The active mode of a context holds while any of its tones is in the unit,
   // so it is read here rather than carried with the tone. A threshold T is
@@ -270,11 +269,11 @@ module dmd_qrd_out
     end
     s3_bin_mode_q[0].k   <= mode.k;
     s3_bin_mode_q[0].m   <= mode.m;
-    s3_bin_mode_q[0].two <= mode.k > K_W'(TWO_SLOT_K);
+    s3_bin_mode_q[0].two <= mode.k > K_W'(SLOT_K);
     for (int b = 1; b < NBIN; b++) begin
       s3_bin_mode_q[b].k   <= mode.adapt.k[b-1];
       s3_bin_mode_q[b].m   <= mode.adapt.m[b-1];
-      s3_bin_mode_q[b].two <= mode.adapt.k[b-1] > K_W'(TWO_SLOT_K);
+      s3_bin_mode_q[b].two <= mode.adapt.k[b-1] > K_W'(SLOT_K);
     end
     s3_base_q <= mode.base;
     for (int p = 0; p < NSS_MAX; p++) begin
@@ -322,7 +321,7 @@ module dmd_qrd_out
   // Entry register: shift and saturate
   // ---------------------------------------------------------------------------
   // The slot table takes a write enable of its own, kept apart from the
-  // store's so that synthesis cannot merge the two
+  // store's
   (* keep *) logic slot_valid_q;
 
   // Q1^H arrives already rounded, three cycles behind the R words

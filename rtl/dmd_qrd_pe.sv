@@ -1,5 +1,5 @@
 // =============================================================================
-// dmd_qrd_pe.sv : one element of a state row of the Givens array
+// dmd_qrd_pe.sv : Givens array element of one state row
 // =============================================================================
 
 module dmd_qrd_pe
