@@ -35,12 +35,11 @@ module dmd_chst
     output entry_t              chst_vin_rd_entry,
 
     // Context states
-    output ctx_state_e [ NCTX-1:0]            chst_state,
-    output logic       [ NCTX-1:0][GEN_W-1:0] chst_gen,
-    output logic       [ NCTX-1:0]            chst_fail_valid,
-    output logic       [ NCTX-1:0][GEN_W-1:0] chst_fail_gen,
-    output logic                              chst_regs_complete,
-    output logic       [CTX_W-1:0]            chst_regs_complete_ctx
+    output ctx_state_e [NCTX-1:0]            chst_state,
+    output logic       [NCTX-1:0][GEN_W-1:0] chst_gen,
+    output logic       [NCTX-1:0]            chst_fail_valid,
+    output logic       [NCTX-1:0][GEN_W-1:0] chst_fail_gen,
+    output logic                             chst_regs_complete
 );
 
   localparam int STORE_AW = $clog2(TONES);
@@ -145,13 +144,9 @@ module dmd_chst
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chst_regs_complete     <= 1'b0;
-      chst_regs_complete_ctx <= '0;
+      chst_regs_complete <= 1'b0;
     end else begin
       chst_regs_complete <= |complete;
-      if (|complete) begin
-        chst_regs_complete_ctx <= qrd_chst_wr_ctx;
-      end
     end
   end
 

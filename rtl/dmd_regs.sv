@@ -9,16 +9,16 @@ module dmd_regs
     input logic rst_n,
 
     // APB4 slave
-    input  logic        apb_psel,
-    input  logic        apb_penable,
-    input  logic        apb_pwrite,
-    input  logic [11:0] apb_paddr,
-    input  logic [31:0] apb_pwdata,
-    input  logic [ 3:0] apb_pstrb,
-    input  logic [ 2:0] apb_pprot,
-    output logic        apb_pready,
-    output logic [31:0] apb_prdata,
-    output logic        apb_pslverr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [     REG_W-1:0] apb_pwdata,
+    input  logic [APB_STRB_W-1:0] apb_pstrb,
+    input  logic [APB_PROT_W-1:0] apb_pprot,
+    output logic                  apb_pready,
+    output logic [     REG_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
 
     // Modes
     output ctx_mode_t [  NCTX-1:0]            regs_mode_active,
@@ -35,24 +35,23 @@ module dmd_regs
     input logic                              chin_regs_err_chan,
     input logic                              chin_regs_err_mode,
     input logic                              chst_regs_complete,
-    input logic       [CTX_W-1:0]            chst_regs_complete_ctx,
     input ctx_state_e [ NCTX-1:0]            chst_state,
     input logic       [ NCTX-1:0][GEN_W-1:0] chst_gen,
     input logic       [ NCTX-1:0]            chst_fail_valid,
     input logic       [ NCTX-1:0][GEN_W-1:0] chst_fail_gen,
 
     // Vector path events
-    input logic                                 vin_regs_accept,
-    input logic        [CTX_W-1:0]              vin_regs_accept_ctx,
-    input rec_status_e                          vin_regs_accept_status,
-    input logic        [ NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
-    input logic                                 llr_regs_valid,
-    input logic        [      5:0]              llr_regs_sat_count,
-    input logic        [      5:0]              llr_regs_clip_count,
-    input logic                                 out_regs_sent,
-    input logic                                 out_regs_detected,
-    input logic        [CTX_W-1:0]              out_regs_detected_ctx,
-    input logic        [BIN_W-1:0]              out_regs_detected_bin,
+    input logic                                   vin_regs_accept,
+    input logic        [  CTX_W-1:0]              vin_regs_accept_ctx,
+    input rec_status_e                            vin_regs_accept_status,
+    input logic        [   NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
+    input logic                                   llr_regs_valid,
+    input logic        [COUNT_W-1:0]              llr_regs_sat_count,
+    input logic        [COUNT_W-1:0]              llr_regs_clip_count,
+    input logic                                   out_regs_sent,
+    input logic                                   out_regs_detected,
+    input logic        [  CTX_W-1:0]              out_regs_detected_ctx,
+    input logic        [  BIN_W-1:0]              out_regs_detected_bin,
 
     output logic irq
 );
@@ -60,34 +59,46 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] ID_VALUE = 32'h444D_4401;
-  localparam logic [5:0] REG_ID = 6'h00;
-  localparam logic [5:0] REG_BUILD = 6'h01;
-  localparam logic [5:0] REG_LATENCY = 6'h02;
-  localparam logic [5:0] REG_CTRL = 6'h03;
-  localparam logic [5:0] REG_STATUS = 6'h04;
-  localparam logic [5:0] REG_IRQ_ENABLE = 6'h05;
-  localparam logic [5:0] REG_HOLD_LIMIT = 6'h06;
-  localparam logic [5:0] REG_CNT_FIRST = 6'h08;
-  localparam int NCNT = 12;
+  localparam int BYTE_W = 2;
+  localparam int REG_INDEX_W = 6;
+  localparam int BLOCK_LSB = BYTE_W + REG_INDEX_W;
+  localparam int BLOCK_W = APB_ADDR_W - BLOCK_LSB;
+  localparam logic [BLOCK_W-1:0] BLOCK_GLOBAL = 4'h0;
+  localparam logic [BLOCK_W-1:0] BLOCK_CTX = 4'h1;
+  localparam logic [BLOCK_W-1:0] BLOCK_ADAPT = 4'h2;
 
-  localparam logic [3:0] CTX_MODE = 4'h0;
-  localparam logic [3:0] CTX_N0 = 4'h1;
-  localparam logic [3:0] CTX_LLR = 4'h2;
-  localparam logic [3:0] CTX_ARM = 4'h6;
-  localparam logic [3:0] CTX_STATE = 4'h7;
-  localparam logic [3:0] CTX_SIGMA = 4'h8;
-  localparam logic [3:0] CTX_DERIVED = 4'h9;
-  localparam logic [3:0] CTX_ACTIVE_MODE = 4'hA;
-  localparam logic [3:0] CTX_ACTIVE_N0 = 4'hB;
-  localparam logic [3:0] CTX_CNT = 4'hC;
-  localparam logic [3:0] CTX_NRX = 4'hD;
-  localparam logic [3:0] CTX_ACTIVE_NRX = 4'hE;
-  localparam logic [3:0] CTX_PRIOR_GAIN = 4'hF;
+  localparam logic [REG_W-1:0] ID_VALUE = 32'h444D_4401;
+  localparam logic [REG_INDEX_W-1:0] REG_ID = 6'h00;
+  localparam logic [REG_INDEX_W-1:0] REG_BUILD = 6'h01;
+  localparam logic [REG_INDEX_W-1:0] REG_LATENCY = 6'h02;
+  localparam logic [REG_INDEX_W-1:0] REG_CTRL = 6'h03;
+  localparam logic [REG_INDEX_W-1:0] REG_STATUS = 6'h04;
+  localparam logic [REG_INDEX_W-1:0] REG_IRQ_ENABLE = 6'h05;
+  localparam logic [REG_INDEX_W-1:0] REG_HOLD_LIMIT = 6'h06;
+  localparam logic [REG_INDEX_W-1:0] REG_CNT_FIRST = 6'h08;
+  localparam int NCNT = 12;
+  localparam int CNT_INDEX_W = $clog2(NCNT);
+
+  localparam logic [REG_OFS_W-1:0] CTX_MODE = 4'h0;
+  localparam logic [REG_OFS_W-1:0] CTX_N0 = 4'h1;
+  localparam logic [REG_OFS_W-1:0] CTX_LLR = 4'h2;
+  localparam logic [REG_OFS_W-1:0] CTX_LABEL0 = 4'h3;
+  localparam logic [REG_OFS_W-1:0] CTX_LABEL1 = 4'h4;
+  localparam logic [REG_OFS_W-1:0] CTX_STORE = 4'h5;
+  localparam logic [REG_OFS_W-1:0] CTX_ARM = 4'h6;
+  localparam logic [REG_OFS_W-1:0] CTX_STATE = 4'h7;
+  localparam logic [REG_OFS_W-1:0] CTX_SIGMA = 4'h8;
+  localparam logic [REG_OFS_W-1:0] CTX_DERIVED = 4'h9;
+  localparam logic [REG_OFS_W-1:0] CTX_ACTIVE_MODE = 4'hA;
+  localparam logic [REG_OFS_W-1:0] CTX_ACTIVE_N0 = 4'hB;
+  localparam logic [REG_OFS_W-1:0] CTX_CNT = 4'hC;
+  localparam logic [REG_OFS_W-1:0] CTX_NRX = 4'hD;
+  localparam logic [REG_OFS_W-1:0] CTX_ACTIVE_NRX = 4'hE;
+  localparam logic [REG_OFS_W-1:0] CTX_PRIOR_GAIN = 4'hF;
 
   // Adaptive block: shadow words, then active copies and bin counts
-  localparam logic [3:0] ADAPT_ACTIVE_FIRST = 4'(NBIN + 1);
-  localparam logic [3:0] ADAPT_LAST = 4'(2 * (NBIN + 1) + NBIN - 1);
+  localparam logic [REG_OFS_W-1:0] ADAPT_ACTIVE_FIRST = REG_OFS_W'(NBIN + 1);
+  localparam logic [REG_OFS_W-1:0] ADAPT_LAST = REG_OFS_W'(2 * (NBIN + 1) + NBIN - 1);
 
   // Counter order, as in the map
   localparam int CNT_VECTORS = 0;
@@ -113,14 +124,14 @@ module dmd_regs
   localparam int ST_BIT_MODE = 5;
   localparam int ST_BIT_PRIOR = 6;
 
-  localparam logic [31:0] BUILD_VALUE = {
+  localparam logic [REG_W-1:0] BUILD_VALUE = {
     4'(LLR_W), 12'(TONES), 3'd0, 5'(K_MAX), 4'(NRX_MAX), 1'b0, 3'(NSS_MAX)
   };
-  localparam logic [31:0] LATENCY_VALUE = 32'(LATENCY[7:0]);
+  localparam logic [REG_W-1:0] LATENCY_VALUE = 32'(LATENCY[7:0]);
 
-  // Protection and the completion context carry nothing for this block
+  // Protection carries nothing for this block
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot, chst_regs_complete_ctx};
+  assign unused_inputs = ^apb_pprot;
 
   // ---------------------------------------------------------------------------
   // Request register
@@ -137,13 +148,13 @@ module dmd_regs
     APB_RESPOND   = 3'd6
   } apb_state_e;
 
-  apb_state_e        apb_state_q;
-  logic              access;
-  logic              req_write_q;
-  logic       [11:0] req_addr_q;
-  logic       [31:0] req_wdata_q;
-  logic       [ 3:0] req_strb_q;
-  logic              decode;
+  apb_state_e                  apb_state_q;
+  logic                        access;
+  logic                        req_write_q;
+  logic       [APB_ADDR_W-1:0] req_addr_q;
+  logic       [     REG_W-1:0] req_wdata_q;
+  logic       [APB_STRB_W-1:0] req_strb_q;
+  logic                        decode;
 
   assign access = apb_psel && apb_penable;
   assign decode = (apb_state_q == APB_DECODE);
@@ -160,27 +171,27 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic             addr_word;
-  logic             addr_global;
-  logic             addr_ctx;
-  logic             addr_adapt;
-  logic [      5:0] global_index;
-  logic [CTX_W-1:0] ctx_index;
-  logic [      3:0] ctx_offset;
-  logic             mapped;
-  logic             read_only;
-  logic             write_only;
-  logic [     31:0] strobe_mask;
+  logic                   addr_word;
+  logic                   addr_global;
+  logic                   addr_ctx;
+  logic                   addr_adapt;
+  logic [REG_INDEX_W-1:0] global_index;
+  logic [      CTX_W-1:0] ctx_index;
+  logic [  REG_OFS_W-1:0] ctx_offset;
+  logic                   mapped;
+  logic                   read_only;
+  logic                   write_only;
+  logic [      REG_W-1:0] strobe_mask;
 
-  assign addr_word    = (req_addr_q[1:0] == 2'b00);
-  assign addr_global  = addr_word && (req_addr_q[11:8] == 4'h0);
-  assign addr_ctx     = addr_word && (req_addr_q[11:8] == 4'h1);
-  assign addr_adapt   = addr_word && (req_addr_q[11:8] == 4'h2);
-  assign global_index = req_addr_q[7:2];
-  assign ctx_index    = req_addr_q[7:6];
-  assign ctx_offset   = req_addr_q[5:2];
+  assign addr_word    = (req_addr_q[BYTE_W-1:0] == '0);
+  assign addr_global  = addr_word && (req_addr_q[APB_ADDR_W-1:BLOCK_LSB] == BLOCK_GLOBAL);
+  assign addr_ctx     = addr_word && (req_addr_q[APB_ADDR_W-1:BLOCK_LSB] == BLOCK_CTX);
+  assign addr_adapt   = addr_word && (req_addr_q[APB_ADDR_W-1:BLOCK_LSB] == BLOCK_ADAPT);
+  assign global_index = req_addr_q[BLOCK_LSB-1:BYTE_W];
+  assign ctx_index    = req_addr_q[BLOCK_LSB-1:BLOCK_LSB-CTX_W];
+  assign ctx_offset   = req_addr_q[BYTE_W+REG_OFS_W-1:BYTE_W];
 
-  for (genvar b = 0; b < 4; b++) begin : g_strobe
+  for (genvar b = 0; b < APB_STRB_W; b++) begin : g_strobe
     assign strobe_mask[8*b+:8] = {8{req_strb_q[b]}};
   end
 
@@ -193,7 +204,7 @@ module dmd_regs
         mapped     = 1'b1;
         read_only  = (global_index <= REG_LATENCY);
         write_only = (global_index == REG_CTRL);
-      end else if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + 6'(NCNT)) begin
+      end else if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + REG_INDEX_W'(NCNT)) begin
         mapped    = 1'b1;
         read_only = 1'b1;
       end
@@ -213,27 +224,27 @@ module dmd_regs
   // the gain. The request registers hold the context and the write data for
   // the whole access, and the shadow takes every field of the write at once
   // in the gain's done cycle.
-  ctx_mode_t [   NCTX-1:0]       shadow;
-  logic      [   NCTX-1:0][31:0] rd_llr;
-  logic                          n0_access;
-  logic      [   N0_W-1:0]       n0_merged;
-  logic                          n0_low;
-  logic                          n0_start;
-  logic                          n0_done;
-  logic      [   N0_W-1:0]       n0_done_value;
-  logic      [SIGMA_W-1:0]       n0_done_sigma;
-  logic      [   SH_W-1:0]       n0_done_ped_shift;
-  logic      [  INV_W-1:0]       n0_done_inv;
-  logic                          llr_start;
-  logic      [SCALE_W-1:0]       llr_scale_merged;
-  logic                          gain_start;
-  logic      [  INV_W-1:0]       gain_start_inv;
-  logic      [SCALE_W-1:0]       gain_start_scale;
-  logic                          gain_done;
-  logic                          gain_done_next;
-  logic      [ GAIN_W-1:0]       gain_done_value;
-  logic                          n0_write_en;
-  logic                          llr_write_en;
+  ctx_mode_t [   NCTX-1:0]            shadow;
+  logic      [   NCTX-1:0][REG_W-1:0] rd_llr;
+  logic                               n0_access;
+  logic      [   N0_W-1:0]            n0_merged;
+  logic                               n0_low;
+  logic                               n0_start;
+  logic                               n0_done;
+  logic      [   N0_W-1:0]            n0_done_value;
+  logic      [SIGMA_W-1:0]            n0_done_sigma;
+  logic      [   SH_W-1:0]            n0_done_ped_shift;
+  logic      [  INV_W-1:0]            n0_done_inv;
+  logic                               llr_start;
+  logic      [SCALE_W-1:0]            llr_scale_merged;
+  logic                               gain_start;
+  logic      [  INV_W-1:0]            gain_start_inv;
+  logic      [SCALE_W-1:0]            gain_start_scale;
+  logic                               gain_done;
+  logic                               gain_done_next;
+  logic      [ GAIN_W-1:0]            gain_done_value;
+  logic                               n0_write_en;
+  logic                               llr_write_en;
 
   assign n0_access = decode && req_write_q && addr_ctx && (ctx_offset == CTX_N0);
   assign n0_merged = (shadow[ctx_index].n0 & ~strobe_mask) | (req_wdata_q & strobe_mask);
@@ -288,14 +299,14 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Transfer response
   // ---------------------------------------------------------------------------
-  logic [NCTX-1:0] arm_refused;
-  logic            refused;
-  logic            error;
-  logic            wr_ok;
-  logic [    31:0] rd_word;
-  logic            resp_ready_q;
-  logic            resp_error_q;
-  logic [    31:0] resp_rdata_q;
+  logic [ NCTX-1:0] arm_refused;
+  logic             refused;
+  logic             error;
+  logic             wr_ok;
+  logic [REG_W-1:0] rd_word;
+  logic             resp_ready_q;
+  logic             resp_error_q;
+  logic [REG_W-1:0] resp_rdata_q;
 
   assign refused = (n0_access && n0_low) ||
       (addr_ctx && req_write_q && (ctx_offset == CTX_ARM) && arm_refused[ctx_index]);
@@ -370,19 +381,19 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Per-context registers
   // ---------------------------------------------------------------------------
-  logic [NCTX-1:0][31:0] rd_mode;
-  logic [NCTX-1:0][31:0] rd_label0;
-  logic [NCTX-1:0][31:0] rd_label1;
-  logic [NCTX-1:0][31:0] rd_store;
-  logic [NCTX-1:0][31:0] rd_arm;
-  logic [NCTX-1:0][31:0] rd_sigma;
-  logic [NCTX-1:0][31:0] rd_derived;
-  logic [NCTX-1:0][31:0] rd_active_mode;
-  logic [NCTX-1:0][31:0] rd_nrx;
-  logic [NCTX-1:0][31:0] rd_active_nrx;
-  logic [NCTX-1:0][31:0] rd_prior_gain;
-  logic [NCTX-1:0][NBIN:0][31:0] rd_adapt;
-  logic [NCTX-1:0][NBIN:0][31:0] rd_active_adapt;
+  logic [NCTX-1:0][REG_W-1:0] rd_mode;
+  logic [NCTX-1:0][REG_W-1:0] rd_label0;
+  logic [NCTX-1:0][REG_W-1:0] rd_label1;
+  logic [NCTX-1:0][REG_W-1:0] rd_store;
+  logic [NCTX-1:0][REG_W-1:0] rd_arm;
+  logic [NCTX-1:0][REG_W-1:0] rd_sigma;
+  logic [NCTX-1:0][REG_W-1:0] rd_derived;
+  logic [NCTX-1:0][REG_W-1:0] rd_active_mode;
+  logic [NCTX-1:0][REG_W-1:0] rd_nrx;
+  logic [NCTX-1:0][REG_W-1:0] rd_active_nrx;
+  logic [NCTX-1:0][REG_W-1:0] rd_prior_gain;
+  logic [NCTX-1:0][NBIN:0][REG_W-1:0] rd_adapt;
+  logic [NCTX-1:0][NBIN:0][REG_W-1:0] rd_active_adapt;
 
   logic write_event;
 
@@ -447,14 +458,14 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  logic [ST_BITS-1:0]      status_event;
-  logic [   NCNT-1:0]      cnt_event;
-  logic [   NCNT-1:0][5:0] cnt_step;
-  logic                    accept_nochan;
-  logic                    accept_stale;
-  logic                    accept_range;
-  logic                    accept_hold;
-  logic                    accept_prior;
+  logic [ST_BITS-1:0]              status_event;
+  logic [   NCNT-1:0]              cnt_event;
+  logic [   NCNT-1:0][COUNT_W-1:0] cnt_step;
+  logic                            accept_nochan;
+  logic                            accept_stale;
+  logic                            accept_range;
+  logic                            accept_hold;
+  logic                            accept_prior;
 
   assign accept_nochan = vin_regs_accept && (vin_regs_accept_status == ST_NOCHAN);
   assign accept_stale  = vin_regs_accept && (vin_regs_accept_status == ST_STALE);
@@ -474,7 +485,7 @@ module dmd_regs
   end
 
   always_comb begin
-    cnt_step                 = '{default: 6'd1};
+    cnt_step                 = '{default: COUNT_W'(1)};
     cnt_event                = '0;
     cnt_event[CNT_VECTORS]   = vin_regs_accept;
     cnt_event[CNT_RECORDS]   = out_regs_sent;
@@ -504,8 +515,8 @@ module dmd_regs
   logic [ST_BITS-1:0] status_clear;
   // Bits outside the listed fields of a merged word are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [       31:0] irq_enable_word;
-  logic [       31:0] hold_limit_word;
+  logic [  REG_W-1:0] irq_enable_word;
+  logic [  REG_W-1:0] hold_limit_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign global_wr = wr_ok && addr_global;
@@ -541,12 +552,12 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Events and the clear are registered once, so every counter sees a flop
   // on both sides of its adder. Clear and event stay aligned.
-  logic [NCNT-1:0]       cnt_event_q;
-  logic [NCNT-1:0][ 5:0] cnt_step_q;
-  logic [NCTX-1:0]       cnt_ctx_event_q;
-  logic                  cnt_clear_q;
-  logic [NCNT-1:0][31:0] cnt_q;
-  logic [NCTX-1:0][31:0] cnt_ctx_q;
+  logic [NCNT-1:0]              cnt_event_q;
+  logic [NCNT-1:0][COUNT_W-1:0] cnt_step_q;
+  logic [NCTX-1:0]              cnt_ctx_event_q;
+  logic                         cnt_clear_q;
+  logic [NCNT-1:0][  REG_W-1:0] cnt_q;
+  logic [NCTX-1:0][  REG_W-1:0] cnt_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -593,7 +604,7 @@ module dmd_regs
   // ---------------------------------------------------------------------------
   // Adaptive block counters and read data
   // ---------------------------------------------------------------------------
-  logic [31:0] rd_adapt_word;
+  logic [REG_W-1:0] rd_adapt_word;
 
   dmd_regs_adapt u_adapt (
       .clk                  (clk),
@@ -601,20 +612,27 @@ module dmd_regs
       .out_regs_detected    (out_regs_detected),
       .out_regs_detected_ctx(out_regs_detected_ctx),
       .out_regs_detected_bin(out_regs_detected_bin),
-      .adapt_cnt_clear      (cnt_clear),
-      .adapt_rd_shadow      (rd_adapt),
-      .adapt_rd_active      (rd_active_adapt),
-      .adapt_rd_ctx         (ctx_index),
-      .adapt_rd_offset      (ctx_offset),
-      .adapt_rd_word        (rd_adapt_word)
+      .regs_adapt_cnt_clear (cnt_clear),
+      .regs_adapt_rd_shadow (rd_adapt),
+      .regs_adapt_rd_active (rd_active_adapt),
+      .regs_adapt_rd_ctx    (ctx_index),
+      .regs_adapt_rd_offset (ctx_offset),
+      .adapt_regs_rd_word   (rd_adapt_word)
   );
 
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  logic [31:0] rd_global;
-  logic [31:0] rd_ctx;
-  logic [31:0] rd_state;
+  logic [           REG_W-1:0]            rd_global;
+  logic [           REG_W-1:0]            rd_ctx;
+  logic [           REG_W-1:0]            rd_state;
+  logic [(2**CNT_INDEX_W)-1:0][REG_W-1:0] cnt_words;
+
+  // Counter words padded to the index range, the spare ones zero
+  always_comb begin
+    cnt_words = '0;
+    cnt_words[NCNT-1:0] = cnt_q;
+  end
 
   always_comb begin
     rd_state        = '0;
@@ -635,8 +653,8 @@ module dmd_regs
       REG_IRQ_ENABLE: rd_global = 32'(irq_enable_q);
       REG_HOLD_LIMIT: rd_global = 32'(hold_limit_q);
       default: begin
-        if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + 6'(NCNT)) begin
-          rd_global = cnt_q[4'(global_index-REG_CNT_FIRST)];
+        if (global_index >= REG_CNT_FIRST && global_index < REG_CNT_FIRST + REG_INDEX_W'(NCNT)) begin
+          rd_global = cnt_words[CNT_INDEX_W'(global_index-REG_CNT_FIRST)];
         end
       end
     endcase
@@ -648,9 +666,9 @@ module dmd_regs
       CTX_MODE:        rd_ctx = rd_mode[ctx_index];
       CTX_N0:          rd_ctx = shadow[ctx_index].n0;
       CTX_LLR:         rd_ctx = rd_llr[ctx_index];
-      4'h3:            rd_ctx = rd_label0[ctx_index];
-      4'h4:            rd_ctx = rd_label1[ctx_index];
-      4'h5:            rd_ctx = rd_store[ctx_index];
+      CTX_LABEL0:      rd_ctx = rd_label0[ctx_index];
+      CTX_LABEL1:      rd_ctx = rd_label1[ctx_index];
+      CTX_STORE:       rd_ctx = rd_store[ctx_index];
       CTX_ARM:         rd_ctx = rd_arm[ctx_index];
       CTX_STATE:       rd_ctx = rd_state;
       CTX_SIGMA:       rd_ctx = rd_sigma[ctx_index];

@@ -12,31 +12,29 @@ module dmd_regs_adapt
     input logic             out_regs_detected,
     input logic [CTX_W-1:0] out_regs_detected_ctx,
     input logic [BIN_W-1:0] out_regs_detected_bin,
-    input logic             adapt_cnt_clear,
+    input logic             regs_adapt_cnt_clear,
 
     // Readback words of every context and the decoded read
-    input  logic [ NCTX-1:0][NBIN:0][31:0] adapt_rd_shadow,
-    input  logic [ NCTX-1:0][NBIN:0][31:0] adapt_rd_active,
-    input  logic [CTX_W-1:0]               adapt_rd_ctx,
-    input  logic [      3:0]               adapt_rd_offset,
-    output logic [     31:0]               adapt_rd_word
+    input logic [NCTX-1:0][NBIN:0][REG_W-1:0] regs_adapt_rd_shadow,
+    input logic [NCTX-1:0][NBIN:0][REG_W-1:0] regs_adapt_rd_active,
+    input logic [CTX_W-1:0] regs_adapt_rd_ctx,
+    input logic [REG_OFS_W-1:0] regs_adapt_rd_offset,
+    output logic [REG_W-1:0] adapt_regs_rd_word
 );
 
   // ---------------------------------------------------------------------------
   // Word offsets
   // ---------------------------------------------------------------------------
-  localparam int OFS_W = 4;
-  localparam int BLOCK_WORDS = 2 ** OFS_W;
+  localparam int BLOCK_WORDS = 2 ** REG_OFS_W;
   localparam int OFS_ACTIVE_FIRST = NBIN + 1;
   localparam int OFS_CNT_FIRST = 2 * (NBIN + 1);
 
   // ---------------------------------------------------------------------------
   // Bin counters
   // ---------------------------------------------------------------------------
-  // Events and the clear are registered once, as for the other counters
-  logic [NCTX-1:0][NBIN-1:0]       bin_event_q;
-  logic                            clear_q;
-  logic [NCTX-1:0][NBIN-1:0][31:0] cnt_bin_q;
+  logic [NCTX-1:0][NBIN-1:0]            bin_event_q;
+  logic                                 clear_q;
+  logic [NCTX-1:0][NBIN-1:0][REG_W-1:0] cnt_bin_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,7 +47,7 @@ module dmd_regs_adapt
               && (out_regs_detected_bin == BIN_W'(b));
         end
       end
-      clear_q <= adapt_cnt_clear;
+      clear_q <= regs_adapt_cnt_clear;
     end
   end
 
@@ -70,16 +68,15 @@ module dmd_regs_adapt
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  // Every context lays out all sixteen words of its block, the unmapped ones
-  // zero, so the offset selects without a range compare
-  logic [NCTX-1:0][BLOCK_WORDS-1:0][31:0] block_words;
+  // Unmapped words of a block read zero
+  logic [NCTX-1:0][BLOCK_WORDS-1:0][REG_W-1:0] block_words;
 
   always_comb begin
     block_words = '0;
     for (int c = 0; c < NCTX; c++) begin
       for (int w = 0; w <= NBIN; w++) begin
-        block_words[c][w]                  = adapt_rd_shadow[c][w];
-        block_words[c][OFS_ACTIVE_FIRST+w] = adapt_rd_active[c][w];
+        block_words[c][w]                  = regs_adapt_rd_shadow[c][w];
+        block_words[c][OFS_ACTIVE_FIRST+w] = regs_adapt_rd_active[c][w];
       end
       for (int b = 0; b < NBIN; b++) begin
         block_words[c][OFS_CNT_FIRST+b] = cnt_bin_q[c][b];
@@ -87,6 +84,6 @@ module dmd_regs_adapt
     end
   end
 
-  assign adapt_rd_word = block_words[adapt_rd_ctx][adapt_rd_offset];
+  assign adapt_regs_rd_word = block_words[regs_adapt_rd_ctx][regs_adapt_rd_offset];
 
 endmodule

@@ -9,12 +9,12 @@ module dmd_regs_ctx
     input logic rst_n,
 
     // APB write, already decoded to this context
-    input  logic        ctx_wr_en,
-    input  logic        ctx_adapt_wr_en,
-    input  logic [ 3:0] ctx_wr_offset,
-    input  logic [31:0] ctx_wr_data,
-    input  logic [31:0] ctx_wr_mask,
-    output logic        ctx_arm_refused,
+    input  logic                 ctx_wr_en,
+    input  logic                 ctx_adapt_wr_en,
+    input  logic [REG_OFS_W-1:0] ctx_wr_offset,
+    input  logic [    REG_W-1:0] ctx_wr_data,
+    input  logic [    REG_W-1:0] ctx_wr_mask,
+    output logic                 ctx_arm_refused,
 
     // N0, LLR and derived terms, at the end of their derivation
     input logic               ctx_n0_en,
@@ -37,41 +37,58 @@ module dmd_regs_ctx
     output logic      [GEN_W-1:0] ctx_arm_gen,
 
     // Readback words
-    output logic [31:0] ctx_rd_mode,
-    output logic [31:0] ctx_rd_llr,
-    output logic [31:0] ctx_rd_label0,
-    output logic [31:0] ctx_rd_label1,
-    output logic [31:0] ctx_rd_store,
-    output logic [31:0] ctx_rd_arm,
-    output logic [31:0] ctx_rd_sigma,
-    output logic [31:0] ctx_rd_derived,
-    output logic [31:0] ctx_rd_active_mode,
-    output logic [31:0] ctx_rd_nrx,
-    output logic [31:0] ctx_rd_active_nrx,
-    output logic [31:0] ctx_rd_prior_gain,
+    output logic [REG_W-1:0] ctx_rd_mode,
+    output logic [REG_W-1:0] ctx_rd_llr,
+    output logic [REG_W-1:0] ctx_rd_label0,
+    output logic [REG_W-1:0] ctx_rd_label1,
+    output logic [REG_W-1:0] ctx_rd_store,
+    output logic [REG_W-1:0] ctx_rd_arm,
+    output logic [REG_W-1:0] ctx_rd_sigma,
+    output logic [REG_W-1:0] ctx_rd_derived,
+    output logic [REG_W-1:0] ctx_rd_active_mode,
+    output logic [REG_W-1:0] ctx_rd_nrx,
+    output logic [REG_W-1:0] ctx_rd_active_nrx,
+    output logic [REG_W-1:0] ctx_rd_prior_gain,
 
     // Adaptive block readback: ADAPT, THRESH1 to THRESH3, BINS
-    output logic [NBIN:0][31:0] ctx_rd_adapt,
-    output logic [NBIN:0][31:0] ctx_rd_active_adapt
+    output logic [NBIN:0][REG_W-1:0] ctx_rd_adapt,
+    output logic [NBIN:0][REG_W-1:0] ctx_rd_active_adapt
 );
 
   // ---------------------------------------------------------------------------
   // Word offsets
   // ---------------------------------------------------------------------------
-  localparam logic [3:0] OFS_MODE = 4'h0;
-  localparam logic [3:0] OFS_LABEL0 = 4'h3;
-  localparam logic [3:0] OFS_LABEL1 = 4'h4;
-  localparam logic [3:0] OFS_STORE = 4'h5;
-  localparam logic [3:0] OFS_ARM = 4'h6;
-  localparam logic [3:0] OFS_NRX = 4'hD;
+  localparam logic [REG_OFS_W-1:0] OFS_MODE = 4'h0;
+  localparam logic [REG_OFS_W-1:0] OFS_LABEL0 = 4'h3;
+  localparam logic [REG_OFS_W-1:0] OFS_LABEL1 = 4'h4;
+  localparam logic [REG_OFS_W-1:0] OFS_STORE = 4'h5;
+  localparam logic [REG_OFS_W-1:0] OFS_ARM = 4'h6;
+  localparam logic [REG_OFS_W-1:0] OFS_NRX = 4'hD;
 
   // Adaptive block, shadow words
-  localparam logic [3:0] OFS_ADAPT = 4'h0;
-  localparam logic [3:0] OFS_THRESH1 = 4'h1;
-  localparam logic [3:0] OFS_BINS = 4'h4;
+  localparam logic [REG_OFS_W-1:0] OFS_ADAPT = 4'h0;
+  localparam logic [REG_OFS_W-1:0] OFS_THRESH1 = 4'h1;
+  localparam logic [REG_OFS_W-1:0] OFS_BINS = 4'h4;
   localparam int WORD_ADAPT = 0;
   localparam int WORD_THRESH1 = 1;
   localparam int WORD_BINS = NBIN;
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+  localparam int MODE_NSS_LSB = 0;
+  localparam int MODE_MOD_LSB = 4;
+  localparam int MODE_MOD_STEP = 4;
+  localparam int MODE_K_LSB = 20;
+  localparam int MODE_M_LSB = 25;
+  localparam int LLR_SCALE_LSB = 0;
+  localparam int LLR_CLIP_LSB = 8;
+  localparam int LLR_EXT_BIT = 16;
+  localparam int LABEL0_MAPS = REG_W / MAP_W;
+  localparam int LABEL1_MAPS = LABEL_BITS - LABEL0_MAPS;
+  localparam int LABEL1_INV_LSB = 16;
+  localparam int STORE_BASE_LSB = 0;
+  localparam int STORE_LENGTH_LSB = 16;
 
   // BINS holds one K and M pair per bin, ten bits apart
   localparam int BIN_FIELD_W = 10;
@@ -127,22 +144,21 @@ module dmd_regs_ctx
   // ---------------------------------------------------------------------------
   // The packer reads only the MODE fields of the struct
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [31:0] pack_mode(ctx_mode_t mode);
-    logic [31:0] word;
-    word        = '0;
-    word[2:0]   = mode.nss;
-    word[6:4]   = mode.mods[0];
-    word[10:8]  = mode.mods[1];
-    word[14:12] = mode.mods[2];
-    word[18:16] = mode.mods[3];
-    word[24:20] = mode.k;
-    word[28:25] = mode.m;
+  function automatic logic [REG_W-1:0] pack_mode(ctx_mode_t mode);
+    logic [REG_W-1:0] word;
+    word = '0;
+    word[MODE_NSS_LSB+:NSS_W] = mode.nss;
+    for (int p = 0; p < $size(mode.mods); p++) begin
+      word[MODE_MOD_LSB+MODE_MOD_STEP*p+:MOD_W] = mode.mods[p];
+    end
+    word[MODE_K_LSB+:K_W] = mode.k;
+    word[MODE_M_LSB+:M_W] = mode.m;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [NBIN:0][31:0] pack_adapt(adapt_mode_t adapt);
-    logic [NBIN:0][31:0] words;
+  function automatic logic [NBIN:0][REG_W-1:0] pack_adapt(adapt_mode_t adapt);
+    logic [NBIN:0][REG_W-1:0] words;
     words                = '0;
     words[WORD_ADAPT][0] = adapt.on;
     for (int b = 0; b < NBIN - 1; b++) begin
@@ -171,20 +187,20 @@ module dmd_regs_ctx
   // ---------------------------------------------------------------------------
   // Byte-merged write words
   // ---------------------------------------------------------------------------
-  function automatic logic [31:0] merge(logic [31:0] old_word, logic [31:0] new_word,
-                                        logic [31:0] mask);
+  function automatic logic [REG_W-1:0] merge(logic [REG_W-1:0] old_word, logic [REG_W-1:0] new_word,
+                                             logic [REG_W-1:0] mask);
     return (old_word & ~mask) | (new_word & mask);
   endfunction
 
   // Bits outside the listed fields of a merged word are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] wr_mode;
-  logic [31:0] wr_llr;
-  logic [31:0] wr_label0;
-  logic [31:0] wr_label1;
-  logic [31:0] wr_store;
-  logic [31:0] wr_nrx;
-  logic [NBIN:0][31:0] wr_adapt;
+  logic [REG_W-1:0] wr_mode;
+  logic [REG_W-1:0] wr_llr;
+  logic [REG_W-1:0] wr_label0;
+  logic [REG_W-1:0] wr_label1;
+  logic [REG_W-1:0] wr_store;
+  logic [REG_W-1:0] wr_nrx;
+  logic [NBIN:0][REG_W-1:0] wr_adapt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_mode   = merge(ctx_rd_mode, ctx_wr_data, ctx_wr_mask);
@@ -206,24 +222,23 @@ module dmd_regs_ctx
       shadow_q <= MODE_RESET;
     end else begin
       if (ctx_wr_en && ctx_wr_offset == OFS_MODE) begin
-        shadow_q.nss     <= wr_mode[2:0];
-        shadow_q.mods[0] <= wr_mode[6:4];
-        shadow_q.mods[1] <= wr_mode[10:8];
-        shadow_q.mods[2] <= wr_mode[14:12];
-        shadow_q.mods[3] <= wr_mode[18:16];
-        shadow_q.k       <= wr_mode[24:20];
-        shadow_q.m       <= wr_mode[28:25];
+        shadow_q.nss <= wr_mode[MODE_NSS_LSB+:NSS_W];
+        for (int p = 0; p < $size(shadow_q.mods); p++) begin
+          shadow_q.mods[p] <= wr_mode[MODE_MOD_LSB+MODE_MOD_STEP*p+:MOD_W];
+        end
+        shadow_q.k <= wr_mode[MODE_K_LSB+:K_W];
+        shadow_q.m <= wr_mode[MODE_M_LSB+:M_W];
       end
       if (ctx_wr_en && ctx_wr_offset == OFS_LABEL0) begin
-        shadow_q.label_map[7:0] <= wr_label0;
+        shadow_q.label_map[LABEL0_MAPS-1:0] <= wr_label0;
       end
       if (ctx_wr_en && ctx_wr_offset == OFS_LABEL1) begin
-        shadow_q.label_map[11:8] <= wr_label1[15:0];
-        shadow_q.label_inv       <= wr_label1[27:16];
+        shadow_q.label_map[LABEL_BITS-1:LABEL0_MAPS] <= wr_label1[LABEL1_MAPS*MAP_W-1:0];
+        shadow_q.label_inv <= wr_label1[LABEL1_INV_LSB+:LABEL_BITS];
       end
       if (ctx_wr_en && ctx_wr_offset == OFS_STORE) begin
-        shadow_q.base   <= wr_store[10:0];
-        shadow_q.length <= wr_store[27:16];
+        shadow_q.base   <= wr_store[STORE_BASE_LSB+:ADDR_W];
+        shadow_q.length <= wr_store[STORE_LENGTH_LSB+:LEN_W];
       end
       if (ctx_wr_en && ctx_wr_offset == OFS_NRX) begin
         shadow_q.nrx <= wr_nrx[NRX_W-1:0];
@@ -232,7 +247,7 @@ module dmd_regs_ctx
         shadow_q.adapt.on <= wr_adapt[WORD_ADAPT][0];
       end
       for (int b = 0; b < NBIN - 1; b++) begin
-        if (ctx_adapt_wr_en && ctx_wr_offset == OFS_THRESH1 + 4'(b)) begin
+        if (ctx_adapt_wr_en && ctx_wr_offset == OFS_THRESH1 + REG_OFS_W'(b)) begin
           shadow_q.adapt.thresh[b] <= wr_adapt[WORD_THRESH1+b][THRESH_W-1:0];
         end
         if (ctx_adapt_wr_en && ctx_wr_offset == OFS_BINS) begin
@@ -251,9 +266,9 @@ module dmd_regs_ctx
       // The request stays registered for the whole access, so the merge
       // of its last cycle is the merge of its decode cycle
       if (ctx_llr_en) begin
-        shadow_q.llr_scale <= wr_llr[7:0];
-        shadow_q.clip      <= wr_llr[14:8];
-        shadow_q.ext       <= wr_llr[16];
+        shadow_q.llr_scale <= wr_llr[LLR_SCALE_LSB+:SCALE_W];
+        shadow_q.clip      <= wr_llr[LLR_CLIP_LSB+:CLIP_W];
+        shadow_q.ext       <= wr_llr[LLR_EXT_BIT];
         shadow_q.gain      <= ctx_gain;
       end
     end

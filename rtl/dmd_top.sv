@@ -107,7 +107,6 @@ module dmd_top
   logic        [        NCTX-1:0]              chst_fail_valid;
   logic        [        NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
   logic                                        chst_regs_complete;
-  logic        [       CTX_W-1:0]              chst_regs_complete_ctx;
   entry_t                                      chst_vin_rd_entry;
 
   logic        [        NCTX-1:0]              vin_chin_idle;
@@ -182,7 +181,6 @@ module dmd_top
       .chin_regs_err_chan    (chin_regs_err_chan),
       .chin_regs_err_mode    (chin_regs_err_mode),
       .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx),
       .chst_state            (chst_state),
       .chst_gen              (chst_gen),
       .chst_fail_valid       (chst_fail_valid),
@@ -260,32 +258,31 @@ module dmd_top
   );
 
   dmd_chst u_chst (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .qrd_chst_wr_valid     (qrd_chst_wr_valid),
-      .qrd_chst_wr_ctx       (qrd_chst_wr_ctx),
-      .qrd_chst_wr_addr      (qrd_chst_wr_addr),
-      .qrd_chst_wr_last      (qrd_chst_wr_last),
-      .qrd_chst_wr_entry     (qrd_chst_wr_entry),
-      .chin_pending          (chin_pending),
-      .chin_commit_valid     (chin_commit_valid),
-      .chin_commit_ctx       (chin_commit_ctx),
-      .chin_commit_gen       (chin_commit_gen),
-      .chin_error_valid      (chin_error_valid),
-      .chin_error_ctx        (chin_error_ctx),
-      .chin_error_gen        (chin_error_gen),
-      .vin_chst_fail_valid   (vin_chst_fail_valid),
-      .vin_chst_fail_ctx     (vin_chst_fail_ctx),
-      .vin_chst_fail_gen     (vin_chst_fail_gen),
-      .vin_chst_rd_en        (vin_chst_rd_en),
-      .vin_chst_rd_addr      (vin_chst_rd_addr),
-      .chst_vin_rd_entry     (chst_vin_rd_entry),
-      .chst_state            (chst_state),
-      .chst_gen              (chst_gen),
-      .chst_fail_valid       (chst_fail_valid),
-      .chst_fail_gen         (chst_fail_gen),
-      .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .qrd_chst_wr_valid  (qrd_chst_wr_valid),
+      .qrd_chst_wr_ctx    (qrd_chst_wr_ctx),
+      .qrd_chst_wr_addr   (qrd_chst_wr_addr),
+      .qrd_chst_wr_last   (qrd_chst_wr_last),
+      .qrd_chst_wr_entry  (qrd_chst_wr_entry),
+      .chin_pending       (chin_pending),
+      .chin_commit_valid  (chin_commit_valid),
+      .chin_commit_ctx    (chin_commit_ctx),
+      .chin_commit_gen    (chin_commit_gen),
+      .chin_error_valid   (chin_error_valid),
+      .chin_error_ctx     (chin_error_ctx),
+      .chin_error_gen     (chin_error_gen),
+      .vin_chst_fail_valid(vin_chst_fail_valid),
+      .vin_chst_fail_ctx  (vin_chst_fail_ctx),
+      .vin_chst_fail_gen  (vin_chst_fail_gen),
+      .vin_chst_rd_en     (vin_chst_rd_en),
+      .vin_chst_rd_addr   (vin_chst_rd_addr),
+      .chst_vin_rd_entry  (chst_vin_rd_entry),
+      .chst_state         (chst_state),
+      .chst_gen           (chst_gen),
+      .chst_fail_valid    (chst_fail_valid),
+      .chst_fail_gen      (chst_fail_gen),
+      .chst_regs_complete (chst_regs_complete)
   );
 
   // ---------------------------------------------------------------------------
@@ -428,7 +425,9 @@ module dmd_top
     );
 
     always_comb begin
-      for (int n = 0; n < PAR; n++) llr_pen[n][NSS_MAX-s] = band[n];
+      for (int n = 0; n < PAR; n++) begin
+        llr_pen[n][NSS_MAX-s] = band[n];
+      end
     end
   end
 
@@ -494,8 +493,11 @@ module dmd_top
   assign last_valid_d[0] = last_meta.valid;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) last_valid_d[LAT_LEAD:1] <= '0;
-    else last_valid_d[LAT_LEAD:1] <= last_valid_d[LAT_LEAD-1:0];
+    if (!rst_sync_n) begin
+      last_valid_d[LAT_LEAD:1] <= '0;
+    end else begin
+      last_valid_d[LAT_LEAD:1] <= last_valid_d[LAT_LEAD-1:0];
+    end
   end
 
   assign last_valid_late = last_valid_d[LAT_LEAD];

@@ -22,8 +22,7 @@ module dmd_chst_formal_chk
     input logic       [ NCTX-1:0][GEN_W-1:0] chst_gen,
     input logic       [ NCTX-1:0]            chst_fail_valid,
     input logic       [ NCTX-1:0][GEN_W-1:0] chst_fail_gen,
-    input logic                              chst_regs_complete,
-    input logic       [CTX_W-1:0]            chst_regs_complete_ctx
+    input logic                              chst_regs_complete
 );
 
   logic [NCTX-1:0] commit;
@@ -115,7 +114,7 @@ module dmd_chst_formal_chk
   // ---------------------------------------------------------------------------
   a_complete_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (completion != '0) |=> (chst_regs_complete && completion_q[chst_regs_complete_ctx]));
+      (completion != '0) |=> chst_regs_complete);
 
   a_complete_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n) (completion == '0) |=> !chst_regs_complete);
@@ -140,6 +139,5 @@ bind dmd_chst dmd_chst_formal_chk u_dmd_chst_formal_chk (
     .chst_gen              (chst_gen),
     .chst_fail_valid       (chst_fail_valid),
     .chst_fail_gen         (chst_fail_gen),
-    .chst_regs_complete    (chst_regs_complete),
-    .chst_regs_complete_ctx(chst_regs_complete_ctx)
+    .chst_regs_complete    (chst_regs_complete)
 );

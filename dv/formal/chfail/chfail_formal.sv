@@ -47,7 +47,6 @@ module chfail_formal
   logic       [ NCTX-1:0]                 chst_fail_valid;
   logic       [ NCTX-1:0][GEN_W-1:0]      chst_fail_gen;
   logic                                   chst_regs_complete;
-  logic       [CTX_W-1:0]                 chst_regs_complete_ctx;
 
   dmd_chin u_chin (
       .clk               (clk),
@@ -104,8 +103,7 @@ module chfail_formal
       .chst_gen              (chst_gen),
       .chst_fail_valid       (chst_fail_valid),
       .chst_fail_gen         (chst_fail_gen),
-      .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx)
+      .chst_regs_complete    (chst_regs_complete)
   );
 
   // ---------------------------------------------------------------------------

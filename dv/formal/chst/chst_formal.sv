@@ -38,7 +38,6 @@ module chst_formal
   logic       [ NCTX-1:0]            chst_fail_valid;
   logic       [ NCTX-1:0][GEN_W-1:0] chst_fail_gen;
   logic                              chst_regs_complete;
-  logic       [CTX_W-1:0]            chst_regs_complete_ctx;
 
   dmd_chst u_dut (
       .clk                   (clk),
@@ -65,8 +64,7 @@ module chst_formal
       .chst_gen              (chst_gen),
       .chst_fail_valid       (chst_fail_valid),
       .chst_fail_gen         (chst_fail_gen),
-      .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx)
+      .chst_regs_complete    (chst_regs_complete)
   );
 
   // ---------------------------------------------------------------------------
@@ -353,9 +351,6 @@ module chst_formal
 
       // One completion event per completed write
       assert (chst_regs_complete == (completion_q != '0));
-      if (chst_regs_complete) begin
-        assert (completion_q[chst_regs_complete_ctx]);
-      end
     end
   end
 

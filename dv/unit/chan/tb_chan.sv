@@ -136,7 +136,6 @@ module tb_chan;
   logic        [       NCTX-1:0]              chst_fail_valid;
   logic        [       NCTX-1:0][  GEN_W-1:0] chst_fail_gen;
   logic                                       chst_regs_complete;
-  logic        [      CTX_W-1:0]              chst_regs_complete_ctx;
   entry_t                                     chst_vin_rd_entry;
 
   logic        [       NCTX-1:0]              vin_chin_idle;
@@ -189,7 +188,6 @@ module tb_chan;
       .chin_regs_err_chan    (chin_regs_err_chan),
       .chin_regs_err_mode    (chin_regs_err_mode),
       .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx),
       .chst_state            (chst_state),
       .chst_gen              (chst_gen),
       .chst_fail_valid       (chst_fail_valid),
@@ -277,8 +275,7 @@ module tb_chan;
       .chst_gen              (chst_gen),
       .chst_fail_valid       (chst_fail_valid),
       .chst_fail_gen         (chst_fail_gen),
-      .chst_regs_complete    (chst_regs_complete),
-      .chst_regs_complete_ctx(chst_regs_complete_ctx)
+      .chst_regs_complete    (chst_regs_complete)
   );
 
   // Write events and failed generations against the document's reference
