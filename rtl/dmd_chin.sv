@@ -69,9 +69,9 @@ module dmd_chin
   logic [TONE_W-1:0] beat_tone;
   logic [ GEN_W-1:0] beat_gen;
 
-  assign beat_ctx  = chan_tuser[1:0];
-  assign beat_tone = chan_tuser[12:2];
-  assign beat_gen  = chan_tuser[14:13];
+  assign beat_ctx  = chan_tuser[CTX_W-1:0];
+  assign beat_tone = chan_tuser[CTX_W+:TONE_W];
+  assign beat_gen  = chan_tuser[CTX_W+TONE_W+:GEN_W];
 
   // ---------------------------------------------------------------------------
   // State
