@@ -286,11 +286,10 @@ module dmd_vin
   assign credit_take = credit_keep - D_OUT_W'(1);
 
   // Ready is gated by the synchronized reset so that the first transfer can
-  // happen on the edge that ends reset, as the port timing requires. The
-  // admission leaves that gate out, so that it does not load the port's net,
-  // whose wire to the block edge would slow every count behind it. Every
-  // control register that it drives is held in reset while the gate is
-  // closed, and the data it loads then is marked by no valid flag.
+  // happen on the edge that ends reset. The shared admission leaves the gate
+  // out to keep it off the port's net, because every control register it
+  // drives is held in reset while the gate is closed. The per-context
+  // admission below still carries the gate, where it is redundant.
   assign vec_tready = rst_n && open_q && !head_held;
   assign admit = vec_tvalid && open_q && !head_held;
 
@@ -576,8 +575,6 @@ module dmd_vin
       s2_meta_q.tag      <= s1_tag_q;
       if (s1_read_q) begin
         s2_meta_q.dmode.nss        <= s2_mode.nss;
-        s2_meta_q.dmode.k          <= '0;
-        s2_meta_q.dmode.m          <= '0;
         s2_meta_q.dmode.ped_shift  <= s2_mode.ped_shift;
         s2_meta_q.lmode.llr_factor <= ctx_factor_q[s1_tag_q.ctx];
         s2_meta_q.lmode.clip       <= s2_mode.clip;
@@ -618,9 +615,8 @@ module dmd_vin
   cpx16_t     [     NRX_MAX-1:0] align_y_q       [ALIGN];
   logic       [PRIOR_DATA_W-1:0] align_prior_q   [ALIGN];
   logic       [      GAIN_W-1:0] align_gain_q    [ALIGN];
-  // The rotation loads some 3,700 flops on the slot valid at the default
-  // build, so each of its groups takes a copy of its own. The copies are kept
-  // because synthesis would merge them into one register.
+  // Each group of the rotation loads on a copy of the slot valid. Synthesis
+  // would merge the copies, so they are kept.
   (* keep *)
   logic       [   ROT_LOADS-1:0] align_load_q;
   logic                          align_last_next;
@@ -633,11 +629,15 @@ module dmd_vin
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int a = 0; a < ALIGN; a++) align_valid_q[a] <= 1'b0;
+      for (int a = 0; a < ALIGN; a++) begin
+        align_valid_q[a] <= 1'b0;
+      end
       align_load_q <= '0;
     end else begin
       align_valid_q[0] <= s2_valid_q;
-      for (int a = 1; a < ALIGN; a++) align_valid_q[a] <= align_valid_q[a-1];
+      for (int a = 1; a < ALIGN; a++) begin
+        align_valid_q[a] <= align_valid_q[a-1];
+      end
       align_load_q <= {ROT_LOADS{align_last_next}};
     end
   end
@@ -662,13 +662,16 @@ module dmd_vin
   end
 
   // K and M of a slot that reads its entry come from the entry, and the bin
-  // only for a record with status OK. Error slots keep the error mode.
+  // only for a record with status OK
   always_comb begin
     vin_rot_meta       = align_meta_q[ALIGN-1];
     vin_rot_meta.valid = align_valid_q[ALIGN-1];
     if (align_read_q[ALIGN-1]) begin
       vin_rot_meta.dmode.k = chst_vin_rd_entry.tmode.k;
       vin_rot_meta.dmode.m = chst_vin_rd_entry.tmode.m;
+    end else begin
+      vin_rot_meta.dmode.k = DMODE_ERROR.k;
+      vin_rot_meta.dmode.m = DMODE_ERROR.m;
     end
     if (align_meta_q[ALIGN-1].tag.status == ST_OK) begin
       vin_rot_meta.tag.bin = chst_vin_rd_entry.tmode.bin;
@@ -680,7 +683,6 @@ module dmd_vin
   assign vin_apri_prior = align_prior_q[ALIGN-1];
   assign vin_apri_gain  = align_gain_q[ALIGN-1];
 
-  // Error vectors never read the store
   assign vin_rot_entry  = align_read_q[ALIGN-1] ? chst_vin_rd_entry : '0;
 
 endmodule
