@@ -23,7 +23,6 @@ module dmd_llr
   // Widths and constants
   // ---------------------------------------------------------------------------
   localparam int MAG_W = LLR_W - 1;
-  localparam int COUNT_W = 6;
   localparam int NAT_BITS = NSS_MAX * 2 * BITS_MAX;
   localparam int SEL_J_W = $clog2(BITS_MAX);
   localparam int FIRST_SHIFT = 6;
@@ -121,8 +120,8 @@ module dmd_llr
   // ---------------------------------------------------------------------------
   logic [LAST_SHIFT:FIRST_SHIFT] scale_valid_q;
   // The products of each position and axis load on valid copies of their own,
-  // so one flop enables under a thousand flops. The copies are kept because
-  // synthesis would merge them back into one register.
+  // so one flop enables under a thousand flops. Synthesis would merge the
+  // copies, so they are kept.
   (* keep *)
   logic [NSS_MAX-1:0][1:0] s6_lane_valid_q;
   (* keep *)
@@ -162,8 +161,7 @@ module dmd_llr
   side_t                                                                 s6_q;
   logic       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0][  DIFF_W-1:0] s6_diff_q;
   // The factor is registered once per natural bit, so each copy feeds only
-  // that bit's products. The copies are kept because synthesis would join
-  // them into nets of dozens of loads, which it leaves unbuffered.
+  // that bit's products
   (* keep *)
   logic       [ NSS_MAX-1:0][           1:0][BITS_MAX-1:0][FACTOR_W-1:0] s6_factor_q;
 
@@ -425,6 +423,26 @@ module dmd_llr
   rec_data_t s10_data;
   logic      s10_ok;
 
+  // Bits padded to the range of the select, the spare entries zero
+  localparam int SEL_J_N = 2 ** SEL_J_W;
+
+  logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0][MAG_W-1:0] s9_mag_pad;
+  logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0]            s9_neg_pad;
+  logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0]            s9_hard_pad;
+
+  always_comb begin
+    s9_mag_pad  = '0;
+    s9_neg_pad  = '0;
+    s9_hard_pad = '0;
+    for (int p = 0; p < NSS_MAX; p++) begin
+      for (int a_x = 0; a_x < 2; a_x++) begin
+        s9_mag_pad[p][a_x][BITS_MAX-1:0]  = s9_mag_q[p][a_x];
+        s9_neg_pad[p][a_x][BITS_MAX-1:0]  = s9_neg_q[p][a_x];
+        s9_hard_pad[p][a_x][BITS_MAX-1:0] = s9_hard_q[p][a_x];
+      end
+    end
+  end
+
   assign s10_ok = (s9_tag_q.status == ST_OK);
 
   always_comb begin
@@ -444,9 +462,9 @@ module dmd_llr
           sel = s9_sel_q[p][k];
           if (s9_match_q[s][p] && sel.ok) begin
             present = 1'b1;
-            mag     = mag | s9_mag_q[p][sel.axis][sel.j];
-            neg     = neg | s9_neg_q[p][sel.axis][sel.j];
-            hard    = hard | s9_hard_q[p][sel.axis][sel.j];
+            mag     = mag | s9_mag_pad[p][sel.axis][sel.j];
+            neg     = neg | s9_neg_pad[p][sel.axis][sel.j];
+            hard    = hard | s9_hard_pad[p][sel.axis][sel.j];
           end
         end
         if (present && s10_ok) begin

@@ -61,20 +61,28 @@ module dmd_llr_min
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  localparam int HALF_W = $clog2(BITS_MAX);
+
   // Gray label bits of a level in range, MSB first. With x = level >>> 1,
   // bit 0 is the inverted sign and bit j is x[B-1-j] ^ x[B-j], inverted for
-  // j = 1.
+  // j = 1. The half level is padded to the range of its index, so no index
+  // can leave it.
   function automatic logic [BITS_MAX-1:0] gray_label(level_t level, logic [MOD_W-1:0] mod);
-    logic [BITS_MAX-1:0] half;
-    logic [BITS_MAX-1:0] label;
-    int                  bits;
-    bits     = int'(axis_bits(mod));
-    half     = BITS_MAX'(level >>> 1);
-    label    = '0;
-    label[0] = !half[BITS_MAX-1];
+    logic [2**HALF_W-1:0] half;
+    logic [ BITS_MAX-1:0] label;
+    logic [   HALF_W-1:0] low_index;
+    logic [   HALF_W-1:0] high_index;
+    int                   bits;
+    bits               = int'(axis_bits(mod));
+    half               = '0;
+    half[BITS_MAX-1:0] = BITS_MAX'(level >>> 1);
+    label              = '0;
+    label[0]           = !half[BITS_MAX-1];
     for (int j = 1; j < BITS_MAX; j++) begin
       if (j < bits) begin
-        label[j] = half[bits-1-j] ^ half[bits-j] ^ (j == 1);
+        low_index  = HALF_W'(bits - 1 - j);
+        high_index = HALF_W'(bits - j);
+        label[j]   = half[low_index] ^ half[high_index] ^ (j == 1);
       end
     end
     return label;
@@ -105,8 +113,8 @@ module dmd_llr_min
   // ---------------------------------------------------------------------------
   logic [LAST_SHIFT:1] search_valid_q;
   // Every enable below has copies per candidate and position or per position
-  // and axis, so one flop enables under a thousand flops. The copies are kept
-  // because synthesis would merge them back into one register.
+  // and axis, so one flop enables under a thousand flops. Synthesis would
+  // merge the copies, so they are kept.
   (* keep *)
   logic [PAR-1:0][NSS_MAX-1:0] s1_cand_valid_q;
   (* keep *)
@@ -185,9 +193,9 @@ module dmd_llr_min
   // some 9,000 flops at the default build. Stage 2 takes them only on its own
   // valid copies.
   always_ff @(posedge clk) begin
-    s1_meta_q     <= stage_llr_meta;
-    s1_lat_q      <= lat_q;
-    s1_pair_q     <= stage_llr_pair;
+    s1_meta_q <= stage_llr_meta;
+    s1_lat_q  <= lat_q;
+    s1_pair_q <= stage_llr_pair;
     for (int c = 0; c < PAR; c++) begin
       s1_cand_q[c] <= stage_llr_surv[c].valid;
       s1_ped_q[c]  <= stage_llr_surv[c].ped;
@@ -243,8 +251,7 @@ module dmd_llr_min
   apri_pos_t   [NSS_MAX-1:0]              s2_pair_q;
   // Every position reads its own copy of a candidate's total, and the two
   // hypotheses read separate copies of the labels, because each would
-  // otherwise load dozens of selects. The copies are kept so that synthesis
-  // does not join them again.
+  // otherwise load dozens of selects.
   (* keep *)
   llr_key_t    [    PAR-1:0][NSS_MAX-1:0] s2_own_q;
   (* keep *)
@@ -317,8 +324,7 @@ module dmd_llr_min
   llr_hyp_t                      s3_hyp_q         [EARLY_OUT];
   best_t                         s3_best_q        [EARLY_OUT];
   apri_pos_t  [NSS_MAX-1:0]      s3_pair_q;
-  // The slot flags that select the merge are copied per position and axis as
-  // the valids are, and kept for the same reason
+  // Slot flag copies per position and axis
   (* keep *)
   logic       [NSS_MAX-1:0][1:0] s3_lane_second_q;
 
