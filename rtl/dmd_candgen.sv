@@ -59,7 +59,9 @@ module dmd_candgen
 
     always_comb begin
       base_q[0] = value_q;
-      for (int k = 1; k < NBASE; k++) base_q[k] = MUL_W'(base_low_q[k][LOW_W-1:0]);
+      for (int k = 1; k < NBASE; k++) begin
+        base_q[k] = MUL_W'(base_low_q[k][LOW_W-1:0]);
+      end
     end
 
     // High halves

@@ -39,7 +39,9 @@ module dmd_delay
 
     always_ff @(posedge clk) begin
       stage_q[0] <= delay_in_data;
-      for (int d = 1; d < DEPTH; d++) stage_q[d] <= stage_q[d-1];
+      for (int d = 1; d < DEPTH; d++) begin
+        stage_q[d] <= stage_q[d-1];
+      end
     end
 
     assign delay_out_data = stage_q[DEPTH-1];

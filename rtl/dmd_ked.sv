@@ -70,8 +70,8 @@ module dmd_ked
   typedef struct packed {
     carry_t                      carry;
     ped_t                        prior;
-    logic [6:0]                  re_slice;
-    logic [6:0]                  im_slice;
+    logic [SLICE_W-1:0]          re_slice;
+    logic [SLICE_W-1:0]          im_slice;
     logic [K_MAX-1:0][KEY_W-1:0] im_key;
   } parent_t;
 
@@ -105,7 +105,7 @@ module dmd_ked
     ctl_in.second   = ked_in_meta.second;
     ctl_in.k        = ked_in_meta.dmode.k;
     ctl_in.shift    = ked_in_meta.dmode.ped_shift;
-    ctl_in.bits     = (mod_code > MOD_W'(5)) ? 3'd6 : 3'(mod_code) + 3'd1;
+    ctl_in.bits     = BITS_W'(axis_bits(mod_code));
     ctl_in.bypass   = NSS_W'(STAGE) > ked_in_meta.dmode.nss;
     ctl_in.re_zf    = !ctl_in.bypass && ((M_W + 2)'(2 * (STAGE - 1)) + zf_layers >= layer_total);
     ctl_in.im_zf    = !ctl_in.bypass && ((M_W + 2)'(2 * STAGE - 1) + zf_layers >= layer_total);
@@ -114,8 +114,11 @@ module dmd_ked
   assign ctl_d[0] = ctl_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctl_d[LAT:1] <= '0;
-    else ctl_d[LAT:1] <= ctl_d[LAT-1:0];
+    if (!rst_n) begin
+      ctl_d[LAT:1] <= '0;
+    end else begin
+      ctl_d[LAT:1] <= ctl_d[LAT-1:0];
+    end
   end
 
   assign ctl_gather = ctl_d[T_GATHER];
@@ -137,13 +140,19 @@ module dmd_ked
       head_in[j].valid = ked_in_surv[j].valid;
       head_in[j].ped   = ked_in_surv[j].ped;
       carry_in[j]      = '0;
-      for (int i = 0; i < POS; i++) carry_in[j].c[i] = ked_in_surv[j].c[i];
-      for (int i = 0; i < STAGE - 1; i++) carry_in[j].sym[i] = ked_in_surv[j].sym[POS+1+i];
+      for (int i = 0; i < POS; i++) begin
+        carry_in[j].c[i] = ked_in_surv[j].c[i];
+      end
+      for (int i = 0; i < STAGE - 1; i++) begin
+        carry_in[j].sym[i] = ked_in_surv[j].sym[POS+1+i];
+      end
     end
   end
 
   always_comb begin
-    for (int j = 0; j < PAR; j++) father_in[j] = ked_in_surv[j].c[POS];
+    for (int j = 0; j < PAR; j++) begin
+      father_in[j] = ked_in_surv[j].c[POS];
+    end
   end
 
   dmd_delay #(
@@ -206,7 +215,9 @@ module dmd_ked
     pair_in = ked_in_pair;
     for (int axis = 0; axis < 2; axis++) begin
       for (int j = 0; j < BITS_MAX; j++) begin
-        if (ctl_d[T_PAIR].bypass || 3'(j) >= ctl_d[T_PAIR].bits) pair_in[axis][j].cost = '0;
+        if (ctl_d[T_PAIR].bypass || BITS_W'(j) >= ctl_d[T_PAIR].bits) begin
+          pair_in[axis][j].cost = '0;
+        end
       end
     end
   end
@@ -221,7 +232,9 @@ module dmd_ked
       .delay_out_data(pair_e4)
   );
 
-  always_ff @(posedge clk) pair_e5 <= pair_e4;
+  always_ff @(posedge clk) begin
+    pair_e5 <= pair_e4;
+  end
 
   // A flipped level has bit j inverted and 1, 0, 0, ... below it, so the
   // cost of its bits from j down is P_j when the best child agrees with h_j,
@@ -249,8 +262,12 @@ module dmd_ked
       for (int j = 0; j < BITS_MAX; j++) begin
         logic [SUM_W-1:0] tail;
         tail = '0;
-        if (j + 1 < BITS_MAX && !pair_e5[axis][j+1].h) tail = SUM_W'(pair_e5[axis][j+1].cost);
-        if (j + 2 < BITS_MAX) tail = tail + tail_ones_e5_q[axis][j+2];
+        if (j + 1 < BITS_MAX && !pair_e5[axis][j+1].h) begin
+          tail = SUM_W'(pair_e5[axis][j+1].cost);
+        end
+        if (j + 2 < BITS_MAX) begin
+          tail = tail + tail_ones_e5_q[axis][j+2];
+        end
         agree_e6_q[axis][j]  <= $signed(BAND_W'(tail)) + $signed(BAND_W'(pair_e5[axis][j].cost));
         differ_e6_q[axis][j] <= $signed(BAND_W'(tail)) - $signed(BAND_W'(pair_e5[axis][j].cost));
       end
@@ -312,7 +329,7 @@ module dmd_ked
   logic enum_valid;
   // verilator lint_on UNUSEDSIGNAL
   band_t [PAR-1:0][1:0][BITS_MAX-1:0] enum_pen;
-  logic [PAR-1:0][1:0][6:0] enum_slice;
+  logic [PAR-1:0][1:0][SLICE_W-1:0] enum_slice;
   parent_t [PAR-1:0] parent_e7;
   logic [PAR-1:0][K_MAX-1:0][KEY_W-1:0] re_key_e7;
 
@@ -359,7 +376,6 @@ module dmd_ked
   end
 
   // ---------------------------------------------------------------------------
-  // ---------------------------------------------------------------------------
   // Re selection
   // ---------------------------------------------------------------------------
   logic [PAR-1:0][KEY_W-1:0] re_key;
@@ -369,21 +385,28 @@ module dmd_ked
     // The root's own Re list is the survivor list; the second slot takes its tail
     logic [K_MAX-1:0][KEY_W-1:0] root_key_q;
 
-    always_ff @(posedge clk) root_key_q <= re_key_e7[0];
+    always_ff @(posedge clk) begin
+      root_key_q <= re_key_e7[0];
+    end
 
     always_comb begin
       for (int n = 0; n < PAR; n++) begin
-        int   rank;
-        logic fits;
+        int                    rank;
+        logic                  fits;
+        logic [SRC_RANK_W-1:0] rank_index;
         rank = n + (ctl_gather.second ? PAR : 0);
         fits = rank < K_MAX;
-        if (!fits) rank = 0;
+        if (!fits) begin
+          rank = 0;
+        end
+        rank_index = SRC_RANK_W'(rank);
         if (ctl_gather.re_zf || ctl_gather.bypass) begin
           re_key[n] = re_key_e7[n][0];
           re_src[n] = make_src(ctl_gather.second, SRC_PAR_W'(n), '0);
         end else begin
-          re_key[n] = !fits ? KEY_NONE : ctl_gather.second ? root_key_q[rank] : re_key_e7[0][rank];
-          re_src[n] = make_src(1'b0, '0, SRC_RANK_W'(rank));
+          re_key[n] = !fits ? KEY_NONE :
+              ctl_gather.second ? root_key_q[rank_index] : re_key_e7[0][rank_index];
+          re_src[n] = make_src(1'b0, '0, rank_index);
         end
       end
     end
@@ -438,7 +461,9 @@ module dmd_ked
   end else begin : g_gather_late
     parent_t [PAR-1:0] parent_old;
 
-    always_ff @(posedge clk) parent_old <= parent_e7;
+    always_ff @(posedge clk) begin
+      parent_old <= parent_e7;
+    end
 
     assign gather_slot[0] = ctl_gather.second ? parent_old : parent_e7;
     assign gather_slot[1] = parent_e7;
@@ -456,14 +481,18 @@ module dmd_ked
     always_comb begin
       slot = re_src[n][SRC_W-1];
       list = int'(re_src[n][SRC_RANK_W+:SRC_PAR_W]);
-      if (list >= PAR) list = 0;
+      if (list >= PAR) begin
+        list = 0;
+      end
       gather_parent[n] = gather_slot[slot][list];
     end
 
     // Record fields for the update, in the survivor's own layout
     always_comb begin
       gather_record[n] = '0;
-      for (int i = 0; i < POS; i++) gather_record[n].c[i] = gather_parent[n].carry.c[i];
+      for (int i = 0; i < POS; i++) begin
+        gather_record[n].c[i] = gather_parent[n].carry.c[i];
+      end
       for (int i = 0; i < STAGE - 1; i++) begin
         gather_record[n].sym[POS+1+i] = gather_parent[n].carry.sym[i];
       end

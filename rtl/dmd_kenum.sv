@@ -12,15 +12,15 @@ module dmd_kenum
     input logic clk,
 
     // Father term and slot mode
-    input logic [ C_W-1:0] enum_e0_c,
-    input logic [     2:0] enum_e0_bits,
-    input logic [SH_W-1:0] enum_e0_shift,
-    input logic            enum_e0_zf,
+    input logic [   C_W-1:0] enum_e0_c,
+    input logic [BITS_W-1:0] enum_e0_bits,
+    input logic [  SH_W-1:0] enum_e0_shift,
+    input logic              enum_e0_zf,
 
     // Shared multiples of the diagonal
-    input logic       [      6:0][ ODD_W-1:0] enum_e0_thr,
-    input odd_table_t                         enum_e1_mult,
-    input logic       [NSTEP-1:0][STEP_W-1:0] enum_e2_step,
+    input logic       [SLICE_HITS-1:0][ ODD_W-1:0] enum_e0_thr,
+    input odd_table_t                              enum_e1_mult,
+    input logic       [     NSTEP-1:0][STEP_W-1:0] enum_e2_step,
 
     // Parent
     input logic             enum_e5_valid,
@@ -36,7 +36,7 @@ module dmd_kenum
     // Child keys in Schnorr-Euchner order, penalties and the slice
     output logic  [   LANES-1:0][KEY_W-1:0] enum_out_key,
     output band_t [BITS_MAX-1:0]            enum_out_pen,
-    output logic  [         6:0]            enum_out_slice
+    output logic  [ SLICE_W-1:0]            enum_out_slice
 );
 
   // ---------------------------------------------------------------------------
@@ -59,6 +59,11 @@ module dmd_kenum
   localparam int SQ_SHIFT = 12;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
 
+  // Slice digit and level count widths
+  localparam int DIGIT_W = $clog2(SLICE_RADIX);
+  localparam int LEVELS_W = BITS_MAX + 1;
+  localparam int HALF_W = BITS_MAX - 1;
+
   // ---------------------------------------------------------------------------
   // Lane steps
   // ---------------------------------------------------------------------------
@@ -69,17 +74,23 @@ module dmd_kenum
     logic [NSTEP-1:0] mask;
     mask = '0;
     if (lane >= 1 && lane < K_MAX) begin
-      for (int p = (lane + 1) / 2; p <= lane; p++) mask[p] = 1'b1;
+      for (int p = (lane + 1) / 2; p <= lane; p++) begin
+        mask[p] = 1'b1;
+      end
     end
-    if (lane == 1) mask[0] = 1'b1;
+    if (lane == 1) begin
+      mask[0] = 1'b1;
+    end
     if (lane >= 2 && lane <= BITS_MAX) begin
-      for (int p = 1; p <= (1 << (BITS_MAX - lane)); p++) mask[p] = 1'b1;
+      for (int p = 1; p <= (1 << (BITS_MAX - lane)); p++) begin
+        mask[p] = 1'b1;
+      end
     end
     return mask;
   endfunction
 
   // Number of ones in a monotone hit vector
-  function automatic logic [2:0] thermometer_count(input logic [6:0] hit);
+  function automatic logic [DIGIT_W-1:0] thermometer_count(input logic [SLICE_HITS-1:0] hit);
     return {
       hit[3],
       hit[1] & ~hit[3] | hit[5],
@@ -91,17 +102,17 @@ module dmd_kenum
   // Cycle 0: fold c, first slice step
   // ===========================================================================
   logic [FOLD_W-1:0] folded;
-  logic [       6:0] levels_e0;
-  logic [       6:0] coarse_hit;
-  logic [       2:0] coarse;
+  logic [LEVELS_W-1:0] levels_e0;
+  logic [SLICE_HITS-1:0] coarse_hit;
+  logic [DIGIT_W-1:0] coarse;
 
   // The fold of a negative c is -c - 1, which slices like c and mirrors it
   assign folded    = enum_e0_c[C_W-1] ? ~enum_e0_c[FOLD_W-1:0] : enum_e0_c[FOLD_W-1:0];
-  assign levels_e0 = 7'd1 << enum_e0_bits;
+  assign levels_e0 = LEVELS_W'(1) << enum_e0_bits;
 
   always_comb begin
-    for (int i = 0; i < 7; i++) begin
-      coarse_hit[i] = (ODD_W'(folded) >= enum_e0_thr[i]) && (7'(8 * (i + 1)) < levels_e0);
+    for (int i = 0; i < SLICE_HITS; i++) begin
+      coarse_hit[i] = (ODD_W'(folded) >= enum_e0_thr[i]) && (LEVELS_W'(SLICE_RADIX * (i + 1)) < levels_e0);
     end
   end
 
@@ -110,7 +121,7 @@ module dmd_kenum
 
   logic [ FOLD_W-1:0] folded_e1_q;
   logic               sign_e1_q;
-  logic [        2:0] bits_e1_q;
+  logic [ BITS_W-1:0] bits_e1_q;
   logic               zf_e1_q;
   logic               odd_e1_q;
   logic [RIGHT_W-1:0] right_e1_q;
@@ -127,38 +138,43 @@ module dmd_kenum
   // ===========================================================================
   // Cycle 1: second slice step
   // ===========================================================================
-  logic [6:0] fine_hit;
-  logic [2:0] fine;
-  logic [ODD_W-1:0] fine_thr[7];
+  logic [SLICE_HITS-1:0] fine_hit;
+  logic [DIGIT_W-1:0] fine;
+  logic [ODD_W-1:0] fine_thr[SLICE_HITS];
 
   // Each threshold's 8-to-1 select takes its own copy of the coarse count,
   // kept apart because one copy would load 210 select bits.
-  logic [2:0] coarse_copy[8];
+  logic [DIGIT_W-1:0] coarse_copy[SLICE_RADIX];
 
-  for (genvar l = 0; l < 8; l++) begin : g_coarse
-    (* keep *) logic [2:0] coarse_e1_q;
+  for (genvar l = 0; l < SLICE_RADIX; l++) begin : g_coarse
+    (* keep *) logic [DIGIT_W-1:0] coarse_e1_q;
 
-    always_ff @(posedge clk) coarse_e1_q <= coarse;
+    always_ff @(posedge clk) begin
+      coarse_e1_q <= coarse;
+    end
 
     assign coarse_copy[l] = coarse_e1_q;
   end
 
   always_comb begin
-    for (int l = 0; l < 7; l++) begin
+    for (int l = 0; l < SLICE_HITS; l++) begin
       fine_thr[l] = '0;
-      for (int h = 0; h < 8; h++) begin
-        if (coarse_copy[l] == 3'(h)) fine_thr[l] = odd_multiple(enum_e1_mult, 8 * h + l + 1);
+      for (int h = 0; h < SLICE_RADIX; h++) begin
+        if (coarse_copy[l] == DIGIT_W'(h)) begin
+          fine_thr[l] = odd_multiple(enum_e1_mult, SLICE_RADIX * h + l + 1);
+        end
       end
     end
   end
 
-  logic [6:0] levels_e1;
+  logic [LEVELS_W-1:0] levels_e1;
 
-  assign levels_e1 = 7'd1 << bits_e1_q;
+  assign levels_e1 = LEVELS_W'(1) << bits_e1_q;
 
   always_comb begin
-    for (int l = 0; l < 7; l++) begin
-      fine_hit[l] = (ODD_W'(folded_e1_q) >= fine_thr[l]) && (7'(l + 1) < levels_e1 || levels_e1 > 7'd8);
+    for (int l = 0; l < SLICE_HITS; l++) begin
+      fine_hit[l] = (ODD_W'(folded_e1_q) >= fine_thr[l])
+          && (LEVELS_W'(l + 1) < levels_e1 || levels_e1 > LEVELS_W'(SLICE_RADIX));
     end
   end
 
@@ -179,20 +195,22 @@ module dmd_kenum
   always_comb begin
     first_multiple = '0;
     for (int i = 0; i < 4; i++) begin
-      if (first_select[i]) first_multiple = first_multiple | fine_thr[2*i];
+      if (first_select[i]) begin
+        first_multiple = first_multiple | fine_thr[2*i];
+      end
     end
   end
 
-  logic [        5:0] count_e2_q;
-  logic [    C_W-1:0] first_e2_q;
-  logic [    C_W-1:0] flip_first_e2_q;
-  logic [    C_W-1:0] magnitude_e2_q;
-  logic               sign_e2_q;
-  logic [        2:0] bits_e2_q;
-  logic               zf_e2_q;
-  logic               odd_e2_q;
-  logic [RIGHT_W-1:0] right_e2_q;
-  logic [RIGHT_W-1:0] right_e3_q;
+  logic [BITS_MAX-1:0] count_e2_q;
+  logic [     C_W-1:0] first_e2_q;
+  logic [     C_W-1:0] flip_first_e2_q;
+  logic [     C_W-1:0] magnitude_e2_q;
+  logic                sign_e2_q;
+  logic [  BITS_W-1:0] bits_e2_q;
+  logic                zf_e2_q;
+  logic                odd_e2_q;
+  logic [ RIGHT_W-1:0] right_e2_q;
+  logic [ RIGHT_W-1:0] right_e3_q;
 
   // |c| is the fold plus one for a negative c. It is formed from the fold
   // register, because the negation of c would follow the wire from the
@@ -209,7 +227,9 @@ module dmd_kenum
     right_e2_q      <= right_e1_q;
   end
 
-  always_ff @(posedge clk) right_e3_q <= right_e2_q;
+  always_ff @(posedge clk) begin
+    right_e3_q <= right_e2_q;
+  end
 
   // ===========================================================================
   // Cycle 2: distance of the first child, lane steps
@@ -263,10 +283,10 @@ module dmd_kenum
   assign operand_high_e4[1] = flip_high_e4_q;
 
   // Flip steps of label bits 1 and up
-  logic [BITS_MAX-1:1]            flip_up;
-  logic [BITS_MAX-1:1][      4:0] flip_step;
-  logic [  BITS_MAX:0][PED_W-1:0] lane_inc;
-  logic [         2:0]            bits_e7_q;
+  logic [BITS_MAX-1:1]             flip_up;
+  logic [BITS_MAX-1:1][HALF_W-1:0] flip_step;
+  logic [  BITS_MAX:0][ PED_W-1:0] lane_inc;
+  logic [  BITS_W-1:0]             bits_e7_q;
 
   dmd_zfl u_zfl (
       .clk          (clk),
@@ -284,7 +304,7 @@ module dmd_kenum
   );
 
   // Levels above the first child in the mirrored axis
-  logic [4:0] above;
+  logic [HALF_W-1:0] above;
 
   assign above = ~count_e2_q[5:1] & 5'((6'd1 << (bits_e2_q - 3'd1)) - 6'd1);
 
@@ -297,10 +317,10 @@ module dmd_kenum
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     localparam logic [NSTEP-1:0] ALLOWED = allowed_steps(k);
 
-    logic [4:0] step;
-    logic       up;
-    logic [4:0] flip_lane_step;
-    logic       flip_lane_up;
+    logic [HALF_W-1:0] step;
+    logic              up;
+    logic [HALF_W-1:0] flip_lane_step;
+    logic              flip_lane_up;
 
     // Lane 0 is the first child, lane 1 flips the sign bit through r and |c|,
     // lanes 2 up the others
@@ -315,13 +335,13 @@ module dmd_kenum
     // Step and side of the lane's level. The first child lies above c when
     // the slice count is even, so lane 0 takes the side from the count too.
     always_comb begin
-      logic [4:0] outer;
-      outer = 5'((k + 1) / 2);
+      logic [HALF_W-1:0] outer;
+      outer = HALF_W'((k + 1) / 2);
       if (above >= outer) begin
         step = outer;
         up   = (k % 2 == 1) == count_e2_q[0];
       end else begin
-        step = 5'(k) - above;
+        step = HALF_W'(k) - above;
         up   = 1'b0;
       end
       if (zf_e2_q && k != 0) begin
@@ -340,7 +360,9 @@ module dmd_kenum
     always_comb begin
       step_value = '0;
       for (int p = 0; p < NSTEP; p++) begin
-        if (ALLOWED[p] && step == 5'(p)) step_value = step_value | enum_e2_step[p];
+        if (ALLOWED[p] && step == HALF_W'(p)) begin
+          step_value = step_value | enum_e2_step[p];
+        end
       end
     end
 
@@ -373,7 +395,9 @@ module dmd_kenum
     // load the selects of every lane.
     (* keep *) logic [RIGHT_W-1:0] right_e4_q;
 
-    always_ff @(posedge clk) right_e4_q <= right_e3_q;
+    always_ff @(posedge clk) begin
+      right_e4_q <= right_e3_q;
+    end
 
     // verilator lint_off UNUSEDSIGNAL
     // Bits below t only carry into m.
@@ -394,21 +418,21 @@ module dmd_kenum
   // ---------------------------------------------------------------------------
   // Mode and slice alongside
   // ---------------------------------------------------------------------------
-  logic [6:0] slice_e3_q;
-  logic [6:0] slice_e4_q;
-  logic [6:0] slice_e5_q;
-  logic [6:0] slice_e6_q;
-  logic [2:0] bits_e3_q;
-  logic [2:0] bits_e4_q;
-  logic [2:0] bits_e5_q;
-  logic [2:0] bits_e6_q;
-  logic       zf_e3_q;
-  logic       zf_e4_q;
-  logic       zf_e5_q;
-  logic       zf_e6_q;
-  logic       odd_e3_q;
-  logic       odd_e4_q;
-  logic       odd_e5_q;
+  logic [SLICE_W-1:0] slice_e3_q;
+  logic [SLICE_W-1:0] slice_e4_q;
+  logic [SLICE_W-1:0] slice_e5_q;
+  logic [SLICE_W-1:0] slice_e6_q;
+  logic [ BITS_W-1:0] bits_e3_q;
+  logic [ BITS_W-1:0] bits_e4_q;
+  logic [ BITS_W-1:0] bits_e5_q;
+  logic [ BITS_W-1:0] bits_e6_q;
+  logic               zf_e3_q;
+  logic               zf_e4_q;
+  logic               zf_e5_q;
+  logic               zf_e6_q;
+  logic               odd_e3_q;
+  logic               odd_e4_q;
+  logic               odd_e5_q;
 
   always_ff @(posedge clk) begin
     slice_e3_q <= {sign_e2_q, count_e2_q};
@@ -451,9 +475,9 @@ module dmd_kenum
     bypass_e6_q      <= enum_e5_bypass;
   end
 
-  logic [6:0] levels_e6;
+  logic [LEVELS_W-1:0] levels_e6;
 
-  assign levels_e6 = 7'd1 << bits_e6_q;
+  assign levels_e6 = LEVELS_W'(1) << bits_e6_q;
 
   // Each lane takes its own copy of the odd shift, kept apart because one
   // copy would load every lane's sum.
@@ -462,7 +486,9 @@ module dmd_kenum
   for (genvar k = 0; k < LANES; k++) begin : g_odd
     (* keep *) logic odd_e6_q;
 
-    always_ff @(posedge clk) odd_e6_q <= odd_e5_q;
+    always_ff @(posedge clk) begin
+      odd_e6_q <= odd_e5_q;
+    end
 
     assign odd_copy[k] = odd_e6_q;
   end
@@ -517,7 +543,9 @@ module dmd_kenum
       end
     end else if (k <= BITS_MAX) begin : g_flip_inc
       // A zero-forcing layer adds no PED to its flip lanes
-      always_ff @(posedge clk) inc_e7_q[k] <= value;
+      always_ff @(posedge clk) begin
+        inc_e7_q[k] <= value;
+      end
     end
   end
 

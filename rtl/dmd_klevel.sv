@@ -7,9 +7,9 @@ module dmd_klevel
 #(
     parameter int RANK_W = 4
 ) (
-    input logic [       2:0] klevel_in_bits,
-    input logic [       6:0] klevel_in_slice,
-    input logic [RANK_W-1:0] klevel_in_rank,
+    input logic [ BITS_W-1:0] klevel_in_bits,
+    input logic [SLICE_W-1:0] klevel_in_slice,
+    input logic [ RANK_W-1:0] klevel_in_rank,
 
     output logic [LVL_W-1:0] klevel_out_level
 );
@@ -17,17 +17,17 @@ module dmd_klevel
   // ---------------------------------------------------------------------------
   // Slice fields
   // ---------------------------------------------------------------------------
-  logic       mirror;
-  logic [5:0] count;
-  logic [4:0] half;
-  logic [4:0] above;
-  logic [4:0] upper_mask;
+  logic                mirror;
+  logic [BITS_MAX-1:0] count;
+  logic [BITS_MAX-2:0] half;
+  logic [BITS_MAX-2:0] above;
+  logic [BITS_MAX-2:0] upper_mask;
 
-  assign mirror     = klevel_in_slice[6];
-  assign count      = klevel_in_slice[5:0];
-  assign half       = count[5:1];
-  assign upper_mask = 5'((6'd1 << (klevel_in_bits - 3'd1)) - 6'd1);
-  assign above      = ~half & upper_mask;
+  assign mirror = klevel_in_slice[SLICE_W-1];
+  assign count = klevel_in_slice[BITS_MAX-1:0];
+  assign half = count[BITS_MAX-1:1];
+  assign upper_mask = (BITS_MAX - 1)'((BITS_MAX'(1) << (klevel_in_bits - BITS_W'(1))) - BITS_MAX'(1));
+  assign above = ~half & upper_mask;
 
   // ---------------------------------------------------------------------------
   // Zig-zag while both sides have levels, then inward
@@ -52,8 +52,11 @@ module dmd_klevel
       up   = 1'b0;
     end
     level = {2'b00, half, 1'b1};
-    if (up) level = level + ((LVL_W + 1)'(step) << 1);
-    else level = level - ((LVL_W + 1)'(step) << 1);
+    if (up) begin
+      level = level + ((LVL_W + 1)'(step) << 1);
+    end else begin
+      level = level - ((LVL_W + 1)'(step) << 1);
+    end
     klevel_out_level = mirror ? LVL_W'(-level) : LVL_W'(level);
   end
 

@@ -38,7 +38,9 @@ module dmd_kmult
   if (REG_IN) begin : g_reg_in
     logic [RD_W-1:0] diag_q;
 
-    always_ff @(posedge clk) diag_q <= kmult_in_r;
+    always_ff @(posedge clk) begin
+      diag_q <= kmult_in_r;
+    end
 
     assign diag = diag_q;
   end else begin : g_direct
@@ -94,15 +96,16 @@ module dmd_kmult
   // ---------------------------------------------------------------------------
   // Each group of four parents reads its own copy of the odd multiples, and
   // each parent its own copy of the steps, registered one cycle before use.
-  // The copies are kept apart because synthesis would merge them into one
-  // heavily loaded net. The odd multiples leave their adds for one register
-  // per group only, because each further register input slows the last carry.
+  // The odd multiples leave their adds for one register per group only,
+  // because each further register input slows the last carry.
   odd_table_t [GROUPS-1:0] group_mult;
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     (* keep *) odd_table_t mult_e1_q;
 
-    always_ff @(posedge clk) mult_e1_q <= odd;
+    always_ff @(posedge clk) begin
+      mult_e1_q <= odd;
+    end
 
     assign group_mult[group] = mult_e1_q;
   end

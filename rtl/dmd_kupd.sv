@@ -227,7 +227,9 @@ module dmd_kupd
       im_slice   = kupd_gather_slice[n][1];
       parent_sym = '0;
       parent_cx  = '0;
-      for (int i = 0; i < STAGE - 1; i++) parent_sym[i] = kupd_gather_parent[n].sym[POS+1+i];
+      for (int i = 0; i < STAGE - 1; i++) begin
+        parent_sym[i] = kupd_gather_parent[n].sym[POS+1+i];
+      end
       for (int i = 0; i < POS; i++) begin
         for (int part = 0; part < 2; part++) begin
           parent_cx[i][part] = CX_W'($signed(kupd_gather_parent[n].c[i][part]));
@@ -413,7 +415,9 @@ module dmd_kupd
       int list;
       ptr  = update_slot[ctl_update.second][n].ptr;
       list = int'(ptr[SRC_PAR_W-1:0]);
-      if (list >= PAR) list = 0;
+      if (list >= PAR) begin
+        list = 0;
+      end
       pen_gather[n] = pen_slot[ptr[PTR_W-1]][list][1];
     end
   end
@@ -489,7 +493,9 @@ module dmd_kupd
       slot = kupd_im_src[n][SRC_W-1];
       list = int'(kupd_im_src[n][SRC_RANK_W+:SRC_PAR_W]);
       rank = kupd_im_src[n][SRC_RANK_W-1:0];
-      if (list >= PAR) list = 0;
+      if (list >= PAR) begin
+        list = 0;
+      end
       resurv = update_slot[slot][list];
       step   = im_step(resurv.im_slice, ctl_update.bits, rank);
     end
@@ -535,8 +541,11 @@ module dmd_kupd
   function automatic logic signed [C_W-1:0] saturate(input logic signed [CX_W-1:0] value);
     logic [CX_W-C_W:0] top;
     top = value[CX_W-1:C_W-1];
-    if (top == '0 || top == '1) saturate = value[C_W-1:0];
-    else saturate = value[CX_W-1] ? {1'b1, {(C_W - 1) {1'b0}}} : {1'b0, {(C_W - 1) {1'b1}}};
+    if (top == '0 || top == '1) begin
+      saturate = value[C_W-1:0];
+    end else begin
+      saturate = value[CX_W-1] ? {1'b1, {(C_W - 1) {1'b0}}} : {1'b0, {(C_W - 1) {1'b1}}};
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -554,7 +563,9 @@ module dmd_kupd
         .psum_e1_sum  (sum)
     );
 
-    always_ff @(posedge clk) kupd_out_prior[n] <= sum;
+    always_ff @(posedge clk) begin
+      kupd_out_prior[n] <= sum;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -564,7 +575,9 @@ module dmd_kupd
       out.valid    = upd_q[n].valid;
       out.ped      = upd_q[n].ped;
       out.sym[POS] = upd_q[n].own_sym;
-      for (int i = 0; i < STAGE - 1; i++) out.sym[POS+1+i] = upd_q[n].sym[i];
+      for (int i = 0; i < STAGE - 1; i++) begin
+        out.sym[POS+1+i] = upd_q[n].sym[i];
+      end
       for (int i = 0; i < POS; i++) begin
         for (int part = 0; part < 2; part++) begin
           out.c[i][part] = saturate(

@@ -10,7 +10,7 @@ module dmd_psum
     // Decided level, its axis priors (costs cleared past the axis) and the
     // prior sum before it
     input level_t                    psum_in_level,
-    input logic       [         2:0] psum_in_bits,
+    input logic       [  BITS_W-1:0] psum_in_bits,
     input apri_pair_t [BITS_MAX-1:0] psum_in_pair,
     input ped_t                      psum_in_base,
 
@@ -25,18 +25,20 @@ module dmd_psum
   // ---------------------------------------------------------------------------
   // The level index is the level with bit B inverted, shifted right by one,
   // and label bit j (MSB first) is index bit B - 1 - j against the one above.
-  logic [         7:0] index_bits;
+  logic [   LVL_W:0] index_bits;
   logic [BITS_MAX-1:0] label;
 
-  assign index_bits = {psum_in_level[LVL_W-1], psum_in_level} ^ (8'd1 << psum_in_bits);
+  assign index_bits = {psum_in_level[LVL_W-1], psum_in_level} ^ ((LVL_W + 1)'(1) << psum_in_bits);
 
   always_comb begin
     for (int j = 0; j < BITS_MAX; j++) begin
       logic own;
       logic upper;
-      own   = index_bits[3'(psum_in_bits-3'(j))];
+      own   = index_bits[BITS_W'(psum_in_bits-BITS_W'(j))];
       upper = 1'b0;
-      if (j > 0) upper = index_bits[3'(psum_in_bits+3'd1-3'(j))];
+      if (j > 0) begin
+        upper = index_bits[BITS_W'(psum_in_bits+BITS_W'(1)-BITS_W'(j))];
+      end
       label[j] = own ^ upper;
     end
   end

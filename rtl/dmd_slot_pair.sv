@@ -35,12 +35,16 @@ module dmd_slot_pair #(
   );
 
   if (SPLIT) begin : g_own
-    always_ff @(posedge clk) early_own <= early_young;
+    always_ff @(posedge clk) begin
+      early_own <= early_young;
+    end
   end else begin : g_same
     assign early_own = early_young;
   end
 
-  always_ff @(posedge clk) early_old <= early_own;
+  always_ff @(posedge clk) begin
+    early_old <= early_own;
+  end
 
   // ---------------------------------------------------------------------------
   // Slot resolved a cycle early

@@ -51,8 +51,11 @@ module dmd_stage
   assign valid_d[0] = stage_in_meta.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_d[LAT:1] <= '0;
-    else valid_d[LAT:1] <= valid_d[LAT-1:0];
+    if (!rst_n) begin
+      valid_d[LAT:1] <= '0;
+    end else begin
+      valid_d[LAT:1] <= valid_d[LAT-1:0];
+    end
   end
 
   assign slot_in = '{
@@ -101,7 +104,9 @@ module dmd_stage
         rest_in.mods[p]  = stage_in_lat.mods[p];
         rest_in.rdiag[p] = stage_in_lat.rdiag[p];
       end
-      for (int i = 0; i < NROFF; i++) rest_in.roff[i] = stage_in_lat.roff[i];
+      for (int i = 0; i < NROFF; i++) begin
+        rest_in.roff[i] = stage_in_lat.roff[i];
+      end
     end
 
     dmd_delay #(
@@ -120,7 +125,9 @@ module dmd_stage
         stage_out_lat.mods[p]  = rest_out.mods[p];
         stage_out_lat.rdiag[p] = rest_out.rdiag[p];
       end
-      for (int i = 0; i < NROFF; i++) stage_out_lat.roff[i] = rest_out.roff[i];
+      for (int i = 0; i < NROFF; i++) begin
+        stage_out_lat.roff[i] = rest_out.roff[i];
+      end
     end
   end else begin : g_no_lattice
     assign stage_out_lat = '0;

@@ -118,8 +118,12 @@ module dmd_zfl
   logic [BITS_MAX-1:1][PCOST_W-1:0] paid;
 
   always_comb begin
-    for (int j = 0; j < BITS_MAX; j++) differ[j] = label_e5_q[j] ^ zfl_e5_pair[j].h;
-    for (int j = 1; j < BITS_MAX; j++) paid[j] = differ[j] ? zfl_e5_pair[j].cost : '0;
+    for (int j = 0; j < BITS_MAX; j++) begin
+      differ[j] = label_e5_q[j] ^ zfl_e5_pair[j].h;
+    end
+    for (int j = 1; j < BITS_MAX; j++) begin
+      paid[j] = differ[j] ? zfl_e5_pair[j].cost : '0;
+    end
   end
 
   logic [BITS_MAX-1:0] differ_e6_q;
@@ -171,10 +175,13 @@ module dmd_zfl
       logic signed [BAND_W:0] sum;
       pen = $signed((BAND_W + 1)'(zfl_in_inc[1+j])) - $signed((BAND_W + 1)'(zfl_in_inc[0]));
       sum = pen + (BAND_W + 1)'(delta_e7_q[j]);
-      if (3'(j) >= zfl_inc_bits) zfl_out_pen[j] <= '0;
-      else if (zfl_in_inc[1+j] == PED_MAX || sum > $signed((BAND_W + 1)'(PED_MAX)))
+      if (BITS_W'(j) >= zfl_inc_bits) begin
+        zfl_out_pen[j] <= '0;
+      end else if (zfl_in_inc[1+j] == PED_MAX || sum > $signed((BAND_W + 1)'(PED_MAX))) begin
         zfl_out_pen[j] <= BAND_W'(PED_MAX);
-      else zfl_out_pen[j] <= BAND_W'(sum);
+      end else begin
+        zfl_out_pen[j] <= BAND_W'(sum);
+      end
     end
   end
 
