@@ -33,7 +33,6 @@ module dmd_apri
   localparam int LO_KEEP_W = LO_PROD_W - DROP_W;
   localparam int SUM_W = MAG_W + GAIN_W - DROP_W;
   localparam int COST_W = SUM_W - 1;
-  localparam int BITS_W = $clog2(BITS_MAX + 1);
 
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
 
@@ -78,8 +77,8 @@ module dmd_apri
   logic               in_load;
   logic [     LAST:1] load_q;
   // Each position's products load on a copy of their own, so one enable
-  // drives under a thousand flops. The copies are kept because synthesis
-  // would merge them back into one register.
+  // drives under a thousand flops. Synthesis would merge the copies, so they
+  // are kept.
   (* keep *)
   logic [NSS_MAX-1:0] prod_load_q;
 
@@ -149,7 +148,9 @@ module dmd_apri
       // Stream of the position
       stream = '0;
       for (int s = 0; s < NSS_MAX; s++) begin
-        if (s1_perm_q[p] == 2'(s)) stream = stream | s1_prior_q[s];
+        if (s1_perm_q[p] == 2'(s)) begin
+          stream = stream | s1_prior_q[s];
+        end
       end
 
       // Hard decision and magnitude of each output bit, -2^(LLR_W-1) clamped
@@ -161,31 +162,38 @@ module dmd_apri
         low = stream[k][MAG_W-1:0];
         pos = !neg && (low != '0);
         out_soft[k].h = s1_inv_q[k] ? pos : neg;
-        if (!neg) out_soft[k].mag = low;
-        else if (low == '0) out_soft[k].mag = MAG_MAX;
-        else out_soft[k].mag = -low;
+        if (!neg) begin
+          out_soft[k].mag = low;
+        end else if (low == '0) begin
+          out_soft[k].mag = MAG_MAX;
+        end else begin
+          out_soft[k].mag = -low;
+        end
       end
 
       // Natural bits
       for (int n = 0; n < LABEL_BITS; n++) begin
         s2_select[p].nat[n] = '0;
         for (int k = 0; k < LABEL_BITS; k++) begin
-          if (s2_take[n][k]) s2_select[p].nat[n] = s2_select[p].nat[n] | out_soft[k];
+          if (s2_take[n][k]) begin
+            s2_select[p].nat[n] = s2_select[p].nat[n] | out_soft[k];
+          end
         end
       end
 
       // Label bits below B of an active position of a detected vector
       bits   = axis_bits(s1_mods_q[p]);
       active = s1_ok_q && (NSS_W'(p) >= NSS_W'(NSS_MAX) - s1_nss_q);
-      for (int j = 0; j < BITS_MAX; j++) s2_select[p].keep[j] = active && (j < bits);
+      for (int j = 0; j < BITS_MAX; j++) begin
+        s2_select[p].keep[j] = active && (j < bits);
+      end
       s2_select[p].bits = BITS_W'(bits);
     end
   end
 
   select_t [NSS_MAX-1:0]             s2_select_q;
   // The gain is registered once per position, so each copy feeds only that
-  // position's products. The copies are kept because synthesis would join
-  // them into one net of several hundred loads.
+  // position's products
   (* keep *)
   logic    [NSS_MAX-1:0][GAIN_W-1:0] s2_gain_q;
 
@@ -201,7 +209,7 @@ module dmd_apri
 
   if (PAD == 1) begin : g_pad
     select_t [NSS_MAX-1:0]             s2_pad_select_q;
-    // Copies kept as in stage 2
+    // Gain copies
     (* keep *)
     logic    [NSS_MAX-1:0][GAIN_W-1:0] s2_pad_gain_q;
 
@@ -242,10 +250,14 @@ module dmd_apri
             label = select[p].nat[j];
           end else begin
             for (int b = 1; b <= BITS_MAX; b++) begin
-              if ((select[p].bits == BITS_W'(b)) && (j < b)) label = select[p].nat[b+j];
+              if ((select[p].bits == BITS_W'(b)) && (j < b)) begin
+                label = select[p].nat[b+j];
+              end
             end
           end
-          if (!select[p].keep[j]) label = '0;
+          if (!select[p].keep[j]) begin
+            label = '0;
+          end
           s3_prod[p][a][j].h = label.h;
           lo = LO_PROD_W'(label.mag) * LO_PROD_W'(gain_lo);
           s3_prod[p][a][j].lo = lo[LO_PROD_W-1:DROP_W];
@@ -259,7 +271,9 @@ module dmd_apri
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NSS_MAX; p++) begin
-      if (prod_load_q[p]) s3_prod_q[p] <= s3_prod[p];
+      if (prod_load_q[p]) begin
+        s3_prod_q[p] <= s3_prod[p];
+      end
     end
   end
 
@@ -287,7 +301,9 @@ module dmd_apri
   end
 
   always_ff @(posedge clk) begin
-    if (load_q[LAST]) s4_pos_q <= s4_pos;
+    if (load_q[LAST]) begin
+      s4_pos_q <= s4_pos;
+    end
   end
 
   assign apri_out_pos = s4_pos_q;

@@ -156,7 +156,9 @@ module dmd_out
       take[i] = (step.direct || step.rd_en) && !queue.used[i] && ((i == 0) || queue.used[i-1]);
       step.land[i] = landing && queue.used[i] && !queue.full[i];
       for (int j = 0; j < i; j++) begin
-        if (queue.used[j] && !queue.full[j]) step.land[i] = 1'b0;
+        if (queue.used[j] && !queue.full[j]) begin
+          step.land[i] = 1'b0;
+        end
       end
       step.fill[i] = step.land[i] || (take[i] && step.direct);
       used[i]      = queue.used[i] || take[i];
@@ -223,7 +225,7 @@ module dmd_out
   // enables decoded from a copy of the queue state of its own, so no flop
   // enables more than one slot. A copy loaded with the next queue state would
   // be merged back into the queue state registers by synthesis, so every copy
-  // runs on its own state, and keep stops synthesis from merging the copies.
+  // runs on its own state.
   (* keep *)
   queue_t      [PREFETCH-1:0] queue_copy_q;
   queue_step_t [PREFETCH-1:0] copy_decode;

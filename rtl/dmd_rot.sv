@@ -74,16 +74,15 @@ module dmd_rot
   // ---------------------------------------------------------------------------
   logic                                               s1_valid_q;
   // Each stream's stage 2 products load on a valid copy of their own, so one
-  // enable drives under a thousand flops. The copies are kept because
-  // synthesis would merge them back into one register.
+  // enable drives under a thousand flops. Synthesis would merge the copies,
+  // so they are kept.
   (* keep *)
   logic       [NSS_MAX-1:0]                           s1_stream_valid_q;
   slot_meta_t                                         s1_meta_q;
   lattice_t                                           s1_lat_q;
   qh_t        [NSS_MAX-1:0][NRX_MAX-1:0]              s1_qh_q;
   // y is registered once per position and axis, so each copy feeds only its
-  // own products. The copies are kept because synthesis would join them into
-  // one net of over a hundred loads, which it leaves unbuffered.
+  // own products
   (* keep *)
   cpx16_t     [NSS_MAX-1:0][        1:0][NRX_MAX-1:0] s1_y_q;
 
@@ -122,7 +121,7 @@ module dmd_rot
   part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_lo;
   part_t      [NSS_MAX-1:0][1:0][NRX_MAX-1:0] s2_hi;
   logic                                       s2_valid_q;
-  // Stream copies, kept as in stage 1
+  // Stream copies
   (* keep *)
   logic       [NSS_MAX-1:0]                   s2_stream_valid_q;
   slot_meta_t                                 s2_meta_q;
