@@ -246,6 +246,8 @@ A vector takes its beat two cycles after acceptance or later Testbench (every ru
 Every beat taken or dropped once, in order                   Testbench scoreboard and pairing, prior cases
 A vector takes its tone's slots, or one when it reads no     Testbench, adapt_rate_mixed_bins,
 entry                                                        adapt_error_records, adapt_prior_mismatch
+No RAM read of the address written in the same cycle         Bound checker of the RAM wrapper, every
+                                                             top-level and unit run
 ===========================================================  ============================================
 
 4 Test List

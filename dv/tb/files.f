@@ -8,6 +8,7 @@ dv/chk/dmd_chst_chk.sv
 dv/chk/dmd_chfail_ref.sv
 dv/chk/dmd_chfail_chk.sv
 dv/chk/dmd_delay_chk.sv
+dv/chk/dmd_ram_1r1w_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_llr_chk.sv
 dv/chk/dmd_llr_min_chk.sv

@@ -17,5 +17,6 @@ dv/chk/dmd_chin_chk.sv
 dv/chk/dmd_chst_chk.sv
 dv/chk/dmd_chfail_ref.sv
 dv/chk/dmd_chfail_chk.sv
+dv/chk/dmd_ram_1r1w_chk.sv
 dv/unit/chan/tb_chan_qrd.sv
 dv/unit/chan/tb_chan.sv

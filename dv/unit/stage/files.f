@@ -18,6 +18,7 @@ rtl/dmd_kupd.sv
 rtl/dmd_ked.sv
 rtl/dmd_stage.sv
 dv/chk/dmd_delay_chk.sv
+dv/chk/dmd_ram_1r1w_chk.sv
 dv/chk/dmd_ksel_chk.sv
 dv/chk/dmd_stage_chk.sv
 dv/unit/stage/tb_stage.sv

@@ -11,4 +11,5 @@ dv/chk/dmd_vin_chk.sv
 dv/chk/dmd_vin_formal_chk.sv
 dv/chk/dmd_vin_prior_chk.sv
 dv/chk/dmd_out_chk.sv
+dv/chk/dmd_ram_1r1w_chk.sv
 dv/unit/vec/tb_vinout.sv
