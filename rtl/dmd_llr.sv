@@ -423,22 +423,26 @@ module dmd_llr
   rec_data_t s10_data;
   logic      s10_ok;
 
-  // Bits padded to the range of the select, the spare entries zero
+  // Bits padded to the range of the select. The spare entries repeat the
+  // last ones, so the select needs no gate for them.
   localparam int SEL_J_N = 2 ** SEL_J_W;
+  localparam int SEL_J_SPARE = SEL_J_N - BITS_MAX;
 
   logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0][MAG_W-1:0] s9_mag_pad;
   logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0]            s9_neg_pad;
   logic [NSS_MAX-1:0][1:0][SEL_J_N-1:0]            s9_hard_pad;
 
   always_comb begin
-    s9_mag_pad  = '0;
-    s9_neg_pad  = '0;
-    s9_hard_pad = '0;
     for (int p = 0; p < NSS_MAX; p++) begin
       for (int a_x = 0; a_x < 2; a_x++) begin
         s9_mag_pad[p][a_x][BITS_MAX-1:0]  = s9_mag_q[p][a_x];
         s9_neg_pad[p][a_x][BITS_MAX-1:0]  = s9_neg_q[p][a_x];
         s9_hard_pad[p][a_x][BITS_MAX-1:0] = s9_hard_q[p][a_x];
+        for (int j = BITS_MAX; j < SEL_J_N; j++) begin
+          s9_mag_pad[p][a_x][j]  = s9_mag_q[p][a_x][j-SEL_J_SPARE];
+          s9_neg_pad[p][a_x][j]  = s9_neg_q[p][a_x][j-SEL_J_SPARE];
+          s9_hard_pad[p][a_x][j] = s9_hard_q[p][a_x][j-SEL_J_SPARE];
+        end
       end
     end
   end

@@ -65,8 +65,8 @@ module dmd_llr_min
 
   // Gray label bits of a level in range, MSB first. With x = level >>> 1,
   // bit 0 is the inverted sign and bit j is x[B-1-j] ^ x[B-j], inverted for
-  // j = 1. The half level is padded to the range of its index, so no index
-  // can leave it.
+  // j = 1. The half level is padded to the range of its index, with the spare
+  // bits repeating the top ones, so no index can leave it.
   function automatic logic [BITS_MAX-1:0] gray_label(level_t level, logic [MOD_W-1:0] mod);
     logic [2**HALF_W-1:0] half;
     logic [ BITS_MAX-1:0] label;
@@ -74,10 +74,12 @@ module dmd_llr_min
     logic [   HALF_W-1:0] high_index;
     int                   bits;
     bits               = int'(axis_bits(mod));
-    half               = '0;
     half[BITS_MAX-1:0] = BITS_MAX'(level >>> 1);
-    label              = '0;
-    label[0]           = !half[BITS_MAX-1];
+    for (int e = BITS_MAX; e < 2 ** HALF_W; e++) begin
+      half[e] = half[e-(2**HALF_W-BITS_MAX)];
+    end
+    label    = '0;
+    label[0] = !half[BITS_MAX-1];
     for (int j = 1; j < BITS_MAX; j++) begin
       if (j < bits) begin
         low_index  = HALF_W'(bits - 1 - j);

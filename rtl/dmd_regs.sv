@@ -78,6 +78,7 @@ module dmd_regs
   localparam logic [REG_INDEX_W-1:0] REG_CNT_FIRST = 6'h08;
   localparam int NCNT = 12;
   localparam int CNT_INDEX_W = $clog2(NCNT);
+  localparam int CNT_SPARE = 2 ** CNT_INDEX_W - NCNT;
 
   localparam logic [REG_OFS_W-1:0] CTX_MODE = 4'h0;
   localparam logic [REG_OFS_W-1:0] CTX_N0 = 4'h1;
@@ -628,10 +629,13 @@ module dmd_regs
   logic [           REG_W-1:0]            rd_state;
   logic [(2**CNT_INDEX_W)-1:0][REG_W-1:0] cnt_words;
 
-  // Counter words padded to the index range, the spare ones zero
+  // Counter words padded to the index range. The spare words repeat the
+  // last ones, so the select needs no gate for them.
   always_comb begin
-    cnt_words = '0;
     cnt_words[NCNT-1:0] = cnt_q;
+    for (int n = NCNT; n < 2 ** CNT_INDEX_W; n++) begin
+      cnt_words[n] = cnt_q[n-CNT_SPARE];
+    end
   end
 
   always_comb begin
