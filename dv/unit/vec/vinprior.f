@@ -11,5 +11,6 @@ dv/chk/dmd_vin_chk.sv
 dv/chk/dmd_vin_formal_chk.sv
 dv/chk/dmd_vin_prior_chk.sv
 dv/chk/dmd_out_chk.sv
+dv/chk/dmd_ram_1r1w_chk.sv
 +incdir+dv/unit/vec
 dv/unit/vec/tb_vinprior.sv
