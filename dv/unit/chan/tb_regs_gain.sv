@@ -55,6 +55,23 @@ module tb_regs_gain;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Case-seeded operands
+  // ---------------------------------------------------------------------------
+  // The random pairs are drawn (splitmix64) from +gain_seed, not from the
+  // simulator's seed, so a failing pair replays under any simulator.
+  int              case_seed;
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rng_next();
+    longint unsigned z;
+    rng_state = rng_state + 64'h9E37_79B9_7F4A_7C15;
+    z = rng_state;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // One derivation
   // ---------------------------------------------------------------------------
   // Every derivation must take the same number of cycles, and done_next must
@@ -96,6 +113,9 @@ module tb_regs_gain;
   // never forms a factor between 1 and 2^15. The unit is still checked over
   // its whole range, the factors around the ceiling at 2^14 included.
   initial begin
+    if (!$value$plusargs("gain_seed=%d", case_seed)) case_seed = 1;
+    rng_state = {32'(case_seed), 32'd0};
+    $display("tb_regs_gain: case seed %0d", case_seed);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -113,7 +133,9 @@ module tb_regs_gain;
     derive('1, '1);
     derive(INV_W'(1), SCALE_W'(1));
     for (int i = 0; i < RANDOM_PAIRS; i++) begin
-      derive(INV_W'($urandom()), SCALE_W'($urandom()));
+      longint unsigned operands;
+      operands = rng_next();
+      derive(INV_W'(operands), SCALE_W'(operands >> 32));
     end
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
