@@ -1306,7 +1306,9 @@ module tb_chan;
   // Every random choice is drawn here (splitmix64) from +chan_seed alone, so
   // a case seed repeats its run under any simulator seed. Each stream is drawn
   // by one process only, so the order in which processes wake at an edge
-  // cannot move a number from one stream to another.
+  // cannot move a number from one stream to another. The channel source and
+  // the vector-path activity act a quarter period after the falling edge, so
+  // the number of draws does not depend on that order either (below).
   localparam int RNG_CASE = 0;
   localparam int RNG_PAYLOAD = 1;
   localparam int RNG_VECTOR = 2;
@@ -1358,8 +1360,16 @@ module tb_chan;
   bit rnd_active;
   int idle_hold[NCTX];
 
+  // The sequence pushes beats and sets rnd_active and src_hold at the falling
+  // edge. The two processes below wait a quarter period after that edge
+  // before they read them, because a simulator may otherwise wake them before
+  // or after the sequence, and the beats offered and the draws taken would
+  // then differ between simulators for one case seed.
+  localparam realtime SOURCE_DELAY = 0.5;
+
   // Random vector-path activity: idle gaps and hold expiries
   always @(negedge clk) begin
+    #SOURCE_DELAY;
     if (rnd_active) begin
       for (int c = 0; c < NCTX; c++) begin
         if (idle_hold[c] > 0) begin
@@ -1411,6 +1421,7 @@ module tb_chan;
 
   always @(negedge clk) begin
     beat_t b;
+    #SOURCE_DELAY;
     if (!chan_tvalid || beat_taken) begin
       if (beat_q.size() > 0 && !src_hold && !(rnd_active && rng_range(RNG_SOURCE, 0, 7) == 0)) begin
         b = beat_q.pop_front();
