@@ -849,7 +849,7 @@ The channel testbench draws every random choice from its case seed
 ``+gain_seed``, so a failing seed replays exactly under any simulator seed.
 ``unit-chan`` runs case seed 1 on the default, reduced, one-stream and
 four-antenna builds, and ``unit-chan-seeds`` runs a few more named seeds on
-each (``unit-chan-small-seed-31`` and the like). A range of seeds is run by
+each (``unit-chan-small-seed-353`` and the like). A range of seeds is run by
 hand with ``make unit-chan-soak``, which lists every failing run.
 
 6 Cover Points
