@@ -531,12 +531,17 @@ by review, with its reason.
   in the QR unit's Q1^H clamp (m50) is equivalent by reasoning, but its proof
   did not finish, so it is one of the two waived rows.
 - One run of the channel unit testbench at the reduced build once reported
-  116 failed-flag mismatches and could not be repeated, and its cause is still
-  unknown. The channel input's commits and write errors and every context's
-  failed generation are now proved by k-induction against a reference written
-  from the interface specification, at one and two streams and at the reduced
-  build (`make formal-chfail`), and the same comparison runs as concurrent
-  assertions in every top-level and channel unit simulation. The testbench
-  draws every random choice from its case seed (`+chan_seed`), so a failing
-  seed replays exactly, but the old run's stimulus came from the simulator's
-  seed and cannot be replayed. CI runs case seed 1 only.
+  116 failed-flag mismatches and could not be repeated. Its stimulus came
+  from the simulator's seed, and its cause is still unknown. The channel
+  input's commits and write errors and every context's failed generation are
+  proved by k-induction against a reference written from the interface
+  specification, at one and two streams and at the reduced build (`make
+  formal-chfail`), and the same comparison runs as concurrent assertions in
+  every top-level and channel unit simulation. The testbench now draws every
+  random choice from its case seed (`+chan_seed`), and its channel source and
+  vector-path activity act a quarter period after the falling edge, so a seed
+  gives the same stimulus under any simulator seed and in Verilator. With this
+  testbench, 1,500 case seeds at the reduced build and 400 at each of the
+  default, one-stream and four-antenna builds passed (`make unit-chan-soak`),
+  and so did 60 reduced-build seeds at five times the usual length. CI runs
+  seed 1 and 13 named seeds (`unit-chan-seeds`).
