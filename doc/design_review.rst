@@ -505,3 +505,54 @@ doubling their errors raises the BER by a factor of about 1.06.
      - Low
      - None needed. The commit of a write precedes its tones into the QR unit and waits until no tone of an earlier write of the context is left there, so the output stage reads the active fields of the tone's context from the register block. A bound checker asserts that those fields do not change while a tone of the context is in the QR unit.
      - The bound checker of the QR unit's mode fields in every top-level case, adapt_drain_rewrite
+
+12 RTL Review of Release 1.3
+============================
+
+The RTL of release 1.3 was read once more as it would be taped out, by a
+reviewer who had the requirements, the plan, the specification and the
+synthesis reports, and no part in the code. The review found no functional
+fault against the specification. It found the hazards below and a list of
+style items (formatting, one statement per line, named widths and fields,
+port names of the adaptive register block, dead loads and comments), which
+were mended with no change of any record, latency or port cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A unit laid out alone takes the synchronized reset at its port rst_n, and the SDC cut that port as it cuts the raw reset at the top. Sign-off checked only setup and hold, so recovery and removal at some 7,100 asynchronous clears, and chan_tready and prior_tready, which read the synchronized reset in the first cycle after it, were timed nowhere.
+     - High
+     - A unit run keeps the port's input budget on rst_n, so the clears are checked for recovery and removal and the reset's data paths for setup and hold. Sign-off reports recovery and removal at both corners and fails a unit on a negative slack, on a clear that no check reaches or on a missing report line. Only the raw reset at the top stays cut.
+     - make pnr (every unit's summary line)
+   * - R2
+     - The path from the vector port's tone through the slot table into the slot register has 20.9 ps before layout in the whole design, through decode nets of fan-out 103 and 128, and the reduced build, which has no table, is the only one laid out.
+     - High
+     - None in the RTL. The ingress was laid out alone at the default build with its table.
+     - make pnr PNR_TOP=dmd_vin PNR_CONFIG=default, make synth (slot_path.rpt)
+   * - R3
+     - The slot table's write valid and two-slot bit reach all 8,192 table flops, which hold through a select rather than an enable pin, so the count of enable loads does not see them.
+     - Medium
+     - None. The fan-out is listed in the README's known issues beside the store write valid.
+     - make pnr PNR_TOP=dmd_vin PNR_CONFIG=default
+   * - R4
+     - The ingress drives the rotation's entry and the vector's K, M and bin from the store's read data through a select, against the rule that every unit registers its outputs.
+     - Low
+     - None. A register there would add a cycle of latency. The path is timed by the port budgets of both units and by the whole-design run.
+     - make synth, make pnr
+   * - R5
+     - No check asserts that a RAM wrapper never reads and writes one address in one cycle, where the macro's behaviour is not given.
+     - Low
+     - A bound checker of the wrapper asserts it for every instance.
+     - Every top-level, channel, stage and ingress simulation
+   * - R6
+     - Reads of six-entry axis arrays and of the counter words with indices that synthesis cannot bound, which give any value in a netlist and an unknown in simulation.
+     - Low
+     - The selects read padded copies through indices of their own width. No reachable value changes.
+     - make elab (no warning), make test
