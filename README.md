@@ -202,7 +202,15 @@ in `tools/README.rst`.
 ## Measured Results
 
 The results below were measured in this repository on the RTL with per-tone
-adaptive K and M. Each names the make target that produced it.
+adaptive K and M. Each names the make target that produced it. The figures of
+`make synth`, `make pnr` and `make pnr-gates` were measured on the RTL of
+release 1.3. Since then a review has tidied the RTL (formatting, one
+statement per line, named widths, padded selects and removed dead loads) with
+no change of any record. It changed the cells of four units at the default
+build, measured alone by `make synth-unit`: the LLR unit 280,837 (+1,649,
++148.1 ps), the registers 17,440 (+131, +331.9 ps), the ingress 45,546 (-5,
++187.9 ps) and the store 31,356 (-7, +832.0 ps). The whole design has not
+been synthesized again since.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
