@@ -3393,58 +3393,57 @@ def soak_qr_wait(case, stored, commit):
     case.cycles(stored, commit, ENTRY_DELAY_MIN + qr_latency(case.build) + 1, SOAK_SPAN_OPEN)
 
 
-def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
-    """Random antenna counts, modes, rewrites and hold limits on four contexts, with stalls and gaps.
+class Soak:
+    """The vector source, host and round scripts that the antenna and mixed soaks share.
 
-    Each round rewrites one context behind its tlast vector while the others
-    keep streaming, so the context drains and the write changes its NRX, and
-    about one write in seven is refused for its NRX. A round may instead
-    write the same generation twice back to back, or cut an unarmed write
-    short with an early tlast and write the next generation right behind its
-    NOCHAN tlast vector, so that the commit waits for tones still in the QR
-    unit. Each round sets a nonzero hold limit, and in most rounds vectors of
-    the next generation expire before its write starts.
-
-    The limit must never decide a record by timing, so a context's vectors
-    of a new write are offered only once the write has committed, where the
-    hold count stays. The only holds that count are the ones meant to
-    expire, and the channel stream waits for their expiry. The sink stalls
-    either with the vector source idle, or from an empty output buffer until
-    every credit is taken. Every script order gives the same records, which
-    ``run_checked`` replays.
+    A soak with its own context fields sets ``context_class``, and one with
+    more to do per vector, expiry or write overrides ``vector``, ``expiry``
+    and ``adopt``. Every method draws from the case's generator in a fixed
+    order, because a seed's case folder must not change with the scripts.
     """
-    case = Case(name, build)
-    case.ignored_lanes = "random"
-    case.check_latency = True
-    rng = case.rng
-    d_out = build.latency + 4
-    contexts = [SoakContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
-    counter = {"stall": 0, "vectors": 0}
 
-    def live():
-        return [c for c, s in enumerate(contexts) if s.link is not None and s.wait is None]
+    tlast_chance = SOAK_TLAST_CHANCE
+    context_class = SoakContext
 
-    def vector(ctx, gen_, link, tone, tlast=False):
+    def __init__(self, name, build, chunk):
+        case = Case(name, build)
+        case.ignored_lanes = "random"
+        case.check_latency = True
+        self.case = case
+        self.rng = case.rng
+        self.build = case.build
+        self.d_out = case.build.latency + 4
+        self.contexts = [self.context_class(int(self.rng.integers(0, 4))) for _ in range(top.NCTX)]
+        self.chunk = chunk
+        self.counter = {"stall": 0, "vectors": 0}
+
+    # vector source
+    def live(self):
+        return [c for c, s in enumerate(self.contexts) if s.link is not None and s.wait is None]
+
+    def vector(self, ctx, gen_, link, tone, tlast=False):
         _, y = link.draw(1, [tone % link.length])
-        case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows)
-        counter["vectors"] += 1
+        self.case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows)
+        self.counter["vectors"] += 1
 
-    def two_slot(state):
-        return state.k > build.par
+    def two_slot(self, state):
+        return state.k > self.build.par
 
-    def short_stall():
-        counter["stall"] += 1
-        mark = f"stall{counter['stall']}"
-        cycles = int(rng.integers(1, 3 * build.latency))
+    def short_stall(self):
+        case, rng = self.case, self.rng
+        self.counter["stall"] += 1
+        mark = f"stall{self.counter['stall']}"
+        cycles = int(rng.integers(1, 3 * self.build.latency))
         case.sink_stall(mark, cycles, 0)
         case.vec_post(mark)
         case.vec_gap(cycles + 8)
         case.extra_cycles += cycles + 8
 
-    def traffic(count):
+    def traffic(self, count):
         """Vectors over the live contexts, with error vectors, gaps and stalls between them."""
+        case, rng, contexts = self.case, self.rng, self.contexts
         for _ in range(count):
-            ctxs = live()
+            ctxs = self.live()
             if not ctxs:
                 return
             ready = [c for c in ctxs if contexts[c].held_off == 0] or ctxs
@@ -3453,12 +3452,12 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             link = state.link
             draw = rng.random()
             if draw < SOAK_RANGE_CHANCE:
-                vector(ctx, state.gen, link, int(rng.integers(link.length, 1 << 11)))
+                self.vector(ctx, state.gen, link, int(rng.integers(link.length, 1 << 11)))
             elif draw < SOAK_RANGE_CHANCE + SOAK_STALE_CHANCE:
-                vector(ctx, (state.gen + 2) & 3, link, int(rng.integers(0, link.length)))
+                self.vector(ctx, (state.gen + 2) & 3, link, int(rng.integers(0, link.length)))
             else:
-                tlast = rng.random() < SOAK_TLAST_CHANCE
-                vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
+                tlast = rng.random() < self.tlast_chance
+                self.vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
             for other in ctxs:
                 if other != ctx and contexts[other].held_off:
                     contexts[other].held_off -= 1
@@ -3470,108 +3469,111 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
                 case.vec_gap(gap)
                 case.extra_cycles += gap
             if rng.random() < SOAK_STALL_CHANCE:
-                short_stall()
+                self.short_stall()
 
-    def trailing_gap():
+    def trailing_gap(self):
         gap = 0
-        for op in reversed(case.vec):
+        for op in reversed(self.case.vec):
             if op[0] == "T":
                 break
             if op[0] == "G":
                 gap += op[1]
         return gap
 
-    def credit_stall(index):
-        """Every credit taken with the sink stalled, from an empty output buffer.
+    def expiry_run(self, ctx, gen_, link, limit, count, **options):
+        """``count`` vectors of a generation with no write, the head one paced to expire."""
+        rng = self.rng
+        tlast = rng.random() < 0.5
+        for i in range(count):
+            if i == 0:
+                # exactly the limit, unless the output buffer is short of credits
+                self.case.vec_pace(limit, limit + self.d_out)
+            self.vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1, **options)
 
-        A source spends the idle cycles of its G lines only before its next
-        vector, so a gap drawn after the last vector delays the burst and
-        lengthens the stall.
-        """
-        after, mark = f"credit{index}_after", f"credit{index}"
-        ctxs = live()
-        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
-        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
-        case.sink_stall(mark, cycles, d_out)
-        case.vec_post(after)
-        case.apb_wait(after)
-        for c in ctxs:
-            settled(c, contexts[c])
-        case.apb_count("REC", counter["vectors"])
-        case.idle(4)
-        case.apb_post(mark)
-        case.vec_wait(mark)
-        case.vec_gap(4)
-        for _ in range(d_out + int(rng.integers(4, 40))):
-            ctx = int(rng.choice(ctxs))
-            state = contexts[ctx]
-            tlast = rng.random() < SOAK_TLAST_CHANCE
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
-        for c in ctxs:
-            contexts[c].held_off = 0
+    def expiry(self, ctx, gen_, link, mark, limit):
+        """The head vector of a generation with no write expires, and any behind it answer NOCHAN."""
+        count = int(self.rng.integers(1, 4))
+        self.expiry_run(ctx, gen_, link, limit, count)
+        self.case.vec_post(mark)
+        self.case.extra_cycles += limit + 4 * count
 
-    def settled(ctx, state):
+    def release(self, ctx):
+        """The context's vectors resume once its write has committed, refused ones as NOCHAN."""
+        state = self.contexts[ctx]
+        if state.wait is None:
+            return
+        self.case.vec_wait(state.wait)
+        state.wait = None
+        if state.closer is not None:
+            gen_, link, mark = state.closer
+            count = int(self.rng.integers(1, 4))
+            for i in range(count):
+                self.vector(ctx, gen_, link, int(self.rng.integers(0, link.length)), i == count - 1)
+            self.case.vec_post(mark)
+            state.closer = None
+
+    # host polls and stalls
+    def settled(self, ctx, state):
         """Host poll until the last write of the context is stored or refused."""
+        case = self.case
         case.apb_wait(state.written)
         if state.valid:
             case.wait_ready(ctx, state.gen)
         else:
             case.poll(ctx_addr(ctx, top.R_STATE), top.EMPTY | 1 << 6 | state.gen << 8, 0x343)
 
-    def release(ctx):
-        """The context's vectors resume once its write has committed, refused ones as NOCHAN."""
-        state = contexts[ctx]
-        if state.wait is None:
-            return
-        case.vec_wait(state.wait)
-        state.wait = None
-        if state.closer is not None:
-            gen_, link, mark = state.closer
-            count = int(rng.integers(1, 4))
-            for i in range(count):
-                vector(ctx, gen_, link, int(rng.integers(0, link.length)), i == count - 1)
-            case.vec_post(mark)
-            state.closer = None
-
-    def expiry(ctx, gen_, link, mark, limit):
-        """The head vector of a generation with no write expires, and any behind it answer NOCHAN."""
-        count = int(rng.integers(1, 4))
-        tlast = rng.random() < 0.5
-        for i in range(count):
-            if i == 0:
-                # exactly the limit, unless the output buffer is short of credits
-                case.vec_pace(limit, limit + d_out)
-            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1)
+    def drained(self, mark, ctxs):
+        """Host waits for the vector source at ``mark``, settles ``ctxs`` and counts every record."""
+        case = self.case
         case.vec_post(mark)
-        case.extra_cycles += limit + 4 * count
+        case.apb_wait(mark)
+        for c in ctxs:
+            self.settled(c, self.contexts[c])
+        case.apb_count("REC", self.counter["vectors"])
+        case.idle(4)
 
-    def program(ctx, link, settings, gen_):
-        case.program(ctx, link, arm_gen=gen_, **settings)
-        case.read(ctx_addr(ctx, R_NRX), settings["nrx"] & NRX_FIELD)
+    def credit_cycles(self, ctxs):
+        """A sink stall long enough for every credit to be taken behind the source's last gap.
 
-    # first write of each context
-    for ctx, state in enumerate(contexts):
-        link, settings, rows = soak_write(case, ctx, None, True)
-        program(ctx, link, settings, state.gen)
+        A source spends the idle cycles of its G lines only before its next
+        vector, so a gap drawn after the last vector delays the burst and
+        lengthens the stall.
+        """
+        per_vector = 2 if any(self.two_slot(self.contexts[c]) for c in ctxs) else 1
+        return 3 * per_vector * self.d_out + 100 + self.trailing_gap()
+
+    def credit_burst(self, mark, ctxs):
+        """A burst from an empty output buffer at ``mark``, with the sink stalled."""
+        case, rng, contexts = self.case, self.rng, self.contexts
+        case.apb_post(mark)
+        case.vec_wait(mark)
+        case.vec_gap(4)
+        for _ in range(self.d_out + int(rng.integers(4, 40))):
+            ctx = int(rng.choice(ctxs))
+            state = contexts[ctx]
+            tlast = rng.random() < self.tlast_chance
+            self.vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
+        for c in ctxs:
+            contexts[c].held_off = 0
+
+    # writes and rounds
+    def first_write(self, ctx, state, link, rows):
+        """The first write of a context, started once the host has programmed it."""
+        case = self.case
         case.apb_post(f"init{ctx}")
         case.chan_wait(f"init{ctx}")
         state.written = f"init{ctx}_written"
         soak_chan_write(case, ctx, state.gen, link, rows, state.written)
+
+    def adopt(self, state, link, settings, setting=None):
         state.link, state.active_link = link, link
         state.k, state.active_nrx = settings["k"], settings["nrx"]
-    traffic(chunk)
 
-    # The first vectors may wait for an empty context, so the limit is set
-    # only once every context is stored.
-    for ctx, state in enumerate(contexts):
-        settled(ctx, state)
-    expired = None
-
-    # at least one refused write
-    refused = int(rng.integers(rounds // 2, rounds))
-    for index in range(rounds):
+    def draw_round(self, index, refused):
+        """The context of a round, whether its write is valid and the rewrite kind."""
+        rng = self.rng
         ctx = int(rng.integers(0, top.NCTX))
-        state = contexts[ctx]
+        state = self.contexts[ctx]
         valid = index != refused and rng.random() >= SOAK_INVALID_CHANCE
         draw = rng.random()
         if draw < SOAK_CUT_CHANCE:
@@ -3580,38 +3582,26 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             kind = "again"
         else:
             kind = "plain"
-        limit, reachable = soak_hold_limit(rng, build)
-        expire = reachable and rng.random() < SOAK_EXPIRY_CHANCE
+        return ctx, state, valid, kind
+
+    def rewrite(self, index, ctx, state, kind, link, rows, limit, expire):
+        """The old packet's close, any expiry and the new write, armed at ``armed{index}``.
+
+        Returns the link of the write and the barrier of the expiry, if any.
+        """
+        case, rng, build = self.case, self.rng, self.build
         next_gen = (state.gen + 1) & 3
         new_gen = (state.gen + 2) & 3 if kind == "cut" else next_gen
-        previous_nrx = state.link.nrx if state.link is not None else None
-        link, settings, rows = soak_write(case, ctx, previous_nrx, valid)
         armed, closed = f"armed{index}", f"closed{index}"
         cut, cut_closed = f"cut{index}", f"cut{index}_closed"
         commit = f"commit{index}"
 
-        # host sets the limit once the last expiry is over, settles the last
-        # write and arms the next, two generations ahead past a cut
-        if expired is not None:
-            case.apb_wait(expired)
-        case.write(top.HOLD_LIMIT, limit)
-        case.read(top.HOLD_LIMIT, limit)
-        settled(ctx, state)
-        case.read(ctx_addr(ctx, top.R_ARM), 0)
-        case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
-        if rng.random() < 0.5:
-            case.write(top.IRQ_ENABLE, int(rng.integers(0, 0x40)))
-        if rng.random() < 0.3:
-            case.idle(int(rng.integers(1, 300)))
-        program(ctx, link, settings, new_gen)
-        case.apb_post(armed)
-
         # old packet closes behind mixed traffic
-        traffic(int(rng.integers(chunk // 2, chunk + 1)))
+        self.traffic(int(rng.integers(self.chunk // 2, self.chunk + 1)))
         case.vec_wait(armed)
         waits = [armed]
         if state.link is not None:
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
+            self.vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
             case.vec_post(closed)
             waits.append(closed)
         else:
@@ -3621,7 +3611,7 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         expired = None
         if expire:
             expired = f"expired{index}"
-            expiry(ctx, next_gen, link, expired, limit)
+            self.expiry(ctx, next_gen, link, expired, limit)
             waits.append(expired)
         state.wait = commit
 
@@ -3647,7 +3637,7 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             case.chan_wait(cut_closed)
             soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
             case.vec_wait(cut)
-            vector(ctx, next_gen, active, int(rng.integers(0, active.length)), True)
+            self.vector(ctx, next_gen, active, int(rng.integers(0, active.length)), True)
             case.vec_post(cut_closed)
         elif kind == "again":
             # The same generation again right behind, on the active mode,
@@ -3658,33 +3648,120 @@ def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
         else:
             soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
+        state.gen = new_gen
+        return link, expired
 
-        state.gen, state.valid, state.closed_by = new_gen, valid, None
+    def rewritten(self, index, ctx, state, valid, link, settings, setting=None):
+        """The context after its write, then traffic until the write has committed."""
+        rng = self.rng
+        state.valid, state.closed_by = valid, None
         if valid:
-            state.link, state.active_link = link, link
-            state.k, state.active_nrx = settings["k"], settings["nrx"]
-            state.held_off = int(rng.integers(0, 3 * chunk))
+            self.adopt(state, link, settings, setting)
+            state.held_off = int(rng.integers(0, 3 * self.chunk))
         else:
             # The refused generation answers NOCHAN. The source rule counts a
             # refused write as the current one, so its packet must close with
             # a tlast vector before the next write of the context.
             state.link = None
             state.closed_by = f"nochan{index}"
-            state.closer = (new_gen, link, state.closed_by)
+            state.closer = (state.gen, link, state.closed_by)
 
-        traffic(int(rng.integers(chunk // 2, chunk + 1)))
-        release(ctx)
-        if rng.random() < SOAK_CREDIT_STALL_CHANCE and live():
+        self.traffic(int(rng.integers(self.chunk // 2, self.chunk + 1)))
+        self.release(ctx)
+
+    def close(self):
+        """A tlast vector closes every open packet, and the host counts every record."""
+        for ctx, state in enumerate(self.contexts):
+            self.release(ctx)
+            if state.link is not None:
+                self.vector(ctx, state.gen, state.link, int(self.rng.integers(0, state.link.length)), True)
+        self.case.apb_count("REC", self.counter["vectors"])
+
+
+def nrx_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
+    """Random antenna counts, modes, rewrites and hold limits on four contexts, with stalls and gaps.
+
+    Each round rewrites one context behind its tlast vector while the others
+    keep streaming, so the context drains and the write changes its NRX, and
+    about one write in seven is refused for its NRX. A round may instead
+    write the same generation twice back to back, or cut an unarmed write
+    short with an early tlast and write the next generation right behind its
+    NOCHAN tlast vector, so that the commit waits for tones still in the QR
+    unit. Each round sets a nonzero hold limit, and in most rounds vectors of
+    the next generation expire before its write starts.
+
+    The limit must never decide a record by timing, so a context's vectors
+    of a new write are offered only once the write has committed, where the
+    hold count stays. The only holds that count are the ones meant to
+    expire, and the channel stream waits for their expiry. The sink stalls
+    either with the vector source idle, or from an empty output buffer until
+    every credit is taken. Every script order gives the same records, which
+    ``run_checked`` replays.
+    """
+    soak = Soak(name, build, chunk)
+    case, rng, contexts = soak.case, soak.rng, soak.contexts
+
+    def credit_stall(index):
+        """Every credit taken with the sink stalled, from an empty output buffer."""
+        after, mark = f"credit{index}_after", f"credit{index}"
+        ctxs = soak.live()
+        case.sink_stall(mark, soak.credit_cycles(ctxs), soak.d_out)
+        soak.drained(after, ctxs)
+        soak.credit_burst(mark, ctxs)
+
+    def program(ctx, link, settings, gen_):
+        case.program(ctx, link, arm_gen=gen_, **settings)
+        case.read(ctx_addr(ctx, R_NRX), settings["nrx"] & NRX_FIELD)
+
+    # first write of each context
+    for ctx, state in enumerate(contexts):
+        link, settings, rows = soak_write(case, ctx, None, True)
+        program(ctx, link, settings, state.gen)
+        soak.first_write(ctx, state, link, rows)
+        soak.adopt(state, link, settings)
+    soak.traffic(chunk)
+
+    # The first vectors may wait for an empty context, so the limit is set
+    # only once every context is stored.
+    for ctx, state in enumerate(contexts):
+        soak.settled(ctx, state)
+    expired = None
+
+    # at least one refused write
+    refused = int(rng.integers(rounds // 2, rounds))
+    for index in range(rounds):
+        ctx, state, valid, kind = soak.draw_round(index, refused)
+        limit, reachable = soak_hold_limit(rng, build)
+        expire = reachable and rng.random() < SOAK_EXPIRY_CHANCE
+        new_gen = (state.gen + (2 if kind == "cut" else 1)) & 3
+        previous_nrx = state.link.nrx if state.link is not None else None
+        link, settings, rows = soak_write(case, ctx, previous_nrx, valid)
+
+        # host sets the limit once the last expiry is over, settles the last
+        # write and arms the next, two generations ahead past a cut
+        if expired is not None:
+            case.apb_wait(expired)
+        case.write(top.HOLD_LIMIT, limit)
+        case.read(top.HOLD_LIMIT, limit)
+        soak.settled(ctx, state)
+        case.read(ctx_addr(ctx, top.R_ARM), 0)
+        case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
+        if rng.random() < 0.5:
+            case.write(top.IRQ_ENABLE, int(rng.integers(0, 0x40)))
+        if rng.random() < 0.3:
+            case.idle(int(rng.integers(1, 300)))
+        program(ctx, link, settings, new_gen)
+        case.apb_post(f"armed{index}")
+
+        link, expired = soak.rewrite(index, ctx, state, kind, link, rows, limit, expire)
+        soak.rewritten(index, ctx, state, valid, link, settings)
+        if rng.random() < SOAK_CREDIT_STALL_CHANCE and soak.live():
             credit_stall(index)
 
     # closing packets and final reads
+    soak.close()
     for ctx, state in enumerate(contexts):
-        release(ctx)
-        if state.link is not None:
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
-    case.apb_count("REC", counter["vectors"])
-    for ctx, state in enumerate(contexts):
-        settled(ctx, state)
+        soak.settled(ctx, state)
         case.read(ctx_addr(ctx, R_ACTIVE_NRX), state.active_nrx)
     case.read(top.HOLD_LIMIT)
     case.read(top.STATUS)

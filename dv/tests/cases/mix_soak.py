@@ -3,9 +3,9 @@
 # ----------------------------------------------------------------------------
 """Seeded random soak of the antenna counts, a priori input and adaptive bins.
 
-The soak follows the rounds of the antenna soak in cases.py, and each write
-also draws its ADAPT bit, thresholds and bins, its EXT bit and the share of
-its vectors that set PRIOR. The prior beats are written once the vector
+The soak runs the rounds of the antenna soak on the Soak class of
+cases.py, and each write also draws its ADAPT bit, thresholds and bins,
+its EXT bit and the share of its vectors that set PRIOR. The prior beats are written once the vector
 stream is complete, so that the source knows which vectors take a beat.
 
 cases.py runs this file with its own module bound to ``cases`` before the
@@ -266,6 +266,58 @@ def write_prior_beats(case, priors, expiries, lengths):
 # ----------------------------------------------------------------------------
 # Soak
 # ----------------------------------------------------------------------------
+class MixSoak(cases.Soak):
+    """The shared soak scripts, with PRIOR vectors and the adaptive settings of each write."""
+
+    tlast_chance = MIX_TLAST_CHANCE
+    context_class = MixContext
+
+    def __init__(self, name, build, chunk):
+        super().__init__(name, build, chunk)
+        self.priors = {}
+        self.expiries = {}
+        self.lengths = [1] * top.NCTX
+        self.prior_on = True
+
+    def vector(self, ctx, gen_, link, tone, tlast=False, prior=None):
+        case = self.case
+        state = self.contexts[ctx]
+        if prior is None:
+            prior = self.prior_on and self.rng.random() < state.prior_share
+        _, y, sent = link.draw_bits(1, [tone % link.length])
+        if prior:
+            self.priors[len(case.vec)] = cases.priors_of(case, sent, state.prior_kind)[0]
+        case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows, prior=prior)
+        self.counter["vectors"] += 1
+
+    def expiry(self, ctx, gen_, link, mark, limit):
+        """The head vector of a generation with no write expires, and any behind it answer NOCHAN.
+
+        A head vector with PRIOR set finds no beat, because the prior source
+        waits for ``mark``, so it expires as a PRIOR record alone and the
+        generation does not fail.
+        """
+        case = self.case
+        with_prior = self.rng.random() < MIX_PRIOR_EXPIRY_CHANCE
+        count = 1 if with_prior else int(self.rng.integers(1, 4))
+        self.expiry_run(ctx, gen_, link, limit, count, prior=with_prior)
+        if with_prior:
+            index = len(case.vec) - 1
+            del self.priors[index]
+            self.expiries[index] = mark
+        case.vec_post(mark)
+        case.extra_cycles += limit + 4 * count
+
+    def adopt(self, state, link, settings, setting=None):
+        state.link, state.active_link = link, link
+        state.k = max([settings["k"]] + ([k for k, _ in setting.bins] if setting.on else []))
+        state.active_nrx = settings["nrx"]
+        state.active_range = (settings["base"], link.length)
+        state.setting = setting
+        self.lengths[self.contexts.index(state)] = link.length
+        mix_prior_draw(self.case, state)
+
+
 def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     """Random antenna counts, modes, bins, priors, rewrites and hold limits on four contexts.
 
@@ -284,82 +336,8 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     vector is in, and the vectors of the next PRIOR round wait for the
     limit that replaces it.
     """
-    case = cases.Case(name, build)
-    case.ignored_lanes = "random"
-    case.check_latency = True
-    rng = case.rng
-    d_out = build.latency + 4
-    contexts = [MixContext(int(rng.integers(0, 4))) for _ in range(top.NCTX)]
-    counter = {"stall": 0, "vectors": 0}
-    priors = {}
-    expiries = {}
-    lengths = [1] * top.NCTX
-    flags = {"prior": True}
-
-    def live():
-        return [c for c, s in enumerate(contexts) if s.link is not None and s.wait is None]
-
-    def vector(ctx, gen_, link, tone, tlast=False, prior=None):
-        state = contexts[ctx]
-        if prior is None:
-            prior = flags["prior"] and rng.random() < state.prior_share
-        _, y, sent = link.draw_bits(1, [tone % link.length])
-        if prior:
-            priors[len(case.vec)] = cases.priors_of(case, sent, state.prior_kind)[0]
-        case.vec_raw(ctx, tone, gen_, y[0], tlast, lanes=link.rows, prior=prior)
-        counter["vectors"] += 1
-
-    def two_slot(state):
-        return state.k > build.par
-
-    def short_stall():
-        counter["stall"] += 1
-        mark = f"stall{counter['stall']}"
-        cycles = int(rng.integers(1, 3 * build.latency))
-        case.sink_stall(mark, cycles, 0)
-        case.vec_post(mark)
-        case.vec_gap(cycles + 8)
-        case.extra_cycles += cycles + 8
-
-    def traffic(count):
-        """Vectors over the live contexts, with error vectors, gaps and stalls between them."""
-        for _ in range(count):
-            ctxs = live()
-            if not ctxs:
-                return
-            ready = [c for c in ctxs if contexts[c].held_off == 0] or ctxs
-            ctx = int(rng.choice(ready))
-            state = contexts[ctx]
-            link = state.link
-            draw = rng.random()
-            if draw < cases.SOAK_RANGE_CHANCE:
-                vector(ctx, state.gen, link, int(rng.integers(link.length, 1 << 11)))
-            elif draw < cases.SOAK_RANGE_CHANCE + cases.SOAK_STALE_CHANCE:
-                vector(ctx, (state.gen + 2) & 3, link, int(rng.integers(0, link.length)))
-            else:
-                tlast = rng.random() < MIX_TLAST_CHANCE
-                vector(ctx, state.gen, link, int(rng.integers(0, link.length)), tlast)
-            for other in ctxs:
-                if other != ctx and contexts[other].held_off:
-                    contexts[other].held_off -= 1
-            draw = rng.random()
-            if draw < cases.SOAK_SHORT_GAP_CHANCE:
-                case.vec_gap(int(rng.integers(1, 12)))
-            elif draw < cases.SOAK_SHORT_GAP_CHANCE + cases.SOAK_LONG_GAP_CHANCE:
-                gap = int(rng.integers(100, 800))
-                case.vec_gap(gap)
-                case.extra_cycles += gap
-            if rng.random() < cases.SOAK_STALL_CHANCE:
-                short_stall()
-
-    def trailing_gap():
-        gap = 0
-        for op in reversed(case.vec):
-            if op[0] == "T":
-                break
-            if op[0] == "G":
-                gap += op[1]
-        return gap
+    soak = MixSoak(name, build, chunk)
+    case, rng, contexts = soak.case, soak.rng, soak.contexts
 
     def quiet(index):
         """A point with every record out and every live context READY.
@@ -369,20 +347,12 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         The vector source waits for the host, so the counts stay settled.
         """
         after, go, done, resume = (f"quiet{index}_{step}" for step in ("after", "go", "done", "resume"))
-        ctxs = live()
-        case.vec_post(after)
-        case.apb_wait(after)
-        for c in ctxs:
-            settled(c, contexts[c])
-        case.apb_count("REC", counter["vectors"])
-        case.idle(4)
+        ctxs = soak.live()
+        soak.drained(after, ctxs)
         case.apb_post(go)
         case.vec_wait(go)
         slot_run(index, ctxs)
-        case.vec_post(done)
-        case.apb_wait(done)
-        case.apb_count("REC", counter["vectors"])
-        case.idle(4)
+        soak.drained(done, [])
         if rng.random() < MIX_QUIET_READ_CHANCE:
             quiet_reads()
         case.apb_post(resume)
@@ -408,7 +378,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             else:
                 tone = int(rng.integers(0, state.link.length))
                 slots.append(2 if tone_k[ctx][tone] > cases.ONE_SLOT_K else 1)
-            vector(ctx, state.gen, state.link, tone, rng.random() < MIX_TLAST_CHANCE, prior=False)
+            soak.vector(ctx, state.gen, state.link, tone, rng.random() < MIX_TLAST_CHANCE, prior=False)
             if i == 0:
                 case.vec_post(first)
         case.vec_post(last)
@@ -418,21 +388,10 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     def credit_stall(index):
         """Every credit taken with the sink stalled, from an empty output buffer."""
         mark = f"credit{index}"
-        ctxs = live()
-        per_vector = 2 if any(two_slot(contexts[c]) for c in ctxs) else 1
+        ctxs = soak.live()
         quiet(index)
-        cycles = 3 * per_vector * d_out + 100 + trailing_gap()
-        case.sink_stall(mark, cycles, d_out)
-        case.apb_post(mark)
-        case.vec_wait(mark)
-        case.vec_gap(4)
-        for _ in range(d_out + int(rng.integers(4, 40))):
-            ctx = int(rng.choice(ctxs))
-            state = contexts[ctx]
-            tlast = rng.random() < MIX_TLAST_CHANCE
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), tlast)
-        for c in ctxs:
-            contexts[c].held_off = 0
+        case.sink_stall(mark, soak.credit_cycles(ctxs), soak.d_out)
+        soak.credit_burst(mark, ctxs)
 
     def quiet_reads():
         """Counters, bin counts and STATUS while no vector is in flight and no write is open.
@@ -450,57 +409,12 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             case.write(top.STATUS, int(rng.integers(1, 0x80)))
             case.read(top.STATUS)
 
-    def settled(ctx, state):
-        """Host poll until the last write of the context is stored or refused."""
-        case.apb_wait(state.written)
-        if state.valid:
-            case.wait_ready(ctx, state.gen)
-        else:
-            case.poll(cases.ctx_addr(ctx, top.R_STATE), top.EMPTY | 1 << 6 | state.gen << 8, 0x343)
-
     def read_actives(ctx):
         """Active mode, NRX and adaptive copies, as the model holds them."""
         case.read(cases.ctx_addr(ctx, top.R_ACTIVE_MODE))
         case.read(cases.ctx_addr(ctx, cases.R_ACTIVE_NRX))
         for offset in (cases.A_ACTIVE_ADAPT,) + cases.A_ACTIVE_THRESH + (cases.A_ACTIVE_BINS,):
             case.read(cases.adapt_addr(ctx, offset))
-
-    def release(ctx):
-        """The context's vectors resume once its write has committed, refused ones as NOCHAN."""
-        state = contexts[ctx]
-        if state.wait is None:
-            return
-        case.vec_wait(state.wait)
-        state.wait = None
-        if state.closer is not None:
-            gen_, link, mark = state.closer
-            count = int(rng.integers(1, 4))
-            for i in range(count):
-                vector(ctx, gen_, link, int(rng.integers(0, link.length)), i == count - 1)
-            case.vec_post(mark)
-            state.closer = None
-
-    def expiry(ctx, gen_, link, mark, limit):
-        """The head vector of a generation with no write expires, and any behind it answer NOCHAN.
-
-        A head vector with PRIOR set finds no beat, because the prior source
-        waits for ``mark``, so it expires as a PRIOR record alone and the
-        generation does not fail.
-        """
-        with_prior = rng.random() < MIX_PRIOR_EXPIRY_CHANCE
-        count = 1 if with_prior else int(rng.integers(1, 4))
-        tlast = rng.random() < 0.5
-        for i in range(count):
-            if i == 0:
-                # exactly the limit, unless the output buffer is short of credits
-                case.vec_pace(limit, limit + d_out)
-            vector(ctx, gen_, link, int(rng.integers(0, link.length)), tlast and i == count - 1, prior=with_prior)
-        if with_prior:
-            index = len(case.vec) - 1
-            del priors[index]
-            expiries[index] = mark
-        case.vec_post(mark)
-        case.extra_cycles += limit + 4 * count
 
     def program(ctx, link, settings, setting, gen_):
         case.program(ctx, link, **settings)
@@ -511,58 +425,33 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         case.read(cases.adapt_addr(ctx, cases.A_ADAPT), int(setting.on))
         case.read(cases.adapt_addr(ctx, cases.A_BINS), cases.bins_value(setting.bins))
 
-    def adopt(state, link, settings, setting):
-        state.link, state.active_link = link, link
-        state.k = max([settings["k"]] + ([k for k, _ in setting.bins] if setting.on else []))
-        state.active_nrx = settings["nrx"]
-        state.active_range = (settings["base"], link.length)
-        state.setting = setting
-        lengths[contexts.index(state)] = link.length
-        mix_prior_draw(case, state)
-
     # first write of each context
     for ctx, state in enumerate(contexts):
         link, settings, setting, rows = mix_write(case, ctx, None, True, [])
         program(ctx, link, settings, setting, state.gen)
-        case.apb_post(f"init{ctx}")
-        case.chan_wait(f"init{ctx}")
-        state.written = f"init{ctx}_written"
-        cases.soak_chan_write(case, ctx, state.gen, link, rows, state.written)
-        adopt(state, link, settings, setting)
-    traffic(chunk)
+        soak.first_write(ctx, state, link, rows)
+        soak.adopt(state, link, settings, setting)
+    soak.traffic(chunk)
 
     # The first vectors may wait for an empty context, so the limit is set
     # only once every context is stored.
     for ctx, state in enumerate(contexts):
-        settled(ctx, state)
+        soak.settled(ctx, state)
         read_actives(ctx)
     expired = None
 
     # at least one refused write
     refused = int(rng.integers(rounds // 2, rounds))
     for index in range(rounds):
-        ctx = int(rng.integers(0, top.NCTX))
-        state = contexts[ctx]
-        valid = index != refused and rng.random() >= cases.SOAK_INVALID_CHANCE
-        draw = rng.random()
-        if draw < cases.SOAK_CUT_CHANCE:
-            kind = "cut"
-        elif draw < cases.SOAK_CUT_CHANCE + cases.SOAK_AGAIN_CHANCE and valid:
-            kind = "again"
-        else:
-            kind = "plain"
-        was_prior = flags["prior"]
+        ctx, state, valid, kind = soak.draw_round(index, refused)
+        was_prior = soak.prior_on
         prior_round = rng.random() < MIX_PRIOR_ROUND_CHANCE
         limit, reachable = mix_limit(rng, build, prior_round)
         expire = reachable and rng.random() < cases.SOAK_EXPIRY_CHANCE
-        next_gen = (state.gen + 1) & 3
-        new_gen = (state.gen + 2) & 3 if kind == "cut" else next_gen
+        new_gen = (state.gen + (2 if kind == "cut" else 1)) & 3
         previous_nrx = state.link.nrx if state.link is not None else None
         taken = [contexts[c].active_range for c in range(top.NCTX) if c != ctx and contexts[c].valid]
         link, settings, setting, rows = mix_write(case, ctx, previous_nrx, valid, taken)
-        armed, closed = f"armed{index}", f"closed{index}"
-        cut, cut_closed = f"cut{index}", f"cut{index}_closed"
-        commit = f"commit{index}"
         no_prior, limited = f"noprior{index}", f"limit{index}"
 
         # A reachable limit waits for every PRIOR vector before it, and PRIOR
@@ -577,11 +466,11 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
         case.apb_post(limited)
         if prior_round and not was_prior:
             case.vec_wait(limited)
-        flags["prior"] = prior_round
+        soak.prior_on = prior_round
 
         # host settles the last write and arms the next, two generations
         # ahead past a cut
-        settled(ctx, state)
+        soak.settled(ctx, state)
         case.read(cases.ctx_addr(ctx, top.R_ARM), 0)
         read_actives(ctx)
         if rng.random() < 0.5:
@@ -593,85 +482,25 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
             case.write_error(cases.ctx_addr(ctx, top.R_ARM), 1 | ((state.gen + int(rng.choice([0, 3]))) & 3) << 4)
             case.read(cases.ctx_addr(ctx, top.R_ARM), 0)
         program(ctx, link, settings, setting, new_gen)
-        case.apb_post(armed)
+        case.apb_post(f"armed{index}")
 
-        # old packet closes behind mixed traffic
-        traffic(int(rng.integers(chunk // 2, chunk + 1)))
-        case.vec_wait(armed)
-        waits = [armed]
-        if state.link is not None:
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
-            case.vec_post(closed)
-            waits.append(closed)
-        else:
-            waits.append(state.closed_by)
-
-        # vectors of the next generation expire before its write starts
-        expired = None
-        if expire:
-            expired = f"expired{index}"
-            expiry(ctx, next_gen, link, expired, limit)
-            waits.append(expired)
-        state.wait = commit
-
-        # rewrite as early as the source rule allows
-        for mark in waits:
-            case.chan_wait(mark)
-        if rng.random() < cases.SOAK_REWRITE_GAP_CHANCE:
-            case.chan.append(("G", int(rng.integers(1, 40))))
-        state.written = f"written{index}"
-        if kind == "cut":
-            active = state.active_link
-            cut_beat = int(rng.integers(build.nss_max, active.length * build.nss_max - 1))
-            posts = {}
-            tone = cut_beat // build.nss_max - 2
-            if tone >= 0:
-                posts[(tone + 1) * build.nss_max - 1] = f"cut{index}_stored"
-                cases.soak_qr_wait(case, f"cut{index}_stored", commit)
-            cases.soak_chan_write(case, ctx, next_gen, active, active.rows, cut, posts=posts, cut=cut_beat)
-            case.chan_wait(cut_closed)
-            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
-            case.vec_wait(cut)
-            vector(ctx, next_gen, active, int(rng.integers(0, active.length)), True)
-            case.vec_post(cut_closed)
-        elif kind == "again":
-            cases.soak_chan_write(case, ctx, new_gen, link, rows, f"first{index}")
-            cases.soak_qr_wait(case, f"first{index}", commit)
-            link = cases.soak_rechannel(case, link)
-            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
-        else:
-            cases.soak_chan_write(case, ctx, new_gen, link, rows, state.written, posts={1: commit})
-
-        state.gen, state.valid, state.closed_by = new_gen, valid, None
-        if valid:
-            adopt(state, link, settings, setting)
-            state.held_off = int(rng.integers(0, 3 * chunk))
-        else:
-            state.link = None
-            state.closed_by = f"nochan{index}"
-            state.closer = (new_gen, link, state.closed_by)
-
-        traffic(int(rng.integers(chunk // 2, chunk + 1)))
-        release(ctx)
-        if rng.random() < cases.SOAK_CREDIT_STALL_CHANCE and live():
+        link, expired = soak.rewrite(index, ctx, state, kind, link, rows, limit, expire)
+        soak.rewritten(index, ctx, state, valid, link, settings, setting)
+        if rng.random() < cases.SOAK_CREDIT_STALL_CHANCE and soak.live():
             credit_stall(index)
-        elif rng.random() < MIX_QUIET_CHANCE and live():
+        elif rng.random() < MIX_QUIET_CHANCE and soak.live():
             quiet(index)
 
     # closing packets and final reads
+    soak.close()
     for ctx, state in enumerate(contexts):
-        release(ctx)
-        if state.link is not None:
-            vector(ctx, state.gen, state.link, int(rng.integers(0, state.link.length)), True)
-    case.apb_count("REC", counter["vectors"])
-    for ctx, state in enumerate(contexts):
-        settled(ctx, state)
+        soak.settled(ctx, state)
         read_actives(ctx)
     case.read(top.HOLD_LIMIT)
     case.read(top.STATUS)
     case.read_counters()
     cases.read_bin_counts(case)
-    write_prior_beats(case, priors, expiries, lengths)
+    write_prior_beats(case, soak.priors, soak.expiries, soak.lengths)
     return case
 
 
