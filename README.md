@@ -241,7 +241,7 @@ been synthesized again since.
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
 | Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,637, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 19.8 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup or hold slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +65.0 ps at WC and +821.5 ps at BC (LLR unit), worst hold +20.2 ps at WC (a delay line) and +7.8 ps at BC (output), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC and +815.5 ps at BC (LLR unit), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every one of the 5,287 asynchronous clears timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
 | Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) bit-exact on the synthesized reduced netlist (1,042,926 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
@@ -254,40 +254,41 @@ state row (188,825 cells).
 `make pnr` lays out the reduced build (two streams, eight antennas) unit by
 unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
-boxes. The run above was made on commit 876a1a4, three units at a time, and
-the units that a full disk stopped (the rotation, the ingress, both stages and
-the LLR unit) were laid out again on commit 5f29603. The LLR unit's
-equivalence jobs had not ended then, so it was laid out once more, alone and
-from a fresh clone, on commit 271db31, where its word-level job ended
-EQUIVALENT after 3,071 s of its 3,600 s budget. These commits have the RTL and
-layout scripts of this README's commit. The units and their figures are listed in the
-table below (slack in ps, WC then BC).
+boxes. In a unit layout the port rst_n carries the synchronized reset and has
+the same input budget as any other port, so sign-off checks recovery and
+removal at every asynchronous clear at both corners and times the reset's
+data paths with setup and hold. A clear that no check reaches fails the unit.
+Only the raw reset at the top, which feeds the synchronizer alone, is not
+timed. The run above was made on commit b728682, whose RTL is that of release
+1.3, three units at a time, from a fresh clone (92 minutes on a shared
+machine). The units and their figures are listed in the table below (slack
+in ps, WC then BC).
 
-| Unit | Cells | Setup slack | Hold slack |
-|---|---|---|---|
-| dmd_apri | 16,209 | 406.0 / 1092.2 | 20.8 / 12.7 |
-| dmd_chin | 6,858 | 573.1 / 1059.1 | 34.0 / 23.4 |
-| dmd_chst | 10,940 | 1064.8 / 1288.8 | 30.9 / 10.3 |
-| dmd_delay, WIDTH 1008, DEPTH 15 | 41,376 | 1202.3 / 1358.0 | 42.6 / 14.4 |
-| dmd_delay, WIDTH 10, DEPTH 28 | 615 | 1345.1 / 1447.7 | 35.9 / 24.4 |
-| dmd_delay, WIDTH 114, DEPTH 29 | 7,711 | 1261.6 / 1397.6 | 44.7 / 15.0 |
-| dmd_delay, WIDTH 134, DEPTH 2 | 1,096 | 1338.4 / 1445.4 | 20.2 / 22.1 |
-| dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 |
-| dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 |
-| dmd_llr | 133,937 | 65.0 / 821.5 | 33.1 / 18.1 |
-| dmd_out | 13,356 | 582.7 / 1065.5 | 46.1 / 7.8 |
-| dmd_qrd (glue) | 58,819 | 710.9 / 1128.4 | 49.5 / 18.9 |
-| dmd_qrd_front | 33,701 | 390.6 / 1092.0 | 43.0 / 16.7 |
-| dmd_qrd_out | 17,821 | 438.2 / 1101.7 | 46.5 / 21.7 |
-| dmd_qrd_pe, POS 0, ELEM 0 | 94,668 | 367.9 / 1064.5 | 41.4 / 13.2 |
-| dmd_qrd_pe, POS 0, ELEM 1 | 160,555 | 329.9 / 1050.0 | 44.2 / 15.5 |
-| dmd_qrd_pe, POS 1, ELEM 0 | 71,822 | 334.2 / 1056.9 | 50.3 / 20.9 |
-| dmd_qrd_pe, POS 1, ELEM 1 | 134,083 | 330.9 / 1054.5 | 41.4 / 17.0 |
-| dmd_regs | 23,037 | 464.4 / 1023.0 | 77.2 / 35.4 |
-| dmd_rot | 68,586 | 378.1 / 1039.5 | 62.6 / 23.2 |
-| dmd_stage, STAGE 1 | 182,725 | 190.4 / 911.6 | 33.6 / 10.9 |
-| dmd_stage, STAGE 2 | 154,118 | 374.9 / 991.0 | 38.4 / 12.0 |
-| dmd_vin | 20,153 | 352.9 / 954.3 | 41.1 / 18.8 |
+| Unit | Cells | Setup slack | Hold slack | Recovery slack | Removal slack |
+|---|---|---|---|---|---|
+| dmd_apri | 16,165 | 415.5 / 1093.9 | 31.0 / 17.3 | 1440.5 / 1481.2 | 49.8 / 24.5 |
+| dmd_chin | 6,905 | 581.5 / 1064.7 | 32.5 / 21.9 | 1376.4 / 1447.2 | 46.3 / 33.7 |
+| dmd_chst | 11,182 | 1040.4 / 1284.7 | 22.9 / 6.4 | 1087.0 / 1300.8 | 60.5 / 39.5 |
+| dmd_delay, WIDTH 1008, DEPTH 15 | 41,376 | 1202.3 / 1358.0 | 42.6 / 14.4 | no clear | no clear |
+| dmd_delay, WIDTH 10, DEPTH 28 | 615 | 1345.1 / 1447.7 | 35.9 / 24.4 | no clear | no clear |
+| dmd_delay, WIDTH 114, DEPTH 29 | 7,711 | 1261.6 / 1397.6 | 44.7 / 15.0 | no clear | no clear |
+| dmd_delay, WIDTH 134, DEPTH 2 | 1,096 | 1338.4 / 1445.4 | 20.2 / 22.1 | no clear | no clear |
+| dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 | no clear | no clear |
+| dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 | no clear | no clear |
+| dmd_llr | 133,675 | 62.6 / 815.5 | 54.6 / 21.6 | 914.5 / 1235.8 | 80.0 / 36.8 |
+| dmd_out | 13,132 | 541.5 / 1044.7 | 34.0 / 5.1 | 1278.8 / 1401.8 | 34.0 / 26.0 |
+| dmd_qrd (glue) | 59,425 | 691.5 / 1123.9 | 42.6 / 11.8 | 971.6 / 1260.4 | 112.2 / 51.1 |
+| dmd_qrd_front | 34,399 | 381.8 / 1087.6 | 46.2 / 18.2 | 1126.6 / 1329.4 | 80.2 / 37.6 |
+| dmd_qrd_out | 17,056 | 433.3 / 1102.5 | 49.8 / 22.2 | 1440.4 / 1479.2 | 52.8 / 27.4 |
+| dmd_qrd_pe, POS 0, ELEM 0 | 95,015 | 330.4 / 1051.3 | 45.2 / 15.9 | 855.3 / 1196.3 | 160.6 / 76.1 |
+| dmd_qrd_pe, POS 0, ELEM 1 | 160,193 | 315.6 / 1043.8 | 35.3 / 16.4 | 672.5 / 1116.0 | 240.2 / 107.9 |
+| dmd_qrd_pe, POS 1, ELEM 0 | 71,729 | 314.9 / 1050.0 | 42.5 / 17.4 | 878.0 / 1206.1 | 210.2 / 99.9 |
+| dmd_qrd_pe, POS 1, ELEM 1 | 134,169 | 333.4 / 1056.4 | 46.0 / 15.6 | 774.8 / 1158.1 | 171.7 / 88.2 |
+| dmd_regs | 22,809 | 438.3 / 1001.9 | 77.9 / 35.6 | 1051.3 / 1294.8 | 132.6 / 68.1 |
+| dmd_rot | 67,828 | 387.2 / 1084.1 | 26.6 / 12.2 | 1192.1 / 1360.9 | 71.5 / 29.6 |
+| dmd_stage, STAGE 1 | 182,587 | 231.8 / 925.5 | 28.4 / 3.5 | 999.4 / 1278.7 | 158.8 / 62.0 |
+| dmd_stage, STAGE 2 | 152,000 | 373.6 / 1004.0 | 36.2 / 10.9 | 795.2 / 1165.4 | 137.1 / 64.3 |
+| dmd_vin | 19,884 | 404.2 / 970.2 | 46.9 / 22.7 | 1247.7 / 1384.3 | 48.9 / 27.6 |
 
 Every routed netlist is proved equal to the word-level reference of its own
 synthesis and to the equivalence checker's independent reference of the RTL,
@@ -439,11 +440,13 @@ by review, with its reason.
   Stage 1 alone meets it by 26.3 ps on the base
   multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
   enumeration step, because a lead there would add to the latency.
-- The layouts of this release do not time the release of reset. The unit
-  runs take the synchronized reset at the port rst_n, which the SDC cuts as
-  it does the raw reset at the top, and sign-off checks only setup and hold,
-  so recovery and removal at the asynchronous clears and the paths that read
-  the synchronized reset as data (chan_tready, prior_tready) are untimed.
+- The layouts of release 1.3 (commits 876a1a4, 5f29603 and 271db31) did not
+  time the release of reset, because the SDC cut the synchronized reset at a
+  unit's port as it cuts the raw reset at the top, and sign-off checked only
+  setup and hold. The layout run in Measured Results times it, on the same
+  RTL. The path from the synchronizer to each unit is timed only by the port
+  budget (150 ps of wire, 40 ps minimum input delay), because the top is not
+  laid out.
 - The slot table's write (the QR output stage's slot valid and the tone's
   two-slot bit) reaches all 8,192 table flops across the QR unit and the
   ingress. These flops hold their value through a select, not an enable pin,
