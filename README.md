@@ -372,8 +372,9 @@ by review, with its reason.
   a counter-hypothesis is clipped), not the arithmetic. The test stays in
   `make model-test` as an expected failure that fails the run if it passes
   (`make prior-accuracy` prints the figures).
-- The word-level equivalence job of the routed LLR unit took 3,071 s of its
-  3,600 s budget on a loaded machine, against 26 s for an earlier version of
+- The word-level equivalence job of the routed LLR unit took 3,071 s and, in
+  the layout run that times the reset, 3,237 s of its 3,600 s budget on a
+  loaded machine, against 26 s for an earlier version of
   the unit (`tools/README.rst`). A slower machine or a further change to the
   unit can run it out of budget, which fails `make pnr` with no answer rather
   than a verdict.
