@@ -163,12 +163,21 @@ The runs are listed below.
 | 3 | exit 0: 306 model tests passed with 2 expected failures, every unit test and 253 top-level runs passed | 653 |
 
 On the RTL with per-tone adaptive K and M, `.ci/run` passed in the same way
-from a fresh clone of commit 5f29603, whose files other than this README are
-those of this README's commit: 6 of 6 targets in 26.9 minutes (tb-cases 101,
-lint 254, elab 3, test 1,000 and mutants 244 seconds in turn, coverage 1,172
-and formal 184 seconds beside them), with 357 model tests passed and the 2
-expected failures, every unit test and 293 top-level runs, while layout jobs
-shared the machine.
+from a fresh clone of commit 5f29603 (release 1.3, whose files other than
+this README are those of the tag): 6 of 6 targets in 26.9 minutes, with 357
+model tests passed and the 2 expected failures, every unit test and 293
+top-level runs, while layout jobs shared the machine. After the review
+cleanup and the new tests, a run of the same kind on commit ab9f3f6 failed
+its coverage target, because three coverage exclusions named lines that the
+cleanup had split into several. The exclusions were made to follow them, and
+`.ci/run` from a fresh clone of commit da992e0, whose files other than this
+README are those of this README's commit, passed 6 of 6 targets in 16.2
+minutes (tb-cases 67, lint 188, elab 4, test 585 and mutants 116 seconds in
+turn, coverage 700 and formal 132 seconds beside them): 373 model tests
+passed and the 2 expected failures, every unit test, 312 top-level runs,
+coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
+planted faults killed and 35 formal tasks. A layout run shared the machine
+for its first minutes.
 
 | Target | What it runs |
 |---|---|
@@ -229,7 +238,7 @@ been synthesized again since.
 | Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
 | Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.6% lines, 97.1% branches, 86 of 86 cover points | `make coverage` |
+| RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 86 of 86 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
 | Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
