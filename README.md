@@ -176,8 +176,7 @@ minutes (tb-cases 67, lint 188, elab 4, test 585 and mutants 116 seconds in
 turn, coverage 700 and formal 132 seconds beside them): 373 model tests
 passed and the 2 expected failures, every unit test, 312 top-level runs,
 coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
-planted faults killed and 35 formal tasks. A layout run shared the machine
-for its first minutes.
+planted faults killed and 35 formal tasks.
 
 | Target | What it runs |
 |---|---|
