@@ -191,6 +191,7 @@ planted faults killed and 35 formal tasks.
 | `make prior-accuracy` | Accuracy with consistent Gaussian priors: BER, sign agreement and extrinsic mutual information against floating point |
 | `make adapt-sweep` | Floating-point sweep of thresholds and bins that fixed the adaptive K and M setting |
 | `make adapt-accuracy` | Accuracy of the adaptive setting: mean slots, BER against fixed K 16 and K 8, floating and fixed point |
+| `make unit-chan-soak` | The channel unit testbench over a range of case seeds at chosen builds, run by hand (`dv/unit/chan/unit.mk`) |
 | `make mutants-equiv` | The equivalence proofs of the surviving planted faults (`mutants-equiv-controls` runs planted faults that must fail them) |
 | `make synth` | Bottom-up synthesis of the default build and one timing run of the whole design |
 | `make synth-unit UNIT=dmd_stage STAGE=2` | One unit alone, with the same port budgets as in `make synth` |
