@@ -108,8 +108,8 @@ Reset returns every context to EMPTY with no failed generation, clears every
 shadow and active mode to the values in section 7, clears ARM, the status,
 the interrupt enables, the hold limit and every counter, restarts the hold
 count of the vector at the head of the stream, returns every credit and
-empties every queue, the prior FIFO included, and ends any realignment of the
-prior stream (section 5.4). Records that were in flight are lost. There is one
+empties every queue, the prior FIFO included, and clears the refused mark
+and the late list of the prior stream (section 5.4). Records that were in flight are lost. There is one
 clock domain, so this is the only reset.
 
 5 Stream Formats
@@ -377,7 +377,7 @@ Code  Name    Cause
 2     STALE   Generation neither current nor next
 3     RANGE   Tone at or beyond the context's LENGTH
 4     HOLD    Held for HOLD_LIMIT cycles
-5     PRIOR   Prior beat of another vector, realignment or prior wait
+5     PRIOR   Prior beat of another vector, or no beat at a hold expiry
 ====  ======  ===========================================================
 
 5.4 Prior Stream
@@ -396,7 +396,7 @@ tdata[(12s+b)LLR_W +: LLR_W]        A priori LLR of output bit b of stream s, si
 tuser[1:0]                          Context of the vector
 tuser[12:2]                         Tone of the vector
 tuser[14:13]                        Generation of the vector
-tlast                               Last beat of a packet's priors
+tlast                               Last beat of a packet's priors, not used
 ==================================  =============================================
 
 A positive LLR favours bit value 0. Fields of streams at or above the
@@ -406,59 +406,74 @@ LLRs enter detection.
 
 Accepted beats wait in a FIFO. ``prior_tready`` is a register, high in cycle
 t + 1 exactly when the beats accepted up to and including cycle t, less those
-taken (by a vector or by the drop below) before cycle t, number fewer than
-four. The FIFO therefore holds at most four beats, and with a beat on offer
+taken (consumed or dropped, below) before cycle t, number fewer than four. The
+FIFO therefore holds at most four beats, and with a beat on offer
 in every cycle the stream sustains one beat per cycle while vectors take them
 at that rate. A beat accepted in cycle t can be taken in cycle t + 2 or later.
 The first beat that the port can accept after reset is on the third rising
 edge after ``rst_n`` rises, as on the other ports. A beat may be accepted any
 number of cycles before its vector.
 
-A vector with PRIOR set is paired at the head of the vector stream as
-follows, with the rules of section 5.2 applied after rule P1.
+A vector with PRIOR set is paired at the head of the vector stream by the
+rules below, which apply before those of section 5.2. A beat matches a vector
+when its context, tone and generation equal the vector's.
 
-P1. If the vector's context is realigning (below), the vector is admitted
-    with an error record ``PRIOR`` and takes no beat, whatever the state of
-    its context. A vector with PRIOR clear is never affected by
-    realignment.
+P1. The vector can be admitted only in a cycle in which a beat can be taken,
+    and it then takes the beat at the head of the FIFO, whatever its outcome
+    by the rules of section 5.2 (OK, NOCHAN, STALE, RANGE or HOLD). In a
+    cycle without a beat the vector waits as a held vector does.
 
-P2. Otherwise the vector can be admitted only in a cycle in which a beat can
-    be taken and no drop is in progress. It then takes the oldest beat,
-    whatever its outcome by the rules of section 5.2 (OK, NOCHAN, STALE,
-    RANGE or HOLD), so the two streams stay paired. In a cycle without a beat
-    the vector waits as a held vector does.
+P2. A matching beat is consumed and its LLRs enter the vector's detection.
+
+P3. A beat that does not match gives the vector an error record ``PRIOR`` in
+    place of the record of its own outcome. A beat that meets its first such
+    vector stays at the head of the FIFO, marked as refused, because after a
+    lost beat it belongs to the next vector with PRIOR set. A refused beat
+    that meets a second vector it does not match is consumed.
+
+The mismatch changes only the record: the vector takes the slots, the credit
+and the in-flight count of its own outcome, and an expiry still fails the
+generation. A vector whose own outcome is OK therefore still reads its entry
+and takes the slots of its tone's K (section 5.2). The STATUS bits and
+counters follow the record's status, so only STATUS.PRIOR and CNT_PRIOR take
+the event.
+
+The detector keeps the context, tone and generation of the two latest vectors
+with PRIOR set that were admitted with a ``PRIOR`` record, under rule P3 or
+at an expiry without a beat (below). This late list is emptied when a vector
+consumes a matching beat. A beat at the head of the FIFO that equals an entry
+of the list is late. It cannot be taken and is dropped in that cycle, and
+that entry and every older one leave the list. The refused mark and the list
+change at the end of the cycle, the entries that a drop removes before the
+vector admitted in the cycle joins, and a vector that joins a full list
+pushes out the oldest entry. A beat is taken when a vector consumes it or
+when it is dropped, and a beat can be taken in a cycle when the FIFO holds a
+beat accepted at least two cycles before and the beat at its head is not
+late.
 
 The hold count of section 5.2 also advances in every cycle in which
-``vec_tvalid`` is high and a vector with PRIOR set waits under rule P2,
-whatever the state of its context. When the count expires (section 5.2)
-and no beat can be taken in that cycle, the vector is admitted with an error
-record ``PRIOR`` that takes no beat, and the context's generation does not
-fail. When a beat can be taken, an expiry is handled by section 5.2 (record
-``HOLD``, generation failed) and the vector takes the beat.
+``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
+whatever the state of its context. When the count expires (section 5.2) and
+no beat can be taken in that cycle, the vector is admitted with an error
+record ``PRIOR`` that takes no beat, it joins the late list, and the
+context's generation does not fail. When a beat can be taken, an expiry is
+handled by section 5.2 (record ``HOLD``, generation failed) and the vector
+takes the beat.
 
-A vector that takes a beat whose context, tone or generation differs from its
-own gets an error record ``PRIOR`` in place of the record of its own outcome.
-The beat is consumed. The mismatch changes only the record: the vector takes
-the slots, the credit and the in-flight count of its own outcome, and an
-expiry still fails the generation. A vector whose own outcome is OK therefore
-still reads its entry and takes the slots of its tone's K (section 5.2). The STATUS bits and counters follow the
-record's status, so only STATUS.PRIOR and CNT_PRIOR take the event. Both
-streams are then realigned:
+These rules pair the streams again whether or not contexts interleave on
+them, and ``prior_tlast`` takes no part in them. As long as neighbouring
+vectors with PRIOR set differ in context, tone or generation, one lost beat
+gives one ``PRIOR`` record, that of the vector that meets the next vector's
+beat. One repeated beat, one beat whose tag is wrong, or one beat sent for a
+vector with PRIOR clear gives at most two. Every later vector takes its own
+beat. For example, when the beat of vector v3 is lost, v3 meets the beat of
+v4, which stays refused, and v4 consumes it. When the beat of v3 is sent
+twice, v4 meets the copy and leaves it refused, v5 consumes the copy, and the
+beats of v4 and v5 are dropped as late.
 
-* Unless the mismatched beat carried ``prior_tlast``, beats are dropped from
-  the head of the FIFO from the cycle after the mismatch on, one in every
-  cycle in which a beat can be taken, up to and including the next beat with
-  ``prior_tlast``. No vector takes a beat while the drop is in progress, and
-  a dropped beat counts as taken in the ready rule above.
-* Unless the mismatched vector carried ``vec_tlast``, its context is
-  realigning from the cycle after its admission up to and including the
-  admission of that context's next vector with ``vec_tlast``.
-
-A vector that gets a ``PRIOR`` record under rule P1 or at an expiry without a
-beat carries ``vec_tlast`` into its record as usual, and ends its context's
-realignment when it carries ``vec_tlast``. These ``PRIOR`` records read no
-entry, count as error records in the packet statistics, take one slot and
-are not in flight.
+A vector that gets a ``PRIOR`` record at an expiry without a beat carries
+``vec_tlast`` into its record as usual. It reads no entry, counts as an error
+record in the packet statistics, takes one slot and is not in flight.
 Nothing on the prior stream interacts with channel writes, commits or the
 register block, so a beat accepted in the cycle of a commit or a drain rewrite
 waits in the FIFO like any other.
@@ -759,8 +774,7 @@ Vector of a failed generation         Admitted, NOCHAN record
 Vector with a stale generation        Admitted, STALE record
 Vector tone at or beyond LENGTH       Admitted, RANGE record
 Vector held for HOLD_LIMIT cycles     Admitted, HOLD record, generation failed
-Prior beat of another vector          Admitted, PRIOR record, streams realigned
-PRIOR vector while realigning         Admitted, PRIOR record, no beat taken
+Prior beat of another vector          Admitted, PRIOR record, beat refused once
 PRIOR vector expired without a beat   Admitted, PRIOR record, no beat taken
 Malformed channel write               Rest dropped, context EMPTY, generation failed
 Invalid mode at commit                Write dropped, context EMPTY, generation failed
