@@ -157,13 +157,17 @@ first cycle D in which all of the following hold:
   write at 16 or above or cycle 41 of an LLR write,
 * no commit or error of an earlier write takes effect in cycle D - 1.
 
-The decision uses the mode check of cycle D - 1. The commit takes effect in
+A tone is in the QR unit from the cycle in which it enters up to and including
+the cycle of its store write. The decision uses the mode check of cycle D - 1.
+The commit takes effect in
 the next cycle, C = D + 1, which is called the commit cycle. The rule above
 keeps the shadow, ARM and active modes unchanged from cycle D - 1 to the
 commit cycle, so the mode checked is the mode committed. The pending flag is
 set at the edge that accepts the first beat, so a commit that waits for
-nothing falls three cycles after the beat's handshake cycle. The channel
-stream resumes in the commit cycle.
+nothing falls three cycles after the beat's handshake cycle. In a build with
+NSS_MAX of 4 the channel stream resumes in the commit cycle. With fewer stream
+positions ``chan_tready`` follows the rate of one tone per four cycles from the
+commit cycle on, and the cycles in which it is high are free.
 
 The pending flag stays set up to and including the commit cycle. From the
 cycle in which the pending flag is set and the context has no vector in
@@ -189,8 +193,10 @@ Each tone is written into the store 19 NRX_MAX + 2 ceil(NRX_MAX / 4) +
 40 NSS_MAX - 7 + w cycles after it enters the QR unit, at every NRX, where w
 (0 to 3) aligns it to the unit's four-cycle frame (309 + w cycles in the
 default build, 229 + w in the reduced build). The context becomes READY in the
-cycle after the store write of tone LENGTH - 1, and ``CNT_WRITES`` counts in
-that cycle. A tone of a failed write that is still in the QR unit is written
+cycle after the store write of tone LENGTH - 1, and the completion is a
+``CNT_WRITES`` event of that cycle (section 7.2), unless a later write of the
+context has failed since, when the context stays EMPTY. A tone of a failed
+write that is still in the QR unit is written
 into the store but changes no state.
 
 The vector ingress keeps the slot count of every tone of every context
@@ -215,8 +221,9 @@ Code   State  Meaning
 3      WRITE  Committed, tones of generation G_c still to be stored
 =====  =====  ===============================================================
 
-DRAIN is shown from the cycle after the pending flag is set up to and
-including the commit cycle, or the cycle in which the write fails.
+DRAIN is shown from the second cycle after the handshake of the write's first
+beat up to and including the commit cycle, or the cycle in which the write
+fails.
 
 The cases below end a write as an error. The context becomes EMPTY, its failed
 generation becomes the write's generation, ``STATUS.CHAN`` or ``STATUS.MODE``
@@ -235,7 +242,10 @@ takes effect in the commit cycle.
 
 A first beat that carries ``tlast`` where the write needs more beats is found
 only once the committed LENGTH is known, so that write commits (the shadow is
-copied if ARM matches) and fails in the next cycle.
+copied if ARM matches) and fails in the next cycle. ``chan_tready`` stays low
+in the commit cycle of such a write. Likewise a first beat without ``tlast``
+that is the write's only beat (NSS_MAX of 1, LENGTH of 1) commits and fails in
+the next cycle.
 
 The channel input reports one write error per cycle. A beat that cuts an open
 write and is itself a first beat that is not beat 0 of tone 0 ends two writes.
@@ -253,8 +263,10 @@ the same generation is dropped whole.
 
 The channel source must not start the write of a context's next generation
 before the vector carrying ``tlast`` of the current generation of that context
-has been accepted. Here the current generation is that of the context's last
-write, whether it committed or failed, so the packet of a failed write must
+has been accepted. Here the ``tlast`` vector is that of the generation's last
+packet, and the source sends no vector of the generation after it. Here the
+current generation is that of the context's last write, whether it committed
+or failed, so the packet of a failed write must
 also be closed by its ``tlast`` vector (answered NOCHAN) before the resend.
 Otherwise vectors of the old packet that are still queued
 become stale error records. A write that waits for this rule must not delay
@@ -454,7 +466,8 @@ late.
 The hold count of section 5.2 also advances in every cycle in which
 ``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
 whatever the state of its context. When the count expires (section 5.2) and
-no beat can be taken in that cycle, the vector is admitted with an error
+no beat can be taken in that cycle (also when the head beat is late), the
+vector is admitted with an error
 record ``PRIOR`` that takes no beat, it joins the late list, and the
 context's generation does not fail. When a beat can be taken, an expiry is
 handled by section 5.2 (record ``HOLD``, generation failed) and the vector
@@ -572,7 +585,9 @@ Counters are 32 bits and wrap. ``irq`` is the OR of
 STATUS AND IRQ_ENABLE, registered, so it follows a change of either register
 one cycle later. CNT_NOCHAN, CNT_STALE, CNT_RANGE, CNT_HOLD and CNT_PRIOR count at the
 admission of the vector whose record carries that status, not when the record
-is sent. An admission reaches the registers in the
+is sent. CNT_SATURATED and CNT_CLIPPED take the LLRs of a record as events of
+cycle A + LATENCY - 1, in which the record is written into the output buffer.
+An admission reaches the registers in the
 cycle after the vector is accepted, and a record sent on the record stream in
 the cycle after it leaves, and each is an event of that cycle below. A
 channel write error is an event of the cycle in which it takes effect (section
@@ -587,9 +602,9 @@ CNT_CLEAR in one cycle therefore leave the counter at zero.
 
 Context c has its registers at 0x100 + 0x40 c.
 
-======  ===========  ===  ======================================================================================
+======  ===========  ===  ============================================================================================================
 Offset  Name         Acc  Fields (shadow unless noted)
-======  ===========  ===  ======================================================================================
+======  ===========  ===  ============================================================================================================
 0x00    MODE         RW   [2:0] NSS, [6:4] MOD0, [10:8] MOD1, [14:12] MOD2, [18:16] MOD3, [24:20] K, [28:25] M
 0x04    N0           RW   [31:0] noise variance in y LSB squared
 0x08    LLR          RW   [7:0] LLR_SCALE, unsigned, 4 fractional bits, [14:8] CLIP, [16] EXT
@@ -597,7 +612,7 @@ Offset  Name         Acc  Fields (shadow unless noted)
 0x10    LABEL1       RW   [4k+3:4k] MAP(8+k) for k = 0 to 3, [27:16] INV
 0x14    STORE        RW   [10:0] BASE, [27:16] LENGTH
 0x18    ARM          RW   [0] ARM, [5:4] ARM_GEN
-0x1C    STATE        RO   [1:0] state, [5:4] G_c, [6] failed, [9:8] failed generation, [23:16] vectors in flight
+0x1C    STATE        RO   [1:0] state, [5:4] G_c, [6] failed, [9:8] failed generation, 0 while [6] is clear, [23:16] vectors in flight
 0x20    SIGMA        RO   [19:0] SIGMA of the shadow N0
 0x24    N0_DERIVED   RO   [4:0] PED_SHIFT, [24:8] N0_INV of the shadow N0
 0x28    ACTIVE_MODE  RO   Active copy of MODE
@@ -606,7 +621,7 @@ Offset  Name         Acc  Fields (shadow unless noted)
 0x34    NRX          RW   [3:0] NRX, receive antennas
 0x38    ACTIVE_NRX   RO   Active copy of NRX
 0x3C    PRIOR_GAIN   RO   [17:0] G of the shadow N0 and LLR_SCALE
-======  ===========  ===  ======================================================================================
+======  ===========  ===  ============================================================================================================
 
 MOD codes are 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM, 4 1024-QAM and 5
 4096-QAM. MODn is the modulation of original stream n. The reset values are
@@ -668,8 +683,9 @@ write that reuses its generation value four packets later.
   commits in that cycle is refused, and an ARM for the next generation is
   accepted and stays set.
 
-An ARM written while the write of generation G_w + 1 is pending is accepted and
-taken by that commit. An ARM written after the commit of its own generation is
+An ARM written while the write of generation G_w + 1 is pending, with its
+cycle 2 before the commit cycle, is accepted and taken by that commit. An ARM
+written after the commit of its own generation is
 refused, so the host learns that the mode missed its packet. A write that
 reuses the generation G_w cannot be armed, and its commit keeps the active
 mode.
