@@ -264,7 +264,7 @@ the same generation is dropped whole.
 The channel source must not start the write of a context's next generation
 before the vector carrying ``tlast`` of the current generation of that context
 has been accepted. Here the ``tlast`` vector is that of the generation's last
-packet, and the source sends no vector of the generation after it. Here the
+packet, and the source sends no vector of the generation after it. The
 current generation is that of the context's last write, whether it committed
 or failed, so the packet of a failed write must
 also be closed by its ``tlast`` vector (answered NOCHAN) before the resend.
