@@ -332,7 +332,8 @@ as the failed one.
 A vector is accepted only in a cycle in which it is admitted, and no vector
 waits inside the detector. Within a cycle ``vec_tready`` depends only on the
 context, generation and PRIOR fields of ``vec_tuser`` and on registers (the
-credits, the slot, the hold count, the prior FIFO's head, and the states and
+credits, the slot, the hold count, the prior FIFO's head, the refused mark,
+the late list and the owed count of section 5.4, and the states and
 flags of the contexts), not on ``vec_tvalid``, the tone, ``vec_tdata``,
 ``vec_tlast`` or the prior stream's ports. Admission needs a
 free credit (section 6).
@@ -450,26 +451,33 @@ and takes the slots of its tone's K (section 5.2). The STATUS bits and
 counters follow the record's status, so only STATUS.PRIOR and CNT_PRIOR take
 the event.
 
-The detector keeps the context, tone and generation of the two latest vectors
-with PRIOR set that were admitted with a ``PRIOR`` record, under rule P3 or
-at an expiry without a beat (below). This late list is emptied when a vector
-consumes a matching beat. A beat at the head of the FIFO that equals an entry
-of the list is late. It cannot be taken and is dropped in that cycle, and
-that entry and every older one leave the list. The refused mark and the list
-change at the end of the cycle, the entries that a drop removes before the
-vector admitted in the cycle joins, and a vector that joins a full list
-pushes out the oldest entry. A beat is taken when a vector consumes it or
-when it is dropped, and a beat can be taken in a cycle when the FIFO holds a
-beat accepted at least two cycles before and the beat at its head is not
-late.
+The detector keeps a late list, which holds the context, tone and generation
+of up to four vectors with PRIOR set that were admitted without their own
+beat, and an owed count. A vector joins the list when it is admitted with a
+``PRIOR`` record under rule P3 or at an expiry without a beat (below), and a
+vector that joins a full list pushes out the oldest entry. When the vector
+that pushes out an entry was admitted at an expiry, the owed count rises by
+one, saturating at 65,535. A vector that consumes a matching beat empties the
+list and clears the count, and joins the list itself if that beat was
+refused, because its own beat may still follow.
+
+A beat at the head of the FIFO is late when it equals an entry of the list
+or the owed count is not zero. A late beat cannot be taken and is dropped in
+the cycle in which it is at the head. A dropped beat that equals entries of
+the list removes the newest of them and every older entry and clears the
+owed count, and one that equals none lowers the count by one. The refused
+mark, the list and the count change at the end of the cycle, the changes of a
+drop before those of the vector admitted in the cycle. A beat is taken when a
+vector consumes it or when it is dropped, and a beat can be taken in a cycle
+when the FIFO holds a beat accepted at least two cycles before and the beat
+at its head is not late.
 
 The hold count of section 5.2 also advances in every cycle in which
 ``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
 whatever the state of its context. When the count expires (section 5.2) and
 no beat can be taken in that cycle (also when the head beat is late), the
-vector is admitted with an error
-record ``PRIOR`` that takes no beat, it joins the late list, and the
-context's generation does not fail. When a beat can be taken, an expiry is
+vector is admitted with an error record ``PRIOR`` that takes no beat, it
+joins the late list, and the context's generation does not fail. When a beat can be taken, an expiry is
 handled by section 5.2 (record ``HOLD``, generation failed) and the vector
 takes the beat.
 
@@ -479,7 +487,9 @@ vectors with PRIOR set differ in context, tone or generation, one lost beat
 gives one ``PRIOR`` record, that of the vector that meets the next vector's
 beat. One repeated beat, one beat whose tag is wrong, or one beat sent for a
 vector with PRIOR clear gives at most two. Every later vector takes its own
-beat. For example, when the beat of vector v3 is lost, v3 meets the beat of
+beat. When the prior source stalls and vectors expire without a beat, their
+beats are dropped as late when they arrive, however many vectors expired. For
+example, when the beat of vector v3 is lost, v3 meets the beat of
 v4, which stays refused, and v4 consumes it. When the beat of v3 is sent
 twice, v4 meets the copy and leaves it refused, v5 consumes the copy, and the
 beats of v4 and v5 are dropped as late.
