@@ -47,8 +47,8 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 # A unit laid out alone has its whole bus interface on the die edge, about
 # 2,000 pins on a core of 3,000 cells, so its core is drawn at half the
 # utilization to give the pins enough perimeter. Its ports, rst_n among them,
-# are timed against registers in the neighbouring units (the SDC reads
-# PORT_BUDGET).
+# are timed against registers in the neighbouring units, except those wired to
+# ports of the top, which keep the top's budget (the SDC reads PORT_BUDGET).
 ifneq ($(DESIGN_NAME),dmd_top)
 export CORE_UTILIZATION = 20
 export PORT_BUDGET      = unit
