@@ -174,8 +174,8 @@ pnr-one:
 	rc=$$?; cat $(PNR_LINE); exit $$rc
 
 # Registers keep their source names, so the word-level reference of the same
-# run pairs them under the control rule. The unit is timed against registers
-# in its neighbours, as in the bottom-up synthesis.
+# run pairs them under the control rule. The unit's ports have the budgets of
+# the bottom-up synthesis.
 pnr-synth:
 	rm -rf $(PNR_ROOT)
 	mkdir -p $(PNR_SYNTH) $(PNR_FLOW) $(PNR_EQUIV)/in

@@ -64,8 +64,8 @@ if {[env_or SYNTH_KEEP ""] ne ""} {
   set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
 }
 
-# The constraints read port_budget: "unit" times every port against a
-# registered driver or receiver in a neighbouring unit
+# The constraints read port_budget: "unit" times every port between units
+# against a registered driver or receiver in a neighbouring unit
 set port_budget [env_or SYNTH_PORT_BUDGET top]
 foreach sdc $env(SYNTH_SDC) {
   read_sdc $sdc
