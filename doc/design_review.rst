@@ -15,8 +15,9 @@ through the plan. A second reading of the plan and the requirements added the
 findings of section 5, a review of the revised specification those of
 section 6, the review of the revision for area and timing those of
 section 7, the review of the release closure those of section 8, the
-review of the eight-antenna revision those of section 9, and the review of
-the a priori input those of section 10. The tables give the failing case, its severity, the fix that the
+review of the eight-antenna revision those of section 9, the review of
+the a priori input those of section 10, and the review of the prior stream's
+pairing rule those of section 13. The tables give the failing case, its severity, the fix that the
 specification carries (or the reason for none) and the test or run that
 covers it.
 
@@ -448,7 +449,7 @@ the plan.
    * - P3
      - The prior source sends one beat twice. Every later vector with PRIOR set, in every context, takes the beat of the vector before it and mismatches until reset. A beat that is lost leaves the last vector of the pass waiting for it forever, past any hold limit, and the vector stream stops.
      - Medium
-     - The prior stream marks the end of each packet with tlast. After a mismatch the ingress drops beats through the next prior tlast and answers the rest of the context's vector packet with PRIOR records that take no beat. A vector waiting for its beat counts toward the hold limit and then takes a PRIOR record without a beat.
+     - A vector waiting for its beat counts toward the hold limit and then takes a PRIOR record without a beat. A mismatched beat is handled by the pairing rule of section 13, which replaced a realignment up to the next tlast of each stream (cases S1 to S4).
      - prior_repeated_beat, prior_lost_beat_mid, prior_lost_beat_end, prior_tuser_mismatch, unit-vec (tb_vinprior), formal-prior
    * - P4
      - Candidate A has bit value 1 and a true PED of 300,000, saturated to 262,143. Candidate B has bit value 0, PED 262,000 and a prior sum of 10,000. Totals wider than the PED give 262,143 against 272,000, so the difference favours 1, where the exact totals favour 0.
@@ -556,3 +557,72 @@ were mended with no change of any record, latency or port cycle.
      - Low
      - The selects read padded copies through indices of their own width. No reachable value changes.
      - make elab (no warning), make test
+
+13 Pairing of the Prior Stream
+==============================
+
+The rule that pairs vectors with PRIOR set with their beats (Interface
+Specification, section 5.4) was reviewed by a reviewer who had no part in it
+and had the requirements and the specification. In the present rule a beat
+that does not match is refused once and consumed by the next vector that does
+not match it, and beats of vectors answered without their own beat are dropped
+as late. Rows S1 to S4 are the cases that the earlier realignment up to the
+next tlast of each stream never recovered from. Rows S5 to S9 are faults of the
+present rule, and their fixes are open. In every case HOLD_LIMIT is 500 unless
+the case says otherwise, v(i) is the i-th vector with PRIOR set and b(i) is its
+beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - One context, 40 packets of four vectors with PRIOR set on tones 4(p mod 8) to 4(p mod 8) + 3, with b(3), the beat of packet 0's last vector, which carries prior_tlast, lost. The realignment never closed the offset, and every one of the 148 vectors after the third packet got a PRIOR record.
+     - High
+     - Fixed by the present rule. v(3) meets b(4) and gets a PRIOR record, b(4) stays at the head as refused and v(4) consumes it. Every later vector takes its own beat, so there is one PRIOR record and no idle cycle.
+     - prior_lost_tlast_beat, the model tests of the prior stream
+   * - S2
+     - As S1 with b(3) sent twice. Every vector after the third packet got a PRIOR record.
+     - High
+     - Fixed by the present rule. v(4) meets the copy and leaves it refused, v(5) consumes it, and b(4) and b(5) are dropped as late in the next two cycles. Two PRIOR records and two idle cycles on the vector stream.
+     - prior_repeated_tlast_beat, the model tests of the prior stream
+   * - S3
+     - As S1 with HOLD_LIMIT 0 and 12 packets. A vector waited for a beat that would never come, with no expiry to end the wait, and the vector stream stopped for good.
+     - High
+     - Fixed by the present rule. No beat is dropped before a vector has been answered without it, so v(3) is answered from b(4) at once. One PRIOR record, and no vector waits. A vector with PRIOR set whose beat is lost just before the prior stream goes idle still waits for the next beat, as HOLD_LIMIT 0 defines.
+     - prior_lost_beat_no_hold, the model tests of the prior stream
+   * - S4
+     - Contexts 0 and 1 interleaved vector by vector, in packets of four and three vectors with PRIOR set, with the ninth beat lost in mid-packet. 423 of the 452 later vectors got PRIOR records.
+     - High
+     - Fixed by the present rule, which does not depend on packets or contexts. v(8) meets b(9) of the other context, which stays refused and is consumed by v(9). One PRIOR record.
+     - prior_interleaved_lost_beat, the model tests of the prior stream
+   * - S5
+     - One context on tones 0 to 2,047 in order, with a beat for every vector. Any of the following leaves the beats of more than two vectors that were answered with PRIOR records still to come: the prior source idles for about 1,500 cycles before b(20), so v(20), v(21) and v(22) expire without beats; beats are sent for two neighbouring vectors with PRIOR clear; b(3) is sent three times; b(3) and b(4) are each sent twice; or b(3) is sent twice and b(4) comes after one more expiry. The late list keeps two vectors, so the oldest such beat (b(20) in the first case) is not recognised as late. v(23) refuses it and v(24) consumes it, every later beat is refused by one vector and consumed by the next, the beats fall one vector further behind with every pair, and every later vector gets a PRIOR record until reset. With the tones of S1, which repeat every 32 vectors, the stall gives PRIOR records to v(20) to v(79), and every vector from v(80) on is recorded OK with the priors of the vector 32 before it.
+     - High
+     - Open. Bound what the list must hold (no expiry without a beat while the list is full, and a stated limit on extra beats in a row), or flag a list overflow in STATUS with a way for the host to empty the prior FIFO.
+     - Not covered
+   * - S6
+     - b(4) carries the tone of v(5), one bit away. v(4) refuses it, v(5) consumes it as its own and is recorded OK with the priors of v(4), and b(5) is then refused by v(6) and consumed by v(7) before b(6) and b(7) are dropped as late. Three PRIOR records, where section 5.4 gives at most two for one beat whose tag is wrong.
+     - Low
+     - Open. Put the vector that consumes a refused matching beat into the emptied late list, which gives one PRIOR record here and keeps the counts of section 5.4 for the other single faults, or state three records for this case.
+     - Not covered
+   * - S7
+     - v(20) and v(21) carry the same tag and both expire without beats while the prior source idles, so both entries of the late list are equal. When b(20) reaches the head, "that entry and every older one" can leave an empty list, after which b(21) is refused by v(22) and consumed by v(23) and b(22) and b(23) are dropped (four PRIOR records), or a list holding v(21), after which b(21) is dropped (two PRIOR records). The specification does not say which.
+     - Low
+     - Open. State that a late beat removes the oldest entry that it equals and every older one.
+     - Not covered
+   * - S8
+     - b(9) is lost and v(9), the last vector with PRIOR set for a while, expires without a beat. The host then resends v(9) with its beat and no other vector with PRIOR set. The resent beat equals the list entry and is dropped as late, and the resent vector expires again and takes the entry's place, so every resend gets a PRIOR record until a vector of another tag consumes a beat.
+     - Low
+     - Open. Remove an entry when a vector with PRIOR set and the same tag reaches the head of the vector stream, or state that such a vector is not resent alone.
+     - Not covered
+   * - S9
+     - Section 5.2 lists the registers that vec_tready may depend on (the credits, the slot, the hold count, the prior FIFO's head and the states and flags of the contexts). A vector with PRIOR set is admitted only while the head beat is not late, which compares the head with the late list, so a check of the ready's inputs written from section 5.2 flags a correct design.
+     - Low
+     - Open. Add the late list to the registers of section 5.2.
+     - Not covered
