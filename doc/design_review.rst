@@ -282,7 +282,7 @@ who had only the requirements and the plan. The findings are listed below.
    * - A1
      - Bottom-up synthesis with each stage as a black box loses the path from one stage's survivor register into the next stage's slice, and the credit return from the output unit into admission. A unit run gives those ports no input delay, or the top's port budget, and the top run sees black boxes without arcs.
      - High
-     - Every unit run times its ports against a register in the neighbouring unit (clock-to-output plus a wire allowance in, setup plus the same allowance out), and one timing run links every unit netlist under the top and times the whole design.
+     - Every unit run times its ports between units against a register in the neighbouring unit (clock-to-output plus a wire allowance in, setup plus the same allowance out) and its ports wired to the top's ports against the top's budget, and one timing run links every unit netlist under the top and times the whole design.
      - make synth (whole-design worst slack with the unit at each end of the path)
    * - A2
      - In a 4096-QAM zero-forcing layer the sign-bit flip lane needs a step of up to 32 levels (s of -32 at a0 of 63), so lanes built from adds alone would need a 32-way select of two wide operands, or a product.
@@ -567,8 +567,9 @@ and had the requirements and the specification. In the present rule a beat
 that does not match is refused once and consumed by the next vector that does
 not match it, and beats of vectors answered without their own beat are dropped
 as late. Rows S1 to S4 are the cases that the earlier realignment up to the
-next tlast of each stream never recovered from. Rows S5 to S9 are faults of the
-present rule, and their fixes are open. In every case HOLD_LIMIT is 500 unless
+next tlast of each stream never recovered from. Rows S5 to S9 are faults that
+the review found in a first version of the present rule, which had a late list
+of two and no owed count. In every case HOLD_LIMIT is 500 unless
 the case says otherwise, v(i) is the i-th vector with PRIOR set and b(i) is its
 beat.
 
@@ -604,25 +605,25 @@ beat.
    * - S5
      - One context on tones 0 to 2,047 in order, with a beat for every vector. Any of the following leaves the beats of more than two vectors that were answered with PRIOR records still to come: the prior source idles for about 1,500 cycles before b(20), so v(20), v(21) and v(22) expire without beats; beats are sent for two neighbouring vectors with PRIOR clear; b(3) is sent three times; b(3) and b(4) are each sent twice; or b(3) is sent twice and b(4) comes after one more expiry. The late list keeps two vectors, so the oldest such beat (b(20) in the first case) is not recognised as late. v(23) refuses it and v(24) consumes it, every later beat is refused by one vector and consumed by the next, the beats fall one vector further behind with every pair, and every later vector gets a PRIOR record until reset. With the tones of S1, which repeat every 32 vectors, the stall gives PRIOR records to v(20) to v(79), and every vector from v(80) on is recorded OK with the priors of the vector 32 before it.
      - High
-     - Open. Bound what the list must hold (no expiry without a beat while the list is full, and a stated limit on extra beats in a row), or flag a list overflow in STATUS with a way for the host to empty the prior FIFO.
-     - Not covered
+     - The list holds four vectors, and a vector that expires without a beat and pushes an entry out of a full list raises an owed count, which drops one late beat that matches no entry. Every case of this row then recovers: the stall gives the three expiry records and no more, and each of the other cases gives at most four PRIOR records. Three or more beats in a row that belong to no vector still overflow the list by refusals, which raise no owed count, and the streams then stay unpaired (README, Known Issues).
+     - The model tests of the prior stream, unit-vec (tb_vinprior), formal-prior
    * - S6
      - b(4) carries the tone of v(5), one bit away. v(4) refuses it, v(5) consumes it as its own and is recorded OK with the priors of v(4), and b(5) is then refused by v(6) and consumed by v(7) before b(6) and b(7) are dropped as late. Three PRIOR records, where section 5.4 gives at most two for one beat whose tag is wrong.
      - Low
-     - Open. Put the vector that consumes a refused matching beat into the emptied late list, which gives one PRIOR record here and keeps the counts of section 5.4 for the other single faults, or state three records for this case.
-     - Not covered
+     - A vector that consumes a refused matching beat empties the list and joins it, so b(5) is dropped as late. One PRIOR record (v(4)), and v(5) is recorded OK with the priors of v(4), because its tag is that of v(5).
+     - The model tests of the prior stream, unit-vec (tb_vinprior)
    * - S7
      - v(20) and v(21) carry the same tag and both expire without beats while the prior source idles, so both entries of the late list are equal. When b(20) reaches the head, "that entry and every older one" can leave an empty list, after which b(21) is refused by v(22) and consumed by v(23) and b(22) and b(23) are dropped (four PRIOR records), or a list holding v(21), after which b(21) is dropped (two PRIOR records). The specification does not say which.
      - Low
-     - Open. State that a late beat removes the oldest entry that it equals and every older one.
-     - Not covered
+     - A dropped beat that equals entries removes the oldest of them and every older entry, so b(20) removes v(20) alone and b(21) is then dropped as late. Two PRIOR records. Removing fewer entries can drop a beat too many, which the refusal of the next beat recovers from, while removing more can leave a late beat to be refused and consumed.
+     - The model tests of the prior stream
    * - S8
      - b(9) is lost and v(9), the last vector with PRIOR set for a while, expires without a beat. The host then resends v(9) with its beat and no other vector with PRIOR set. The resent beat equals the list entry and is dropped as late, and the resent vector expires again and takes the entry's place, so every resend gets a PRIOR record until a vector of another tag consumes a beat.
      - Low
-     - Open. Remove an entry when a vector with PRIOR set and the same tag reaches the head of the vector stream, or state that such a vector is not resent alone.
+     - None. A beat whose tag is on the list cannot be told from the late beat of the listed vector. The list empties as soon as a vector of another tag consumes its beat (README, Known Issues).
      - Not covered
    * - S9
      - Section 5.2 lists the registers that vec_tready may depend on (the credits, the slot, the hold count, the prior FIFO's head and the states and flags of the contexts). A vector with PRIOR set is admitted only while the head beat is not late, which compares the head with the late list, so a check of the ready's inputs written from section 5.2 flags a correct design.
      - Low
-     - Open. Add the late list to the registers of section 5.2.
-     - Not covered
+     - Section 5.2 names the refused mark, the late list and the owed count among the registers that vec_tready may depend on.
+     - Not covered; a reading of the specification

@@ -464,7 +464,7 @@ refused, because its own beat may still follow.
 A beat at the head of the FIFO is late when it equals an entry of the list
 or the owed count is not zero. A late beat cannot be taken and is dropped in
 the cycle in which it is at the head. A dropped beat that equals entries of
-the list removes the newest of them and every older entry and clears the
+the list removes the oldest of them and every older entry and clears the
 owed count, and one that equals none lowers the count by one. The refused
 mark, the list and the count change at the end of the cycle, the changes of a
 drop before those of the vector admitted in the cycle. A beat is taken when a
