@@ -920,7 +920,8 @@ Prior      Pairs of every position against a reference of the prior cost, in the
            rotation's output cycle: every modulation, NSS below NSS_MAX, label maps
            with repeated and missing entries, inversions, -2^(LLR_W-1), G of 0, 1
            and 2^18 - 1, error records, and other data on the second slot's inputs
-Checker    Source rule of the top checker on offer and on acceptance, both sides
+Checker    Source rule of the top checker on offer and on acceptance, both sides,
+           with tlast vectors accepted before, with and after their own write
 =========  =========================================================================
 
 The channel testbench draws every random choice from its case seed

@@ -31,6 +31,7 @@ module dmd_top_chk
   // The record's tuser repeats the vector's context, tone and generation,
   // not its PRIOR bit
   localparam int TAG_W = CTX_W + TONE_W + GEN_W;
+  localparam int NGEN = 1 << GEN_W;
 
   typedef struct packed {
     logic             last;
@@ -58,7 +59,9 @@ module dmd_top_chk
   logic     [CHAN_USER_W-1:0]            chan_prev_user_q;
   logic     [       NCTX-1:0]            write_seen_q;
   logic     [       NCTX-1:0][GEN_W-1:0] write_gen_q;
-  logic     [       NCTX-1:0]            packet_done_q;
+  logic     [       NCTX-1:0][ NGEN-1:0] tlast_seen_q;
+  logic                                  chan_new_gen;
+  logic                                  current_closed;
   logic                                  source_ok;
   logic                                  offer_ok;
 
@@ -173,9 +176,16 @@ module dmd_top_chk
       (!chan_prev_valid_q || chan_prev_last_q || (chan_tuser[CTX_W-1:0] !=
       chan_prev_user_q[CTX_W-1:0]) || (chan_gen != chan_prev_user_q[CTX_W+TONE_W+:GEN_W]));
 
-  assign source_ok = !chan_start || !write_seen_q[chan_ctx] ||
-      (write_gen_q[chan_ctx] == chan_gen) || packet_done_q[chan_ctx] ||
+  assign chan_new_gen = !write_seen_q[chan_ctx] || (write_gen_q[chan_ctx] != chan_gen);
+
+  // The tlast vector of a generation can be accepted before that
+  // generation's write starts, for instance when it was held as the next
+  // generation and expired. Acceptance in this cycle counts as well.
+  assign current_closed = tlast_seen_q[chan_ctx][write_gen_q[chan_ctx]] ||
       (vec_beat && vec_tlast && (vec_ctx == chan_ctx) && (vec_gen == write_gen_q[chan_ctx]));
+
+  assign source_ok = !chan_start || !write_seen_q[chan_ctx] ||
+      (write_gen_q[chan_ctx] == chan_gen) || current_closed;
 
   // A first beat on offer cannot be withdrawn, so a write that waits for the
   // rule while its first beat is offered holds back every other context's
@@ -185,8 +195,7 @@ module dmd_top_chk
       chan_prev_user_q[CTX_W-1:0]) || (chan_gen != chan_prev_user_q[CTX_W+TONE_W+:GEN_W]));
 
   assign offer_ok = !chan_offer || !write_seen_q[chan_ctx] ||
-      (write_gen_q[chan_ctx] == chan_gen) || packet_done_q[chan_ctx] ||
-      (vec_beat && vec_tlast && (vec_ctx == chan_ctx) && (vec_gen == write_gen_q[chan_ctx]));
+      (write_gen_q[chan_ctx] == chan_gen) || current_closed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,20 +204,28 @@ module dmd_top_chk
       chan_prev_user_q  <= '0;
       write_seen_q      <= '0;
       write_gen_q       <= '0;
-      packet_done_q     <= '0;
+      tlast_seen_q      <= '0;
     end else begin
       if (chan_beat) begin
         chan_prev_valid_q <= 1'b1;
         chan_prev_last_q  <= chan_tlast;
         chan_prev_user_q  <= chan_tuser;
       end
-      if (vec_beat && vec_tlast && write_seen_q[vec_ctx] && (write_gen_q[vec_ctx] == vec_gen)) begin
-        packet_done_q[vec_ctx] <= 1'b1;
+
+      // A new write keeps the marks of its own generation and the next one,
+      // whose tlast vectors may already have been accepted. Older marks
+      // belong to packets that are closed.
+      if (chan_start && chan_new_gen) begin
+        write_seen_q[chan_ctx] <= 1'b1;
+        write_gen_q[chan_ctx]  <= chan_gen;
+        for (int g = 0; g < NGEN; g++) begin
+          if ((GEN_W'(g) != chan_gen) && (GEN_W'(g) != GEN_W'(chan_gen + 1'b1))) begin
+            tlast_seen_q[chan_ctx][g] <= 1'b0;
+          end
+        end
       end
-      if (chan_start && (!write_seen_q[chan_ctx] || (write_gen_q[chan_ctx] != chan_gen))) begin
-        write_seen_q[chan_ctx]  <= 1'b1;
-        write_gen_q[chan_ctx]   <= chan_gen;
-        packet_done_q[chan_ctx] <= 1'b0;
+      if (vec_beat && vec_tlast) begin
+        tlast_seen_q[vec_ctx][vec_gen] <= 1'b1;
       end
     end
   end

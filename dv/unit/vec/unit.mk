@@ -52,6 +52,7 @@ unit-vec-default: $(VEC_BUILD)/default/llr_vectors.txt $(VEC_BUILD)/default/apri
 	$(SIM_RUN) -f $(VEC_DIR)/vinout.f --top tb_vinout
 	$(SIM_RUN) -f $(VEC_DIR)/vinprior.f --top tb_vinprior
 	$(SIM_RUN) -f $(VEC_DIR)/top_chk.f --top tb_top_chk +dmd_no_source_rule
+	$(SIM_RUN) -f $(VEC_DIR)/top_chk_marks.f --top tb_top_chk_marks +dmd_no_source_rule
 
 unit-vec-small: $(VEC_BUILD)/small/llr_vectors.txt $(VEC_BUILD)/small/apri_vectors.txt
 	$(SIM_RUN) $(VEC_SMALL) -f $(VEC_DIR)/rot.f --top tb_rot \
