@@ -295,6 +295,10 @@ latency_every_mode                 Latency of every record against LATENCY over 
                                    NSS 1 to 4, one- and two-slot K, M of 0 and full depth
 drain_commit_cross_ctx             Arrival in DRAIN and a commit beside another context's admission
 source_rule_cross_ctx              Writes of two contexts pass a write that waits for its tlast vector
+source_rule_tlast_before_write     The next generation's tlast vector expires (HOLD) before its write,
+                                   so the write after that one may start once it is READY
+source_rule_prior_before_write     The same with PRIOR set on that vector and no prior beat, answered
+                                   by a PRIOR record at the hold limit
 commit_offset_sweep                A rewrite's first beat swept across a burst of old vectors and
                                    another context's vectors, then a reset and a write from the first
                                    cycle after it

@@ -91,6 +91,7 @@ TB_CASES_DEFAULT ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 full_coverage_1ss qpsk_
                     fullscale_4096qam near_singular_floor_n0 rank_deficient \
                     nss_below_max_unused_cols hiqam_4ss_positions zf_4096qam_outer_levels \
                     ctx_rewrite_drain drain_commit_cross_ctx source_rule_cross_ctx \
+                    source_rule_tlast_before_write source_rule_prior_before_write \
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen malformed_writes \
                     arm_gen_mismatch arm_late_and_pending apb_errors reset_mid_traffic \
                     $(TB_CASES_ALIGNED) $(TB_CASES_RATE) $(TB_CASES_CHAN) $(TB_CASES_NRX) \

@@ -4915,6 +4915,73 @@ SCENARIOS.update({"hold_expiry_write_error_race": hold_expiry_write_error_race,
 
 
 # ----------------------------------------------------------------------------
+# Source rule after a tlast vector accepted ahead of its write
+# ----------------------------------------------------------------------------
+def source_rule_expiry_before_write(name, prior, build=top.DEFAULT):
+    """The write after a generation whose tlast vector expired before that generation was written.
+
+    Context 0 is READY at generation 0 and its packet is closed. The tlast
+    vector of generation 1 is held by rule 4 and expires under a limit of
+    10, as a HOLD record, or with PRIOR set and no prior beat as a PRIOR
+    record. Generation 1 is then armed and written. Its packet is already
+    closed, so the write of generation 2 may start as soon as generation 1
+    is READY.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 2)
+    case.program(0, link, k=1, m=0, base=0, arm_gen=0)
+    case.apb_post("configured")
+    case.wait_ready(0, 0)
+    case.apb_post("ready0")
+    case.apb_wait("closed0")
+    case.write(top.HOLD_LIMIT, 10)
+    case.apb_post("limit_set")
+    case.apb_wait("expired1")
+    case.write(top.HOLD_LIMIT, 0)
+    case.arm(0, 1)
+    case.apb_post("armed1")
+    case.wait_ready(0, 1)
+    case.arm(0, 2)
+    case.apb_post("armed2")
+    case.wait_ready(0, 2)
+    case.apb_post("ready2")
+
+    case.chan_wait("configured")
+    case.chan_write(0, 0, link)
+    case.chan_wait("armed1")
+    case.chan_write(0, 1, link)
+    case.chan_wait("armed2")
+    case.chan_write(0, 2, link)
+
+    case.vec_wait("ready0")
+    case.vectors(0, 0, link, 1)
+    case.vec_post("closed0")
+    case.vec_wait("limit_set")
+    tones, y = link.draw(1)
+    case.vec_raw(0, int(tones[0]), 1, y[0], True, lanes=link.nrx, prior=prior)
+    case.vec_post("expired1")
+    case.vec_wait("ready2")
+    case.vectors(0, 2, link, 3)
+
+    case.apb_count("REC", case.vector_count())
+    case.read(top.STATUS, top.ST_PRIOR if prior else top.ST_HOLD)
+    case.read_counters()
+    return case
+
+
+def source_rule_tlast_before_write(name, build=top.DEFAULT):
+    return source_rule_expiry_before_write(name, False, build)
+
+
+def source_rule_prior_before_write(name, build=top.DEFAULT):
+    return source_rule_expiry_before_write(name, True, build)
+
+
+SCENARIOS.update({"source_rule_tlast_before_write": source_rule_tlast_before_write,
+                  "source_rule_prior_before_write": source_rule_prior_before_write})
+
+
+# ----------------------------------------------------------------------------
 # Commits beside a hold expiry, counter wrap and the record count cycle
 # ----------------------------------------------------------------------------
 def hold_expiry_commit_race(name, build=top.DEFAULT):
