@@ -16,12 +16,14 @@ module dmd_gate_reset_tb;
   logic                  apb_pslverr;
   logic                  chan_tready;
   logic                  vec_tready;
+  logic                  prior_tready;
   logic                  rec_tvalid;
   logic [REC_DATA_W-1:0] rec_tdata;
   logic                  rec_tlast;
   logic [REC_USER_W-1:0] rec_tuser;
   logic                  irq;
-  logic [           5:0] controls;
+  logic [           6:0] controls;
+  logic [           5:0] quiet;
   int                    errors = 0;
 
   always #1ns clk = ~clk;
@@ -50,7 +52,7 @@ module dmd_gate_reset_tb;
       .vec_tlast   (1'b0),
       .vec_tuser   ('0),
       .prior_tvalid(1'b0),
-      .prior_tready(),
+      .prior_tready(prior_tready),
       .prior_tdata ('0),
       .prior_tlast (1'b0),
       .prior_tuser ('0),
@@ -64,7 +66,12 @@ module dmd_gate_reset_tb;
 
   // rec_tlast is read from the output buffer and qualified by rec_tvalid, as
   // rec_tdata and rec_tuser are, so it counts as payload here
-  assign controls = {apb_pready, apb_pslverr, chan_tready, vec_tready, rec_tvalid, irq};
+  assign controls = {
+    apb_pready, apb_pslverr, chan_tready, vec_tready, prior_tready, rec_tvalid, irq
+  };
+
+  // Low in reset and up to the second rising edge after the release
+  assign quiet = {apb_pready, chan_tready, vec_tready, prior_tready, rec_tvalid, irq};
 
   // ---------------------------------------------------------------------------
   // Reset from unknown state, then idle
@@ -80,18 +87,23 @@ module dmd_gate_reset_tb;
         $error("reset: control output unknown in reset (%b)", controls);
         errors++;
       end
-      if (apb_pready || chan_tready || vec_tready) begin
-        $error("reset: a port accepts in reset");
+      if (quiet !== '0) begin
+        $error("reset: ready, valid or irq not low in reset (%b)", quiet);
         errors++;
       end
     end
 
-    // After release
+    // After release, the first sample falls between the first and the second
+    // rising edge
     rst_n = 1'b1;
-    repeat (CHECK_CYCLES) begin
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       if ($isunknown(controls)) begin
         $error("reset: control output unknown after release (%b)", controls);
+        errors++;
+      end
+      if (cycle == 0 && quiet !== '0) begin
+        $error("reset: ready, valid or irq not low before the second edge (%b)", quiet);
         errors++;
       end
       if (rec_tvalid === 1'b1 && $isunknown(rec_tlast)) begin
@@ -102,6 +114,7 @@ module dmd_gate_reset_tb;
 
     if (errors == 0) begin
       $display("reset: every control output known in reset and for %0d cycles after", CHECK_CYCLES);
+      $display("reset: ready, valid and irq low up to the second edge after release");
     end else begin
       $display("reset: %0d unknown or wrong control outputs", errors);
     end
