@@ -461,11 +461,12 @@ one, saturating at 65,535. A vector that consumes a matching beat empties the
 list and clears the count, and joins the list itself if that beat was
 refused, because its own beat may still follow.
 
-A beat at the head of the FIFO is late when it equals an entry of the list
-or the owed count is not zero. A late beat cannot be taken and is dropped in
-the cycle in which it is at the head. A dropped beat that equals entries of
-the list removes the oldest of them and every older entry and clears the
-owed count, and one that equals none lowers the count by one. The refused
+A beat at the head of the FIFO is late when the owed count is not zero or
+the beat equals an entry of the list. A late beat cannot be taken and is
+dropped in the cycle in which it is at the head. While the count is not zero
+a dropped beat lowers it by one whatever its tag, because the beats that it
+counts belong to vectors older than every entry. Otherwise a dropped beat
+removes the oldest entry that it equals and every older entry. The refused
 mark, the list and the count change at the end of the cycle, the changes of a
 drop before those of the vector admitted in the cycle. A beat is taken when a
 vector consumes it or when it is dropped, and a beat can be taken in a cycle
