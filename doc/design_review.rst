@@ -605,7 +605,7 @@ beat.
    * - S5
      - One context on tones 0 to 2,047 in order, with a beat for every vector. Any of the following leaves the beats of more than two vectors that were answered with PRIOR records still to come: the prior source idles for about 1,500 cycles before b(20), so v(20), v(21) and v(22) expire without beats; beats are sent for two neighbouring vectors with PRIOR clear; b(3) is sent three times; b(3) and b(4) are each sent twice; or b(3) is sent twice and b(4) comes after one more expiry. The late list keeps two vectors, so the oldest such beat (b(20) in the first case) is not recognised as late. v(23) refuses it and v(24) consumes it, every later beat is refused by one vector and consumed by the next, the beats fall one vector further behind with every pair, and every later vector gets a PRIOR record until reset. With the tones of S1, which repeat every 32 vectors, the stall gives PRIOR records to v(20) to v(79), and every vector from v(80) on is recorded OK with the priors of the vector 32 before it.
      - High
-     - The list holds four vectors, and a vector that expires without a beat and pushes an entry out of a full list raises an owed count, which drops one late beat that matches no entry. Every case of this row then recovers: the stall gives the three expiry records and no more, and each of the other cases gives at most four PRIOR records. Three or more beats in a row that belong to no vector still overflow the list by refusals, which raise no owed count, and the streams then stay unpaired (README, Known Issues).
+     - The list holds four vectors, and a vector that expires without a beat and pushes an entry out of a full list raises an owed count. While the count is not zero every head beat is late and lowers it by one whatever its tag, because those beats belong to vectors older than every entry, so a stall longer than the period of the tags cannot clear the count on a tag that repeats. Every case of this row then recovers: the stall gives the three expiry records and no more, and each of the other cases gives at most four PRIOR records. Three or more beats in a row that belong to no vector still overflow the list by refusals, which raise no owed count, and the streams then stay unpaired (README, Known Issues).
      - The model tests of the prior stream, unit-vec (tb_vinprior), formal-prior
    * - S6
      - b(4) carries the tone of v(5), one bit away. v(4) refuses it, v(5) consumes it as its own and is recorded OK with the priors of v(4), and b(5) is then refused by v(6) and consumed by v(7) before b(6) and b(7) are dropped as late. Three PRIOR records, where section 5.4 gives at most two for one beat whose tag is wrong.
