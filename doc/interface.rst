@@ -456,22 +456,23 @@ of up to four vectors with PRIOR set that were admitted without their own
 beat, and an owed count. A vector joins the list when it is admitted with a
 ``PRIOR`` record under rule P3 or at an expiry without a beat (below), and a
 vector that joins a full list pushes out the oldest entry. When the vector
-that pushes out an entry was admitted at an expiry, the owed count rises by
-one, saturating at 65,535. A vector that consumes a matching beat empties the
-list and clears the count, and joins the list itself if that beat was
-refused, because its own beat may still follow.
+that pushes out an entry was admitted at an expiry without a beat, the owed
+count rises by one, saturating at 65,535. A vector that consumes a matching
+beat empties the list, and joins the list itself if that beat was refused,
+because its own beat may still follow.
 
 A beat at the head of the FIFO is late when the owed count is not zero or
 the beat equals an entry of the list. A late beat cannot be taken and is
-dropped in the cycle in which it is at the head. While the count is not zero
-a dropped beat lowers it by one whatever its tag, because the beats that it
-counts belong to vectors older than every entry. Otherwise a dropped beat
-removes the oldest entry that it equals and every older entry. The refused
-mark, the list and the count change at the end of the cycle, the changes of a
-drop before those of the vector admitted in the cycle. A beat is taken when a
-vector consumes it or when it is dropped, and a beat can be taken in a cycle
-when the FIFO holds a beat accepted at least two cycles before and the beat
-at its head is not late.
+dropped in the first cycle in which it is at the head and was accepted at
+least two cycles before. While the count is not zero a dropped beat lowers it
+by one whatever its tag, because the beats that it counts belong to vectors
+older than every entry. Otherwise a dropped beat removes the oldest entry
+that it equals and every older entry. The refused mark, the list and the
+count change at the end of the cycle, the changes of a drop before those of
+the vector admitted in the cycle. A beat is taken when a vector consumes it or
+when it is dropped, and a beat can be taken in a cycle when the FIFO holds a
+beat accepted at least two cycles before and the beat at its head is not
+late.
 
 The hold count of section 5.2 also advances in every cycle in which
 ``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
