@@ -77,10 +77,15 @@ def prior_line(op, build):
 
 
 def pairing_line(entry):
-    """What a vector does on the prior stream: ``-`` PRIOR clear, ``T`` takes its
-    beat, ``N`` takes none, ``M DROPS`` takes a mismatched beat and drops DROPS more."""
+    """What a vector does at the head of the prior FIFO, then the late beats dropped after it.
+
+    ``-`` PRIOR clear. With PRIOR set, ``T D`` consumes a matching beat, ``K D``
+    refuses the head beat and leaves it there, ``M D`` consumes a refused beat
+    and ``N D`` expires without a beat. D late beats leave the head after the
+    vector and before the next vector with PRIOR set meets a beat.
+    """
     kind, drops = entry
-    return f"M {drops}" if kind == "M" else kind
+    return kind if kind == "-" else f"{kind} {drops}"
 
 
 def record_line(record, build):

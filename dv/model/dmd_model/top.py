@@ -38,9 +38,13 @@ and ``channel_tone_modes`` gives a case script the same tone modes before the
 model runs.
 
 The prior stream's beats enter a FIFO of ``PRIOR_DEPTH`` beats, so its script
-stops while the FIFO is full. A drop after a mismatch is taken at once from
-the beats in the FIFO, and a vector with PRIOR set waits while the FIFO is
-empty or a drop still needs beats.
+stops while the FIFO is full. A vector with PRIOR set waits while the FIFO is
+empty. A beat at the head whose tag is on the late list is dropped as soon as
+it is there, so the head the model shows a vector is never late. A
+mismatched head beat is refused once and stays, marked, and the next vector
+that does not match it consumes it. ``Model.pairing`` holds, per vector, what
+it did at the head (``-``, ``T``, ``K``, ``M`` or ``N``) and the late beats
+dropped after it, which count against the latest vector with PRIOR set.
 """
 
 import random
@@ -70,8 +74,10 @@ ST_FIELDS = 0x7F
 STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD, PRIOR: ST_PRIOR}
 COUNTER_OF_RECORD = {NOCHAN: "nochan", STALE: "stale", RANGE: "range", HOLD: "hold", PRIOR: "prior"}
 
-# prior stream: FIFO depth, the PRIOR bit of a vector tuser and the gain range
+# prior stream: FIFO depth, late list entries, the PRIOR bit of a vector tuser
+# and the gain range
 PRIOR_DEPTH = 4
+LATE_DEPTH = 2
 VEC_PRIOR_BIT = 15
 GAIN_W = 18
 GAIN_MAX = (1 << GAIN_W) - 1
@@ -491,8 +497,9 @@ class Model:
         self.chin = {"state": "idle"}
         self.prior_fifo = []
         self.prior_beats = 0
-        self.dropping = False
-        self.realigning = [False] * NCTX
+        self.refused = False
+        self.late = []
+        self.late_owner = None
         self.pairing = []
 
     # ------------------------------------------------------------------
@@ -833,8 +840,8 @@ class Model:
     # Vector stream
     # ------------------------------------------------------------------
     def prior_ready(self):
-        """True when a beat can be taken: the FIFO holds one and no drop needs it."""
-        return bool(self.prior_fifo) and not self.dropping
+        """True when a beat can be taken. A late head never waits here."""
+        return bool(self.prior_fifo)
 
     def prior_beat(self, tuser, tlast, tdata):
         """A prior beat accepted into the FIFO. Returns False while the FIFO is full."""
@@ -846,25 +853,30 @@ class Model:
         return True
 
     def _drop(self):
-        """Beats dropped after a mismatch, up to and including the next with tlast."""
-        while self.dropping and self.prior_fifo:
-            _, tlast, _ = self.prior_fifo.pop(0)
-            self.pairing[self.drop_owner][1] += 1
-            if tlast:
-                self.dropping = False
+        """Late beats dropped from the head, each taking its list entry and every older one."""
+        while self.prior_fifo:
+            tag = tuser_fields(self.prior_fifo[0][0])
+            if tag not in self.late:
+                return
+            # the newest equal entry, when two are equal
+            newest = len(self.late) - 1 - self.late[::-1].index(tag)
+            del self.late[: newest + 1]
+            self.prior_fifo.pop(0)
+            self.refused = False
+            self.pairing[self.late_owner][1] += 1
+
+    def _join_late(self, tag):
+        self.late.append(tag)
+        del self.late[:-LATE_DEPTH]
 
     def vec_decision(self, tuser):
         """``"held"`` or the record status of the vector at the head.
 
-        A vector with PRIOR set of a realigning context is answered ``PRIOR``
-        by rule P1, and otherwise waits for a beat (rule P2).
+        A vector with PRIOR set waits for a beat (rule P1), and then the
+        rules of section 5.2 give its own outcome.
         """
-        ctx = tuser_fields(tuser)[0]
-        if field(tuser, VEC_PRIOR_BIT, 1):
-            if self.realigning[ctx]:
-                return PRIOR
-            if not self.prior_ready():
-                return "held"
+        if field(tuser, VEC_PRIOR_BIT, 1) and not self.prior_ready():
+            return "held"
         return self.rule_decision(tuser)
 
     def rule_decision(self, tuser):
@@ -886,34 +898,36 @@ class Model:
         return STALE
 
     def admit(self, tuser, tlast, tdata, status, beat=True):
-        """Admission with ``status``. A vector with PRIOR set outside a
-        realignment takes the head beat unless ``beat`` is False (an expiry
-        without a beat)."""
+        """Admission with ``status``. A vector with PRIOR set meets the head
+        beat unless ``beat`` is False (an expiry without a beat)."""
         ctx, tone, gen = tuser_fields(tuser)
         c = self.contexts[ctx]
         record = Record(ctx, tone, gen, int(tlast), status)
-        wants = field(tuser, VEC_PRIOR_BIT, 1) and status != PRIOR and beat
         mismatch = False
         if not field(tuser, VEC_PRIOR_BIT, 1):
             self.pairing.append(["-", 0])
-        elif not wants:
+        elif not beat:
             record.status = status = PRIOR
             self.pairing.append(["N", 0])
+            self._join_late((ctx, tone, gen))
         else:
-            beat_user, beat_last, beat_data = self.prior_fifo.pop(0)
+            beat_user, _, beat_data = self.prior_fifo[0]
             mismatch = tuser_fields(beat_user) != (ctx, tone, gen)
-            self.pairing.append(["M" if mismatch else "T", 0])
             if mismatch:
-                if not beat_last:
-                    self.dropping = True
-                    self.drop_owner = len(self.pairing) - 1
-                    self._drop()
+                kind = "M" if self.refused else "K"
+                self._join_late((ctx, tone, gen))
             else:
+                kind = "T"
                 record.prior = prior_llrs(beat_data, self.build)
-        if self.realigning[ctx] and tlast:
-            self.realigning[ctx] = False
-        elif mismatch and not tlast:
-            self.realigning[ctx] = True
+                self.late.clear()
+
+            # a refused beat stays at the head for the next vector
+            self.refused = kind == "K"
+            if kind != "K":
+                self.prior_fifo.pop(0)
+            self.pairing.append([kind, 0])
+        if field(tuser, VEC_PRIOR_BIT, 1):
+            self.late_owner = len(self.pairing) - 1
         if status == OK:
             mode = Mode.of(c.active)
             if tone >= mode.length:
@@ -943,6 +957,7 @@ class Model:
         c.count = (c.count + 1) & MASK32
         self.vec_beats += 1
         self.records.append(record)
+        self._drop()
 
     # ------------------------------------------------------------------
     # Detection, statistics and record counters
