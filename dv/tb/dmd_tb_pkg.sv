@@ -912,20 +912,19 @@ package dmd_tb_pkg;
     longint credits_peak;
     longint credit_checks;
 
-    // Prior stream: what each vector takes from it, from pairing.txt, and the
-    // beats accepted, taken and dropped in this phase
+    // Prior stream: what each vector does at the head of the FIFO, from
+    // pairing.txt, and the cycles in which the beats of this phase were
+    // accepted and left the FIFO, in FIFO order. Late beats listed but not
+    // yet accepted are pending.
     string pairing[$];
     int pairing_first[$];
     longint prior_accept_edges[$];
-    longint prior_take_edges[$];
-    int takes_before;
-    longint prior_consumed;
-    longint drops_known;
+    longint prior_leave_edges[$];
+    int leaves_before;
     longint drops_pending;
-    longint drop_start;
     longint prior_ready_checks;
-    longint prior_ready_open;
-    longint prior_age_checks;
+    longint prior_drops;
+    longint prior_head_checks;
 
     // Results
     int records_passed;
@@ -1412,8 +1411,8 @@ package dmd_tb_pkg;
       end
     endfunction
 
-    // One line per vector: - PRIOR clear, T its beat, N no beat, M DROPS a
-    // mismatched beat and DROPS more dropped behind it
+    // One line per vector: - PRIOR clear, or T, K, M or N and the late beats
+    // dropped after it
     function void load_pairing();
       string lines[$];
       int numbers[$];
@@ -1428,11 +1427,12 @@ package dmd_tb_pkg;
           pairing_first.push_back(pairing.size());
           continue;
         end
-        if (words.size() == 1 && (words[0] == "-" || words[0] == "T" || words[0] == "N")) begin
+        if (words.size() == 1 && words[0] == "-") begin
           pairing.push_back(words[0]);
-        end else if (words.size() == 2 && words[0] == "M" &&
+        end else if (words.size() == 2 &&
+                     (words[0] == "T" || words[0] == "K" || words[0] == "M" || words[0] == "N") &&
                      parse_decimal("pairing.txt", numbers[i], words[1], number)) begin
-          pairing.push_back($sformatf("M %0d", number));
+          pairing.push_back($sformatf("%s %0d", words[0], number));
         end else begin
           fail($sformatf("pairing.txt line %0d: '%s' not understood", numbers[i], lines[i]));
         end
@@ -1576,82 +1576,98 @@ package dmd_tb_pkg;
     // -------------------------------------------------------------------------
     // Prior stream
     // -------------------------------------------------------------------------
-    // The vector accepted in this cycle takes the beat after every beat taken
-    // or dropped before it, which must have been accepted two cycles earlier
-    // at least. A mismatch starts a drop in the next cycle, and the drop is
-    // over by the time a vector takes a beat again.
+    // Cycle from which beat INDEX is at the head of the FIFO: two cycles
+    // after its acceptance, and after the beat ahead of it has left
+    function longint head_from(int index);
+      longint head = prior_accept_edges[index] + PRIOR_TAKE_CYCLES;
+      if (index > 0 && prior_leave_edges[index-1] >= head) head = prior_leave_edges[index-1] + 1;
+      return head;
+    endfunction
+
+    // A late beat leaves in the first cycle in which it is at the head, so
+    // its cycle is known once it has been accepted
+    function void resolve_drops();
+      while (drops_pending > 0 && prior_leave_edges.size() < prior_accept_edges.size()) begin
+        prior_leave_edges.push_back(head_from(prior_leave_edges.size()));
+        drops_pending--;
+        prior_drops++;
+      end
+    endfunction
+
+    // The vector accepted in this cycle meets the beat at the head (T, K or
+    // M), which leaves unless it is refused, or expires because no beat is
+    // there (N). The late beats listed after it follow.
     function void note_pairing();
       int index = pairing_first[phase] + int'(phase_vectors);
       int next_first = phase + 1 < pairing_first.size() ? pairing_first[phase+1] : pairing.size();
+      int beat;
       string_q_t words;
-      longint drops;
+      longint head;
       if (index >= next_first) begin
         fail($sformatf("vector %0d of phase %0d has no pairing line", phase_vectors, phase));
         return;
       end
       words = split_words(pairing[index]);
-      if (words[0] != "T" && words[0] != "M") return;
-      drops_known += drops_pending;
-      drops_pending = 0;
-      prior_age_checks++;
-      if (prior_consumed >= prior_accept_edges.size())
-        fail($sformatf(
-             "vector %0d of phase %0d takes prior beat %0d, only %0d accepted",
-             phase_vectors,
-             phase,
-             prior_consumed,
-             prior_accept_edges.size()
-             ));
-      else if (prior_accept_edges[prior_consumed] + PRIOR_TAKE_CYCLES > cycle)
-        fail($sformatf(
-             "vector %0d of phase %0d accepted in cycle %0d takes prior beat %0d of cycle %0d",
-             phase_vectors,
-             phase,
-             cycle,
-             prior_consumed,
-             prior_accept_edges[prior_consumed]
-             ));
-      prior_consumed++;
-      prior_take_edges.push_back(cycle);
-      if (words[0] == "M") begin
-        drops = words[1].atoi();
-        drops_pending = drops;
-        drop_start = cycle + 1;
-        prior_consumed += drops;
+      if (words[0] == "-") return;
+      resolve_drops();
+      beat = prior_leave_edges.size();
+      head = drops_pending == 0 && beat < prior_accept_edges.size() ? head_from(beat) : -1;
+      if (words[0] == "N") begin
+        if (head >= 0 && head <= cycle)
+          fail($sformatf(
+               "vector %0d of phase %0d expired in cycle %0d with prior beat %0d at the head since %0d",
+               phase_vectors,
+               phase,
+               cycle,
+               beat,
+               head
+               ));
+      end else begin
+        prior_head_checks++;
+        if (head < 0)
+          fail($sformatf(
+               "vector %0d of phase %0d meets prior beat %0d in cycle %0d, which was not accepted",
+               phase_vectors,
+               phase,
+               beat + drops_pending,
+               cycle
+               ));
+        else if (head > cycle)
+          fail($sformatf(
+               "vector %0d of phase %0d meets prior beat %0d in cycle %0d, at the head from cycle %0d",
+               phase_vectors,
+               phase,
+               beat,
+               cycle,
+               head
+               ));
+        if (words[0] != "K") prior_leave_edges.push_back(cycle);
       end
+      drops_pending += words[1].atoi();
+      resolve_drops();
     endfunction
 
     // prior_tready in this cycle is high exactly when the beats accepted up
-    // to the cycle before, less those taken before that, are fewer than the
-    // FIFO's four. Drops are taken at most one a cycle, so only bounds on the
-    // beats held are known while one may be in progress.
+    // to the cycle before, less those that left the FIFO before that, are
+    // fewer than the FIFO's four
     function void check_prior_ready();
       longint last = cycle - 1;
-      longint accepted = prior_accept_edges.size();
-      longint taken;
-      longint dropped;
-      longint held_low;
-      longint held_high;
+      longint held;
       bit ready;
-      while (takes_before < prior_take_edges.size() && prior_take_edges[takes_before] < last)
-        takes_before++;
-      taken = takes_before + drops_known;
-      dropped = last > drop_start ? last - drop_start : 0;
-      if (dropped > drops_pending) dropped = drops_pending;
-      held_high = accepted - taken;
-      held_low = accepted - taken - dropped;
-      if (held_low < 0) held_low = 0;
+      resolve_drops();
+      while (leaves_before < prior_leave_edges.size() && prior_leave_edges[leaves_before] < last)
+        leaves_before++;
+      held = prior_accept_edges.size() - leaves_before;
       ready = prior_vif.tready === 1'b1;
       if (prior_vif.tready !== 1'b0 && prior_vif.tready !== 1'b1) begin
         fail($sformatf("prior_tready is %b", prior_vif.tready));
         return;
       end
-      if (held_low != held_high) prior_ready_open++;
-      else prior_ready_checks++;
-      if (held_low >= PRIOR_FIFO_BEATS && ready)
-        fail($sformatf("prior_tready high with %0d beats held", held_low));
-      else if (held_high < PRIOR_FIFO_BEATS && !ready)
-        fail($sformatf("prior_tready low with %0d beats held", held_high));
+      prior_ready_checks++;
+      if (held >= PRIOR_FIFO_BEATS && ready)
+        fail($sformatf("prior_tready high with %0d beats held", held));
+      else if (held < PRIOR_FIFO_BEATS && !ready)
+        fail($sformatf("prior_tready low with %0d beats held", held));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1870,12 +1886,9 @@ package dmd_tb_pkg;
       leave_edges.delete();
       credits_back = 0;
       prior_accept_edges.delete();
-      prior_take_edges.delete();
-      takes_before = 0;
-      prior_consumed = 0;
-      drops_known = 0;
+      prior_leave_edges.delete();
+      leaves_before = 0;
       drops_pending = 0;
-      drop_start = 0;
       barriers.delete();
       foreach (phase_count[i]) phase_count[i] = 0;
     endfunction
@@ -2122,10 +2135,8 @@ package dmd_tb_pkg;
                offers_fixed + offers_queued, offers_fixed, offers_queued);
       $display("tb: %0d vectors checked for a free credit, at most %0d credits taken",
                credit_checks, credits_peak);
-      $display("tb: prior_tready checked in %0d cycles, %0d more within a drop's bounds, %s",
-               prior_ready_checks, prior_ready_open,
-               $sformatf("%0d prior beats taken two cycles after acceptance or later",
-                         prior_age_checks));
+      $display("tb: prior_tready checked in %0d cycles, %0d beats met at the head, %0d dropped late",
+               prior_ready_checks, prior_head_checks, prior_drops);
       if (prior_ready_checks == 0 && cycle > QUIET_RESET_EDGES)
         fail("prior_tready was never checked");
       if (total_count[STREAM_REC] > 0 && offers_fixed + offers_queued == 0)

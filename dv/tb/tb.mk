@@ -65,7 +65,7 @@ TB_CASES_REGS_ALIGNED ?= status_w1c_same_cycle cnt_clear_same_cycle commit_defer
                     hold_expiry_write_error_race hold_expiry_commit_race cnt_records_cycle cnt_wrap_deposit \
                     llr_write_commit_copy
 # A priori input: rate cases with every or half the vectors taking a beat, then
-# the pairing, realignment, expiry, datapath, mode and reset cases
+# the pairing, late drop, expiry, datapath, mode and reset cases
 TB_CASES_PRIOR_RATE ?= prior_four_ctx_every prior_four_ctx_mixed prior_two_slot_every \
                     prior_two_slot_mixed
 # Beats placed in chosen cycles relative to their vectors, so free of gaps
