@@ -479,25 +479,26 @@ def prior_setting_case(name):
 def test_slots_follow_the_tone():
     case, link, metrics, thresh = prior_setting_case("adapt_slots")
     tones = list(range(16))
-    _, y = link.draw(len(tones) + 4)
+    _, y = link.draw(len(tones) + 5)
     zero = np.zeros((case.build.nss_max, 12), dtype=np.int64)
     for i, tone in enumerate(tones):
         case.vec_raw(1, tone, 0, y[i])
     # a RANGE and a STALE vector read no entry
     case.vec_raw(1, 30, 0, y[16])
     case.vec_raw(1, 0, 2, y[17])
-    # PRIOR mismatches of a vector that reads its entry, of a RANGE vector,
-    # and a match
+    # PRIOR mismatches of two vectors that read their entries, then a match
+    # that empties the late list, a mismatch of a RANGE vector and a match
     wide = max(range(16), key=lambda t: metrics[t] if bin_of(metrics[t], 1, thresh) == 0 else -1)
     narrow = min(range(16), key=lambda t: metrics[t] if bin_of(metrics[t], 1, thresh) == 3 else 1 << 30)
-    for tone in (wide, narrow):
-        case.prior_beat(1, tone ^ 1, 0, zero, tlast=True)
+    other = next(t for t in range(16) if t not in (wide, narrow, wide ^ 1))
+    case.prior_beat(1, wide ^ 1, 0, zero)
+    for tone in (wide, narrow, other):
         case.vec_raw(1, tone, 0, y[18], True, prior=True)
-    case.prior_beat(1, 7, 0, zero, tlast=True)
+    case.prior_beat(1, other, 0, zero)
     case.vec_raw(1, 31, 0, y[19], True, prior=True)
-    case.prior_beat(1, wide, 0, zero, tlast=True)
-    case.vec_raw(1, wide, 0, y[19], True, prior=True)
-    records, _, _ = run(case)
+    case.prior_beat(1, wide, 0, zero)
+    case.vec_raw(1, wide, 0, y[20], True, prior=True)
+    records, _, model = run(case)
 
     bins = [bin_of(metrics[t], 1, thresh) for t in tones]
     tone_k = [(16, 4, 9, 8)[b] for b in bins]
@@ -505,12 +506,14 @@ def test_slots_follow_the_tone():
     assert [r.slots for r in records[:16]] == [2 if k > 8 else 1 for k in tone_k]
     assert [r.status for r in records[16:18]] == [top.RANGE, top.STALE]
     assert [r.slots for r in records[16:18]] == [1, 1]
-    assert [r.status for r in records[18:]] == [top.PRIOR, top.PRIOR, top.PRIOR, top.OK]
+    assert [kind for kind, _ in model.pairing[18:]] == ["K", "M", "T", "K", "T"]
+    assert [r.status for r in records[18:]] == [top.PRIOR, top.PRIOR, top.OK, top.PRIOR, top.OK]
     assert tone_k[wide] == 16 and tone_k[narrow] == 8
-    assert [r.slots for r in records[18:]] == [2, 1, 1, 2]
+    other_slots = 2 if tone_k[other] > 8 else 1
+    assert [r.slots for r in records[18:]] == [2, 1, other_slots, 1, 2]
     # a mismatch keeps bin 0 in its record
-    assert [r.bin for r in records[18:]] == [0, 0, 0, 0]
-    assert [tuser_bin(r, case.build) for r in records[16:]] == [0] * 6
+    assert [r.bin for r in records[18:]] == [0, 0, bins[other], 0, 0]
+    assert [tuser_bin(r, case.build) for r in records[16:]] == [0] * 4 + [bins[other], 0, 0]
 
 
 def test_slots_of_the_reduced_build_are_one():

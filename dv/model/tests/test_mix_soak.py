@@ -44,18 +44,19 @@ def test_every_beat_is_taken_or_dropped(monkeypatch):
     taken = sum(1 for kind, _ in model.pairing if kind in ("T", "M"))
     dropped = sum(drops for _, drops in model.pairing)
     assert taken + dropped == beats
-    assert not model.prior_fifo and not model.dropping
+    assert not model.prior_fifo and not model.refused
 
 
 def test_prior_records_come_from_pairing_alone(monkeypatch):
-    # every PRIOR record is a mismatch, a vector of a realigning context or
+    # every PRIOR record is a refusal, the consumption of a refused beat or
     # an expiry without a beat, and none is left to a prior wait by timing
     _, records, model, _ = run_soak(NAME, monkeypatch)
     kinds = [kind for kind, _ in model.pairing]
     assert len(kinds) == len(records)
     for record, kind in zip(records, kinds):
-        assert (record.status == top.PRIOR) == (kind in ("M", "N"))
-    assert kinds.count("M") >= 2 and kinds.count("N") >= 2
+        assert (record.status == top.PRIOR) == (kind in ("K", "M", "N"))
+    assert kinds.count("K") >= 2 and kinds.count("M") >= 2 and kinds.count("N") >= 2
+    assert sum(drops for _, drops in model.pairing) >= 1
 
 
 def test_bins_priors_and_errors_mix(monkeypatch):

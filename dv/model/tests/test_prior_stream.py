@@ -1,6 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_prior_stream.py: pairing and registers of the prior stream model
 # ----------------------------------------------------------------------------
+import random
+import re
 import sys
 from pathlib import Path
 
@@ -11,6 +13,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from dmd_model import make_case, top  # noqa: E402
 
 CASES = make_case.load_cases()
+OK, NOCHAN, HOLD, PRIOR = top.OK, top.NOCHAN, top.HOLD, top.PRIOR
+
+# seed of the vector order of the two-context stream
+TWO_CTX_ORDER = "prior_two_ctx_interleave"
+TWO_CTX_VECTORS = 240
+TWO_CTX_PACKETS = (4, 3)
 
 
 def run_case(name):
@@ -29,62 +37,279 @@ def statuses(records):
 
 
 # ----------------------------------------------------------------------------
-# Pairing, drop and realignment (Interface Specification, section 5.4)
+# Streams of one or two QPSK contexts
 # ----------------------------------------------------------------------------
-def test_repeated_beat_drops_through_tlast_and_realigns():
-    _, records, pairing = run_case("prior_repeated_beat")
-    # the third vector takes the copy of the second beat; beats 2 to 5 are
-    # dropped and vectors 3 to 5 realign up to the tlast vector
-    assert statuses(records[:6]) == [top.OK, top.OK] + [top.PRIOR] * 4
-    assert [p[0] for p in pairing[:6]] == ["T", "T", "M", "N", "N", "N"]
-    assert pairing[2][1] == 4
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
-    assert all(p[0] == "T" for p in pairing[6:])
+def setup(name, lengths, hold_limit=0):
+    """Contexts of NSS 1, QPSK, K 1, M 0 and the given LENGTHs, all READY."""
+    case = CASES.Case(name)
+    links = [CASES.Link(case, 1, [CASES.QPSK], 12.0, length) for length in lengths]
+    CASES.prior_setup(case, [(link, 1, 0) for link in links], hold_limit=hold_limit)
+    return case, links
 
 
-def test_lost_beat_mid_packet():
-    _, records, pairing = run_case("prior_lost_beat_mid")
-    assert [p[0] for p in pairing[:6]] == ["T", "T", "M", "N", "N", "N"]
-    assert pairing[2][1] == 2
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
+def vector(case, link, ctx, tone, tlast=False, prior=True, gen=0):
+    """A vector with random a priori LLRs for its beat."""
+    _, y = link.draw(1, np.array([tone]))
+    llrs = case.rng.integers(-128, 128, (case.build.nss_max, top.LABEL_BITS))
+    return {"ctx": ctx, "tone": tone, "gen": gen, "tlast": tlast, "prior": prior, "y": y[0],
+            "llrs": llrs, "lanes": link.nrx}
 
 
-def test_lost_last_beat_expires_without_failing_the_generation():
-    _, records, pairing = run_case("prior_lost_beat_end")
-    assert statuses(records[:6]) == [top.OK] * 5 + [top.PRIOR]
-    assert pairing[5] == ["N", 0]
-    # the next pass of the same generation is detected
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
+def tag(item):
+    return item["ctx"], item["tone"], item["gen"]
 
 
-def test_error_outcomes_take_their_beats():
-    _, records, pairing = run_case("prior_error_records")
-    assert statuses(records[3:7]) == [top.RANGE, top.STALE, top.HOLD, top.NOCHAN]
-    assert statuses(records[7:10]) == [top.OK] * 3
-    # an expiry on a mismatched beat: PRIOR record, generation failed
-    assert statuses(records[10:]) == [top.PRIOR, top.NOCHAN]
-    assert [p[0] for p in pairing] == ["T"] * 10 + ["M", "T"]
+def send_vectors(case, items):
+    for item in items:
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"],
+                     prior=item["prior"])
 
 
-def test_mismatch_of_each_field():
-    _, records, pairing = run_case("prior_tuser_mismatch")
-    kinds = [p[0] for p in pairing]
-    assert kinds.count("M") == 4
-    # a mismatched last beat carries tlast, so nothing is dropped after it
-    assert pairing[kinds.index("M", len(kinds) - 10)][1] == 0
-    # a vector of another context with PRIOR clear is never affected
-    for record, entry in zip(records, pairing):
-        if entry[0] == "-":
-            assert record.status == top.OK
+def send_beats(case, beats):
+    """Beats of items, each carrying prior_tlast with its vector's tlast."""
+    for item in beats:
+        case.prior_beat(item["ctx"], item["tone"], item["gen"], item["llrs"], item["tlast"])
+
+
+def wrong_gen(item):
+    """The item's beat with the next generation, which no vector of the stream has."""
+    return {**item, "gen": (item["gen"] + 1) & 3}
+
+
+def run(case, orders=2):
+    records, _, model = top.run_checked(case.apb, case.chan, case.vec, case.build, orders, case.prior)
+    return records, model
+
+
+def expect(records, items, prior_records):
+    """PRIOR records exactly at ``prior_records``, every other record OK with its own beat."""
+    assert len(records) == len(items)
+    want = [PRIOR if i in prior_records else OK for i in range(len(items))]
+    assert statuses(records) == want
+    for record, item in zip(records, items):
+        assert tag(item) == (record.ctx, record.tone, record.gen)
+        if record.status != OK:
+            continue
+        if item["prior"]:
+            assert np.array_equal(record.prior, item["llrs"])
+        else:
+            assert record.prior is None
+
+
+def kinds(model):
+    return [make_case.pairing_line(entry) for entry in model.pairing]
+
+
+def packets(name, count, hold_limit=64):
+    """One context of LENGTH 32 and ``count`` packets of four PRIOR vectors, packet p on tones
+    4(p mod 8) to 4(p mod 8) + 3."""
+    case, (link,) = setup(name, [32], hold_limit)
+    items = [vector(case, link, 0, 4 * (p % 8) + k, tlast=k == 3) for p in range(count) for k in range(4)]
+    return case, link, items
+
+
+def two_contexts(name):
+    """Contexts 0 and 1 of LENGTH 4, packets of four and three PRIOR vectors, interleaved
+    vector by vector in a fixed random order."""
+    case, links = setup(name, [4, 4])
+    order = [0] * TWO_CTX_VECTORS + [1] * TWO_CTX_VECTORS
+    random.Random(TWO_CTX_ORDER).shuffle(order)
+    used = [0, 0]
+    items = []
+    for ctx in order:
+        i = used[ctx]
+        used[ctx] += 1
+        items.append(vector(case, links[ctx], ctx, i % 4, tlast=(i + 1) % TWO_CTX_PACKETS[ctx] == 0))
+    # neighbouring PRIOR vectors differ in their tags, as the expectations below need
+    assert all(tag(a) != tag(b) for a, b in zip(items, items[1:]))
+    return case, items
+
+
+# ----------------------------------------------------------------------------
+# Lost, repeated and wrong beats (Interface Specification, section 5.4)
+# ----------------------------------------------------------------------------
+def test_lost_last_beat_of_a_packet_gives_one_prior_record():
+    case, _, items = packets("lost_last_beat", 40)
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    # vector 3 meets the beat of vector 4 and refuses it, and vector 4 consumes it
+    expect(records, items, {3})
+    assert kinds(model)[:6] == ["T 0", "T 0", "T 0", "K 0", "T 0", "T 0"]
+    assert not model.prior_fifo and not model.late
+
+
+def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
+    case, _, items = packets("repeated_last_beat", 40)
+    send_vectors(case, items)
+    send_beats(case, items[:4] + items[3:])
+    records, model = run(case)
+    # vector 4 refuses the copy, vector 5 consumes it, and the beats of 4 and 5 are late
+    expect(records, items, {4, 5})
+    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "K 0", "M 2", "T 0"]
+    assert not model.prior_fifo and not model.late
+
+
+def test_lost_beat_without_hold_limit_answers_every_vector():
+    case, _, items = packets("lost_beat_no_limit", 12, hold_limit=0)
+    case.write(top.HOLD_LIMIT, 0)
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    assert model.hold_limit == 0
+    expect(records, items, {3})
+    assert "N 0" not in kinds(model)
+
+
+def test_two_contexts_lost_ninth_beat():
+    case, items = two_contexts("two_ctx_lost")
+    send_vectors(case, items)
+    send_beats(case, items[:8] + items[9:])
+    records, model = run(case, orders=1)
+    expect(records, items, {8})
+    assert kinds(model)[7:10] == ["T 0", "K 0", "T 0"]
+
+
+def test_two_contexts_wrong_tag():
+    case, items = two_contexts("two_ctx_wrong_tag")
+    send_vectors(case, items)
+    send_beats(case, items[:8] + [wrong_gen(items[8])] + items[9:])
+    records, model = run(case, orders=1)
+    # the wrong beat is refused by vector 8 and consumed by vector 9, whose own beat is late
+    expect(records, items, {8, 9})
+    assert kinds(model)[7:11] == ["T 0", "K 0", "M 1", "T 0"]
+
+
+def test_two_contexts_extra_beat_for_prior_clear_vector():
+    case, items = two_contexts("two_ctx_extra_beat")
+    items[8]["prior"] = False
+    assert tag(items[10]) != tag(items[8])
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case, orders=1)
+    # vectors 9 and 10 meet the beat of vector 8, and their own beats are late
+    expect(records, items, {9, 10})
+    assert kinds(model)[7:12] == ["T 0", "-", "K 0", "M 2", "T 0"]
+
+
+def test_late_list_pushes_out_its_oldest_entry():
+    case, (link,) = setup("late_push_out", [16], hold_limit=32)
+    items = [vector(case, link, 0, tone) for tone in range(10)]
+    send_vectors(case, items[:4])
+    case.vec_post("expired")
+    send_vectors(case, items[4:])
+    send_beats(case, items[:1] + [wrong_gen(items[1])])
+    case.prior_wait("expired")
+    send_beats(case, items[1:2] + items[4:])
+    records, model = run(case)
+    # vectors 1 and 2 take the wrong beat, and vector 3 expires without a
+    # beat and pushes vector 1 out of the list. The beat of vector 1 is then
+    # not late: vectors 4 and 5 meet it, and their own beats are late.
+    expect(records, items, {1, 2, 3, 4, 5})
+    assert kinds(model)[:7] == ["T 0", "K 0", "M 0", "N 0", "K 0", "M 2", "T 0"]
+
+
+def test_late_drop_takes_every_older_entry():
+    case, (link,) = setup("late_older_entries", [32])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:1] + [wrong_gen(items[1])] + [items[2], items[1]] + items[3:])
+    records, model = run(case)
+    # the drop of beat 2 also takes vector 1 off the list, so beat 1 is met
+    # by vectors 3 and 4, after which beats 3 and 4 are late
+    expect(records, items, {1, 2, 3, 4})
+    assert kinds(model)[:6] == ["T 0", "K 0", "M 1", "K 0", "M 2", "T 0"]
+
+
+def test_prior_tlast_takes_no_part():
+    case, _, items = packets("prior_tlast_free", 6)
+    send_vectors(case, items)
+    beats = [{**item, "tlast": i % 3 == 0} for i, item in enumerate(items)]
+    send_beats(case, beats[:5] + beats[6:])
+    records, model = run(case)
+    expect(records, items, {5})
+    assert kinds(model)[4:7] == ["T 0", "K 0", "T 0"]
+
+
+# ----------------------------------------------------------------------------
+# Expiry
+# ----------------------------------------------------------------------------
+def test_expiry_without_beat_makes_the_beat_late():
+    case, (link,) = setup("expiry_late_beat", [16], hold_limit=32)
+    items = [vector(case, link, 0, tone, tlast=tone == 5) for tone in range(12)]
+    send_vectors(case, items[:6])
+    case.vec_post("expired")
+    send_vectors(case, items[6:])
+    send_beats(case, items[:5])
+    case.prior_wait("expired")
+    send_beats(case, items[5:])
+    records, model = run(case)
+    # the generation does not fail, so the vectors after it are detected
+    expect(records, items, {5})
+    assert kinds(model)[4:7] == ["T 0", "N 1", "T 0"]
+    assert not model.contexts[0].failed
+
+
+def test_expiry_with_beat_takes_it():
+    case, (link,) = setup("expiry_with_beat", [8], hold_limit=32)
+    spare = CASES.Link(case, 1, [CASES.QPSK], 12.0, 8)
+    # context 1 is never written, so its vectors wait with their beats in the FIFO
+    before = [vector(case, link, 0, tone) for tone in range(3)]
+    held = [vector(case, spare, 1, tone) for tone in range(2)]
+    after = [vector(case, link, 0, tone) for tone in range(3, 6)]
+    items = before + held + after
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    assert statuses(records) == [OK] * 3 + [HOLD, NOCHAN] + [OK] * 3
+    assert kinds(model) == ["T 0"] * 8
+    assert model.contexts[1].failed and model.contexts[1].failed_gen == 0
+
+
+def test_expiry_with_mismatched_beat_fails_the_generation():
+    case, (link,) = setup("expiry_mismatch", [8], hold_limit=32)
+    spare = CASES.Link(case, 1, [CASES.QPSK], 12.0, 8)
+    held = [vector(case, spare, 1, tone) for tone in range(3)]
+    after = [vector(case, link, 0, tone) for tone in range(3)]
+    items = held[:2] + after + held[2:]
+    send_vectors(case, items)
+    send_beats(case, [wrong_gen(held[0])] + held[1:2] + after + held[2:])
+    records, model = run(case)
+    # the expired vector refuses the wrong beat: a PRIOR record in place of
+    # HOLD, and the generation fails all the same. The next vector consumes
+    # the refused beat, and its own beat is late.
+    assert statuses(records) == [PRIOR, PRIOR, OK, OK, OK, NOCHAN]
+    assert kinds(model) == ["K 0", "M 1", "T 0", "T 0", "T 0", "T 0"]
+    assert model.contexts[1].failed
+    assert model.counters["hold"] == 0 and model.counters["prior"] == 2
+
+
+# ----------------------------------------------------------------------------
+# Reset and pairing.txt
+# ----------------------------------------------------------------------------
+def test_reset_clears_refused_mark_and_late_list():
+    case, _, items = packets("reset_clears", 2)
+    send_vectors(case, items[:4])
+    send_beats(case, items[:3] + items[4:5])
+    _, model = run(case)
+    assert model.refused and model.late == [tag(items[3])] and len(model.prior_fifo) == 1
+    model.reset()
+    assert not model.refused and model.late == [] and model.prior_fifo == []
 
 
 def test_pairing_is_written_for_every_vector(tmp_path):
-    case = CASES.SCENARIOS["prior_tuser_mismatch"]("prior_tuser_mismatch")
+    case, _, items = packets("pairing_lines", 4)
+    items[9]["prior"] = False
+    send_vectors(case, items)
+    send_beats(case, [item for item in items[:4] + items[3:] if item["prior"]])
     make_case.write_case(case, tmp_path)
     lines = [line for line in (tmp_path / "pairing.txt").read_text().splitlines() if not line.startswith("#")]
     vectors = [line for line in (tmp_path / "vec.txt").read_text().splitlines()
                if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
-    assert len(lines) == len(vectors)
+    assert len(lines) == len(vectors) == 16
+    assert all(re.fullmatch(r"-|[TKMN] \d+", line) for line in lines)
+    assert lines[3:8] == ["T 0", "K 0", "M 2", "T 0", "T 0"]
+    assert lines[9] == "-"
     beats = [line.split() for line in (tmp_path / "prior.txt").read_text().splitlines()
              if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
     assert all(len(words[2]) == case.build.prior_data_w // 4 for words in beats)
