@@ -403,18 +403,40 @@ prior_random_gaps                  1,500 vectors of two contexts, 70% with PRIOR
 prior_beat_timing                  Beats ahead of their vectors until the FIFO is full and a fifth
                                    waits, a beat offered with its vector, and beats offered 1, 2,
                                    3, 8 and 40 cycles after their vectors
-prior_tuser_mismatch               A beat differing in context, tone and generation in
-                                   mid-packet, each dropped through the packet's tlast beat and
-                                   realigned through its tlast vector, with vectors of another
-                                   context during the drop, and a mismatched last beat with tlast
-prior_repeated_beat                A beat sent twice, so the next vector takes the copy
-prior_lost_beat_mid                A beat lost in mid-packet, so the next vector takes the beat
-                                   after it
+prior_tuser_mismatch               A beat of another context, tone or generation in place of a
+                                   vector's own, in mid-packet and in place of the tlast beat:
+                                   the vector that meets it refuses it, the next vector with
+                                   PRIOR set consumes it and that vector's own beat is dropped
+                                   as late, with a vector of another context and PRIOR clear
+                                   between the two
+prior_repeated_beat                A beat sent twice in mid-packet: the next vector refuses the
+                                   copy, the one after consumes it, and their own beats are
+                                   dropped as late
+prior_lost_beat_mid                A beat lost in mid-packet: its vector refuses the next beat,
+                                   which the next vector then takes
 prior_lost_beat_end                The tlast beat of a pass lost with HOLD_LIMIT 64: the vector
-                                   expires without a beat and the generation stays current
+                                   expires without a beat, joins the late list and leaves the
+                                   generation current, and the next pass is detected
+prior_lost_tlast_beat              160 PRIOR vectors of context 0 (NSS 1, QPSK, K 1, M 0, 32
+                                   tones), in packets of four on tones 4(p mod 8) to
+                                   4(p mod 8) + 3, one a cycle with the beats ahead and
+                                   HOLD_LIMIT 500, the beat of tone 3 with prior_tlast never sent:
+                                   the vector of tone 3 alone is answered PRIOR
+prior_repeated_tlast_beat          As prior_lost_tlast_beat with that beat sent twice: the
+                                   vectors of tones 4 and 5 are answered PRIOR, and the vector of
+                                   tone 6 waits two cycles for the two late beats to drop
+prior_lost_beat_no_hold            As prior_lost_tlast_beat over 12 packets with HOLD_LIMIT 0:
+                                   every vector is answered, tone 3 alone PRIOR
+prior_interleaved_lost_beat        240 PRIOR vectors each of contexts 0 (packets of four) and 1
+                                   (packets of three) on 4 tones, interleaved one a cycle in a
+                                   seeded order, the ninth beat lost in mid-packet with a beat of
+                                   the other context before the next beat with prior_tlast: the
+                                   ninth vector alone is answered PRIOR
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
-                                   taking its beat, between detected vectors, and an expiry that
-                                   takes a beat of another tone (PRIOR record, generation failed)
+                                   taking its beat, between detected vectors, an expiry that
+                                   refuses a beat of another tone (PRIOR record, generation
+                                   failed) and a NOCHAN vector behind it that consumes that beat
+                                   (PRIOR record)
 prior_zero_equals_clear            The same vectors with PRIOR clear and with all-zero priors,
                                    with EXT clear and set
 prior_ext_and_app                  The same vectors and priors (true, random and contrary) as
@@ -455,10 +477,26 @@ The prior rate cases and prior_beat_timing have no stress run, because they
 measure rate or place beats in chosen cycles. The other prior cases also run
 with random sink stalls and source gaps, and the gaps of the prior source
 then follow ``+src_gap_pct``. Their records do not depend on when a beat
-arrives, because a vector with PRIOR set waits for its beat and no hold limit
-is set while a beat is late, apart from prior_lost_beat_end, whose missing
-beat never comes. The model gives the pairing of every vector to the
-testbench, which checks ``prior_tready`` and the age of each beat taken.
+arrives, because a vector with PRIOR set waits for its beat, and the hold
+limit of these cases is 0 or far above any wait for a beat that the source
+gaps cause, apart from prior_lost_beat_end, whose missing beat never comes.
+The model gives the pairing of every vector to the testbench, which checks
+``prior_tready`` and the age of each beat taken.
+
+The pairing cases (prior_tuser_mismatch, prior_repeated_beat,
+prior_lost_beat_mid, prior_lost_beat_end, prior_lost_tlast_beat,
+prior_repeated_tlast_beat, prior_lost_beat_no_hold,
+prior_interleaved_lost_beat, prior_error_records and adapt_prior_mismatch)
+state which vectors the rules of the Interface Specification, section 5.4,
+answer PRIOR. The case writer fails when the model's PRIOR records are
+others, and each case reads CNT_PRIOR against their number once every
+record is in. prior_lost_tlast_beat, prior_repeated_tlast_beat,
+prior_lost_beat_no_hold and prior_interleaved_lost_beat offer their vectors
+back to back, each taking one slot, and check the span from the first
+acceptance to the last: one cycle per vector, plus one for each late beat
+dropped while a vector waits. The interleave of prior_interleaved_lost_beat
+is drawn from the seed ``prior_interleave_peony``, which places a beat of
+the other context between the lost beat and the next beat with prior_tlast.
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -616,6 +654,10 @@ prior_tuser_mismatch               yes            yes
 prior_repeated_beat                yes            yes
 prior_lost_beat_mid                yes            yes
 prior_lost_beat_end                yes            yes
+prior_lost_tlast_beat              yes            yes
+prior_repeated_tlast_beat          yes            yes
+prior_lost_beat_no_hold            yes            yes
+prior_interleaved_lost_beat        yes            yes
 prior_error_records                yes            yes
 prior_zero_equals_clear            yes            yes
 prior_ext_and_app                  yes            yes
@@ -703,15 +745,21 @@ active range of a context that is not EMPTY. A write with ADAPT clear may
 carry such bins and is accepted. One round in five first writes an ARM
 whose generation is not ahead of the last write's, which must be refused.
 
-The prior beats follow the pairing rules, so the source sends no beat for a
-vector of a realigning context. About three beats in a hundred are replaced
-by a beat of another context, tone or generation, by the next vector's beat
-(its own being lost) or by a copy of the beat before. When such a beat
-lacks tlast, the beats that the drop takes follow it. Because a vector that
-waits for its beat counts towards HOLD_LIMIT in any state of its context, a
-round either lets its vectors set PRIOR under a limit of 0 or of at least
-16 LATENCY, or draws the antenna soak's limits and expiries with PRIOR
-clear. The host writes a reachable limit only once every PRIOR vector has
+The prior source sends one beat per vector with PRIOR set, in order, and
+the model pairs them. About three vectors with PRIOR set in a hundred have
+a fault instead: the beat is lost, sent twice or replaced by a beat of
+another context, tone or generation. About one vector with PRIOR clear in a
+hundred is given a beat of its own tag, which no vector expects. A fault is
+placed only where four vectors with PRIOR set follow it before the next
+expiry or the end of the stream, with tags that differ from each other and
+from the fault's, and faults are four such vectors apart. Every late beat
+has then left before an expiring vector waits. The case writer checks that
+the model answers PRIOR exactly the vector of each lost beat, the two
+vectors that meet each other fault and every vector that expires without a
+beat. Because a vector that waits for its beat counts towards HOLD_LIMIT in
+any state of its context, a round either lets its vectors set PRIOR under a
+limit of 0 or of at least 16 LATENCY, or draws the antenna soak's limits
+and expiries with PRIOR clear. The host writes a reachable limit only once every PRIOR vector has
 been accepted. In two expiries in five the head vector sets PRIOR and the
 prior source holds its next beat back until the vector is answered, so the
 vector expires after exactly HOLD_LIMIT cycles as a PRIOR record without a
@@ -812,8 +860,9 @@ adapt_drain_rewrite                A context rewritten with new thresholds and b
                                    ADAPT clear, each setting written while the vectors of the
                                    write before are detected and committed at the end of a drain
 adapt_error_records                RANGE, STALE, HOLD and NOCHAN records between two-slot vectors
-adapt_prior_mismatch               Mismatched beats on one- and two-slot tones, a packet realigned
-                                   after a mismatch, and a RANGE vector with a mismatched beat
+adapt_prior_mismatch               Lost beats on one- and two-slot tones, a packet whose second
+                                   beat is for an unused tone (refused, then consumed by the next
+                                   vector), and a RANGE vector whose beat is lost
 adapt_reset_mid_traffic            Reset among one- and two-slot vectors, every adaptive register
                                    read back 0 after it, then a context at its reset mode and one
                                    with new bins
@@ -869,9 +918,9 @@ READY, and checks that it is accepted within the window of the first READY
 cycle that the channel cases use. These cases and adapt_cnt_bin_cycle have no
 stress run. Every bin of adapt_error_records takes two slots,
 so a detected vector delays the next one by a cycle and an error record
-delays it by none. In adapt_prior_mismatch a vector with a mismatched beat
-takes its tone's slots, and the realigned vectors and the RANGE vector take
-one. The other adaptive cases also run
+delays it by none. In adapt_prior_mismatch a vector that refuses or
+consumes a beat that does not match takes its tone's slots, and the RANGE
+vector takes one. The other adaptive cases also run
 with random sink stalls and source gaps.
 
 Every adaptive case also runs on the reduced build with the prefix

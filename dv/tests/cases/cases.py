@@ -5340,14 +5340,42 @@ def prior_beat_timing(name, build=top.DEFAULT):
     return prior_finish(case, status=0)
 
 
-def mismatch_round(case, link, ctx, gen_, other, other_link, field, position, tag):
-    """A packet of six PRIOR vectors whose beat ``position`` differs in ``field``.
+def check_prior_records(case, positions):
+    """Check the model's PRIOR records against the positions that the pairing rules give.
 
-    Vectors of context ``other`` follow the mismatched one, one with PRIOR
-    clear and one with PRIOR set whose beat comes after the packet's.
+    ``positions`` are indices into the vectors of the case's one phase,
+    each one a vector that section 5.4 of the Interface Specification
+    answers PRIOR, so a model that pairs the streams otherwise cannot write
+    the case.
     """
-    items = prior_vectors(case, ctx, gen_, link, 6, send=False)
-    extra = prior_vectors(case, other, 0, other_link, 2, send=False)
+    records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
+    seen = [index for index, record in enumerate(records) if record.status == top.PRIOR]
+    if seen != sorted(positions):
+        raise top.CaseError(f"PRIOR records of vectors {seen}, the pairing rules give {sorted(positions)}")
+
+
+def expect_prior_records(case, positions):
+    """``check_prior_records``, then CNT_PRIOR read against the count once every record is in."""
+    check_prior_records(case, positions)
+    case.read(CNT_PRIOR, len(positions))
+    return case
+
+
+def mismatch_round(case, link, ctx, gen_, other, other_link, field, position, first_tone):
+    """A packet of six PRIOR vectors whose beat ``position`` is replaced by one that differs in ``field``.
+
+    A vector of context ``other`` with PRIOR clear follows the vector that
+    meets the wrong beat, and one of ``other`` with PRIOR set follows the
+    packet, its beat behind the packet's. The packet takes tones
+    ``first_tone`` onwards, and a wrong tone lies eight above the right
+    one, so the wrong beat matches none of the vectors that meet it.
+    Returns the indices of the two vectors that the wrong beat answers
+    PRIOR.
+    """
+    start = case.vector_count()
+    tones = (first_tone + np.arange(6)) % link.length
+    items = prior_vectors(case, ctx, gen_, link, 6, tones=tones, send=False)
+    extra = prior_vectors(case, other, 0, other_link, 2, tones=np.array([0, 1]), send=False)
     extra[0]["prior"] = False
     extra[1]["tlast"] = False
     extra[1]["beat_last"] = False
@@ -5356,66 +5384,84 @@ def mismatch_round(case, link, ctx, gen_, other, other_link, field, position, ta
     if field == "ctx":
         bad[0] = other
     elif field == "tone":
-        bad[1] = (bad[1] + 1) % link.length
+        bad[1] = (bad[1] + 8) % link.length
     else:
         bad[2] = (bad[2] + 1) & 3
     order = items[: position + 1] + [extra[0]] + items[position + 1 :] + [extra[1]]
     send_items(case, order, beats + [beat_of_item(extra[1])])
-    case.vec_post(f"done_{tag}")
+    case.vec_post(f"done_{field}{position}")
+    second = position + 2 if position < len(items) - 1 else len(order) - 1
+    return [start + position, start + second]
 
 
 def prior_tuser_mismatch(name, build=top.DEFAULT):
-    """A beat differing in context, tone or generation, realigned through both tlasts.
+    """A beat differing in context, tone or generation in place of a vector's own.
 
-    The mismatched vector gets a PRIOR record, the beats behind it are
-    dropped up to the packet's tlast beat, and its context's later PRIOR
-    vectors get PRIOR records without a beat up to its tlast vector. A
-    mismatched last beat carries tlast itself, so nothing is dropped.
+    The vector that meets the wrong beat gets a PRIOR record and leaves the
+    beat refused at the head. The next vector with PRIOR set consumes it
+    with a second PRIOR record, and its own beat is then dropped as late,
+    so the vectors after it take their own beats. A vector of another
+    context with PRIOR clear between the two is detected as usual. In the
+    last round the wrong beat replaces the packet's tlast beat, and the
+    vector that consumes it belongs to the other context.
     """
     case = Case(name, build)
     links = [Link(case, 2, [QAM16, QPSK], 18.0, 16), Link(case, 1, [QAM64], 22.0, 16)]
     prior_setup(case, [(links[0], 4, 1), (links[1], 2, 0, {"ext": 1})])
-    for field, position in (("ctx", 2), ("tone", 1), ("gen", 3), ("tone", 5)):
-        mismatch_round(case, links[0], 0, 0, 1, links[1], field, position, f"{field}{position}")
+    expected = []
+    for index, (field, position) in enumerate((("ctx", 2), ("tone", 1), ("gen", 3), ("tone", 5))):
+        expected += mismatch_round(case, links[0], 0, 0, 1, links[1], field, position, 4 * index)
         prior_vectors(case, 0, 0, links[0], 4, last=2)
-    return prior_finish(case, status=top.ST_PRIOR)
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), expected)
 
 
 def prior_repeated_beat(name, build=top.DEFAULT):
-    """A beat sent twice: the next vector takes the copy, and the packet realigns."""
+    """A beat sent twice in mid-packet.
+
+    The vector after the repeated beat's own leaves the copy refused, the
+    one after that consumes it, and both get PRIOR records. Their own beats
+    then reach the head as late beats and are dropped.
+    """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     prior_setup(case, [(link, 4, 1)])
     items = prior_vectors(case, 0, 0, link, 6, tones=np.arange(6), send=False)
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:2] + [beats[1]] + beats[2:])
-    prior_vectors(case, 0, 0, link, 8, last=4)
-    return prior_finish(case, status=top.ST_PRIOR)
+    prior_vectors(case, 0, 0, link, 8, tones=6 + np.arange(8), last=4)
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2, 3])
 
 
 def prior_lost_beat_mid(name, build=top.DEFAULT):
-    """A beat lost in mid-packet: the next vector takes the following beat, and the packet realigns."""
+    """A beat lost in mid-packet.
+
+    Its vector meets the next vector's beat, gets a PRIOR record and leaves
+    the beat refused at the head, and the next vector takes that beat as
+    its own.
+    """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     prior_setup(case, [(link, 4, 1)])
     items = prior_vectors(case, 0, 0, link, 6, tones=np.arange(6), send=False)
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:2] + beats[3:])
-    prior_vectors(case, 0, 0, link, 8, last=4)
-    return prior_finish(case, status=top.ST_PRIOR)
+    prior_vectors(case, 0, 0, link, 8, tones=6 + np.arange(8), last=4)
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2])
 
 
 def prior_lost_beat_end(name, build=top.DEFAULT):
     """The last beat of a pass lost, with the hold limit set.
 
     The tlast vector waits for a beat and expires without one after the
-    hold limit: a PRIOR record, no beat taken and the generation not failed,
-    so the next pass of the same generation is detected.
+    hold limit: a PRIOR record, no beat taken, the vector on the late list
+    and the generation not failed. The first vector of the next pass of the
+    same generation has another tone, so it consumes its own beat, which
+    empties the late list, and the whole pass is detected.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
     prior_setup(case, [(link, 4, 1)], hold_limit=64)
-    items = prior_vectors(case, 0, 0, link, 6, send=False)
+    items = prior_vectors(case, 0, 0, link, 6, tones=np.arange(6), send=False)
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:5])
     case.poll(CNT_PRIOR, 1, MASK32)
@@ -5424,8 +5470,139 @@ def prior_lost_beat_end(name, build=top.DEFAULT):
     case.apb_post("expired")
     case.vec_wait("expired")
     case.prior_wait("expired")
-    prior_vectors(case, 0, 0, link, 12, last=6)
+    prior_vectors(case, 0, 0, link, 12, tones=(6 + np.arange(12)) % link.length, last=6)
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [5])
+
+
+# Packets of four PRIOR vectors on one context, offered one a cycle, with
+# the prior stream ahead of them
+TONE_RUN_PACKETS = 40
+TONE_RUN_HOLD_LIMIT = 500
+
+
+def one_slot_run(case, items, beats, drops=0):
+    """The vectors of ``items`` back to back, then ``beats`` on the prior stream.
+
+    Every vector takes one slot, so the span from the first acceptance to
+    the last is one cycle per vector, plus one for each of the ``drops``
+    late beats that reach the head with a vector waiting behind them.
+    """
+    for index, item in enumerate(items):
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"],
+                     prior=item["prior"])
+        if index == 0:
+            case.vec_post("run_first")
+    case.vec_post("run_last")
+    for beat in beats:
+        case.prior_beat(*beat)
+    span = len(items) - 1 + drops
+    case.cycles("run_first", "run_last", span, span)
+
+
+def tone_run_case(name, build, packets, hold_limit, beats_of, drops=0):
+    """Context 0 at NSS 1, QPSK, K 1 and M 0 over 32 tones, packet p on tones 4(p mod 8) to 4(p mod 8) + 3.
+
+    ``beats_of`` gives the prior stream from the beats of every vector in
+    order, and ``drops`` is as in ``one_slot_run``.
+    """
+    case = Case(name, build)
+    link = Link(case, 1, [QPSK], 10.0, 32)
+    prior_setup(case, [(link, 1, 0)], hold_limit=hold_limit)
+    tones = np.array([4 * (packet % 8) + i for packet in range(packets) for i in range(4)])
+    items = prior_vectors(case, 0, 0, link, len(tones), tones=tones, last=4, send=False)
+    one_slot_run(case, items, beats_of([beat_of_item(item) for item in items]), drops)
     return prior_finish(case, status=top.ST_PRIOR)
+
+
+def prior_lost_tlast_beat(name, build=top.DEFAULT):
+    """The beat of the last vector of the first packet, which carries prior_tlast, never sent.
+
+    Every one of the 160 vectors sets PRIOR and HOLD_LIMIT is 500. The
+    vector of tone 3 meets the beat of tone 4, which opens the next packet,
+    gets the only PRIOR record and leaves the beat refused. The vector of
+    tone 4 consumes it, and every later vector takes its own beat without a
+    bubble, since prior_tlast takes no part in the pairing.
+    """
+    case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT, lambda beats: beats[:3] + beats[4:])
+    return expect_prior_records(case, [3])
+
+
+def prior_repeated_tlast_beat(name, build=top.DEFAULT):
+    """As prior_lost_tlast_beat, with the beat of tone 3 sent twice instead.
+
+    Tone 3 consumes its beat. The vector of tone 4 leaves the copy refused
+    and the vector of tone 5 consumes it, so these two get the only PRIOR
+    records. The beats of tones 4 and 5 then reach the head as late beats
+    and are dropped, one a cycle, and the vector of tone 6 waits for the
+    two drops before it takes its own beat.
+    """
+    case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT,
+                         lambda beats: beats[:4] + [beats[3]] + beats[4:], drops=2)
+    return expect_prior_records(case, [4, 5])
+
+
+def prior_lost_beat_no_hold(name, build=top.DEFAULT):
+    """As prior_lost_tlast_beat over 12 packets, with HOLD_LIMIT at its reset value of 0.
+
+    No vector can expire, so a vector that waited for a beat never sent
+    would stop the vector stream for good. Every vector must be answered,
+    the vector of tone 3 alone with a PRIOR record.
+    """
+    case = tone_run_case(name, build, 12, 0, lambda beats: beats[:3] + beats[4:])
+    return expect_prior_records(case, [3])
+
+
+# Two contexts interleaved on the prior stream: the seed of the interleave
+# and the index of the lost beat
+INTERLEAVE_SEED = "prior_interleave_peony"
+INTERLEAVE_VECTORS = 240
+INTERLEAVE_LOST = 8
+
+
+def tlast_span_crosses(items, lost):
+    """Whether the beats from the one after ``lost`` to the next with prior_tlast hold one of another context."""
+    own = items[lost]["ctx"]
+    for item in items[lost + 1 :]:
+        if item["ctx"] != own:
+            return True
+        if item["beat_last"]:
+            return False
+    return False
+
+
+def prior_interleaved_lost_beat(name, build=top.DEFAULT):
+    """Two contexts interleaved vector by vector, with the ninth beat lost in mid-packet.
+
+    Contexts 0 and 1 have 4 tones each and send 240 PRIOR vectors each,
+    context 0 in packets of four and context 1 in packets of three, under a
+    HOLD_LIMIT of 500. The order of the contexts is drawn from
+    INTERLEAVE_SEED, and the beats follow it with prior_tlast on the last
+    beat of each packet. The ninth vector meets the tenth beat and gets the
+    only PRIOR record, the tenth vector takes that beat, and the vectors are
+    accepted one a cycle throughout.
+
+    The seed was chosen for its pattern: a beat of the other context lies
+    between the lost beat and the next beat with prior_tlast. A pairing
+    that dropped beats up to a prior_tlast would take that beat too and
+    answer vectors of the other context PRIOR. The case fails to write
+    unless its seed gives such a pattern.
+    """
+    case = Case(name, build)
+    links = [Link(case, 2, [QAM16, QPSK], 18.0, 4), Link(case, 1, [QAM64], 22.0, 4)]
+    prior_setup(case, [(links[0], 4, 1), (links[1], 2, 0, {"ext": 1})], hold_limit=TONE_RUN_HOLD_LIMIT)
+    tones = np.arange(INTERLEAVE_VECTORS) % 4
+    parts = [prior_vectors(case, ctx, 0, link, INTERLEAVE_VECTORS, tones=tones, last=4 - ctx, send=False)
+             for ctx, link in enumerate(links)]
+    order = np.random.default_rng(gen.seed_of(INTERLEAVE_SEED)).permutation(np.repeat([0, 1], INTERLEAVE_VECTORS))
+    cursors = [iter(part) for part in parts]
+    items = [next(cursors[int(ctx)]) for ctx in order]
+    lost = items[INTERLEAVE_LOST]
+    packet = 4 - lost["ctx"]
+    position = sum(1 for item in items[:INTERLEAVE_LOST] if item["ctx"] == lost["ctx"]) % packet
+    if position in (0, packet - 1) or not tlast_span_crosses(items, INTERLEAVE_LOST):
+        raise top.CaseError(f"seed {INTERLEAVE_SEED} does not lose a mid-packet beat ahead of another context's")
+    one_slot_run(case, items, [beat_of_item(item) for index, item in enumerate(items) if index != INTERLEAVE_LOST])
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [INTERLEAVE_LOST])
 
 
 def prior_error_records(name, build=top.DEFAULT):
@@ -5436,7 +5613,9 @@ def prior_error_records(name, build=top.DEFAULT):
     fails the generation, after which a vector of that generation is NOCHAN.
     The detected vectors around them show that the streams stay paired.
     Context 2 then expires in the same way on a beat of another tone, which
-    gives a PRIOR record and still fails the generation.
+    gives a PRIOR record, still fails the generation and leaves the beat
+    refused. The NOCHAN vector behind it consumes the refused beat with a
+    second PRIOR record, and its own beat is then dropped as late.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QPSK], 18.0, 8)
@@ -5453,14 +5632,15 @@ def prior_error_records(name, build=top.DEFAULT):
     order = items + [range_item, stale_item, hold_item, nochan_item] + tail
     mark_beat_last(order)
 
-    # an expiry that takes a mismatched beat: a PRIOR record, and the
+    # an expiry that meets a mismatched beat: a PRIOR record, and the
     # generation fails all the same
-    expired, after = prior_vectors(case, 2, 0, spare, 2, last=1, send=False)
+    expired, after = prior_vectors(case, 2, 0, spare, 2, tones=np.array([0, 2]), last=1, send=False)
     beats = [beat_of_item(item) for item in order if item["prior"]]
     beats += [beat_of_item(expired), beat_of_item(after)]
     beats[-2][1] = (beats[-2][1] + 1) % spare.length
     send_items(case, order + [expired, after], beats)
-    return prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN | top.ST_PRIOR)
+    case = prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN | top.ST_PRIOR)
+    return expect_prior_records(case, [len(order), len(order) + 1])
 
 
 def two_context_copies(case, link, k, m, settings):
@@ -5624,6 +5804,10 @@ PRIOR_CASES = {
     "prior_repeated_beat": prior_repeated_beat,
     "prior_lost_beat_mid": prior_lost_beat_mid,
     "prior_lost_beat_end": prior_lost_beat_end,
+    "prior_lost_tlast_beat": prior_lost_tlast_beat,
+    "prior_repeated_tlast_beat": prior_repeated_tlast_beat,
+    "prior_lost_beat_no_hold": prior_lost_beat_no_hold,
+    "prior_interleaved_lost_beat": prior_interleaved_lost_beat,
     "prior_error_records": prior_error_records,
     "prior_zero_equals_clear": prior_zero_equals_clear,
     "prior_ext_and_app": prior_ext_and_app,
@@ -6180,10 +6364,17 @@ def adapt_error_records(name, build=top.DEFAULT):
 def adapt_prior_mismatch(name, build=top.DEFAULT):
     """PRIOR mismatches on one- and two-slot tones of an adaptive context.
 
-    A vector whose own outcome is OK still reads its entry when its beat
-    does not match, so it takes its tone's slots and its PRIOR record
-    carries bin 0. The vectors of a realigning packet, and a RANGE vector
-    with a mismatched beat, read no entry and take one slot.
+    A vector whose own outcome is OK still reads its entry when it meets a
+    beat that does not match, so it takes its tone's slots and its PRIOR
+    record carries bin 0. Each tone of six, alternately two-slot and
+    one-slot, has a vector that takes its beat and one whose beat is lost,
+    which meets the next tone's beat and leaves it refused for that tone's
+    first vector. A packet whose second beat is for a tone that none of its
+    vectors has then gives two mismatches, the vector that refuses the beat
+    and the next one that consumes it, while a vector with PRIOR clear
+    behind them is detected and the second one's own beat is dropped as
+    late. A RANGE vector whose beat is lost reads no entry and takes one
+    slot.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QPSK], 18.0, 16)
@@ -6193,44 +6384,44 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     pacer = SlotPacer(case)
     pacer.set_tones(0, tone_k)
     adapt_setup(case, [(link, setting)])
-    # a build with K_MAX of 8 or less has one-slot tones alone
+    # a build with K_MAX of 8 or less has one-slot tones alone, which are
+    # then split in two so that neighbouring picks still differ
     one = [t for t in range(link.length) if tone_k[t] <= ONE_SLOT_K]
-    two = [t for t in range(link.length) if tone_k[t] > ONE_SLOT_K] or one
+    two = [t for t in range(link.length) if tone_k[t] > ONE_SLOT_K]
+    if not two:
+        one, two = one[::2], one[1::2]
     picks = [t for pair in zip((two * 3)[:3], (one * 3)[:3]) for t in pair]
     beats = []
+    expected = []
 
-    # packets of one vector, matched and then mismatched in the tone, each
-    # beat with tlast so nothing is dropped or realigned
+    # packets of one vector, the second one of each tone without its beat
     for tone in picks:
-        for mismatch in (False, True):
-            item = prior_vectors(case, 0, 0, link, 1, tones=np.array([tone]), send=False)[0]
-            beat = beat_of_item(item)
-            if mismatch:
-                beat[1] = (tone + 1) % link.length
-            pacer.send_item(item)
-            beats.append(beat)
+        kept, lost = prior_vectors(case, 0, 0, link, 2, tones=np.array([tone, tone]), last=1, send=False)
+        pacer.send_item(kept)
+        expected.append(case.vector_count())
+        pacer.send_item(lost)
+        beats.append(beat_of_item(kept))
 
-    # a packet whose second beat is for another tone: the beats behind it are
-    # dropped and the packet's later PRIOR vectors read no entry, while a
-    # vector with PRIOR clear is detected as usual
-    items = prior_vectors(case, 0, 0, link, 6, tones=np.array((picks * 2)[:6]), send=False)
+    # a packet whose second beat is for an unused tone, with a vector of
+    # PRIOR clear behind the vector that consumes it
+    items = prior_vectors(case, 0, 0, link, 6, tones=np.array(picks), send=False)
     clear = plain_items(case, 0, 0, link, 1, tones=np.array([picks[0]]))[0]
     clear["tlast"] = False
     packet_beats = [beat_of_item(item) for item in items]
-    packet_beats[1][1] = (packet_beats[1][1] + 1) % link.length
+    packet_beats[1][1] = next(t for t in range(link.length) if t not in picks)
     beats += packet_beats
     for index, item in enumerate(items):
-        pacer.send_item(item, reads_entry=index <= 1)
+        if index in (1, 2):
+            expected.append(case.vector_count())
+        pacer.send_item(item)
         if index == 2:
             pacer.send_item(clear)
 
-    # a RANGE vector that takes a beat of another tone, after the drop
-    pacer.pause()
+    # a RANGE vector without its beat
     item = prior_vectors(case, 0, 0, link, 1, tones=np.array([0]), send=False)[0]
-    beat = beat_of_item(item)
     item["tone"] = link.length
+    expected.append(case.vector_count())
     pacer.send_item(item, reads_entry=False)
-    beats.append(beat)
 
     tail = prior_vectors(case, 0, 0, link, 8, send=False)
     for item in tail:
@@ -6239,7 +6430,7 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     for beat in beats:
         case.prior_beat(*beat)
     case.orders = 1
-    return adapt_finish(case, top.ST_PRIOR)
+    return expect_prior_records(adapt_finish(case, top.ST_PRIOR), expected)
 
 
 def adapt_reset_mid_traffic(name, build=top.DEFAULT):

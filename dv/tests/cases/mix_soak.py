@@ -35,11 +35,11 @@ MIX_PRIOR_ROUND_CHANCE = 0.7
 MIX_ZERO_LIMIT_CHANCE = 0.3
 MIX_TLAST_CHANCE = 0.1
 MIX_BAD_BEAT_CHANCE = 0.03
+MIX_EXTRA_BEAT_CHANCE = 0.01
 MIX_BAD_TLAST_CHANCE = 0.3
-MIX_FODDER_MAX = 3
+MIX_CLEAN_PRIORS = 4
 MIX_QUIET_CHANCE = 0.4
 MIX_PRIOR_EXPIRY_CHANCE = 0.4
-MIX_CLEAN_BEATS = 64
 MIX_SLOT_RUN_MAX = 40
 MIX_QUIET_READ_CHANCE = 0.6
 MIX_CLEAR_CHANCE = 0.4
@@ -49,7 +49,8 @@ MIX_THRESHOLD_KINDS = ["metric", "above", "below", "share", "zero", "top", "any"
 MIX_THRESHOLD_WEIGHTS = [0.40, 0.10, 0.05, 0.20, 0.05, 0.05, 0.15]
 MIX_PRIOR_KINDS = ["true", "random", "strongest", "contrary", "zero"]
 MIX_PRIOR_WEIGHTS = [0.45, 0.25, 0.1, 0.1, 0.1]
-MIX_BAD_BEATS = ["ctx", "tone", "gen", "lost", "repeat"]
+MIX_BAD_BEATS = ["wrong", "wrong", "wrong", "lost", "repeat"]
+MIX_WRONG_FIELDS = ["ctx", "tone", "gen"]
 
 
 # ----------------------------------------------------------------------------
@@ -188,33 +189,25 @@ def beat_lasts(vectors, priors):
     return lasts
 
 
-def bad_beat(case, natural, previous, upcoming, length):
-    """A beat that the vector of ``natural`` takes in place of its own."""
+def wrong_beat(case, natural, length, avoid):
+    """A beat of another context, tone or generation in place of ``natural``, matching no tag of ``avoid``."""
     rng = case.rng
-    kind = str(rng.choice(MIX_BAD_BEATS))
-    ctx, tone, gen_, llrs, tlast = natural
-    if kind == "lost" and upcoming is not None:
-        return list(upcoming)
-    if kind == "repeat" and previous is not None:
-        return list(previous)
-    if kind == "ctx":
-        ctx = (ctx + int(rng.integers(1, top.NCTX))) % top.NCTX
-    elif kind == "gen":
-        gen_ = (gen_ + int(rng.integers(1, 4))) & 3
-    else:
-        tone = (tone + int(rng.integers(1, length + 1))) % (1 << 11)
-    return [ctx, tone, gen_, llrs, bool(rng.random() < MIX_BAD_TLAST_CHANCE) or tlast]
+    while True:
+        ctx, tone, gen_, llrs, tlast = natural
+        kind = str(rng.choice(MIX_WRONG_FIELDS))
+        if kind == "ctx":
+            ctx = (natural[0] + int(rng.integers(1, top.NCTX))) % top.NCTX
+        elif kind == "gen":
+            gen_ = (natural[2] + int(rng.integers(1, 4))) & 3
+        else:
+            tone = (natural[1] + int(rng.integers(1, length + 1))) % (1 << 11)
+        if (ctx, tone, gen_) not in avoid:
+            return [ctx, tone, gen_, llrs, bool(rng.random() < MIX_BAD_TLAST_CHANCE) or tlast]
 
 
-def fodder(case):
-    """Beats that a drop takes, the last one with tlast."""
-    rng = case.rng
+def random_llrs(case):
     low, high = cases.llr_range(case.build)
-    count = int(rng.integers(0, MIX_FODDER_MAX)) + 1
-    for i in range(count):
-        llrs = rng.integers(low, high + 1, (case.build.nss_max, top.LABEL_BITS))
-        case.prior_beat(int(rng.integers(0, top.NCTX)), int(rng.integers(0, 1 << 11)), int(rng.integers(0, 4)),
-                        llrs, i == count - 1)
+    return case.rng.integers(low, high + 1, (case.build.nss_max, top.LABEL_BITS))
 
 
 def write_prior_beats(case, priors, expiries, lengths):
@@ -223,44 +216,72 @@ def write_prior_beats(case, priors, expiries, lengths):
     ``priors`` maps the index of every vector in ``case.vec`` that takes a
     beat to its LLRs, and ``expiries`` the index of every PRIOR vector that
     must expire without one to the barrier posted behind it. The source
-    follows the pairing rules, so it sends no beat for a vector of a
-    realigning context, and after a mismatched beat without tlast it sends
-    the beats that the drop takes. A few vectors take a beat of another
-    context, tone or generation, the next vector's beat (their own lost) or
-    a copy of the beat before, except shortly before an expiry, where a drop
-    could still be running.
+    sends one beat per vector of ``priors``, in order, and the model pairs
+    them. Now and then it injects a fault: a lost beat, a beat sent twice,
+    a beat of another context, tone or generation in place of the right
+    one, or a beat for a vector with PRIOR clear.
+
+    A fault reaches the next few vectors with PRIOR set, so it is placed
+    only where MIX_CLEAN_PRIORS of them follow before the next expiry or
+    the end of the stream and their tags differ from each other and from
+    the fault's. Its late beats are then gone before an expiring vector
+    waits, and the pairing rules close the offset. Faults are also at least
+    MIX_CLEAN_PRIORS vectors with PRIOR set apart, counted from the last
+    fault or expiry.
+
+    Returns the positions among the vectors of those that the pairing rules
+    answer PRIOR: the vector of a lost beat, the two vectors that meet a
+    wrong beat, the copy of a repeated beat or a beat for a vector with
+    PRIOR clear, and every expiring vector.
     """
+    rng = case.rng
     vectors = [(index, op) for index, op in enumerate(case.vec) if op[0] == "T"]
     lasts = beat_lasts(vectors, priors)
-    expiry_positions = [position for position, (index, _) in enumerate(vectors) if index in expiries]
-    realigning = [False] * top.NCTX
-    previous = None
+    tags = [tuple(top.tuser_fields(op[1])) for _, op in vectors]
+    takers = [position for position, (index, _) in enumerate(vectors) if index in priors]
+    stops = [position for position, (index, _) in enumerate(vectors) if index in expiries] + [len(vectors)]
     hold_back = None
+    clean = 0
+    answered = []
     for position, (index, op) in enumerate(vectors):
-        ctx, tone, gen_ = top.tuser_fields(op[1])
-        mismatch = False
+        ctx, tone, gen_ = tags[position]
         if index in expiries:
             hold_back = expiries[index]
-        elif index in priors and not realigning[ctx]:
-            if hold_back is not None:
-                case.prior_wait(hold_back)
-                hold_back = None
+            clean = 0
+            answered.append(position)
+            continue
+        stop = next(at for at in stops if at > position)
+        ahead = [at for at in takers if position < at < stop][:MIX_CLEAN_PRIORS]
+        window = [tags[position]] + [tags[at] for at in ahead[: MIX_CLEAN_PRIORS - 1]]
+        room = clean >= MIX_CLEAN_PRIORS and len(ahead) == MIX_CLEAN_PRIORS and len(set(window)) == len(window)
+        beats = []
+        if index in priors:
             natural = [ctx, tone, gen_, priors[index], lasts[index]]
-            beat = natural
-            clean = any(position < at <= position + MIX_CLEAN_BEATS for at in expiry_positions)
-            if not clean and case.rng.random() < MIX_BAD_BEAT_CHANCE:
-                upcoming = next(([*top.tuser_fields(later[1]), priors[at], lasts[at]]
-                                 for at, later in vectors[position + 1 :] if at in priors), None)
-                beat = bad_beat(case, natural, previous, upcoming, lengths[ctx])
+            beats = [natural]
+            clean += 1
+            if room and rng.random() < MIX_BAD_BEAT_CHANCE:
+                kind = str(rng.choice(MIX_BAD_BEATS))
+                if kind == "lost":
+                    beats = []
+                    answered.append(position)
+                elif kind == "repeat":
+                    beats = [natural, list(natural)]
+                    answered += ahead[:2]
+                else:
+                    beats = [wrong_beat(case, natural, lengths[ctx], window)]
+                    answered += [position, ahead[0]]
+                clean = 0
+        elif room and rng.random() < MIX_EXTRA_BEAT_CHANCE:
+            # a beat for a vector with PRIOR clear, which the next two with PRIOR set meet
+            beats = [[ctx, tone, gen_, random_llrs(case), bool(rng.random() < MIX_BAD_TLAST_CHANCE)]]
+            answered += ahead[:2]
+            clean = 0
+        if beats and hold_back is not None:
+            case.prior_wait(hold_back)
+            hold_back = None
+        for beat in beats:
             case.prior_beat(*beat)
-            mismatch = tuple(beat[:3]) != (ctx, tone, gen_)
-            if mismatch and not beat[4]:
-                fodder(case)
-            previous = natural
-        if realigning[ctx] and op[2]:
-            realigning[ctx] = False
-        elif mismatch and not op[2]:
-            realigning[ctx] = True
+    return answered
 
 
 # ----------------------------------------------------------------------------
@@ -500,7 +521,7 @@ def mix_soak(name, build=top.DEFAULT, rounds=8, chunk=60):
     case.read(top.STATUS)
     case.read_counters()
     cases.read_bin_counts(case)
-    write_prior_beats(case, soak.priors, soak.expiries, soak.lengths)
+    cases.check_prior_records(case, write_prior_beats(case, soak.priors, soak.expiries, soak.lengths))
     return case
 
 
