@@ -285,6 +285,157 @@ def test_expiry_with_mismatched_beat_fails_the_generation():
 
 
 # ----------------------------------------------------------------------------
+# Cycle-level agreement
+# ----------------------------------------------------------------------------
+def random_streams(rng):
+    """Vectors ``(tag, prior)`` over two contexts and their beats, with a few faults."""
+    vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
+    beats = [tag for tag, prior in vectors if prior]
+    for _ in range(rng.randrange(1, 4)):
+        kind = rng.choice(["lost", "repeat", "wrong", "extra"])
+        at = rng.randrange(len(beats))
+        if kind == "lost":
+            del beats[at]
+        elif kind == "repeat":
+            beats.insert(at, beats[at])
+        elif kind == "wrong":
+            beats[at] = beats[at][:2] + (1,)
+        else:
+            beats.insert(at, (3, 7, 0))
+    return vectors, beats
+
+
+def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit):
+    """Section 5.4 cycle by cycle, every context READY.
+
+    Returns the pairing, the cycles of beat acceptance, of beats leaving the
+    FIFO and of vector acceptance. Drops in the cycle of an expiry count
+    against the vector with PRIOR set before it, as in the model.
+    """
+    fifo, late, pairing = [], [], []
+    accepts, leaves, admitted = [], [], []
+    refused = False
+    owner = None
+    hold = 0
+    cycle = 0
+    while len(admitted) < len(vectors) or len(accepts) < len(beats) or cycle <= max(accepts + admitted) + 4:
+        held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
+        head = fifo[0] if fifo and fifo[0][1] <= cycle - 2 else None
+        drop = head if head is not None and head[0] in late else None
+        if drop is not None:
+            pairing[owner][1] += 1
+        join = None
+        if len(admitted) < len(vectors) and rng.random() < vector_chance:
+            tag_, prior = vectors[len(admitted)]
+            kind = "-" if not prior else None
+            if prior and head is not None and drop is None:
+                kind = "T" if head[0] == tag_ else "M" if refused else "K"
+            elif prior:
+                hold += 1
+                kind = "N" if limit and hold >= limit else None
+            if kind is not None:
+                pairing.append([kind, 0])
+                admitted.append(cycle)
+                hold = 0
+                if kind != "-":
+                    owner = len(pairing) - 1
+                if kind in ("K", "M", "N"):
+                    join = tag_
+                if kind == "T":
+                    late.clear()
+                if kind in ("T", "M"):
+                    fifo.pop(0)
+                    leaves.append(cycle)
+                if kind in ("T", "K", "M"):
+                    refused = kind == "K"
+        if drop is not None:
+            fifo.pop(0)
+            leaves.append(cycle)
+            newest = len(late) - 1 - late[::-1].index(drop[0])
+            del late[: newest + 1]
+        if join is not None:
+            late.append(join)
+            del late[: -top.LATE_DEPTH]
+        if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and rng.random() < beat_chance:
+            fifo.append((beats[len(accepts)], cycle))
+            accepts.append(cycle)
+        cycle += 1
+        if cycle > 100000:
+            break
+    return pairing, accepts, leaves, admitted
+
+
+def departures(pairing, accepts, admitted):
+    """Cycles in which beats leave the FIFO, from pairing lines alone.
+
+    A beat is at the head from two cycles after its acceptance and from the
+    cycle after the beat ahead left. A consumed beat leaves with its vector
+    and a late one as soon as it is at the head.
+    """
+    leaves = []
+
+    def head(index):
+        return max(accepts[index] + 2, leaves[index - 1] + 1 if index else 0)
+
+    for (kind, drops), cycle in zip(pairing, admitted):
+        if kind in ("T", "M"):
+            leaves.append(cycle)
+        for _ in range(drops):
+            leaves.append(head(len(leaves)))
+    return leaves
+
+
+def model_pairing(vectors, beats):
+    """The transaction model's pairing of the streams, or None when it stops short."""
+    model = top.Model()
+    for c in model.contexts:
+        c.state = top.READY
+    done = sent = 0
+    while done < len(vectors):
+        while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+            sent += 1
+        tuser = top.make_tuser(*vectors[done][0], vectors[done][1])
+        if model.vec_decision(tuser) == "held":
+            return None
+        model.admit(tuser, 0, 0, OK)
+        done += 1
+    return model.pairing
+
+
+def test_cycle_level_pairing_agrees_with_the_model():
+    rng = random.Random("prior_cycle_agreement")
+    compared = 0
+    for _ in range(150):
+        vectors, beats = random_streams(rng)
+        expected = model_pairing(vectors, beats)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
+            pairing, accepts, leaves, admitted = cycle_stream(vectors, beats, rng, vector_chance, beat_chance, 0)
+            if expected is None:
+                assert len(admitted) < len(vectors)
+                continue
+            assert pairing == expected
+            assert departures(pairing, accepts, admitted) == leaves
+            compared += 1
+    assert compared >= 300
+
+
+def test_departures_follow_pairing_lines_with_expiries():
+    rng = random.Random("prior_cycle_expiry")
+    seen = {"N": 0, "late after N": 0}
+    for _ in range(150):
+        vectors, beats = random_streams(rng)
+        del beats[rng.randrange(len(beats))]
+        limit = rng.choice([3, 8, 20])
+        pairing, accepts, leaves, admitted = cycle_stream(vectors, beats, rng, rng.choice([0.3, 1.0]),
+                                                          rng.choice([0.2, 1.0]), limit)
+        assert len(admitted) == len(vectors)
+        assert departures(pairing, accepts, admitted) == leaves
+        seen["N"] += sum(kind == "N" for kind, _ in pairing)
+        seen["late after N"] += sum(drops for kind, drops in pairing if kind == "N")
+    assert seen["N"] >= 50 and seen["late after N"] >= 20
+
+
+# ----------------------------------------------------------------------------
 # Reset and pairing.txt
 # ----------------------------------------------------------------------------
 def test_reset_clears_refused_mark_and_late_list():
