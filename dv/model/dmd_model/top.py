@@ -42,9 +42,10 @@ stops while the FIFO is full. A vector with PRIOR set waits while the FIFO is
 empty. A beat at the head whose tag is on the late list is dropped as soon as
 it is there, so the head the model shows a vector is never late. A
 mismatched head beat is refused once and stays, marked, and the next vector
-that does not match it consumes it. ``Model.pairing`` holds, per vector, what
-it did at the head (``-``, ``T``, ``K``, ``M`` or ``N``) and the late beats
-dropped after it, which count against the latest vector with PRIOR set.
+with PRIOR set consumes it, matching or not. ``Model.pairing`` holds, per
+vector, what it did at the head (``-``, ``T``, ``K``, ``M`` or ``N``) and the
+late beats dropped after it, which count against the latest vector with
+PRIOR set.
 """
 
 import random
