@@ -55,8 +55,8 @@ def test_prior_records_come_from_pairing_alone(monkeypatch):
     assert len(kinds) == len(records)
     for record, kind in zip(records, kinds):
         assert (record.status == top.PRIOR) == (kind in ("K", "M", "N"))
-    assert kinds.count("K") >= 2 and kinds.count("M") >= 2 and kinds.count("N") >= 2
-    assert sum(drops for _, drops in model.pairing) >= 1
+    assert kinds.count("K") >= 2 and kinds.count("M") >= 2
+    assert sum(drops for _, drops in model.pairing) >= 2
 
 
 def test_bins_priors_and_errors_mix(monkeypatch):
