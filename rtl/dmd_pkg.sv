@@ -83,6 +83,7 @@ package dmd_pkg;
   localparam int PRIOR_DATA_W = NSS_MAX * LABEL_BITS * LLR_W;
   localparam int PRIOR_USER_W = CTX_W + TONE_W + GEN_W;
   localparam int PRIOR_DEPTH = 4;
+  localparam int PRIOR_LATE_DEPTH = 2;
   localparam int GAIN_W = 18;
   localparam int GAIN_F = 8;
   localparam int PCOST_W = 17;

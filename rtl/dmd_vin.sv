@@ -128,8 +128,7 @@ module dmd_vin
   logic  [NCTX-1:0][NGEN-1:0] rule_counts;
   logic  [NCTX-1:0][NGEN-1:0] prior_open;
   logic  [NCTX-1:0][NGEN-1:0] prior_counts;
-  logic  [NCTX-1:0]           realign_q;
-  logic                       beat_ok_q;
+  logic                       beat_ok;
   logic  [NCTX-1:0]           drained;
   logic  [NCTX-1:0]           idle_q;
   logic  [NCTX-1:0]           in_range;
@@ -177,14 +176,10 @@ module dmd_vin
       assign rule_counts[c][g] = (rule[c][g] == RULE_HOLD) && !chin_pending[c] &&
           (chst_state[c] != CTX_WRITE);
 
-      // A vector with PRIOR set goes at once while its context realigns.
-      // Otherwise it needs a beat, and without one it waits and counts
-      // whatever its context does, until the expiry lets it go.
+      // A vector with PRIOR set needs a beat, and without one it waits and
+      // counts whatever its context does, until the expiry lets it go
       always_comb begin
-        if (realign_q[c]) begin
-          prior_open[c][g]   = 1'b1;
-          prior_counts[c][g] = 1'b0;
-        end else if (beat_ok_q) begin
+        if (beat_ok) begin
           prior_open[c][g]   = rule_open[c][g];
           prior_counts[c][g] = rule_counts[c][g];
         end else begin
@@ -197,7 +192,7 @@ module dmd_vin
     assign in_range[c] = (LEN_W'(head_tone) < regs_mode_active[c].length);
   end
 
-  // Head selection. The PRIOR bit picks between two registered terms.
+  // Head selection. The PRIOR bit picks between two terms formed from registers.
   assign head_rule = rule[head_ctx][head_gen];
   assign head_held = head_prior ? !prior_open[head_ctx][head_gen] : !rule_open[head_ctx][head_gen];
   assign head_counts = head_prior ? prior_counts[head_ctx][head_gen] :
@@ -216,21 +211,20 @@ module dmd_vin
   // ---------------------------------------------------------------------------
   // Pairing with the prior stream
   // ---------------------------------------------------------------------------
-  // A vector with PRIOR set takes the head beat unless its context realigns
-  // or no beat can be taken, in which case it leaves a PRIOR record without
-  // one. The void case decides the slots, the store read, the credit and the
-  // in-flight count. The tuser compare changes only the record's status.
+  // A vector with PRIOR set takes the head beat, or at an expiry with no beat
+  // leaves a PRIOR record without one. The void case decides the slots, the
+  // store read, the credit and the in-flight count. The tuser compare changes
+  // only the record's status and whether the beat leaves the FIFO.
   prior_tag_t head_tag;
   prior_tag_t prior_head_tag;
-  logic       prior_head_last;
-  logic       prior_take;
-  logic       prior_drop;
+  logic       head_tag_equal;
 
-  assign head_tag      = vec_tuser[PRIOR_USER_W-1:0];
-  assign head_take     = head_prior && !realign_q[head_ctx] && beat_ok_q;
-  assign head_void     = head_prior && (realign_q[head_ctx] || !beat_ok_q);
-  assign head_mismatch = head_take && (prior_head_tag != head_tag);
-  assign head_status   = head_void ? ST_PRIOR : head_own_status;
+  assign head_tag       = vec_tuser[PRIOR_USER_W-1:0];
+  assign head_tag_equal = (prior_head_tag == head_tag);
+  assign head_take      = head_prior && beat_ok;
+  assign head_void      = head_prior && !beat_ok;
+  assign head_mismatch  = head_take && !head_tag_equal;
+  assign head_status    = head_void ? ST_PRIOR : head_own_status;
 
   always_comb begin
     head_record_status = head_status;
@@ -307,26 +301,25 @@ module dmd_vin
   end
 
   // ---------------------------------------------------------------------------
-  // Prior FIFO and realignment
+  // Prior FIFO, refusal and late list
   // ---------------------------------------------------------------------------
+  logic                              prior_take;
+  logic                              prior_void;
+  logic       [    PRIOR_DATA_W-1:0] prior_taken_data;
+  logic                              unused_prior_tlast;
+
+  // Refusal and late list are read only by the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              prior_refused;
+  logic       [PRIOR_LATE_DEPTH-1:0] prior_late_valid;
+  prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_late_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign prior_take = admit && head_take;
-  assign prior_drop = admit && head_mismatch && !prior_head_last;
+  assign prior_void = admit && head_void;
 
-  // A mismatch realigns its context up to the context's next tlast vector,
-  // which ends any realignment of the context
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      realign_q <= '0;
-    end else begin
-      for (int c = 0; c < NCTX; c++) begin
-        if (admit && (head_ctx == CTX_W'(c))) begin
-          realign_q[c] <= (realign_q[c] || head_mismatch) && !vec_tlast;
-        end
-      end
-    end
-  end
-
-  logic [PRIOR_DATA_W-1:0] prior_taken_data;
+  // Pairing ignores the prior stream's tlast
+  assign unused_prior_tlast = prior_tlast;
 
   dmd_vin_prior u_prior (
       .clk                 (clk),
@@ -334,13 +327,16 @@ module dmd_vin
       .prior_tvalid        (prior_tvalid),
       .prior_tready        (prior_tready),
       .prior_tdata         (prior_tdata),
-      .prior_tlast         (prior_tlast),
       .prior_tuser         (prior_tuser),
       .vin_prior_take      (prior_take),
-      .vin_prior_drop      (prior_drop),
-      .prior_vin_beat_ok   (beat_ok_q),
+      .vin_prior_void      (prior_void),
+      .vin_prior_tag_equal (head_tag_equal),
+      .vin_prior_tag       (head_tag),
+      .prior_vin_beat_ok   (beat_ok),
+      .prior_vin_refused   (prior_refused),
       .prior_vin_head_tag  (prior_head_tag),
-      .prior_vin_head_last (prior_head_last),
+      .prior_vin_late_valid(prior_late_valid),
+      .prior_vin_late_tag  (prior_late_tag),
       .prior_vin_taken_data(prior_taken_data)
   );
 
@@ -395,10 +391,9 @@ module dmd_vin
     // Error records read neither the store nor the mode, so only vectors
     // admitted OK are in flight. A current-generation vector is never held
     // unless it waits for a beat, so its admission needs only the open flag
-    // and the registered pairing terms.
+    // and the pairing terms, which come from registers.
     assign admit_ctx[c] = vec_tvalid && rst_n && open_q && (head_ctx == CTX_W'(c)) &&
-        (rule[c][head_gen] == RULE_CURRENT) && in_range[c] &&
-        !(head_prior && (realign_q[c] || !beat_ok_q));
+        (rule[c][head_gen] == RULE_CURRENT) && in_range[c] && !(head_prior && !beat_ok);
     assign done_ctx[c] = out_vin_done && (out_vin_done_ctx == CTX_W'(c));
 
     // The next idle flag comes from the present count, not the next one, to

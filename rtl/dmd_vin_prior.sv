@@ -1,5 +1,5 @@
 // =============================================================================
-// dmd_vin_prior.sv : prior stream FIFO and beat drop
+// dmd_vin_prior.sv : prior stream FIFO, refusal and late list
 // =============================================================================
 
 module dmd_vin_prior
@@ -12,15 +12,20 @@ module dmd_vin_prior
     input  logic                    prior_tvalid,
     output logic                    prior_tready,
     input  logic [PRIOR_DATA_W-1:0] prior_tdata,
-    input  logic                    prior_tlast,
     input  logic [PRIOR_USER_W-1:0] prior_tuser,
 
     // Pairing at admission
     input  logic       vin_prior_take,
-    input  logic       vin_prior_drop,
+    input  logic       vin_prior_void,
+    input  logic       vin_prior_tag_equal,
+    input  prior_tag_t vin_prior_tag,
     output logic       prior_vin_beat_ok,
+    output logic       prior_vin_refused,
     output prior_tag_t prior_vin_head_tag,
-    output logic       prior_vin_head_last,
+
+    // Late list, newest first
+    output logic       [PRIOR_LATE_DEPTH-1:0] prior_vin_late_valid,
+    output prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_vin_late_tag,
 
     // Data of the beat taken in the previous cycle
     output logic [PRIOR_DATA_W-1:0] prior_vin_taken_data
@@ -34,7 +39,6 @@ module dmd_vin_prior
   // ---------------------------------------------------------------------------
   logic                          port_valid_q;
   logic       [PRIOR_DATA_W-1:0] port_data_q;
-  logic                          port_last_q;
   prior_tag_t                    port_tag_q;
   logic                          accept;
 
@@ -50,7 +54,6 @@ module dmd_vin_prior
 
   always_ff @(posedge clk) begin
     port_data_q <= prior_tdata;
-    port_last_q <= prior_tlast;
     port_tag_q  <= prior_tuser;
   end
 
@@ -58,8 +61,8 @@ module dmd_vin_prior
   // Beat FIFO
   // ---------------------------------------------------------------------------
   logic       [PRIOR_DATA_W-1:0] fifo_data_q [PRIOR_DEPTH];
-  logic       [ PRIOR_DEPTH-1:0] fifo_last_q;
   prior_tag_t [ PRIOR_DEPTH-1:0] fifo_tag_q;
+  prior_tag_t                    head_tag;
   logic       [       PTR_W-1:0] wr_ptr_q;
   logic       [       PTR_W-1:0] rd_ptr_q;
   logic       [       PTR_W-1:0] taken_ptr_q;
@@ -68,9 +71,10 @@ module dmd_vin_prior
   logic       [       CNT_W-1:0] fill_take;
   logic                          avail_q;
   logic                          avail_next;
-  logic                          drop_q;
-  logic                          drop_next;
-  logic                          drop_pop;
+  logic                          refused_q;
+  logic                          head_late;
+  logic                          consume;
+  logic                          drop;
   logic                          pop;
   logic                          room_q;
 
@@ -78,25 +82,28 @@ module dmd_vin_prior
     return (ptr == PTR_W'(PRIOR_DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
   endfunction
 
-  assign drop_pop = drop_q && avail_q;
-  assign pop = vin_prior_take || drop_pop;
-  // The pop comes from the admission, so the fill and the head flag are
-  // formed for both outcomes and the pop only selects
+  assign head_tag = fifo_tag_q[rd_ptr_q];
+
+  // A late head is dropped at once, and no vector takes it
+  assign drop = avail_q && head_late;
+  assign prior_vin_beat_ok = avail_q && !head_late;
+
+  // The tag compare runs beside the admission and meets it in the last gate
+  assign consume = vin_prior_take && (vin_prior_tag_equal || refused_q);
+  assign pop = consume || drop;
+
+  // The fill and the head flag are formed for both outcomes, and the pop only
+  // selects
   assign fill_keep = fill_q + CNT_W'(port_valid_q);
   assign fill_take = fill_keep - CNT_W'(1);
   assign avail_next = port_valid_q || (fill_q > CNT_W'(1)) || ((fill_q == CNT_W'(1)) && !pop);
 
-  // A mismatch drops from the next cycle through the next beat with tlast
-  assign drop_next = vin_prior_drop || (drop_q && !(drop_pop && fifo_last_q[rd_ptr_q]));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q          <= '0;
-      rd_ptr_q          <= '0;
-      fill_q            <= '0;
-      avail_q           <= 1'b0;
-      drop_q            <= 1'b0;
-      prior_vin_beat_ok <= 1'b0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      fill_q   <= '0;
+      avail_q  <= 1'b0;
     end else begin
       if (port_valid_q) begin
         wr_ptr_q <= ptr_step(wr_ptr_q);
@@ -104,10 +111,8 @@ module dmd_vin_prior
       if (pop) begin
         rd_ptr_q <= ptr_step(rd_ptr_q);
       end
-      fill_q            <= pop ? fill_take : fill_keep;
-      avail_q           <= avail_next;
-      drop_q            <= drop_next;
-      prior_vin_beat_ok <= avail_next && !drop_next;
+      fill_q  <= pop ? fill_take : fill_keep;
+      avail_q <= avail_next;
     end
   end
 
@@ -115,14 +120,12 @@ module dmd_vin_prior
     for (int e = 0; e < PRIOR_DEPTH; e++) begin
       if (port_valid_q && (wr_ptr_q == PTR_W'(e))) begin
         fifo_data_q[e] <= port_data_q;
-        fifo_last_q[e] <= port_last_q;
         fifo_tag_q[e]  <= port_tag_q;
       end
     end
   end
 
-  assign prior_vin_head_tag  = fifo_tag_q[rd_ptr_q];
-  assign prior_vin_head_last = fifo_last_q[rd_ptr_q];
+  assign prior_vin_head_tag = head_tag;
 
   // A taken entry can be written again only at the end of the next cycle, so
   // its data is still there when the slot stage reads it
@@ -131,6 +134,71 @@ module dmd_vin_prior
   end
 
   assign prior_vin_taken_data = fifo_data_q[taken_ptr_q];
+
+  // ---------------------------------------------------------------------------
+  // Refused head
+  // ---------------------------------------------------------------------------
+  // The first vector that the head does not match leaves it in place
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else if (pop) begin
+      refused_q <= 1'b0;
+    end else if (vin_prior_take) begin
+      refused_q <= 1'b1;
+    end
+  end
+
+  assign prior_vin_refused = refused_q;
+
+  // ---------------------------------------------------------------------------
+  // Late list
+  // ---------------------------------------------------------------------------
+  logic       [PRIOR_LATE_DEPTH-1:0] late_valid_q;
+  prior_tag_t [PRIOR_LATE_DEPTH-1:0] late_tag_q;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_hit;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_keep;
+  logic                              late_clear;
+  logic                              late_join;
+
+  for (genvar i = 0; i < PRIOR_LATE_DEPTH; i++) begin : g_late_hit
+    assign late_hit[i] = late_valid_q[i] && (late_tag_q[i] == head_tag);
+  end
+
+  assign head_late = |late_hit;
+
+  // A drop removes the entry it hits and every older one
+  always_comb begin
+    logic newer_hit;
+    newer_hit = 1'b0;
+    for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
+      newer_hit    = newer_hit || late_hit[i];
+      late_keep[i] = late_valid_q[i] && !(drop && newer_hit);
+    end
+  end
+
+  // A matching beat empties the list, and a vector answered PRIOR joins it
+  assign late_clear = vin_prior_take && vin_prior_tag_equal;
+  assign late_join  = vin_prior_void || (vin_prior_take && !vin_prior_tag_equal);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= '0;
+    end else if (late_join) begin
+      late_valid_q <= {late_keep[PRIOR_LATE_DEPTH-2:0], 1'b1};
+    end else begin
+      late_valid_q <= late_keep & ~{PRIOR_LATE_DEPTH{late_clear}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_join) begin
+      late_tag_q <= {late_tag_q[PRIOR_LATE_DEPTH-2:0], vin_prior_tag};
+    end
+  end
+
+  assign prior_vin_late_valid = late_valid_q;
+  assign prior_vin_late_tag   = late_tag_q;
 
   // ---------------------------------------------------------------------------
   // Ready
