@@ -1585,7 +1585,8 @@ package dmd_tb_pkg;
     endfunction
 
     // A late beat leaves in the first cycle in which it is at the head, so
-    // its cycle is known once it has been accepted
+    // its cycle is known once it has been accepted. A beat never turns late
+    // while it waits at the head.
     function void resolve_drops();
       while (drops_pending > 0 && prior_leave_edges.size() < prior_accept_edges.size()) begin
         prior_leave_edges.push_back(head_from(prior_leave_edges.size()));
@@ -1595,8 +1596,10 @@ package dmd_tb_pkg;
     endfunction
 
     // The vector accepted in this cycle meets the beat at the head (T, K or
-    // M), which leaves unless it is refused, or expires because no beat is
-    // there (N). The late beats listed after it follow.
+    // M), which leaves unless it is refused, or expires because no beat can
+    // be taken (N). A late beat listed for an earlier vector may leave in the
+    // cycle of the expiry, so the drops are resolved first. The late beats
+    // listed after the vector follow.
     function void note_pairing();
       int index = pairing_first[phase] + int'(phase_vectors);
       int next_first = phase + 1 < pairing_first.size() ? pairing_first[phase+1] : pairing.size();

@@ -39,13 +39,13 @@ model runs.
 
 The prior stream's beats enter a FIFO of ``PRIOR_DEPTH`` beats, so its script
 stops while the FIFO is full. A vector with PRIOR set waits while the FIFO is
-empty. A beat at the head whose tag is on the late list is dropped as soon as
-it is there, so the head the model shows a vector is never late. A
-mismatched head beat is refused once and stays, marked, and the next vector
-with PRIOR set consumes it, matching or not. ``Model.pairing`` holds, per
-vector, what it did at the head (``-``, ``T``, ``K``, ``M`` or ``N``) and the
-late beats dropped after it, which count against the latest vector with
-PRIOR set.
+empty. A head beat whose tag is on the late list, or any head beat while the
+owed count is not zero, is dropped as soon as it is there, so the head the
+model shows a vector is never late. A mismatched head beat is refused once
+and stays, marked, and the next vector with PRIOR set consumes it, matching
+or not. ``Model.pairing`` holds, per vector, what it did at the head (``-``,
+``T``, ``K``, ``M`` or ``N``) and the late beats dropped after it, which
+count against the latest vector with PRIOR set.
 """
 
 import random
@@ -75,10 +75,11 @@ ST_FIELDS = 0x7F
 STATUS_OF_RECORD = {NOCHAN: ST_NOCHAN, STALE: ST_STALE, RANGE: ST_RANGE, HOLD: ST_HOLD, PRIOR: ST_PRIOR}
 COUNTER_OF_RECORD = {NOCHAN: "nochan", STALE: "stale", RANGE: "range", HOLD: "hold", PRIOR: "prior"}
 
-# prior stream: FIFO depth, late list entries, the PRIOR bit of a vector tuser
-# and the gain range
+# prior stream: FIFO depth, late list entries, owed count limit, the PRIOR bit
+# of a vector tuser and the gain range
 PRIOR_DEPTH = 4
-LATE_DEPTH = 2
+LATE_DEPTH = 4
+OWED_MAX = 0xFFFF
 VEC_PRIOR_BIT = 15
 GAIN_W = 18
 GAIN_MAX = (1 << GAIN_W) - 1
@@ -500,6 +501,7 @@ class Model:
         self.prior_beats = 0
         self.refused = False
         self.late = []
+        self.owed = 0
         self.late_owner = None
         self.pairing = []
 
@@ -854,21 +856,27 @@ class Model:
         return True
 
     def _drop(self):
-        """Late beats dropped from the head, each taking its list entry and every older one."""
+        """Late beats dropped from the head. The list is kept oldest first."""
         while self.prior_fifo:
             tag = tuser_fields(self.prior_fifo[0][0])
-            if tag not in self.late:
+            if tag in self.late:
+                # the oldest equal entry and every older one
+                del self.late[: self.late.index(tag) + 1]
+                self.owed = 0
+            elif self.owed:
+                self.owed -= 1
+            else:
                 return
-            # the newest equal entry, when two are equal
-            newest = len(self.late) - 1 - self.late[::-1].index(tag)
-            del self.late[: newest + 1]
             self.prior_fifo.pop(0)
-            self.refused = False
             self.pairing[self.late_owner][1] += 1
 
-    def _join_late(self, tag):
+    def _join_late(self, tag, expiry=False):
+        """A vector joins the list. Pushing out an entry at an expiry without a beat owes a beat."""
+        if len(self.late) == LATE_DEPTH:
+            del self.late[0]
+            if expiry:
+                self.owed = min(OWED_MAX, self.owed + 1)
         self.late.append(tag)
-        del self.late[:-LATE_DEPTH]
 
     def vec_decision(self, tuser):
         """``"held"`` or the record status of the vector at the head.
@@ -910,7 +918,7 @@ class Model:
         elif not beat:
             record.status = status = PRIOR
             self.pairing.append(["N", 0])
-            self._join_late((ctx, tone, gen))
+            self._join_late((ctx, tone, gen), expiry=True)
         else:
             beat_user, _, beat_data = self.prior_fifo[0]
             mismatch = tuser_fields(beat_user) != (ctx, tone, gen)
@@ -920,7 +928,12 @@ class Model:
             else:
                 kind = "T"
                 record.prior = prior_llrs(beat_data, self.build)
+                # A beat is taken only while the owed count is zero, so a
+                # match has only the list to empty.
                 self.late.clear()
+                # the vector's own beat may still follow a refused one
+                if self.refused:
+                    self._join_late((ctx, tone, gen))
 
             # a refused beat stays at the head for the next vector
             self.refused = kind == "K"

@@ -76,22 +76,37 @@ def wrong_gen(item):
     return {**item, "gen": (item["gen"] + 1) & 3}
 
 
+def stall(name, tones, expired, hold_limit=32):
+    """One context of LENGTH 16 and PRIOR vectors on ``tones``. The vectors at indices
+    ``expired`` wait for beats held back until they have expired."""
+    case, (link,) = setup(name, [16], hold_limit)
+    items = [vector(case, link, 0, tone) for tone in tones]
+    send_vectors(case, items[: expired.stop])
+    case.vec_post("expired")
+    send_vectors(case, items[expired.stop :])
+    send_beats(case, items[: expired.start])
+    case.prior_wait("expired")
+    return case, items
+
+
 def run(case, orders=2):
     records, _, model = top.run_checked(case.apb, case.chan, case.vec, case.build, orders, case.prior)
     return records, model
 
 
-def expect(records, items, prior_records):
-    """PRIOR records exactly at ``prior_records``, every other record OK with its own beat."""
+def expect(records, items, prior_records, taken=None):
+    """PRIOR records exactly at ``prior_records``, every other record OK with its own beat
+    or with the LLRs that ``taken`` gives for its index."""
+    taken = taken or {}
     assert len(records) == len(items)
     want = [PRIOR if i in prior_records else OK for i in range(len(items))]
     assert statuses(records) == want
-    for record, item in zip(records, items):
+    for index, (record, item) in enumerate(zip(records, items)):
         assert tag(item) == (record.ctx, record.tone, record.gen)
         if record.status != OK:
             continue
         if item["prior"]:
-            assert np.array_equal(record.prior, item["llrs"])
+            assert np.array_equal(record.prior, taken.get(index, item["llrs"]))
         else:
             assert record.prior is None
 
@@ -136,7 +151,7 @@ def test_lost_last_beat_of_a_packet_gives_one_prior_record():
     # vector 3 meets the beat of vector 4 and refuses it, and vector 4 consumes it
     expect(records, items, {3})
     assert kinds(model)[:6] == ["T 0", "T 0", "T 0", "K 0", "T 0", "T 0"]
-    assert not model.prior_fifo and not model.late
+    assert not model.prior_fifo and not model.late and not model.owed
 
 
 def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
@@ -147,7 +162,7 @@ def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
     # vector 4 refuses the copy, vector 5 consumes it, and the beats of 4 and 5 are late
     expect(records, items, {4, 5})
     assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "K 0", "M 2", "T 0"]
-    assert not model.prior_fifo and not model.late
+    assert not model.prior_fifo and not model.late and not model.owed
 
 
 def test_lost_beat_without_hold_limit_answers_every_vector():
@@ -192,7 +207,7 @@ def test_two_contexts_extra_beat_for_prior_clear_vector():
     assert kinds(model)[7:12] == ["T 0", "-", "K 0", "M 2", "T 0"]
 
 
-def test_late_list_pushes_out_its_oldest_entry():
+def test_expiry_after_refusals_keeps_every_entry():
     case, (link,) = setup("late_push_out", [16], hold_limit=32)
     items = [vector(case, link, 0, tone) for tone in range(10)]
     send_vectors(case, items[:4])
@@ -202,11 +217,24 @@ def test_late_list_pushes_out_its_oldest_entry():
     case.prior_wait("expired")
     send_beats(case, items[1:2] + items[4:])
     records, model = run(case)
-    # vectors 1 and 2 take the wrong beat, and vector 3 expires without a
-    # beat and pushes vector 1 out of the list. The beat of vector 1 is then
-    # not late: vectors 4 and 5 meet it, and their own beats are late.
-    expect(records, items, {1, 2, 3, 4, 5})
-    assert kinds(model)[:7] == ["T 0", "K 0", "M 0", "N 0", "K 0", "M 2", "T 0"]
+    # vectors 1 and 2 take the wrong beat and vector 3 expires without one,
+    # three entries in a list of four. The beat of vector 1 is late and
+    # takes its entry, and vector 4 consumes its own beat.
+    expect(records, items, {1, 2, 3})
+    assert kinds(model)[:6] == ["T 0", "K 0", "M 0", "N 1", "T 0", "T 0"]
+
+
+def test_mismatch_push_out_owes_no_beat():
+    case, items = stall("mismatch_push_out", range(12), range(1, 5))
+    stray = wrong_gen(items[5])
+    send_beats(case, [stray] + items[7:])
+    records, model = run(case)
+    # four expiries fill the list, and vectors 5 and 6 push out two entries
+    # with the stray beat. Those refusals owe nothing, so vector 7 consumes
+    # its own beat.
+    expect(records, items, {1, 2, 3, 4, 5, 6})
+    assert kinds(model)[:8] == ["T 0", "N 0", "N 0", "N 0", "N 0", "K 0", "M 0", "T 0"]
+    assert model.late == [] and model.owed == 0
 
 
 def test_late_drop_takes_every_older_entry():
@@ -229,6 +257,105 @@ def test_prior_tlast_takes_no_part():
     records, model = run(case)
     expect(records, items, {5})
     assert kinds(model)[4:7] == ["T 0", "K 0", "T 0"]
+
+
+# ----------------------------------------------------------------------------
+# Overflow, equal entries and refused beats that match
+# ----------------------------------------------------------------------------
+def test_stall_of_six_expiries_owes_two_beats():
+    case, items = stall("six_expiries", range(12), range(2, 8))
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # vectors 2 to 7 expire: the list keeps 4 to 7, and the two entries
+    # pushed out owe two beats. Beats 2 and 3 are dropped on the count, 4 to
+    # 7 on their entries, and vector 8 consumes its own beat.
+    expect(records, items, set(range(2, 8)))
+    assert kinds(model)[:9] == ["T 0", "T 0"] + ["N 0"] * 5 + ["N 6", "T 0"]
+    assert not model.late and not model.owed and not model.prior_fifo
+    assert not model.contexts[0].failed
+
+
+def test_beat_on_the_list_clears_the_owed_count():
+    case, items = stall("six_expiries_lost", range(12), range(2, 8))
+    send_beats(case, items[3:])
+    records, model = run(case)
+    # beat 2 is lost: beat 3 lowers the count to one, beat 4 takes its entry
+    # and clears the count, so beat 8 is not late
+    expect(records, items, set(range(2, 8)))
+    assert kinds(model)[:9] == ["T 0", "T 0"] + ["N 0"] * 5 + ["N 5", "T 0"]
+
+
+def test_two_stray_beats_in_a_row_recover():
+    case, (link,) = setup("two_stray_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    strays = [vector(case, link, 0, tone) for tone in (12, 13)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + strays + items[2:])
+    records, model = run(case)
+    # vectors 2 and 3 take the first stray, 4 and 5 the second, which fills
+    # the list. Beats 2 to 5 are dropped and vector 6 consumes its own.
+    expect(records, items, {2, 3, 4, 5})
+    assert kinds(model)[:7] == ["T 0", "T 0", "K 0", "M 0", "K 0", "M 4", "T 0"]
+
+
+def test_beats_of_two_prior_clear_vectors_recover():
+    case, (link,) = setup("two_clear_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    items[2]["prior"] = items[3]["prior"] = False
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    # vectors 4 to 7 take beats 2 and 3, and their own beats are late
+    expect(records, items, {4, 5, 6, 7})
+    assert kinds(model)[:9] == ["T 0", "T 0", "-", "-", "K 0", "M 0", "K 0", "M 4", "T 0"]
+
+
+def test_wrong_tag_of_the_next_vector_gives_one_prior_record():
+    case, (link,) = setup("wrong_tag_next", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + [{**items[2], "tone": items[3]["tone"]}] + items[3:])
+    records, model = run(case)
+    # vector 2 refuses the beat, vector 3 consumes it as its own and joins
+    # the list, so beat 3 is dropped as late
+    expect(records, items, {2}, taken={3: items[2]["llrs"]})
+    assert kinds(model)[:5] == ["T 0", "T 0", "K 0", "T 1", "T 0"]
+
+
+def test_refused_beat_that_matches_drops_its_copy():
+    case, (link,) = setup("refused_match_copy", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + [items[3], items[3]] + items[4:])
+    records, model = run(case)
+    # beat 2 is lost and beat 3 sent twice: vector 2 refuses beat 3, vector
+    # 3 consumes it and joins the list, and the copy is dropped as late
+    expect(records, items, {2})
+    assert kinds(model)[:5] == ["T 0", "T 0", "K 0", "T 1", "T 0"]
+
+
+def test_equal_entries_drop_the_oldest():
+    case, items = stall("equal_entries", [0, 1, 2, 2, 3, 4, 5, 6], range(2, 4))
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # vectors 2 and 3 share a tag and expire: beat 2 takes the older entry
+    # alone, beat 3 the other, and vector 4 consumes its own beat
+    expect(records, items, {2, 3})
+    assert kinds(model)[:5] == ["T 0", "T 0", "N 0", "N 2", "T 0"]
+
+
+def test_owed_count_saturates():
+    model = top.Model()
+    for index in range(top.LATE_DEPTH + top.OWED_MAX + 1):
+        model.admit(top.make_tuser(0, index % 16, 0, prior=True), 0, 0, PRIOR, beat=False)
+    assert model.owed == top.OWED_MAX
+    assert [tone for _, tone, _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    # a beat on no entry lowers the count, one on an entry clears it
+    model.prior_beat(top.make_tuser(1, 0, 0), 0, 0)
+    assert model.owed == top.OWED_MAX - 1 and len(model.late) == top.LATE_DEPTH
+    model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+    assert model.owed == 0 and len(model.late) == top.LATE_DEPTH - 2
+    assert model.prior_fifo == [] and model.pairing[-1] == ["N", 2]
 
 
 # ----------------------------------------------------------------------------
@@ -292,45 +419,53 @@ def random_streams(rng):
     vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
     beats = [tag for tag, prior in vectors if prior]
     for _ in range(rng.randrange(1, 4)):
-        kind = rng.choice(["lost", "repeat", "wrong", "extra"])
-        at = rng.randrange(len(beats))
+        kind = rng.choice(["lost", "repeat", "wrong", "next", "extra", "extra2"])
+        at = rng.randrange(len(beats) - 1)
         if kind == "lost":
             del beats[at]
         elif kind == "repeat":
             beats.insert(at, beats[at])
         elif kind == "wrong":
             beats[at] = beats[at][:2] + (1,)
+        elif kind == "next":
+            beats[at] = beats[at + 1]
         else:
-            beats.insert(at, (3, 7, 0))
+            beats[at:at] = [(3, 7, 0)] * (2 if kind == "extra2" else 1)
     return vectors, beats
 
 
-def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit):
+def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=None):
     """Section 5.4 cycle by cycle, every context READY.
 
-    Returns the pairing, the cycles of beat acceptance, of beats leaving the
-    FIFO and of vector acceptance. Drops in the cycle of an expiry count
-    against the vector with PRIOR set before it, as in the model.
+    With ``stall`` given as ``(beat, count)``, beats from index ``beat`` on
+    are offered only once ``count`` vectors have been accepted. Returns the
+    pairing, the cycles of beat acceptance, of beats leaving the FIFO and of
+    vector acceptance, and counts of events. Drops in the cycle of an expiry
+    count against the vector with PRIOR set before it, as in the model.
     """
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
+    seen = {"owed drops": 0, "entry drops": 0, "owing push-outs": 0, "refused matches": 0}
     refused = False
+    owed = 0
     owner = None
     hold = 0
     cycle = 0
-    while len(admitted) < len(vectors) or len(accepts) < len(beats) or cycle <= max(accepts + admitted) + 4:
+    last_event = 0
+    while len(admitted) < len(vectors) or cycle <= last_event + 50:
         held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
         head = fifo[0] if fifo and fifo[0][1] <= cycle - 2 else None
-        drop = head if head is not None and head[0] in late else None
+        drop = head if head is not None and (head[0] in late or owed) else None
         if drop is not None:
             pairing[owner][1] += 1
-        join = None
+        kind = vector_tag = None
         if len(admitted) < len(vectors) and rng.random() < vector_chance:
-            tag_, prior = vectors[len(admitted)]
-            kind = "-" if not prior else None
-            if prior and head is not None and drop is None:
-                kind = "T" if head[0] == tag_ else "M" if refused else "K"
-            elif prior:
+            vector_tag, prior = vectors[len(admitted)]
+            if not prior:
+                kind = "-"
+            elif head is not None and drop is None:
+                kind = "T" if head[0] == vector_tag else "M" if refused else "K"
+            else:
                 hold += 1
                 kind = "N" if limit and hold >= limit else None
             if kind is not None:
@@ -339,38 +474,55 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit):
                 hold = 0
                 if kind != "-":
                     owner = len(pairing) - 1
-                if kind in ("K", "M", "N"):
-                    join = tag_
-                if kind == "T":
-                    late.clear()
-                if kind in ("T", "M"):
-                    fifo.pop(0)
-                    leaves.append(cycle)
-                if kind in ("T", "K", "M"):
-                    refused = kind == "K"
+
+        # the changes of a drop come before those of the vector
         if drop is not None:
             fifo.pop(0)
             leaves.append(cycle)
-            newest = len(late) - 1 - late[::-1].index(drop[0])
-            del late[: newest + 1]
-        if join is not None:
-            late.append(join)
-            del late[: -top.LATE_DEPTH]
-        if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and rng.random() < beat_chance:
+            if drop[0] in late:
+                del late[: late.index(drop[0]) + 1]
+                owed = 0
+                seen["entry drops"] += 1
+            else:
+                owed -= 1
+                seen["owed drops"] += 1
+        if kind in ("T", "M"):
+            fifo.pop(0)
+            leaves.append(cycle)
+        if kind == "T":
+            late.clear()
+            owed = 0
+            if refused:
+                late.append(vector_tag)
+                seen["refused matches"] += 1
+        if kind in ("K", "M", "N"):
+            if len(late) == top.LATE_DEPTH:
+                del late[0]
+                if kind == "N":
+                    owed = min(top.OWED_MAX, owed + 1)
+                    seen["owing push-outs"] += 1
+            late.append(vector_tag)
+        if kind in ("T", "K", "M"):
+            refused = kind == "K"
+
+        open_ = stall is None or len(accepts) < stall[0] or len(admitted) >= stall[1]
+        if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and open_ and rng.random() < beat_chance:
             fifo.append((beats[len(accepts)], cycle))
             accepts.append(cycle)
+        if kind is not None or drop is not None or accepts[-1:] == [cycle]:
+            last_event = cycle
         cycle += 1
-        if cycle > 100000:
-            break
-    return pairing, accepts, leaves, admitted
+    return pairing, accepts, leaves, admitted, seen
 
 
-def departures(pairing, accepts, admitted):
-    """Cycles in which beats leave the FIFO, from pairing lines alone.
+def departures_from_lines(pairing, accepts, admitted):
+    """Cycles in which beats leave the FIFO, from pairing lines alone, as the testbench finds them.
 
     A beat is at the head from two cycles after its acceptance and from the
     cycle after the beat ahead left. A consumed beat leaves with its vector
-    and a late one as soon as it is at the head.
+    and a late one as soon as it is at the head. A vector that meets a beat
+    must find it at the head, and one that expires must find no beat there
+    other than the late beats already listed.
     """
     leaves = []
 
@@ -378,6 +530,11 @@ def departures(pairing, accepts, admitted):
         return max(accepts[index] + 2, leaves[index - 1] + 1 if index else 0)
 
     for (kind, drops), cycle in zip(pairing, admitted):
+        if kind == "-":
+            continue
+        beat = len(leaves)
+        at_head = beat < len(accepts) and head(beat) <= cycle
+        assert at_head == (kind != "N")
         if kind in ("T", "M"):
             leaves.append(cycle)
         for _ in range(drops):
@@ -385,20 +542,34 @@ def departures(pairing, accepts, admitted):
     return leaves
 
 
-def model_pairing(vectors, beats):
-    """The transaction model's pairing of the streams, or None when it stops short."""
+def model_pairing(vectors, beats, stall=None, expire=False):
+    """The transaction model's pairing of the streams, or None when a vector waits for good.
+
+    With ``expire`` a vector that waits expires without a beat, which the
+    model reaches only when the stall holds back the beats or none is left.
+    """
     model = top.Model()
     for c in model.contexts:
         c.state = top.READY
-    done = sent = 0
-    while done < len(vectors):
-        while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+    sent = 0
+
+    def offer():
+        nonlocal sent
+        while sent < len(beats) and (stall is None or sent < stall[0] or len(model.pairing) >= stall[1]):
+            if not model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+                return
             sent += 1
-        tuser = top.make_tuser(*vectors[done][0], vectors[done][1])
-        if model.vec_decision(tuser) == "held":
+
+    for vector_tag, prior in vectors:
+        offer()
+        tuser = top.make_tuser(*vector_tag, prior)
+        if model.vec_decision(tuser) != "held":
+            model.admit(tuser, 0, 0, OK)
+        elif expire:
+            model.admit(tuser, 0, 0, OK, beat=False)
+        else:
             return None
-        model.admit(tuser, 0, 0, OK)
-        done += 1
+    offer()
     return model.pairing
 
 
@@ -409,36 +580,61 @@ def test_cycle_level_pairing_agrees_with_the_model():
         vectors, beats = random_streams(rng)
         expected = model_pairing(vectors, beats)
         for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
-            pairing, accepts, leaves, admitted = cycle_stream(vectors, beats, rng, vector_chance, beat_chance, 0)
+            pairing, accepts, leaves, admitted, _ = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                 beat_chance, 0)
             if expected is None:
                 assert len(admitted) < len(vectors)
                 continue
             assert pairing == expected
-            assert departures(pairing, accepts, admitted) == leaves
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
             compared += 1
     assert compared >= 300
 
 
+def test_cycle_level_stalls_agree_with_the_model():
+    rng = random.Random("prior_cycle_stall")
+    seen = {}
+    compared = 0
+    for _ in range(60):
+        vectors, beats = random_streams(rng)
+        first = rng.randrange(5, 40)
+        stall = (first, first + rng.randrange(4, 14))
+        expected = model_pairing(vectors, beats, stall, expire=True)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 64, stall)
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            compared += 1
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
+    assert compared == 120
+    assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
+
+
 def test_departures_follow_pairing_lines_with_expiries():
     rng = random.Random("prior_cycle_expiry")
-    seen = {"N": 0, "late after N": 0}
+    seen = {"N": 0, "late after N": 0, "owed drops": 0, "owing push-outs": 0}
     for _ in range(150):
         vectors, beats = random_streams(rng)
         del beats[rng.randrange(len(beats))]
         limit = rng.choice([3, 8, 20])
-        pairing, accepts, leaves, admitted = cycle_stream(vectors, beats, rng, rng.choice([0.3, 1.0]),
-                                                          rng.choice([0.2, 1.0]), limit)
+        pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, rng.choice([0.3, 1.0]),
+                                                                  rng.choice([0.2, 1.0]), limit)
         assert len(admitted) == len(vectors)
-        assert departures(pairing, accepts, admitted) == leaves
+        assert departures_from_lines(pairing, accepts, admitted) == leaves
         seen["N"] += sum(kind == "N" for kind, _ in pairing)
         seen["late after N"] += sum(drops for kind, drops in pairing if kind == "N")
+        seen["owed drops"] += counts["owed drops"]
+        seen["owing push-outs"] += counts["owing push-outs"]
     assert seen["N"] >= 50 and seen["late after N"] >= 20
+    assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20
 
 
 # ----------------------------------------------------------------------------
 # Reset and pairing.txt
 # ----------------------------------------------------------------------------
-def test_reset_clears_refused_mark_and_late_list():
+def test_reset_clears_refused_mark_late_list_and_owed_count():
     case, _, items = packets("reset_clears", 2)
     send_vectors(case, items[:4])
     send_beats(case, items[:3] + items[4:5])
@@ -446,6 +642,12 @@ def test_reset_clears_refused_mark_and_late_list():
     assert model.refused and model.late == [tag(items[3])] and len(model.prior_fifo) == 1
     model.reset()
     assert not model.refused and model.late == [] and model.prior_fifo == []
+
+    case, items = stall("reset_owed", range(8), range(2, 8))
+    _, model = run(case)
+    assert model.late == [tag(item) for item in items[4:]] and model.owed == 2
+    model.reset()
+    assert model.late == [] and model.owed == 0
 
 
 def test_pairing_is_written_for_every_vector(tmp_path):
