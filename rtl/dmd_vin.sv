@@ -301,18 +301,19 @@ module dmd_vin
   end
 
   // ---------------------------------------------------------------------------
-  // Prior FIFO, refusal and late list
+  // Prior FIFO, refusal, late list and owed count
   // ---------------------------------------------------------------------------
   logic                              prior_take;
   logic                              prior_void;
   logic       [    PRIOR_DATA_W-1:0] prior_taken_data;
   logic                              unused_prior_tlast;
 
-  // Refusal and late list are read only by the bound checkers
+  // Refusal, late list and owed count are read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              prior_refused;
   logic       [PRIOR_LATE_DEPTH-1:0] prior_late_valid;
   prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_late_tag;
+  logic       [    PRIOR_OWED_W-1:0] prior_owed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign prior_take = admit && head_take;
@@ -337,6 +338,7 @@ module dmd_vin
       .prior_vin_head_tag  (prior_head_tag),
       .prior_vin_late_valid(prior_late_valid),
       .prior_vin_late_tag  (prior_late_tag),
+      .prior_vin_owed      (prior_owed),
       .prior_vin_taken_data(prior_taken_data)
   );
 

@@ -26,6 +26,7 @@ module dmd_vin_prior
     // Late list, newest first
     output logic       [PRIOR_LATE_DEPTH-1:0] prior_vin_late_valid,
     output prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_vin_late_tag,
+    output logic       [    PRIOR_OWED_W-1:0] prior_vin_owed,
 
     // Data of the beat taken in the previous cycle
     output logic [PRIOR_DATA_W-1:0] prior_vin_taken_data
@@ -152,42 +153,73 @@ module dmd_vin_prior
   assign prior_vin_refused = refused_q;
 
   // ---------------------------------------------------------------------------
-  // Late list
+  // Late list and owed count
   // ---------------------------------------------------------------------------
   logic       [PRIOR_LATE_DEPTH-1:0] late_valid_q;
   prior_tag_t [PRIOR_LATE_DEPTH-1:0] late_tag_q;
   logic       [PRIOR_LATE_DEPTH-1:0] late_hit;
+  logic                              late_hit_any;
   logic       [PRIOR_LATE_DEPTH-1:0] late_keep;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_base;
   logic                              late_clear;
   logic                              late_join;
+  logic       [    PRIOR_OWED_W-1:0] owed_q;
+  logic       [    PRIOR_OWED_W-1:0] owed_keep;
+  logic       [    PRIOR_OWED_W-1:0] owed_next;
+  logic                              owed_push;
 
   for (genvar i = 0; i < PRIOR_LATE_DEPTH; i++) begin : g_late_hit
     assign late_hit[i] = late_valid_q[i] && (late_tag_q[i] == head_tag);
   end
 
-  assign head_late = |late_hit;
+  assign late_hit_any = |late_hit;
+  assign head_late = late_hit_any || (owed_q != '0);
 
-  // A drop removes the entry it hits and every older one
+  // A drop removes the oldest entry it hits and every older one, so equal
+  // entries newer than the hit still catch the beats of their own vectors
   always_comb begin
-    logic newer_hit;
-    newer_hit = 1'b0;
-    for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
-      newer_hit    = newer_hit || late_hit[i];
-      late_keep[i] = late_valid_q[i] && !(drop && newer_hit);
+    logic older_hit;
+    older_hit = 1'b0;
+    for (int i = PRIOR_LATE_DEPTH - 1; i >= 0; i--) begin
+      late_keep[i] = late_valid_q[i] && !(drop && late_hit_any && !older_hit);
+      older_hit    = older_hit || late_hit[i];
     end
   end
 
-  // A matching beat empties the list, and a vector answered PRIOR joins it
+  // A drop that hits no entry pays one owed beat
+  always_comb begin
+    owed_keep = owed_q;
+    if (drop) begin
+      owed_keep = late_hit_any ? '0 : owed_q - PRIOR_OWED_W'(1);
+    end
+  end
+
+  // A matching beat empties the list and the count. The vector joins the list
+  // when it is answered PRIOR, or when the beat it matched was refused by the
+  // vector before it.
   assign late_clear = vin_prior_take && vin_prior_tag_equal;
-  assign late_join  = vin_prior_void || (vin_prior_take && !vin_prior_tag_equal);
+  assign late_join  = vin_prior_void || (vin_prior_take && (!vin_prior_tag_equal || refused_q));
+  assign late_base  = late_clear ? '0 : late_keep;
+
+  // Only an expiry that pushes an entry out of a full list owes a beat
+  assign owed_push  = vin_prior_void && late_keep[PRIOR_LATE_DEPTH-1];
+
+  always_comb begin
+    owed_next = owed_keep;
+    if (late_clear) begin
+      owed_next = '0;
+    end else if (owed_push && (owed_keep != '1)) begin
+      owed_next = owed_keep + PRIOR_OWED_W'(1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= '0;
-    end else if (late_join) begin
-      late_valid_q <= {late_keep[PRIOR_LATE_DEPTH-2:0], 1'b1};
+      owed_q       <= '0;
     end else begin
-      late_valid_q <= late_keep & ~{PRIOR_LATE_DEPTH{late_clear}};
+      late_valid_q <= late_join ? {late_base[PRIOR_LATE_DEPTH-2:0], 1'b1} : late_base;
+      owed_q       <= owed_next;
     end
   end
 
@@ -199,6 +231,7 @@ module dmd_vin_prior
 
   assign prior_vin_late_valid = late_valid_q;
   assign prior_vin_late_tag   = late_tag_q;
+  assign prior_vin_owed       = owed_q;
 
   // ---------------------------------------------------------------------------
   // Ready
