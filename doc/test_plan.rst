@@ -436,6 +436,21 @@ prior_interleaved_lost_beat        240 PRIOR vectors each of contexts 0 (packets
                                    seeded order, the ninth beat lost in mid-packet with a beat of
                                    the other context before the next beat with prior_tlast: the
                                    ninth vector alone is answered PRIOR
+prior_stall_owed_beats             Six PRIOR vectors on tones 0 to 5 that expire under HOLD_LIMIT
+                                   24 while the prior source waits, then HOLD_LIMIT 0, their six
+                                   beats late and the beats of 12 more vectors: the six expiries
+                                   alone are answered PRIOR, the context stays READY, and the six
+                                   late beats are dropped, two by the owed count and four by the
+                                   late list
+prior_two_extra_beats              As prior_lost_tlast_beat with PRIOR clear on the vectors of
+                                   tones 4 and 5 and a beat sent for each: the vectors of tones 6
+                                   to 9 are answered PRIOR, and the vector of tone 10 waits four
+                                   cycles for their late beats to drop
+prior_wrong_tag_next               24 PRIOR vectors (NSS 2, 16-QAM, K 4, M 1) one a cycle with the
+                                   beats ahead and HOLD_LIMIT 500, the third beat sent with the
+                                   fourth vector's tag: the third vector alone is answered PRIOR,
+                                   the fourth is detected with the third's a priori LLRs, and its
+                                   own beat is dropped as late
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
                                    taking its beat, between detected vectors, an expiry that
                                    refuses a beat of another tone (PRIOR record, generation
@@ -483,24 +498,39 @@ with random sink stalls and source gaps, and the gaps of the prior source
 then follow ``+src_gap_pct``. Their records do not depend on when a beat
 arrives, because a vector with PRIOR set waits for its beat, and the hold
 limit of these cases is 0 or far above any wait for a beat that the source
-gaps cause, apart from prior_lost_beat_end, whose missing beat never comes.
+gaps cause. In prior_lost_beat_end the missing beat never comes, and in
+prior_stall_owed_beats the prior source sends nothing until six vectors have
+expired, and the host writes HOLD_LIMIT 0 before the beats follow.
 The model gives the pairing of every vector to the testbench, which checks
 ``prior_tready`` and the age of each beat taken.
 
 The pairing cases (prior_tuser_mismatch, prior_repeated_beat,
 prior_lost_beat_mid, prior_lost_beat_end, prior_lost_tlast_beat,
 prior_repeated_tlast_beat, prior_lost_beat_no_hold,
-prior_interleaved_lost_beat, prior_error_records and adapt_prior_mismatch)
-state which vectors the rules of the Interface Specification, section 5.4,
-answer PRIOR. The case writer fails when the model's PRIOR records are
-others, and each case reads CNT_PRIOR against their number once every
-record is in. prior_lost_tlast_beat, prior_repeated_tlast_beat,
-prior_lost_beat_no_hold and prior_interleaved_lost_beat offer their vectors
-back to back, each taking one slot, and check the span from the first
-acceptance to the last: one cycle per vector, plus one for each late beat
-dropped while a vector waits. The interleave of prior_interleaved_lost_beat
-is drawn from the seed ``prior_interleave_peony``, which places a beat of
-the other context between the lost beat and the next beat with prior_tlast.
+prior_interleaved_lost_beat, prior_stall_owed_beats, prior_two_extra_beats,
+prior_wrong_tag_next, prior_error_records and adapt_prior_mismatch) state
+which vectors the rules of the Interface Specification, section 5.4, answer
+PRIOR and how many late beats are dropped behind each vector with PRIOR
+set. The case writer fails when the model's PRIOR records or drops are
+others, and each case reads CNT_PRIOR against the number of PRIOR records
+once every record is in. prior_lost_tlast_beat, prior_repeated_tlast_beat,
+prior_lost_beat_no_hold, prior_interleaved_lost_beat, prior_two_extra_beats
+and prior_wrong_tag_next offer their vectors back to back, each taking one
+slot, and check the span from the first acceptance to the last: one cycle
+per vector, plus one for each late beat dropped while a vector waits. The
+interleave of prior_interleaved_lost_beat is drawn from the seed
+``prior_interleave_peony``, which places a beat of the other context between
+the lost beat and the next beat with prior_tlast. The case writer of
+prior_wrong_tag_next also fails unless the fourth vector's LLRs differ from
+those that its own beat would give.
+
+Three of the drop rules each have a case that fails under a pairing
+without the rule. In prior_stall_owed_beats the first two late beats equal no
+entry of the late list and are dropped by the owed count alone. In
+prior_two_extra_beats four vectors join the list before the first late beat
+arrives, which a shorter list would lose. In prior_wrong_tag_next the vector
+that consumes a refused beat matching it joins the list, which drops its own
+beat.
 
 Every case also runs with the sink's ready at random (``+sink_ready_pct``) and
 with random source gaps (``+src_gap_pct``), except where it measures rate or
@@ -757,7 +787,12 @@ hundred is given a beat of its own tag, which no vector expects. A fault is
 placed only where four vectors with PRIOR set follow it before the next
 expiry or the end of the stream, with tags that differ from each other and
 from the fault's, and faults are four such vectors apart. Every late beat
-has then left before an expiring vector waits. The case writer checks that
+has then left and the late list is empty before an expiring vector waits.
+A vector that expires with PRIOR set joins the late list, so such an expiry
+is drawn only while fewer than four of them have followed the last vector
+that took a beat, and a vector whose tag equals one of them keeps PRIOR
+clear. No beat is then owed, and the first vector with PRIOR set after an
+expiry takes its own beat and empties the list. The case writer checks that
 the model answers PRIOR exactly the vector of each lost beat, the two
 vectors that meet each other fault and every vector that expires without a
 beat. Because a vector that waits for its beat counts towards HOLD_LIMIT in

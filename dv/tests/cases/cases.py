@@ -5407,23 +5407,32 @@ def prior_beat_timing(name, build=top.DEFAULT):
     return prior_finish(case, status=0)
 
 
-def check_prior_records(case, positions):
+def check_prior_records(case, positions, drops=None):
     """Check the model's PRIOR records against the positions that the pairing rules give.
 
     ``positions`` are indices into the vectors of the case's one phase,
     each one a vector that section 5.4 of the Interface Specification
     answers PRIOR, so a model that pairs the streams otherwise cannot write
-    the case.
+    the case. ``drops``, when given, maps the index of a vector with PRIOR
+    set to the late beats dropped after it and before the next such vector
+    meets a beat, and no other vector may have any. Returns the model's
+    records.
     """
-    records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
+    records, _, model = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
     seen = [index for index, record in enumerate(records) if record.status == top.PRIOR]
     if seen != sorted(positions):
         raise top.CaseError(f"PRIOR records of vectors {seen}, the pairing rules give {sorted(positions)}")
+    if drops is not None:
+        dropped = {index: count for index, (_, count) in enumerate(model.pairing) if count}
+        wanted = {index: count for index, count in drops.items() if count}
+        if dropped != wanted:
+            raise top.CaseError(f"late beats dropped after vectors {dropped}, the pairing rules give {wanted}")
+    return records
 
 
-def expect_prior_records(case, positions):
+def expect_prior_records(case, positions, drops=None):
     """``check_prior_records``, then CNT_PRIOR read against the count once every record is in."""
-    check_prior_records(case, positions)
+    check_prior_records(case, positions, drops)
     case.read(CNT_PRIOR, len(positions))
     return case
 
@@ -5437,7 +5446,7 @@ def mismatch_round(case, link, ctx, gen_, other, other_link, field, position, fi
     ``first_tone`` onwards, and a wrong tone lies eight above the right
     one, so the wrong beat matches none of the vectors that meet it.
     Returns the indices of the two vectors that the wrong beat answers
-    PRIOR.
+    PRIOR. The second one's own beat is dropped as late behind it.
     """
     start = case.vector_count()
     tones = (first_tone + np.arange(6)) % link.length
@@ -5476,10 +5485,13 @@ def prior_tuser_mismatch(name, build=top.DEFAULT):
     links = [Link(case, 2, [QAM16, QPSK], 18.0, 16), Link(case, 1, [QAM64], 22.0, 16)]
     prior_setup(case, [(links[0], 4, 1), (links[1], 2, 0, {"ext": 1})])
     expected = []
+    drops = {}
     for index, (field, position) in enumerate((("ctx", 2), ("tone", 1), ("gen", 3), ("tone", 5))):
-        expected += mismatch_round(case, links[0], 0, 0, 1, links[1], field, position, 4 * index)
+        pair = mismatch_round(case, links[0], 0, 0, 1, links[1], field, position, 4 * index)
+        expected += pair
+        drops[pair[1]] = 1
         prior_vectors(case, 0, 0, links[0], 4, last=2)
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), expected)
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), expected, drops)
 
 
 def prior_repeated_beat(name, build=top.DEFAULT):
@@ -5496,15 +5508,16 @@ def prior_repeated_beat(name, build=top.DEFAULT):
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:2] + [beats[1]] + beats[2:])
     prior_vectors(case, 0, 0, link, 8, tones=6 + np.arange(8), last=4)
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2, 3])
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2, 3], {3: 2})
 
 
 def prior_lost_beat_mid(name, build=top.DEFAULT):
     """A beat lost in mid-packet.
 
     Its vector meets the next vector's beat, gets a PRIOR record and leaves
-    the beat refused at the head, and the next vector takes that beat as
-    its own.
+    the beat refused at the head. The next vector takes that beat as its
+    own and joins the late list, which the vector after it empties with
+    its own beat, so no beat is dropped.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
@@ -5513,7 +5526,7 @@ def prior_lost_beat_mid(name, build=top.DEFAULT):
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:2] + beats[3:])
     prior_vectors(case, 0, 0, link, 8, tones=6 + np.arange(8), last=4)
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2])
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2], {})
 
 
 def prior_lost_beat_end(name, build=top.DEFAULT):
@@ -5538,7 +5551,7 @@ def prior_lost_beat_end(name, build=top.DEFAULT):
     case.vec_wait("expired")
     case.prior_wait("expired")
     prior_vectors(case, 0, 0, link, 12, tones=(6 + np.arange(12)) % link.length, last=6)
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [5])
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [5], {})
 
 
 # Packets of four PRIOR vectors on one context, offered one a cycle, with
@@ -5566,17 +5579,21 @@ def one_slot_run(case, items, beats, drops=0):
     case.cycles("run_first", "run_last", span, span)
 
 
-def tone_run_case(name, build, packets, hold_limit, beats_of, drops=0):
+def tone_run_case(name, build, packets, hold_limit, beats_of, drops=0, clear=()):
     """Context 0 at NSS 1, QPSK, K 1 and M 0 over 32 tones, packet p on tones 4(p mod 8) to 4(p mod 8) + 3.
 
-    ``beats_of`` gives the prior stream from the beats of every vector in
-    order, and ``drops`` is as in ``one_slot_run``.
+    Every vector sets PRIOR except those indexed in ``clear``. ``beats_of``
+    gives the prior stream from a beat for every vector in order, those of
+    ``clear`` included, and ``drops`` is as in ``one_slot_run``.
     """
     case = Case(name, build)
     link = Link(case, 1, [QPSK], 10.0, 32)
     prior_setup(case, [(link, 1, 0)], hold_limit=hold_limit)
     tones = np.array([4 * (packet % 8) + i for packet in range(packets) for i in range(4)])
     items = prior_vectors(case, 0, 0, link, len(tones), tones=tones, last=4, send=False)
+    for index in clear:
+        items[index]["prior"] = False
+    mark_beat_last(items)
     one_slot_run(case, items, beats_of([beat_of_item(item) for item in items]), drops)
     return prior_finish(case, status=top.ST_PRIOR)
 
@@ -5591,7 +5608,7 @@ def prior_lost_tlast_beat(name, build=top.DEFAULT):
     bubble, since prior_tlast takes no part in the pairing.
     """
     case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT, lambda beats: beats[:3] + beats[4:])
-    return expect_prior_records(case, [3])
+    return expect_prior_records(case, [3], {})
 
 
 def prior_repeated_tlast_beat(name, build=top.DEFAULT):
@@ -5605,7 +5622,7 @@ def prior_repeated_tlast_beat(name, build=top.DEFAULT):
     """
     case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT,
                          lambda beats: beats[:4] + [beats[3]] + beats[4:], drops=2)
-    return expect_prior_records(case, [4, 5])
+    return expect_prior_records(case, [4, 5], {5: 2})
 
 
 def prior_lost_beat_no_hold(name, build=top.DEFAULT):
@@ -5616,7 +5633,7 @@ def prior_lost_beat_no_hold(name, build=top.DEFAULT):
     the vector of tone 3 alone with a PRIOR record.
     """
     case = tone_run_case(name, build, 12, 0, lambda beats: beats[:3] + beats[4:])
-    return expect_prior_records(case, [3])
+    return expect_prior_records(case, [3], {})
 
 
 # Two contexts interleaved on the prior stream: the seed of the interleave
@@ -5669,7 +5686,112 @@ def prior_interleaved_lost_beat(name, build=top.DEFAULT):
     if position in (0, packet - 1) or not tlast_span_crosses(items, INTERLEAVE_LOST):
         raise top.CaseError(f"seed {INTERLEAVE_SEED} does not lose a mid-packet beat ahead of another context's")
     one_slot_run(case, items, [beat_of_item(item) for index, item in enumerate(items) if index != INTERLEAVE_LOST])
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [INTERLEAVE_LOST])
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [INTERLEAVE_LOST], {})
+
+
+def prior_two_extra_beats(name, build=top.DEFAULT):
+    """As prior_lost_tlast_beat, with PRIOR clear on the vectors of tones 4 and 5 and a beat sent for each.
+
+    The two beats belong to no vector. The vector of tone 6 refuses the
+    first, the vector of tone 7 consumes it, the vector of tone 8 refuses
+    the second and the vector of tone 9 consumes it, so these four get the
+    only PRIOR records and fill the late list. The beats of tones 6 to 9
+    then reach the head as late beats, each removing its entry, and the
+    vector of tone 10 waits for the four drops before it takes its own
+    beat. A late list of fewer than four entries would have lost the entry
+    of tone 6 and answered later vectors PRIOR.
+    """
+    case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT, lambda beats: beats, drops=4,
+                         clear=(4, 5))
+    return expect_prior_records(case, [6, 7, 8, 9], {9: 4})
+
+
+# Run of vectors in which one beat carries the next vector's tag, and the
+# index of that beat
+WRONG_TAG_VECTORS = 24
+WRONG_TAG_AT = 2
+
+
+def prior_wrong_tag_next(name, build=top.DEFAULT):
+    """The beat of the third vector sent with the tag of the fourth.
+
+    Context 0 (NSS 2, 16-QAM, K 4, M 1, 16 tones) takes 24 PRIOR vectors
+    on tones 0 to 15 and 0 to 7 in packets of four, one a cycle with the
+    beats ahead and HOLD_LIMIT 500. The third vector refuses the wrong
+    beat and gets the only PRIOR record. The fourth vector matches the
+    refused beat and consumes it, so its record is OK and carries the
+    third vector's a priori LLRs, and it joins the late list because its
+    own beat may still follow. Its own beat then reaches the head as late
+    and is dropped, and the fifth vector waits one cycle for the drop
+    before it takes its own beat. The case fails to write unless the
+    fourth vector's LLRs differ from those that its own beat would give.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)], hold_limit=TONE_RUN_HOLD_LIMIT)
+    tones = np.arange(WRONG_TAG_VECTORS) % link.length
+    items = prior_vectors(case, 0, 0, link, WRONG_TAG_VECTORS, tones=tones, last=4, send=False)
+    beats = [beat_of_item(item) for item in items]
+    at, after = WRONG_TAG_AT, WRONG_TAG_AT + 1
+    wrong = beats[after][:3] + beats[at][3:]
+    one_slot_run(case, items, beats[:at] + [wrong] + beats[after:], drops=1)
+    case = prior_finish(case, status=top.ST_PRIOR)
+    records = check_prior_records(case, [at], {after: 1})
+
+    # the same run with the fourth vector's own LLRs in the wrong beat
+    own = list(case.prior)
+    index = [i for i, op in enumerate(own) if op[0] == "T"][at]
+    own[index] = own[index][:3] + (top.prior_word(items[after]["llrs"], case.build),)
+    own_records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, own)
+    if records[after].status != top.OK or np.array_equal(records[after].llr, own_records[after].llr):
+        raise top.CaseError("the fourth vector's record does not show the LLRs of the beat it consumed")
+    case.read(CNT_PRIOR, 1)
+    return case
+
+
+# Vectors that expire while the prior source stalls, their hold limit and
+# the vectors that follow their late beats
+STALL_EXPIRIES = 6
+STALL_HOLD_LIMIT = 24
+STALL_LATER = 12
+
+
+def prior_stall_owed_beats(name, build=top.DEFAULT):
+    """Six PRIOR vectors expire while the prior source stalls, and their beats follow late.
+
+    Context 0 (NSS 2, 16-QAM, K 4, M 1, 16 tones) has HOLD_LIMIT 24, and
+    the prior source sends nothing until the host has counted six PRIOR
+    records. The vectors of tones 0 to 5 therefore expire without a beat
+    and join the late list in turn, and those of tones 4 and 5 push out
+    the entries of tones 0 and 1 and raise the owed count to 2. The host
+    then reads the context READY with no failed generation, writes
+    HOLD_LIMIT 0 and releases both sources. The prior source sends the six
+    beats in order, then those of the twelve vectors that follow. The
+    beats of tones 0 and 1 equal no entry and each lower the owed count,
+    and those of tones 2 to 5 each remove their own entry, so all six are
+    dropped, and the later vectors take their own beats with status OK.
+    """
+    case = Case(name, build)
+    link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
+    prior_setup(case, [(link, 4, 1)], hold_limit=STALL_HOLD_LIMIT)
+    count = STALL_EXPIRIES + STALL_LATER
+    items = prior_vectors(case, 0, 0, link, count, tones=np.arange(count) % link.length, last=6, send=False)
+    beats = [beat_of_item(item) for item in items]
+
+    # expiries with the prior source stalled
+    send_items(case, items[:STALL_EXPIRIES], beats=[])
+    case.poll(CNT_PRIOR, STALL_EXPIRIES, MASK32)
+    case.read(ctx_addr(0, top.R_STATE), top.READY, 0x3FF)
+    case.read(top.STATUS, top.ST_PRIOR)
+    case.write(top.HOLD_LIMIT, 0)
+    case.apb_post("expired")
+
+    # late beats, then the beats of the later vectors, which wait for them
+    case.prior_wait("expired")
+    case.vec_wait("expired")
+    send_items(case, items[STALL_EXPIRIES:], beats)
+    case = prior_finish(case, status=top.ST_PRIOR)
+    return expect_prior_records(case, list(range(STALL_EXPIRIES)), {STALL_EXPIRIES - 1: STALL_EXPIRIES})
 
 
 def prior_error_records(name, build=top.DEFAULT):
@@ -5707,7 +5829,7 @@ def prior_error_records(name, build=top.DEFAULT):
     beats[-2][1] = (beats[-2][1] + 1) % spare.length
     send_items(case, order + [expired, after], beats)
     case = prior_finish(case, status=top.ST_RANGE | top.ST_STALE | top.ST_HOLD | top.ST_NOCHAN | top.ST_PRIOR)
-    return expect_prior_records(case, [len(order), len(order) + 1])
+    return expect_prior_records(case, [len(order), len(order) + 1], {len(order) + 1: 1})
 
 
 def two_context_copies(case, link, k, m, settings):
@@ -5875,6 +5997,9 @@ PRIOR_CASES = {
     "prior_repeated_tlast_beat": prior_repeated_tlast_beat,
     "prior_lost_beat_no_hold": prior_lost_beat_no_hold,
     "prior_interleaved_lost_beat": prior_interleaved_lost_beat,
+    "prior_stall_owed_beats": prior_stall_owed_beats,
+    "prior_two_extra_beats": prior_two_extra_beats,
+    "prior_wrong_tag_next": prior_wrong_tag_next,
     "prior_error_records": prior_error_records,
     "prior_zero_equals_clear": prior_zero_equals_clear,
     "prior_ext_and_app": prior_ext_and_app,
@@ -6441,7 +6566,9 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     and the next one that consumes it, while a vector with PRIOR clear
     behind them is detected and the second one's own beat is dropped as
     late. A RANGE vector whose beat is lost reads no entry and takes one
-    slot.
+    slot. The vector that then consumes the refused beat joins the late
+    list, so the tail after it takes tones that differ from one vector to
+    the next.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QPSK], 18.0, 16)
@@ -6460,6 +6587,7 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     picks = [t for pair in zip((two * 3)[:3], (one * 3)[:3]) for t in pair]
     beats = []
     expected = []
+    drops = {}
 
     # packets of one vector, the second one of each tone without its beat
     for tone in picks:
@@ -6480,6 +6608,8 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     for index, item in enumerate(items):
         if index in (1, 2):
             expected.append(case.vector_count())
+        if index == 2:
+            drops[case.vector_count()] = 1
         pacer.send_item(item)
         if index == 2:
             pacer.send_item(clear)
@@ -6490,14 +6620,14 @@ def adapt_prior_mismatch(name, build=top.DEFAULT):
     expected.append(case.vector_count())
     pacer.send_item(item, reads_entry=False)
 
-    tail = prior_vectors(case, 0, 0, link, 8, send=False)
+    tail = prior_vectors(case, 0, 0, link, 8, tones=np.arange(8) % link.length, send=False)
     for item in tail:
         pacer.send_item(item)
     beats += [beat_of_item(item) for item in tail]
     for beat in beats:
         case.prior_beat(*beat)
     case.orders = 1
-    return expect_prior_records(adapt_finish(case, top.ST_PRIOR), expected)
+    return expect_prior_records(adapt_finish(case, top.ST_PRIOR), expected, drops)
 
 
 def adapt_reset_mid_traffic(name, build=top.DEFAULT):

@@ -224,10 +224,14 @@ def write_prior_beats(case, priors, expiries, lengths):
     A fault reaches the next few vectors with PRIOR set, so it is placed
     only where MIX_CLEAN_PRIORS of them follow before the next expiry or
     the end of the stream and their tags differ from each other and from
-    the fault's. Its late beats are then gone before an expiring vector
-    waits, and the pairing rules close the offset. Faults are also at least
+    the fault's. By the third of them the late list is empty and every late
+    beat is gone, also after a lost beat, whose next vector consumes the
+    refused beat and joins the list until the vector after it takes its
+    own beat. An expiring vector then finds no late beat and an empty list,
+    and the pairing rules close the offset. Faults are also at least
     MIX_CLEAN_PRIORS vectors with PRIOR set apart, counted from the last
-    fault or expiry.
+    fault or expiry, so the first vector with PRIOR set after an expiry
+    takes its own beat and empties the list.
 
     Returns the positions among the vectors of those that the pairing rules
     answer PRIOR: the vector of a lost beat, the two vectors that meet a
@@ -299,12 +303,23 @@ class MixSoak(cases.Soak):
         self.expiries = {}
         self.lengths = [1] * top.NCTX
         self.prior_on = True
+        self.expired_tags = []
 
     def vector(self, ctx, gen_, link, tone, tlast=False, prior=None):
+        """One vector, with PRIOR drawn from the context's share unless ``prior`` is given.
+
+        The tags of PRIOR expiries since the last vector that takes a beat
+        are still on the late list, so a drawn vector with one of those tags
+        keeps PRIOR clear, because its beat would be dropped as late.
+        """
         case = self.case
         state = self.contexts[ctx]
         if prior is None:
             prior = self.prior_on and self.rng.random() < state.prior_share
+            if prior and (ctx, tone, gen_) in self.expired_tags:
+                prior = False
+            if prior:
+                self.expired_tags = []
         _, y, sent = link.draw_bits(1, [tone % link.length])
         if prior:
             self.priors[len(case.vec)] = cases.priors_of(case, sent, state.prior_kind)[0]
@@ -316,16 +331,19 @@ class MixSoak(cases.Soak):
 
         A head vector with PRIOR set finds no beat, because the prior source
         waits for ``mark``, so it expires as a PRIOR record alone and the
-        generation does not fail.
+        generation does not fail. It joins the late list, so such an expiry
+        is drawn only while the list has room, because one that pushes out
+        an entry would raise the owed count and drop a later vector's beat.
         """
         case = self.case
-        with_prior = self.rng.random() < MIX_PRIOR_EXPIRY_CHANCE
+        with_prior = self.rng.random() < MIX_PRIOR_EXPIRY_CHANCE and len(self.expired_tags) < top.LATE_DEPTH
         count = 1 if with_prior else int(self.rng.integers(1, 4))
         self.expiry_run(ctx, gen_, link, limit, count, prior=with_prior)
         if with_prior:
             index = len(case.vec) - 1
             del self.priors[index]
             self.expiries[index] = mark
+            self.expired_tags.append(tuple(top.tuser_fields(case.vec[index][1])))
         case.vec_post(mark)
         case.extra_cycles += limit + 4 * count
 
