@@ -859,12 +859,13 @@ class Model:
         """Late beats dropped from the head. The list is kept oldest first."""
         while self.prior_fifo:
             tag = tuser_fields(self.prior_fifo[0][0])
-            if tag in self.late:
+            if self.owed:
+                # Owed beats belong to vectors older than every entry, so the
+                # count drops them whatever their tag and leaves the list.
+                self.owed -= 1
+            elif tag in self.late:
                 # the oldest equal entry and every older one
                 del self.late[: self.late.index(tag) + 1]
-                self.owed = 0
-            elif self.owed:
-                self.owed -= 1
             else:
                 return
             self.prior_fifo.pop(0)

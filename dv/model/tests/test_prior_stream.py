@@ -20,6 +20,9 @@ TWO_CTX_ORDER = "prior_two_ctx_interleave"
 TWO_CTX_VECTORS = 240
 TWO_CTX_PACKETS = (4, 3)
 
+# tones of the long stall repeat with this period
+LONG_STALL_PERIOD = 32
+
 
 def run_case(name):
     """Records and pairing of every phase of a scenario."""
@@ -76,10 +79,10 @@ def wrong_gen(item):
     return {**item, "gen": (item["gen"] + 1) & 3}
 
 
-def stall(name, tones, expired, hold_limit=32):
-    """One context of LENGTH 16 and PRIOR vectors on ``tones``. The vectors at indices
-    ``expired`` wait for beats held back until they have expired."""
-    case, (link,) = setup(name, [16], hold_limit)
+def stall(name, tones, expired, hold_limit=32, length=16):
+    """One context of LENGTH ``length`` and PRIOR vectors on ``tones``. The vectors at
+    indices ``expired`` wait for beats held back until they have expired."""
+    case, (link,) = setup(name, [length], hold_limit)
     items = [vector(case, link, 0, tone) for tone in tones]
     send_vectors(case, items[: expired.stop])
     case.vec_post("expired")
@@ -275,14 +278,36 @@ def test_stall_of_six_expiries_owes_two_beats():
     assert not model.contexts[0].failed
 
 
-def test_beat_on_the_list_clears_the_owed_count():
+def test_owed_count_drops_a_beat_on_the_list():
     case, items = stall("six_expiries_lost", range(12), range(2, 8))
     send_beats(case, items[3:])
     records, model = run(case)
-    # beat 2 is lost: beat 3 lowers the count to one, beat 4 takes its entry
-    # and clears the count, so beat 8 is not late
+    # beat 2 is lost: beats 3 and 4 lower the count to zero, beat 4 although
+    # it equals an entry, which stays. Beat 5 takes the entries of 4 and 5,
+    # beats 6 and 7 the rest, and vector 8 consumes its own beat.
     expect(records, items, set(range(2, 8)))
     assert kinds(model)[:9] == ["T 0", "T 0"] + ["N 0"] * 5 + ["N 5", "T 0"]
+    assert not model.late and not model.owed and not model.prior_fifo
+
+
+def long_stall(name):
+    """Tones that repeat every 32 vectors and a stall of 40 expiries, vectors 2 to 41."""
+    return stall(name, [i % LONG_STALL_PERIOD for i in range(74)], range(2, 42), hold_limit=128,
+                 length=LONG_STALL_PERIOD)
+
+
+def test_long_stall_with_repeating_tags_recovers():
+    case, items = long_stall("long_stall_repeats")
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # The list keeps vectors 38 to 41 and the count owes 36 beats. Beats 2
+    # to 37 are dropped on the count, beats 6 to 9 too although they equal
+    # the entries of 38 to 41, and beats 38 to 41 on the entries. Vector 42
+    # and every later vector consume their own beats.
+    expect(records, items, set(range(2, 42)))
+    assert kinds(model) == ["T 0"] * 2 + ["N 0"] * 39 + ["N 40"] + ["T 0"] * 32
+    assert not model.late and not model.owed and not model.prior_fifo
+    assert not model.contexts[0].failed
 
 
 def test_two_stray_beats_in_a_row_recover():
@@ -350,12 +375,16 @@ def test_owed_count_saturates():
         model.admit(top.make_tuser(0, index % 16, 0, prior=True), 0, 0, PRIOR, beat=False)
     assert model.owed == top.OWED_MAX
     assert [tone for _, tone, _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
-    # a beat on no entry lowers the count, one on an entry clears it
+    # while the count is not zero every beat lowers it, one on an entry too
     model.prior_beat(top.make_tuser(1, 0, 0), 0, 0)
-    assert model.owed == top.OWED_MAX - 1 and len(model.late) == top.LATE_DEPTH
+    for _ in range(top.OWED_MAX - 1):
+        model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+        assert len(model.late) == top.LATE_DEPTH
+    assert model.owed == 0
+    # then a beat on an entry takes it and the older one
     model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
     assert model.owed == 0 and len(model.late) == top.LATE_DEPTH - 2
-    assert model.prior_fifo == [] and model.pairing[-1] == ["N", 2]
+    assert model.prior_fifo == [] and model.pairing[-1] == ["N", top.OWED_MAX + 1]
 
 
 # ----------------------------------------------------------------------------
@@ -479,19 +508,19 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
         if drop is not None:
             fifo.pop(0)
             leaves.append(cycle)
-            if drop[0] in late:
-                del late[: late.index(drop[0]) + 1]
-                owed = 0
-                seen["entry drops"] += 1
-            else:
+            if owed:
                 owed -= 1
                 seen["owed drops"] += 1
+            else:
+                del late[: late.index(drop[0]) + 1]
+                seen["entry drops"] += 1
         if kind in ("T", "M"):
             fifo.pop(0)
             leaves.append(cycle)
         if kind == "T":
+            # a beat is taken only while nothing is owed
+            assert owed == 0
             late.clear()
-            owed = 0
             if refused:
                 late.append(vector_tag)
                 seen["refused matches"] += 1
@@ -610,6 +639,21 @@ def test_cycle_level_stalls_agree_with_the_model():
                 seen[name] = seen.get(name, 0) + count
     assert compared == 120
     assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
+
+
+def test_cycle_level_long_stall_agrees_with_the_model():
+    rng = random.Random("prior_cycle_long_stall")
+    vectors = [((0, i % LONG_STALL_PERIOD, 0), True) for i in range(74)]
+    beats = [tag for tag, _ in vectors]
+    stall = (2, 42)
+    expected = model_pairing(vectors, beats, stall, expire=True)
+    assert expected == [["T", 0]] * 2 + [["N", 0]] * 39 + [["N", 40]] + [["T", 0]] * 32
+    for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+        pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                  beat_chance, 64, stall)
+        assert pairing == expected
+        assert departures_from_lines(pairing, accepts, admitted) == leaves
+        assert counts["owed drops"] == 36 and counts["entry drops"] == 4
 
 
 def test_departures_follow_pairing_lines_with_expiries():
