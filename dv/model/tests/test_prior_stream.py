@@ -1,6 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_prior_stream.py: pairing and registers of the prior stream model
 # ----------------------------------------------------------------------------
+import random
+import re
 import sys
 from pathlib import Path
 
@@ -11,6 +13,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from dmd_model import make_case, top  # noqa: E402
 
 CASES = make_case.load_cases()
+OK, NOCHAN, HOLD, PRIOR = top.OK, top.NOCHAN, top.HOLD, top.PRIOR
+
+# seed of the vector order of the two-context stream
+TWO_CTX_ORDER = "prior_two_ctx_interleave"
+TWO_CTX_VECTORS = 240
+TWO_CTX_PACKETS = (4, 3)
+
+# tones of the long stall repeat with this period
+LONG_STALL_PERIOD = 32
 
 
 def run_case(name):
@@ -29,62 +40,673 @@ def statuses(records):
 
 
 # ----------------------------------------------------------------------------
-# Pairing, drop and realignment (Interface Specification, section 5.4)
+# Streams of one or two QPSK contexts
 # ----------------------------------------------------------------------------
-def test_repeated_beat_drops_through_tlast_and_realigns():
-    _, records, pairing = run_case("prior_repeated_beat")
-    # the third vector takes the copy of the second beat; beats 2 to 5 are
-    # dropped and vectors 3 to 5 realign up to the tlast vector
-    assert statuses(records[:6]) == [top.OK, top.OK] + [top.PRIOR] * 4
-    assert [p[0] for p in pairing[:6]] == ["T", "T", "M", "N", "N", "N"]
-    assert pairing[2][1] == 4
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
-    assert all(p[0] == "T" for p in pairing[6:])
+def setup(name, lengths, hold_limit=0):
+    """Contexts of NSS 1, QPSK, K 1, M 0 and the given LENGTHs, all READY."""
+    case = CASES.Case(name)
+    links = [CASES.Link(case, 1, [CASES.QPSK], 12.0, length) for length in lengths]
+    CASES.prior_setup(case, [(link, 1, 0) for link in links], hold_limit=hold_limit)
+    return case, links
 
 
-def test_lost_beat_mid_packet():
-    _, records, pairing = run_case("prior_lost_beat_mid")
-    assert [p[0] for p in pairing[:6]] == ["T", "T", "M", "N", "N", "N"]
-    assert pairing[2][1] == 2
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
+def vector(case, link, ctx, tone, tlast=False, prior=True, gen=0):
+    """A vector with random a priori LLRs for its beat."""
+    _, y = link.draw(1, np.array([tone]))
+    llrs = case.rng.integers(-128, 128, (case.build.nss_max, top.LABEL_BITS))
+    return {"ctx": ctx, "tone": tone, "gen": gen, "tlast": tlast, "prior": prior, "y": y[0],
+            "llrs": llrs, "lanes": link.nrx}
 
 
-def test_lost_last_beat_expires_without_failing_the_generation():
-    _, records, pairing = run_case("prior_lost_beat_end")
-    assert statuses(records[:6]) == [top.OK] * 5 + [top.PRIOR]
-    assert pairing[5] == ["N", 0]
-    # the next pass of the same generation is detected
-    assert statuses(records[6:]) == [top.OK] * (len(records) - 6)
+def tag(item):
+    return item["ctx"], item["tone"], item["gen"]
 
 
-def test_error_outcomes_take_their_beats():
-    _, records, pairing = run_case("prior_error_records")
-    assert statuses(records[3:7]) == [top.RANGE, top.STALE, top.HOLD, top.NOCHAN]
-    assert statuses(records[7:10]) == [top.OK] * 3
-    # an expiry on a mismatched beat: PRIOR record, generation failed
-    assert statuses(records[10:]) == [top.PRIOR, top.NOCHAN]
-    assert [p[0] for p in pairing] == ["T"] * 10 + ["M", "T"]
+def send_vectors(case, items):
+    for item in items:
+        case.vec_raw(item["ctx"], item["tone"], item["gen"], item["y"], item["tlast"], lanes=item["lanes"],
+                     prior=item["prior"])
 
 
-def test_mismatch_of_each_field():
-    _, records, pairing = run_case("prior_tuser_mismatch")
-    kinds = [p[0] for p in pairing]
-    assert kinds.count("M") == 4
-    # a mismatched last beat carries tlast, so nothing is dropped after it
-    assert pairing[kinds.index("M", len(kinds) - 10)][1] == 0
-    # a vector of another context with PRIOR clear is never affected
-    for record, entry in zip(records, pairing):
-        if entry[0] == "-":
-            assert record.status == top.OK
+def send_beats(case, beats):
+    """Beats of items, each carrying prior_tlast with its vector's tlast."""
+    for item in beats:
+        case.prior_beat(item["ctx"], item["tone"], item["gen"], item["llrs"], item["tlast"])
+
+
+def wrong_gen(item):
+    """The item's beat with the next generation, which no vector of the stream has."""
+    return {**item, "gen": (item["gen"] + 1) & 3}
+
+
+def stall(name, tones, expired, hold_limit=32, length=16):
+    """One context of LENGTH ``length`` and PRIOR vectors on ``tones``. The vectors at
+    indices ``expired`` wait for beats held back until they have expired."""
+    case, (link,) = setup(name, [length], hold_limit)
+    items = [vector(case, link, 0, tone) for tone in tones]
+    send_vectors(case, items[: expired.stop])
+    case.vec_post("expired")
+    send_vectors(case, items[expired.stop :])
+    send_beats(case, items[: expired.start])
+    case.prior_wait("expired")
+    return case, items
+
+
+def run(case, orders=2):
+    records, _, model = top.run_checked(case.apb, case.chan, case.vec, case.build, orders, case.prior)
+    return records, model
+
+
+def expect(records, items, prior_records, taken=None):
+    """PRIOR records exactly at ``prior_records``, every other record OK with its own beat
+    or with the LLRs that ``taken`` gives for its index."""
+    taken = taken or {}
+    assert len(records) == len(items)
+    want = [PRIOR if i in prior_records else OK for i in range(len(items))]
+    assert statuses(records) == want
+    for index, (record, item) in enumerate(zip(records, items)):
+        assert tag(item) == (record.ctx, record.tone, record.gen)
+        if record.status != OK:
+            continue
+        if item["prior"]:
+            assert np.array_equal(record.prior, taken.get(index, item["llrs"]))
+        else:
+            assert record.prior is None
+
+
+def kinds(model):
+    return [make_case.pairing_line(entry) for entry in model.pairing]
+
+
+def packets(name, count, hold_limit=64):
+    """One context of LENGTH 32 and ``count`` packets of four PRIOR vectors, packet p on tones
+    4(p mod 8) to 4(p mod 8) + 3."""
+    case, (link,) = setup(name, [32], hold_limit)
+    items = [vector(case, link, 0, 4 * (p % 8) + k, tlast=k == 3) for p in range(count) for k in range(4)]
+    return case, link, items
+
+
+def two_contexts(name):
+    """Contexts 0 and 1 of LENGTH 4, packets of four and three PRIOR vectors, interleaved
+    vector by vector in a fixed random order."""
+    case, links = setup(name, [4, 4])
+    order = [0] * TWO_CTX_VECTORS + [1] * TWO_CTX_VECTORS
+    random.Random(TWO_CTX_ORDER).shuffle(order)
+    used = [0, 0]
+    items = []
+    for ctx in order:
+        i = used[ctx]
+        used[ctx] += 1
+        items.append(vector(case, links[ctx], ctx, i % 4, tlast=(i + 1) % TWO_CTX_PACKETS[ctx] == 0))
+    # neighbouring PRIOR vectors differ in their tags, as the expectations below need
+    assert all(tag(a) != tag(b) for a, b in zip(items, items[1:]))
+    return case, items
+
+
+# ----------------------------------------------------------------------------
+# Lost, repeated and wrong beats (Interface Specification, section 5.4)
+# ----------------------------------------------------------------------------
+def test_lost_last_beat_of_a_packet_gives_one_prior_record():
+    case, _, items = packets("lost_last_beat", 40)
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    # vector 3 meets the beat of vector 4 and refuses it, and vector 4 consumes it
+    expect(records, items, {3})
+    assert kinds(model)[:6] == ["T 0", "T 0", "T 0", "K 0", "T 0", "T 0"]
+    assert not model.prior_fifo and not model.late and not model.owed
+
+
+def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
+    case, _, items = packets("repeated_last_beat", 40)
+    send_vectors(case, items)
+    send_beats(case, items[:4] + items[3:])
+    records, model = run(case)
+    # vector 4 refuses the copy, vector 5 consumes it, and the beats of 4 and 5 are late
+    expect(records, items, {4, 5})
+    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "K 0", "M 2", "T 0"]
+    assert not model.prior_fifo and not model.late and not model.owed
+
+
+def test_lost_beat_without_hold_limit_answers_every_vector():
+    case, _, items = packets("lost_beat_no_limit", 12, hold_limit=0)
+    case.write(top.HOLD_LIMIT, 0)
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    assert model.hold_limit == 0
+    expect(records, items, {3})
+    assert "N 0" not in kinds(model)
+
+
+def test_two_contexts_lost_ninth_beat():
+    case, items = two_contexts("two_ctx_lost")
+    send_vectors(case, items)
+    send_beats(case, items[:8] + items[9:])
+    records, model = run(case, orders=1)
+    expect(records, items, {8})
+    assert kinds(model)[7:10] == ["T 0", "K 0", "T 0"]
+
+
+def test_two_contexts_wrong_tag():
+    case, items = two_contexts("two_ctx_wrong_tag")
+    send_vectors(case, items)
+    send_beats(case, items[:8] + [wrong_gen(items[8])] + items[9:])
+    records, model = run(case, orders=1)
+    # the wrong beat is refused by vector 8 and consumed by vector 9, whose own beat is late
+    expect(records, items, {8, 9})
+    assert kinds(model)[7:11] == ["T 0", "K 0", "M 1", "T 0"]
+
+
+def test_two_contexts_extra_beat_for_prior_clear_vector():
+    case, items = two_contexts("two_ctx_extra_beat")
+    items[8]["prior"] = False
+    assert tag(items[10]) != tag(items[8])
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case, orders=1)
+    # vectors 9 and 10 meet the beat of vector 8, and their own beats are late
+    expect(records, items, {9, 10})
+    assert kinds(model)[7:12] == ["T 0", "-", "K 0", "M 2", "T 0"]
+
+
+def test_expiry_after_refusals_keeps_every_entry():
+    case, (link,) = setup("late_push_out", [16], hold_limit=32)
+    items = [vector(case, link, 0, tone) for tone in range(10)]
+    send_vectors(case, items[:4])
+    case.vec_post("expired")
+    send_vectors(case, items[4:])
+    send_beats(case, items[:1] + [wrong_gen(items[1])])
+    case.prior_wait("expired")
+    send_beats(case, items[1:2] + items[4:])
+    records, model = run(case)
+    # vectors 1 and 2 take the wrong beat and vector 3 expires without one,
+    # three entries in a list of four. The beat of vector 1 is late and
+    # takes its entry, and vector 4 consumes its own beat.
+    expect(records, items, {1, 2, 3})
+    assert kinds(model)[:6] == ["T 0", "K 0", "M 0", "N 1", "T 0", "T 0"]
+
+
+def test_mismatch_push_out_owes_no_beat():
+    case, items = stall("mismatch_push_out", range(12), range(1, 5))
+    stray = wrong_gen(items[5])
+    send_beats(case, [stray] + items[7:])
+    records, model = run(case)
+    # four expiries fill the list, and vectors 5 and 6 push out two entries
+    # with the stray beat. Those refusals owe nothing, so vector 7 consumes
+    # its own beat.
+    expect(records, items, {1, 2, 3, 4, 5, 6})
+    assert kinds(model)[:8] == ["T 0", "N 0", "N 0", "N 0", "N 0", "K 0", "M 0", "T 0"]
+    assert model.late == [] and model.owed == 0
+
+
+def test_late_drop_takes_every_older_entry():
+    case, (link,) = setup("late_older_entries", [32])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:1] + [wrong_gen(items[1])] + [items[2], items[1]] + items[3:])
+    records, model = run(case)
+    # the drop of beat 2 also takes vector 1 off the list, so beat 1 is met
+    # by vectors 3 and 4, after which beats 3 and 4 are late
+    expect(records, items, {1, 2, 3, 4})
+    assert kinds(model)[:6] == ["T 0", "K 0", "M 1", "K 0", "M 2", "T 0"]
+
+
+def test_prior_tlast_takes_no_part():
+    case, _, items = packets("prior_tlast_free", 6)
+    send_vectors(case, items)
+    beats = [{**item, "tlast": i % 3 == 0} for i, item in enumerate(items)]
+    send_beats(case, beats[:5] + beats[6:])
+    records, model = run(case)
+    expect(records, items, {5})
+    assert kinds(model)[4:7] == ["T 0", "K 0", "T 0"]
+
+
+# ----------------------------------------------------------------------------
+# Overflow, equal entries and refused beats that match
+# ----------------------------------------------------------------------------
+def test_stall_of_six_expiries_owes_two_beats():
+    case, items = stall("six_expiries", range(12), range(2, 8))
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # vectors 2 to 7 expire: the list keeps 4 to 7, and the two entries
+    # pushed out owe two beats. Beats 2 and 3 are dropped on the count, 4 to
+    # 7 on their entries, and vector 8 consumes its own beat.
+    expect(records, items, set(range(2, 8)))
+    assert kinds(model)[:9] == ["T 0", "T 0"] + ["N 0"] * 5 + ["N 6", "T 0"]
+    assert not model.late and not model.owed and not model.prior_fifo
+    assert not model.contexts[0].failed
+
+
+def test_owed_count_drops_a_beat_on_the_list():
+    case, items = stall("six_expiries_lost", range(12), range(2, 8))
+    send_beats(case, items[3:])
+    records, model = run(case)
+    # beat 2 is lost: beats 3 and 4 lower the count to zero, beat 4 although
+    # it equals an entry, which stays. Beat 5 takes the entries of 4 and 5,
+    # beats 6 and 7 the rest, and vector 8 consumes its own beat.
+    expect(records, items, set(range(2, 8)))
+    assert kinds(model)[:9] == ["T 0", "T 0"] + ["N 0"] * 5 + ["N 5", "T 0"]
+    assert not model.late and not model.owed and not model.prior_fifo
+
+
+def long_stall(name):
+    """Tones that repeat every 32 vectors and a stall of 40 expiries, vectors 2 to 41."""
+    return stall(name, [i % LONG_STALL_PERIOD for i in range(74)], range(2, 42), hold_limit=128,
+                 length=LONG_STALL_PERIOD)
+
+
+def test_long_stall_with_repeating_tags_recovers():
+    case, items = long_stall("long_stall_repeats")
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # The list keeps vectors 38 to 41 and the count owes 36 beats. Beats 2
+    # to 37 are dropped on the count, beats 6 to 9 too although they equal
+    # the entries of 38 to 41, and beats 38 to 41 on the entries. Vector 42
+    # and every later vector consume their own beats.
+    expect(records, items, set(range(2, 42)))
+    assert kinds(model) == ["T 0"] * 2 + ["N 0"] * 39 + ["N 40"] + ["T 0"] * 32
+    assert not model.late and not model.owed and not model.prior_fifo
+    assert not model.contexts[0].failed
+
+
+def test_two_stray_beats_in_a_row_recover():
+    case, (link,) = setup("two_stray_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    strays = [vector(case, link, 0, tone) for tone in (12, 13)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + strays + items[2:])
+    records, model = run(case)
+    # vectors 2 and 3 take the first stray, 4 and 5 the second, which fills
+    # the list. Beats 2 to 5 are dropped and vector 6 consumes its own.
+    expect(records, items, {2, 3, 4, 5})
+    assert kinds(model)[:7] == ["T 0", "T 0", "K 0", "M 0", "K 0", "M 4", "T 0"]
+
+
+def test_beats_of_two_prior_clear_vectors_recover():
+    case, (link,) = setup("two_clear_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    items[2]["prior"] = items[3]["prior"] = False
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    # vectors 4 to 7 take beats 2 and 3, and their own beats are late
+    expect(records, items, {4, 5, 6, 7})
+    assert kinds(model)[:9] == ["T 0", "T 0", "-", "-", "K 0", "M 0", "K 0", "M 4", "T 0"]
+
+
+def test_wrong_tag_of_the_next_vector_gives_one_prior_record():
+    case, (link,) = setup("wrong_tag_next", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + [{**items[2], "tone": items[3]["tone"]}] + items[3:])
+    records, model = run(case)
+    # vector 2 refuses the beat, vector 3 consumes it as its own and joins
+    # the list, so beat 3 is dropped as late
+    expect(records, items, {2}, taken={3: items[2]["llrs"]})
+    assert kinds(model)[:5] == ["T 0", "T 0", "K 0", "T 1", "T 0"]
+
+
+def test_refused_beat_that_matches_drops_its_copy():
+    case, (link,) = setup("refused_match_copy", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + [items[3], items[3]] + items[4:])
+    records, model = run(case)
+    # beat 2 is lost and beat 3 sent twice: vector 2 refuses beat 3, vector
+    # 3 consumes it and joins the list, and the copy is dropped as late
+    expect(records, items, {2})
+    assert kinds(model)[:5] == ["T 0", "T 0", "K 0", "T 1", "T 0"]
+
+
+def test_equal_entries_drop_the_oldest():
+    case, items = stall("equal_entries", [0, 1, 2, 2, 3, 4, 5, 6], range(2, 4))
+    send_beats(case, items[2:])
+    records, model = run(case)
+    # vectors 2 and 3 share a tag and expire: beat 2 takes the older entry
+    # alone, beat 3 the other, and vector 4 consumes its own beat
+    expect(records, items, {2, 3})
+    assert kinds(model)[:5] == ["T 0", "T 0", "N 0", "N 2", "T 0"]
+
+
+def test_owed_count_saturates():
+    model = top.Model()
+    for index in range(top.LATE_DEPTH + top.OWED_MAX + 1):
+        model.admit(top.make_tuser(0, index % 16, 0, prior=True), 0, 0, PRIOR, beat=False)
+    assert model.owed == top.OWED_MAX
+    assert [tone for _, tone, _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    # while the count is not zero every beat lowers it, one on an entry too
+    model.prior_beat(top.make_tuser(1, 0, 0), 0, 0)
+    for _ in range(top.OWED_MAX - 1):
+        model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+        assert len(model.late) == top.LATE_DEPTH
+    assert model.owed == 0
+    # then a beat on an entry takes it and the older one
+    model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+    assert model.owed == 0 and len(model.late) == top.LATE_DEPTH - 2
+    assert model.prior_fifo == [] and model.pairing[-1] == ["N", top.OWED_MAX + 1]
+
+
+# ----------------------------------------------------------------------------
+# Expiry
+# ----------------------------------------------------------------------------
+def test_expiry_without_beat_makes_the_beat_late():
+    case, (link,) = setup("expiry_late_beat", [16], hold_limit=32)
+    items = [vector(case, link, 0, tone, tlast=tone == 5) for tone in range(12)]
+    send_vectors(case, items[:6])
+    case.vec_post("expired")
+    send_vectors(case, items[6:])
+    send_beats(case, items[:5])
+    case.prior_wait("expired")
+    send_beats(case, items[5:])
+    records, model = run(case)
+    # the generation does not fail, so the vectors after it are detected
+    expect(records, items, {5})
+    assert kinds(model)[4:7] == ["T 0", "N 1", "T 0"]
+    assert not model.contexts[0].failed
+
+
+def test_expiry_with_beat_takes_it():
+    case, (link,) = setup("expiry_with_beat", [8], hold_limit=32)
+    spare = CASES.Link(case, 1, [CASES.QPSK], 12.0, 8)
+    # context 1 is never written, so its vectors wait with their beats in the FIFO
+    before = [vector(case, link, 0, tone) for tone in range(3)]
+    held = [vector(case, spare, 1, tone) for tone in range(2)]
+    after = [vector(case, link, 0, tone) for tone in range(3, 6)]
+    items = before + held + after
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    assert statuses(records) == [OK] * 3 + [HOLD, NOCHAN] + [OK] * 3
+    assert kinds(model) == ["T 0"] * 8
+    assert model.contexts[1].failed and model.contexts[1].failed_gen == 0
+
+
+def test_expiry_with_mismatched_beat_fails_the_generation():
+    case, (link,) = setup("expiry_mismatch", [8], hold_limit=32)
+    spare = CASES.Link(case, 1, [CASES.QPSK], 12.0, 8)
+    held = [vector(case, spare, 1, tone) for tone in range(3)]
+    after = [vector(case, link, 0, tone) for tone in range(3)]
+    items = held[:2] + after + held[2:]
+    send_vectors(case, items)
+    send_beats(case, [wrong_gen(held[0])] + held[1:2] + after + held[2:])
+    records, model = run(case)
+    # the expired vector refuses the wrong beat: a PRIOR record in place of
+    # HOLD, and the generation fails all the same. The next vector consumes
+    # the refused beat, and its own beat is late.
+    assert statuses(records) == [PRIOR, PRIOR, OK, OK, OK, NOCHAN]
+    assert kinds(model) == ["K 0", "M 1", "T 0", "T 0", "T 0", "T 0"]
+    assert model.contexts[1].failed
+    assert model.counters["hold"] == 0 and model.counters["prior"] == 2
+
+
+# ----------------------------------------------------------------------------
+# Cycle-level agreement
+# ----------------------------------------------------------------------------
+def random_streams(rng):
+    """Vectors ``(tag, prior)`` over two contexts and their beats, with a few faults."""
+    vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
+    beats = [tag for tag, prior in vectors if prior]
+    for _ in range(rng.randrange(1, 4)):
+        kind = rng.choice(["lost", "repeat", "wrong", "next", "extra", "extra2"])
+        at = rng.randrange(len(beats) - 1)
+        if kind == "lost":
+            del beats[at]
+        elif kind == "repeat":
+            beats.insert(at, beats[at])
+        elif kind == "wrong":
+            beats[at] = beats[at][:2] + (1,)
+        elif kind == "next":
+            beats[at] = beats[at + 1]
+        else:
+            beats[at:at] = [(3, 7, 0)] * (2 if kind == "extra2" else 1)
+    return vectors, beats
+
+
+def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=None):
+    """Section 5.4 cycle by cycle, every context READY.
+
+    With ``stall`` given as ``(beat, count)``, beats from index ``beat`` on
+    are offered only once ``count`` vectors have been accepted. Returns the
+    pairing, the cycles of beat acceptance, of beats leaving the FIFO and of
+    vector acceptance, and counts of events. Drops in the cycle of an expiry
+    count against the vector with PRIOR set before it, as in the model.
+    """
+    fifo, late, pairing = [], [], []
+    accepts, leaves, admitted = [], [], []
+    seen = {"owed drops": 0, "entry drops": 0, "owing push-outs": 0, "refused matches": 0}
+    refused = False
+    owed = 0
+    owner = None
+    hold = 0
+    cycle = 0
+    last_event = 0
+    while len(admitted) < len(vectors) or cycle <= last_event + 50:
+        held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
+        head = fifo[0] if fifo and fifo[0][1] <= cycle - 2 else None
+        drop = head if head is not None and (head[0] in late or owed) else None
+        if drop is not None:
+            pairing[owner][1] += 1
+        kind = vector_tag = None
+        if len(admitted) < len(vectors) and rng.random() < vector_chance:
+            vector_tag, prior = vectors[len(admitted)]
+            if not prior:
+                kind = "-"
+            elif head is not None and drop is None:
+                kind = "T" if head[0] == vector_tag else "M" if refused else "K"
+            else:
+                hold += 1
+                kind = "N" if limit and hold >= limit else None
+            if kind is not None:
+                pairing.append([kind, 0])
+                admitted.append(cycle)
+                hold = 0
+                if kind != "-":
+                    owner = len(pairing) - 1
+
+        # the changes of a drop come before those of the vector
+        if drop is not None:
+            fifo.pop(0)
+            leaves.append(cycle)
+            if owed:
+                owed -= 1
+                seen["owed drops"] += 1
+            else:
+                del late[: late.index(drop[0]) + 1]
+                seen["entry drops"] += 1
+        if kind in ("T", "M"):
+            fifo.pop(0)
+            leaves.append(cycle)
+        if kind == "T":
+            # a beat is taken only while nothing is owed
+            assert owed == 0
+            late.clear()
+            if refused:
+                late.append(vector_tag)
+                seen["refused matches"] += 1
+        if kind in ("K", "M", "N"):
+            if len(late) == top.LATE_DEPTH:
+                del late[0]
+                if kind == "N":
+                    owed = min(top.OWED_MAX, owed + 1)
+                    seen["owing push-outs"] += 1
+            late.append(vector_tag)
+        if kind in ("T", "K", "M"):
+            refused = kind == "K"
+
+        open_ = stall is None or len(accepts) < stall[0] or len(admitted) >= stall[1]
+        if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and open_ and rng.random() < beat_chance:
+            fifo.append((beats[len(accepts)], cycle))
+            accepts.append(cycle)
+        if kind is not None or drop is not None or accepts[-1:] == [cycle]:
+            last_event = cycle
+        cycle += 1
+    return pairing, accepts, leaves, admitted, seen
+
+
+def departures_from_lines(pairing, accepts, admitted):
+    """Cycles in which beats leave the FIFO, from pairing lines alone, as the testbench finds them.
+
+    A beat is at the head from two cycles after its acceptance and from the
+    cycle after the beat ahead left. A consumed beat leaves with its vector
+    and a late one as soon as it is at the head. A vector that meets a beat
+    must find it at the head, and one that expires must find no beat there
+    other than the late beats already listed.
+    """
+    leaves = []
+
+    def head(index):
+        return max(accepts[index] + 2, leaves[index - 1] + 1 if index else 0)
+
+    for (kind, drops), cycle in zip(pairing, admitted):
+        if kind == "-":
+            continue
+        beat = len(leaves)
+        at_head = beat < len(accepts) and head(beat) <= cycle
+        assert at_head == (kind != "N")
+        if kind in ("T", "M"):
+            leaves.append(cycle)
+        for _ in range(drops):
+            leaves.append(head(len(leaves)))
+    return leaves
+
+
+def model_pairing(vectors, beats, stall=None, expire=False):
+    """The transaction model's pairing of the streams, or None when a vector waits for good.
+
+    With ``expire`` a vector that waits expires without a beat, which the
+    model reaches only when the stall holds back the beats or none is left.
+    """
+    model = top.Model()
+    for c in model.contexts:
+        c.state = top.READY
+    sent = 0
+
+    def offer():
+        nonlocal sent
+        while sent < len(beats) and (stall is None or sent < stall[0] or len(model.pairing) >= stall[1]):
+            if not model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+                return
+            sent += 1
+
+    for vector_tag, prior in vectors:
+        offer()
+        tuser = top.make_tuser(*vector_tag, prior)
+        if model.vec_decision(tuser) != "held":
+            model.admit(tuser, 0, 0, OK)
+        elif expire:
+            model.admit(tuser, 0, 0, OK, beat=False)
+        else:
+            return None
+    offer()
+    return model.pairing
+
+
+def test_cycle_level_pairing_agrees_with_the_model():
+    rng = random.Random("prior_cycle_agreement")
+    compared = 0
+    for _ in range(150):
+        vectors, beats = random_streams(rng)
+        expected = model_pairing(vectors, beats)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
+            pairing, accepts, leaves, admitted, _ = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                 beat_chance, 0)
+            if expected is None:
+                assert len(admitted) < len(vectors)
+                continue
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            compared += 1
+    assert compared >= 300
+
+
+def test_cycle_level_stalls_agree_with_the_model():
+    rng = random.Random("prior_cycle_stall")
+    seen = {}
+    compared = 0
+    for _ in range(60):
+        vectors, beats = random_streams(rng)
+        first = rng.randrange(5, 40)
+        stall = (first, first + rng.randrange(4, 14))
+        expected = model_pairing(vectors, beats, stall, expire=True)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 64, stall)
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            compared += 1
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
+    assert compared == 120
+    assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
+
+
+def test_cycle_level_long_stall_agrees_with_the_model():
+    rng = random.Random("prior_cycle_long_stall")
+    vectors = [((0, i % LONG_STALL_PERIOD, 0), True) for i in range(74)]
+    beats = [tag for tag, _ in vectors]
+    stall = (2, 42)
+    expected = model_pairing(vectors, beats, stall, expire=True)
+    assert expected == [["T", 0]] * 2 + [["N", 0]] * 39 + [["N", 40]] + [["T", 0]] * 32
+    for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+        pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                  beat_chance, 64, stall)
+        assert pairing == expected
+        assert departures_from_lines(pairing, accepts, admitted) == leaves
+        assert counts["owed drops"] == 36 and counts["entry drops"] == 4
+
+
+def test_departures_follow_pairing_lines_with_expiries():
+    rng = random.Random("prior_cycle_expiry")
+    seen = {"N": 0, "late after N": 0, "owed drops": 0, "owing push-outs": 0}
+    for _ in range(150):
+        vectors, beats = random_streams(rng)
+        del beats[rng.randrange(len(beats))]
+        limit = rng.choice([3, 8, 20])
+        pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, rng.choice([0.3, 1.0]),
+                                                                  rng.choice([0.2, 1.0]), limit)
+        assert len(admitted) == len(vectors)
+        assert departures_from_lines(pairing, accepts, admitted) == leaves
+        seen["N"] += sum(kind == "N" for kind, _ in pairing)
+        seen["late after N"] += sum(drops for kind, drops in pairing if kind == "N")
+        seen["owed drops"] += counts["owed drops"]
+        seen["owing push-outs"] += counts["owing push-outs"]
+    assert seen["N"] >= 50 and seen["late after N"] >= 20
+    assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20
+
+
+# ----------------------------------------------------------------------------
+# Reset and pairing.txt
+# ----------------------------------------------------------------------------
+def test_reset_clears_refused_mark_late_list_and_owed_count():
+    case, _, items = packets("reset_clears", 2)
+    send_vectors(case, items[:4])
+    send_beats(case, items[:3] + items[4:5])
+    _, model = run(case)
+    assert model.refused and model.late == [tag(items[3])] and len(model.prior_fifo) == 1
+    model.reset()
+    assert not model.refused and model.late == [] and model.prior_fifo == []
+
+    case, items = stall("reset_owed", range(8), range(2, 8))
+    _, model = run(case)
+    assert model.late == [tag(item) for item in items[4:]] and model.owed == 2
+    model.reset()
+    assert model.late == [] and model.owed == 0
 
 
 def test_pairing_is_written_for_every_vector(tmp_path):
-    case = CASES.SCENARIOS["prior_tuser_mismatch"]("prior_tuser_mismatch")
+    case, _, items = packets("pairing_lines", 4)
+    items[9]["prior"] = False
+    send_vectors(case, items)
+    send_beats(case, [item for item in items[:4] + items[3:] if item["prior"]])
     make_case.write_case(case, tmp_path)
     lines = [line for line in (tmp_path / "pairing.txt").read_text().splitlines() if not line.startswith("#")]
     vectors = [line for line in (tmp_path / "vec.txt").read_text().splitlines()
                if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
-    assert len(lines) == len(vectors)
+    assert len(lines) == len(vectors) == 16
+    assert all(re.fullmatch(r"-|[TKMN] \d+", line) for line in lines)
+    assert lines[3:8] == ["T 0", "K 0", "M 2", "T 0", "T 0"]
+    assert lines[9] == "-"
     beats = [line.split() for line in (tmp_path / "prior.txt").read_text().splitlines()
              if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
     assert all(len(words[2]) == case.build.prior_data_w // 4 for words in beats)
