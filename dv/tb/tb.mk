@@ -71,9 +71,11 @@ TB_CASES_PRIOR_RATE ?= prior_four_ctx_every prior_four_ctx_mixed prior_two_slot_
 # Beats placed in chosen cycles relative to their vectors, so free of gaps
 TB_CASES_PRIOR_ALIGNED ?= prior_beat_timing
 TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat prior_lost_beat_mid \
-                    prior_lost_beat_end prior_error_records prior_zero_equals_clear prior_ext_and_app \
-                    prior_zf_contrary prior_saturation prior_exhaustive prior_ext_drain_rewrite \
-                    prior_reset_mid_traffic prior_closed_loop_pass2
+                    prior_lost_beat_end prior_lost_tlast_beat prior_repeated_tlast_beat \
+                    prior_lost_beat_no_hold prior_interleaved_lost_beat prior_stall_owed_beats \
+                    prior_two_extra_beats prior_wrong_tag_next prior_error_records prior_zero_equals_clear \
+                    prior_ext_and_app prior_zf_contrary prior_saturation prior_exhaustive \
+                    prior_ext_drain_rewrite prior_reset_mid_traffic prior_closed_loop_pass2
 # Prior cases without a reduced run: the closed loop needs four streams at K 8
 TB_CASES_PRIOR_DEFAULT_ONLY ?= prior_closed_loop_pass2
 # Per-tone adaptive K and M: the rate cases count every cycle against the slots
