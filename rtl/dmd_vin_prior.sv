@@ -159,12 +159,16 @@ module dmd_vin_prior
   prior_tag_t [PRIOR_LATE_DEPTH-1:0] late_tag_q;
   logic       [PRIOR_LATE_DEPTH-1:0] late_hit;
   logic                              late_hit_any;
+  logic                              late_drop;
   logic       [PRIOR_LATE_DEPTH-1:0] late_keep;
   logic       [PRIOR_LATE_DEPTH-1:0] late_base;
   logic                              late_clear;
   logic                              late_join;
   logic       [    PRIOR_OWED_W-1:0] owed_q;
+  logic                              owed_zero;
+  logic                              owed_drop;
   logic       [    PRIOR_OWED_W-1:0] owed_keep;
+  logic       [    PRIOR_OWED_W-1:0] owed_rise;
   logic       [    PRIOR_OWED_W-1:0] owed_next;
   logic                              owed_push;
 
@@ -173,7 +177,14 @@ module dmd_vin_prior
   end
 
   assign late_hit_any = |late_hit;
-  assign head_late = late_hit_any || (owed_q != '0);
+  assign owed_zero    = (owed_q == '0);
+  assign head_late    = late_hit_any || !owed_zero;
+
+  // While beats are owed, a drop pays one of them whatever its tag and leaves
+  // the list alone, because owed beats belong to vectors older than every
+  // entry. Only with nothing owed is the drop's tag matched to the list.
+  assign owed_drop = drop && !owed_zero;
+  assign late_drop = drop && owed_zero;
 
   // A drop removes the oldest entry it hits and every older one, so equal
   // entries newer than the hit still catch the beats of their own vectors
@@ -181,18 +192,16 @@ module dmd_vin_prior
     logic older_hit;
     older_hit = 1'b0;
     for (int i = PRIOR_LATE_DEPTH - 1; i >= 0; i--) begin
-      late_keep[i] = late_valid_q[i] && !(drop && late_hit_any && !older_hit);
+      late_keep[i] = late_valid_q[i] && !(late_drop && !older_hit);
       older_hit    = older_hit || late_hit[i];
     end
   end
 
-  // A drop that hits no entry pays one owed beat
-  always_comb begin
-    owed_keep = owed_q;
-    if (drop) begin
-      owed_keep = late_hit_any ? '0 : owed_q - PRIOR_OWED_W'(1);
-    end
-  end
+  // The count after a drop, and after a drop and a push-out, are formed from
+  // registers alone, so the admission only selects between them. A paid beat
+  // and a push-out in one cycle cancel.
+  assign owed_keep  = owed_drop ? owed_q - PRIOR_OWED_W'(1) : owed_q;
+  assign owed_rise  = (owed_drop || (owed_q == '1)) ? owed_q : owed_q + PRIOR_OWED_W'(1);
 
   // A matching beat empties the list and the count. The vector joins the list
   // when it is answered PRIOR, or when the beat it matched was refused by the
@@ -205,11 +214,12 @@ module dmd_vin_prior
   assign owed_push  = vin_prior_void && late_keep[PRIOR_LATE_DEPTH-1];
 
   always_comb begin
-    owed_next = owed_keep;
     if (late_clear) begin
       owed_next = '0;
-    end else if (owed_push && (owed_keep != '1)) begin
-      owed_next = owed_keep + PRIOR_OWED_W'(1);
+    end else if (owed_push) begin
+      owed_next = owed_rise;
+    end else begin
+      owed_next = owed_keep;
     end
   end
 
