@@ -242,7 +242,7 @@ Hard decisions follow the sign of the a posteriori LLR       Model tests
 Differences keep the sign of the unclamped sums              Model tests, near-singular and full-scale
                                                              4096-QAM with the strongest priors
 prior_tready high exactly when fewer than four beats held    Testbench (every run), prior_beat_timing
-A vector takes its beat two cycles after acceptance or later Testbench (every run), prior_beat_timing
+A beat is taken two cycles after its acceptance or later     Testbench (every run), prior_beat_timing
 Every beat taken or dropped once, in order                   Testbench scoreboard and pairing, prior cases
 A vector takes its tone's slots, or one when it reads no     Testbench, adapt_rate_mixed_bins,
 entry                                                        adapt_error_records, adapt_prior_mismatch
