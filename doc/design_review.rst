@@ -569,7 +569,8 @@ not match it, and beats of vectors answered without their own beat are dropped
 as late. Rows S1 to S4 are the cases that the earlier realignment up to the
 next tlast of each stream never recovered from. Rows S5 to S9 are faults that
 the review found in a first version of the present rule, which had a late list
-of two and no owed count. In every case HOLD_LIMIT is 500 unless
+of two and no owed count, and row S10 is a fault of the present rule. In every
+case HOLD_LIMIT is 500 unless
 the case says otherwise, v(i) is the i-th vector with PRIOR set and b(i) is its
 beat.
 
@@ -627,3 +628,8 @@ beat.
      - Low
      - Section 5.2 names the refused mark, the late list and the owed count among the registers that vec_tready may depend on.
      - Not covered; a reading of the specification
+   * - S10
+     - A stall leaves more than four vectors expired without a beat, so the owed count is not zero, and one beat that belongs to no vector arrives among the owed beats. That beat takes one unit of the count, so the last owed beat arrives with the count at zero and equal to no entry. It is refused and consumed by the next two vectors, whose refusals push entries out of the full list without raising the count, and from then on every beat is refused and consumed by two vectors and every vector gets a PRIOR record until reset. Found by a random check of the ingress against a model of section 5.4 with faults injected.
+     - Medium
+     - None. It takes two faults, a stall past four expiries and a stray beat within its payoff, and no bounded list tells a stray beat from an owed one (README, Known Issues).
+     - Not covered
