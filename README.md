@@ -59,8 +59,11 @@ in ASAP7.
 - Max-log LLRs with zero-forcing counter-hypotheses, clipping, noise scaling,
   Gray labels with programmable bit order and polarity.
 - A priori LLRs on a prior stream paired with the vectors that set PRIOR,
-  through a four-beat FIFO at one beat per cycle, with a tag check and
-  realignment after a lost or repeated beat. The candidate list is formed
+  through a four-beat FIFO at one beat per cycle, with a tag check. A beat
+  that does not match is refused once, and the late beats of vectors answered
+  without their own are dropped, so the streams pair again after a lost,
+  repeated or wrong beat or a stalled prior source, with contexts interleaved
+  or not. The candidate list is formed
   without priors, and each candidate's prior sum enters the totals, the
   zero-forcing counter-hypotheses and the hard decisions, with a posteriori
   or extrinsic LLRs selected per context (EXT).
@@ -413,10 +416,23 @@ by review, with its reason.
   hand) lets vectors set PRIOR only under a HOLD_LIMIT of 0 or of at least 16
   times the latency, apart from one planned expiry without a beat, because a
   prior wait that counts towards a reachable limit decides a record by
-  timing, which the model cannot predict. Its prior source knows the pairing,
-  so it sends the beats that each drop takes and no beat for a realigning
-  vector. Misalignment that spreads across interleaved contexts is tested
-  only by the directed prior cases.
+  timing, which the model cannot predict. Its prior source sends one beat per
+  vector with PRIOR set and injects lost, repeated and wrong beats and beats
+  for vectors with PRIOR clear, each at least four vectors with PRIOR set
+  from the next, so every fault recovers. Fewer than four vectors expire
+  without a beat between two vectors that take one, so the soak never uses
+  the owed count, which prior_stall_owed_beats and the model tests reach.
+- The pairing of the prior stream recovers from one lost, repeated or wrong
+  beat, from a beat sent for a vector with PRIOR clear and from a stall of
+  any length, but not from every combination of faults (design review,
+  section 13). Three or more beats in a row that belong to no vector, or one
+  such beat among the owed beats of a stall past four expiries, leave the
+  streams unpaired, so that every later vector with PRIOR set gets a PRIOR
+  record until reset. A vector resent alone with the tag of a listed vector
+  has its beat dropped as late until a vector of another tag takes its beat.
+  A beat whose tag equals another vector's is paired with that vector, so
+  recovery needs neighbouring vectors with PRIOR set to differ in context,
+  tone or generation.
 - The stress runs of the soaks skip the slot-run spans, the expiry waits and
   the commit spans, because the testbench turns its timing checks off under
   stalls and gaps. Two-slot tones appear in the mixed soak only on the
