@@ -214,15 +214,15 @@ in `tools/README.rst`.
 ## Measured Results
 
 The results below were measured in this repository on the RTL with per-tone
-adaptive K and M. Each names the make target that produced it. The figures of
-`make synth`, `make pnr` and `make pnr-gates` were measured on the RTL of
-release 1.3. Since then a review has tidied the RTL (formatting, one
-statement per line, named widths, padded selects and removed dead loads) with
-no change of any record. It changed the cells of four units at the default
-build, measured alone by `make synth-unit`: the LLR unit 280,837 (+1,649,
-+148.1 ps), the registers 17,440 (+131, +331.9 ps), the ingress 45,546 (-5,
-+187.9 ps) and the store 31,356 (-7, +832.0 ps). The whole design has not
-been synthesized again since.
+adaptive K and M. Each names the make target that produced it. `make synth`
+and `make pnr-gates` were run on commit 2be5409, whose RTL and synthesis
+scripts are those of this README's commit. `make pnr` was run on that commit
+for the ingress, on commit a88ba03 (the same RTL for these units) for the
+channel input, the registers and the output, and on commit b728682 (release
+1.3) for every other unit. The RTL of those other units has since been
+tidied by a review (formatting, one statement per line, named widths, padded
+selects and removed dead loads) with no change of any record, and they were
+not laid out again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -244,17 +244,17 @@ been synthesized again since.
 | RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 86 of 86 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (k-induction, depth 8), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +192.4 ps, LLR unit +141.3 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +888.4 ps, channel ingest +244.1 ps, registers +343.5 ps, output +263.5 ps, delay lines +798.0 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +20.9 ps, from the vector port's tone field through the ingress slot table into the register that blocks the next slot, which is also the path that the plan's review names (row A1) | `make synth` |
-| Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 40,929 above release 1.2's 4,628,708 | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +173.3 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +17.8 ps, from the vector port's tone field into the ingress's late list of the prior stream; the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +102.2 ps | `make synth` |
+| Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 43,277 above release 1.2's 4,628,708 | `make synth` |
 | Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 (measured on the RTL of release 1.2) | `make synth` |
 | Cells, one detection stage, default build | at most 800,000 (plan) | 633,325, 789,866, 710,403 and 629,398 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
-| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,669,637, of them 1,018,878 flops (ingress 45,551 with its slot table, LLR unit 279,188); the whole-design timing run took 19.8 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC and +815.5 ps at BC (LLR unit), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every one of the 5,287 asynchronous clears timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss and 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) bit-exact on the synthesized reduced netlist (1,042,926 cells), every control output known in reset and for 64 cycles after | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins` |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,671,985, of them 1,018,946 flops (ingress 45,618 with its slot table, LLR unit 280,837); the whole-design timing run took 20.1 GB | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC (LLR unit) and +761.4 ps at BC (ingress), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every asynchronous clear timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss, 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) and 160 of 160 of reduced_prior_lost_tlast_beat bit-exact on the synthesized reduced netlist (1,037,192 cells); all seven control outputs known in reset and for 64 cycles after, and the six of the Interface Specification, section 4, low in reset | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins`, `GATE_CASE=reduced_prior_lost_tlast_beat` |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -271,15 +271,20 @@ the same input budget as any other port, so sign-off checks recovery and
 removal at every asynchronous clear at both corners and times the reset's
 data paths with setup and hold. A clear that no check reaches fails the unit.
 Only the raw reset at the top, which feeds the synchronizer alone, is not
-timed. The run above was made on commit b728682, whose RTL is that of release
-1.3, three units at a time, from a fresh clone (92 minutes on a shared
-machine). The units and their figures are listed in the table below (slack
-in ps, WC then BC).
+timed. A unit port wired to a port of the top keeps the top's budget of 350
+ps at both ends, and every other unit port has the unit budget. The run of
+every unit was made on commit b728682, whose RTL is that of release 1.3,
+three units at a time, from a fresh clone (92 minutes on a shared machine).
+The channel input, the registers and the output were laid out again with the
+top's budget on their top ports on commit a88ba03, and the ingress with its
+new pairing and the same budgets on commit 2be5409, each in one to two
+minutes. The units and their figures are listed in the table below (slack in
+ps, WC then BC).
 
 | Unit | Cells | Setup slack | Hold slack | Recovery slack | Removal slack |
 |---|---|---|---|---|---|
 | dmd_apri | 16,165 | 415.5 / 1093.9 | 31.0 / 17.3 | 1440.5 / 1481.2 | 49.8 / 24.5 |
-| dmd_chin | 6,905 | 581.5 / 1064.7 | 32.5 / 21.9 | 1376.4 / 1447.2 | 46.3 / 33.7 |
+| dmd_chin | 6,915 | 551.8 / 1049.0 | 30.5 / 20.5 | 1415.4 / 1463.6 | 37.5 / 29.4 |
 | dmd_chst | 11,182 | 1040.4 / 1284.7 | 22.9 / 6.4 | 1087.0 / 1300.8 | 60.5 / 39.5 |
 | dmd_delay, WIDTH 1008, DEPTH 15 | 41,376 | 1202.3 / 1358.0 | 42.6 / 14.4 | no clear | no clear |
 | dmd_delay, WIDTH 10, DEPTH 28 | 615 | 1345.1 / 1447.7 | 35.9 / 24.4 | no clear | no clear |
@@ -288,7 +293,7 @@ in ps, WC then BC).
 | dmd_delay, WIDTH 216, DEPTH 14 | 7,982 | 1264.7 / 1401.9 | 45.0 / 17.7 | no clear | no clear |
 | dmd_delay, WIDTH 432, DEPTH 29 | 29,932 | 1209.0 / 1360.9 | 41.5 / 16.0 | no clear | no clear |
 | dmd_llr | 133,675 | 62.6 / 815.5 | 54.6 / 21.6 | 914.5 / 1235.8 | 80.0 / 36.8 |
-| dmd_out | 13,132 | 541.5 / 1044.7 | 34.0 / 5.1 | 1278.8 / 1401.8 | 34.0 / 26.0 |
+| dmd_out | 13,389 | 625.5 / 1058.7 | 46.2 / 6.2 | 1245.4 / 1384.0 | 87.1 / 45.7 |
 | dmd_qrd (glue) | 59,425 | 691.5 / 1123.9 | 42.6 / 11.8 | 971.6 / 1260.4 | 112.2 / 51.1 |
 | dmd_qrd_front | 34,399 | 381.8 / 1087.6 | 46.2 / 18.2 | 1126.6 / 1329.4 | 80.2 / 37.6 |
 | dmd_qrd_out | 17,056 | 433.3 / 1102.5 | 49.8 / 22.2 | 1440.4 / 1479.2 | 52.8 / 27.4 |
@@ -296,11 +301,11 @@ in ps, WC then BC).
 | dmd_qrd_pe, POS 0, ELEM 1 | 160,193 | 315.6 / 1043.8 | 35.3 / 16.4 | 672.5 / 1116.0 | 240.2 / 107.9 |
 | dmd_qrd_pe, POS 1, ELEM 0 | 71,729 | 314.9 / 1050.0 | 42.5 / 17.4 | 878.0 / 1206.1 | 210.2 / 99.9 |
 | dmd_qrd_pe, POS 1, ELEM 1 | 134,169 | 333.4 / 1056.4 | 46.0 / 15.6 | 774.8 / 1158.1 | 171.7 / 88.2 |
-| dmd_regs | 22,809 | 438.3 / 1001.9 | 77.9 / 35.6 | 1051.3 / 1294.8 | 132.6 / 68.1 |
+| dmd_regs | 23,128 | 441.8 / 1031.7 | 76.1 / 30.7 | 902.5 / 1229.6 | 129.5 / 63.9 |
 | dmd_rot | 67,828 | 387.2 / 1084.1 | 26.6 / 12.2 | 1192.1 / 1360.9 | 71.5 / 29.6 |
 | dmd_stage, STAGE 1 | 182,587 | 231.8 / 925.5 | 28.4 / 3.5 | 999.4 / 1278.7 | 158.8 / 62.0 |
 | dmd_stage, STAGE 2 | 152,000 | 373.6 / 1004.0 | 36.2 / 10.9 | 795.2 / 1165.4 | 137.1 / 64.3 |
-| dmd_vin | 19,884 | 404.2 / 970.2 | 46.9 / 22.7 | 1247.7 / 1384.3 | 48.9 / 27.6 |
+| dmd_vin | 20,015 | 397.8 / 761.4 | 33.9 / 17.9 | 1201.7 / 1370.2 | 63.4 / 37.4 |
 
 Every routed netlist is proved equal to the word-level reference of its own
 synthesis and to the equivalence checker's independent reference of the RTL,
@@ -446,25 +451,29 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: the default build is 4,669,637 cells against the eight-antenna
+- Cells: the default build is 4,671,985 cells against the eight-antenna
   plan's 4.5 million, while the budgets of the a priori input (450,000 cells
   above release 1.1, 356,463 used) and of the adaptive K and M (60,000 above
-  release 1.2, 40,929 used) are met. Every stage has just over a fifth of its
+  release 1.2, 43,277 used) are met. Every stage has just over a fifth of its
   cells in flops (20.9% to 21.1%) against the plan's fifth, and stage 2 is
   789,866 cells, under the a priori plan's 800,000 but over the area plan's
   700,000. The parts outside the stages are well above the four-antenna
   plan's 500,000 (`make synth`).
-- The whole design meets 575 MHz before layout by 20.9 ps, on the path from
-  the vector port's tone field through the ingress slot table (a 13-bit
-  one-hot select over 8,192 bits) into the register that blocks the slot
-  after a two-slot vector. The reduced build has no slot table, so this path
-  is not in `make pnr`. Laid out alone at the default build (`make pnr
-  PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), the ingress with its
-  table routes with no DRC violation and proved equal to the RTL, 64,140
-  cells, worst setup slack +397.6 ps at WC and worst hold +26.8 ps at BC, with
-  the unit's port budget of 250 ps at its inputs in place of the top's 350 ps.
-  Stage 1 alone meets it by 26.3 ps on the base
-  multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
+- The whole design meets 575 MHz before layout by 17.8 ps, on the path from
+  the vector port's tone field into the tag registers of the ingress's late
+  list, where the netlist as written drives the list's load enable to 64
+  flops through one gate. The ingress synthesized alone meets the same
+  endpoint by 173.3 ps, with the buffering that its own run adds. The path
+  through the ingress slot table (a 13-bit one-hot select over 8,192 bits)
+  into the register that blocks the slot after a two-slot vector meets it by
+  102.2 ps (`make synth`). The reduced build has no slot table, so that path
+  is not in `make pnr`. The ingress with its table was laid out alone at the
+  default build only before the new pairing of the prior stream (`make pnr
+  PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), with no DRC
+  violation, proved equal to the RTL, 64,140 cells, worst setup slack +397.6
+  ps at WC and worst hold +26.8 ps at BC, under the unit's port budget of 250
+  ps at its inputs in place of the top's 350 ps that its ports now keep. Stage
+  1 alone meets 575 MHz by 26.3 ps on the base multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
   enumeration step, because a lead there would add to the latency.
 - The layouts of release 1.3 (commits 876a1a4, 5f29603 and 271db31) did not
   time the release of reset, because the SDC cut the synchronized reset at a
