@@ -31,8 +31,7 @@ module dmd_vin_formal_chk
     input logic                                      qrd_vin_slot_two,
     input logic        [      NCTX-1:0][D_OUT_W-1:0] vin_regs_inflight,
     input slot_meta_t                                vin_rot_meta,
-    input logic                                      beat_ok_q,
-    input logic        [      NCTX-1:0]              realign_q
+    input logic                                      beat_ok
 );
 
   localparam int CNT_W = D_OUT_W + 1;
@@ -60,7 +59,6 @@ module dmd_vin_formal_chk
   logic              drained;
   logic              two_slot;
   logic              prior_bit;
-  logic              realign;
   logic              take;
   logic              beatless;
   logic              blocked;
@@ -90,16 +88,13 @@ module dmd_vin_formal_chk
   assign drained = chin_pending[ctx] && (vin_regs_inflight[ctx] == '0);
   assign rule_held = rule2 || (rule3 && drained) || rule4 || rule5;
 
-  // Pairing rules P1 and P2 of a vector with PRIOR set. The beat and
-  // realignment terms are checked against a model of the prior stream in
-  // dmd_vin_prior_chk.
+  // Pairing rule P1 of a vector with PRIOR set. Whether a beat can be taken
+  // is checked against a model of the prior stream in dmd_vin_prior_chk.
   assign prior_bit = vec_tuser[VEC_USER_W-1];
-  assign realign = realign_q[ctx];
-  assign take = prior_bit && !realign && beat_ok_q;
-  assign beatless = prior_bit && !take;
-  assign blocked = prior_bit ? (!realign && (!beat_ok_q || rule_held)) : rule_held;
-  assign counts = (prior_bit && !realign && !beat_ok_q) ||
-      ((!prior_bit || take) && rule_held && !chin_pending[ctx] && (chst_state[ctx] != CTX_WRITE));
+  assign take = prior_bit && beat_ok;
+  assign beatless = prior_bit && !beat_ok;
+  assign blocked = beatless || rule_held;
+  assign counts = beatless || (rule_held && !chin_pending[ctx] && (chst_state[ctx] != CTX_WRITE));
   assign two_slot = !beatless && rule3 && in_range && !rule_held && table_two;
 
   // ---------------------------------------------------------------------------
@@ -190,10 +185,19 @@ module dmd_vin_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (accept && !beatless && rule6) |-> (head_status == ST_STALE));
 
-  // P1 at once, P2 without a beat only at the expiry
+  // Without a beat only at the expiry, and the generation does not fail
   a_rule_prior_void :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && beatless) |-> ((head_status == ST_PRIOR) && (realign || expired)));
+      (accept && beatless) |-> ((head_status == ST_PRIOR) && expired));
+
+  a_rule_prior_void_keeps_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accept && beatless) |=> !vin_chst_fail_valid);
+
+  // With a beat at the expiry the vector fails its generation, matching or not
+  a_rule_prior_hold_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accept && take && rule_held) |=> vin_chst_fail_valid);
 
   a_ready_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -292,6 +296,5 @@ bind dmd_vin dmd_vin_formal_chk u_dmd_vin_formal_chk (
     .qrd_vin_slot_two   (qrd_vin_slot_two),
     .vin_regs_inflight  (vin_regs_inflight),
     .vin_rot_meta       (vin_rot_meta),
-    .beat_ok_q          (beat_ok_q),
-    .realign_q          (realign_q)
+    .beat_ok            (beat_ok)
 );

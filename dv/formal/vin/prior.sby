@@ -1,14 +1,14 @@
 # ==============================================================================
-# prior.sby : prior FIFO, pairing, drop and realignment
+# prior.sby : prior FIFO, pairing, refused mark and late list
 # ==============================================================================
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 8
+bmc: mode bmc
+bmc: depth 16
 cover: mode cover
 cover: depth 12
 

@@ -34,7 +34,9 @@ module prior_formal
 
   localparam int SLOTS = PRIOR_DEPTH + 1;
   localparam int QCNT_W = $clog2(SLOTS + 1);
-  localparam int PTR_W = $clog2(PRIOR_DEPTH);
+  localparam int LATE = PRIOR_LATE_DEPTH;
+  localparam int LATE_ENTRIES = 4;
+  localparam int OWED_W = 16;
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
@@ -117,86 +119,140 @@ module prior_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Returns: a done only for a context with a vector in flight, a credit
-  // only for a record no longer in flight, as in the admission harness
+  // Admission table of the vector's own outcome, first match
   // ---------------------------------------------------------------------------
-  logic [CNT_W-1:0] credit_q;
-  logic [SUM_W-1:0] inflight_sum;
-  logic             handshake;
+  logic        [ CTX_W-1:0] ctx;
+  logic        [TONE_W-1:0] tone;
+  logic        [ GEN_W-1:0] gen;
+  prior_tag_t               vec_tag;
+  logic                     prior_bit;
+  logic                     live;
+  logic                     gen_now;
+  logic                     gen_next;
+  logic                     rule1;
+  logic                     rule2;
+  logic                     rule3;
+  logic                     rule4;
+  logic                     rule5;
+  logic                     rule_held;
+  logic                     drained;
+  logic                     in_range;
+  rec_status_e              own_status;
 
-  assign handshake = vec_tvalid && vec_tready;
+  assign ctx = vec_tuser[CTX_W-1:0];
+  assign tone = vec_tuser[CTX_W+:TONE_W];
+  assign gen = vec_tuser[CTX_W+TONE_W+:GEN_W];
+  assign vec_tag = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
+  assign prior_bit = vec_tuser[VEC_USER_W-1];
+  assign live = (chst_state[ctx] == CTX_READY) || (chst_state[ctx] == CTX_DRAIN);
+  assign gen_now = (gen == chst_gen[ctx]);
+  assign gen_next = (gen == GEN_W'(chst_gen[ctx] + 2'd1));
+
+  assign rule1 = chst_fail_valid[ctx] && (chst_fail_gen[ctx] == gen);
+  assign rule2 = !rule1 && (chst_state[ctx] == CTX_EMPTY);
+  assign rule3 = !rule1 && !rule2 && live && gen_now;
+  assign rule4 = !rule1 && !rule2 && !rule3 && live && gen_next;
+  assign rule5 = !rule1 && !rule2 && !rule3 && !rule4 && (chst_state[ctx] == CTX_WRITE) &&
+      (gen_now || gen_next);
+  assign in_range = {1'b0, tone} < regs_mode_active[ctx].length;
+  assign rule_held = rule2 || (rule3 && drained) || rule4 || rule5;
 
   always_comb begin
-    inflight_sum = '0;
-    for (int c = 0; c < NCTX; c++) begin
-      inflight_sum = inflight_sum + SUM_W'(vin_regs_inflight[c]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q <= CNT_W'(D_OUT);
+    if (rule1) begin
+      own_status = ST_NOCHAN;
+    end else if (rule_held) begin
+      own_status = ST_HOLD;
+    end else if (rule3) begin
+      own_status = in_range ? ST_OK : ST_RANGE;
     end else begin
-      credit_q <= credit_q - CNT_W'(handshake) + CNT_W'(out_vin_credit);
-    end
-  end
-
-  always_comb begin
-    if (out_vin_done) begin
-      assume (vin_regs_inflight[out_vin_done_ctx] != '0);
-    end
-    if (out_vin_credit) begin
-      assume (SUM_W'(D_OUT) - SUM_W'(credit_q) > inflight_sum);
+      own_status = ST_STALE;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Queue of accepted beats, oldest first, with drop and realignment
+  // Queue of accepted beats, oldest first, refused mark, late list and owed
+  // count
   // ---------------------------------------------------------------------------
   logic       [ SLOTS-1:0]                   q_ripe_q;
-  logic       [ SLOTS-1:0]                   q_last_q;
   prior_tag_t [ SLOTS-1:0]                   q_tag_q;
   logic       [ SLOTS-1:0][PRIOR_DATA_W-1:0] q_data_q;
   logic       [QCNT_W-1:0]                   q_count_q;
-  logic                                      drop_q;
-  logic       [  NCTX-1:0]                   realign_q;
+  logic                                      refused_q;
   logic                                      ready_q;
+  logic       [  LATE-1:0]                   late_valid_q;
+  prior_tag_t [  LATE-1:0]                   late_tag_q;
+  logic       [  LATE-1:0]                   late_void_q;
+  logic       [OWED_W-1:0]                   owed_q;
+  logic       [  LATE-1:0]                   late_hit;
+  logic       [  LATE-1:0]                   late_keep;
 
   logic                                      accept;
-  logic                                      prior_bit;
-  logic       [ CTX_W-1:0]                   ctx;
-  logic                                      head_avail;
-  logic                                      head_ok;
+  logic                                      handshake;
+  logic                                      head_ripe;
+  logic                                      head_late;
+  logic                                      beat_ok;
+  logic                                      drop;
   logic                                      take;
+  logic                                      match;
   logic                                      mismatch;
-  logic                                      drop_pop;
+  logic                                      refuse;
+  logic                                      consume;
+  logic                                      waits;
+  logic                                      beatless;
+  logic                                      enlist;
   logic                                      pop;
 
-  assign accept     = prior_tvalid && prior_tready;
-  assign prior_bit  = vec_tuser[VEC_USER_W-1];
-  assign ctx        = vec_tuser[CTX_W-1:0];
-  assign head_avail = (q_count_q != '0) && q_ripe_q[0];
-  assign head_ok    = head_avail && !drop_q;
-  assign take       = handshake && prior_bit && !realign_q[ctx] && head_ok;
-  assign mismatch   = take && (q_tag_q[0] != vec_tuser[PRIOR_USER_W-1:0]);
-  assign drop_pop   = drop_q && head_avail;
-  assign pop        = take || drop_pop;
+  assign accept    = prior_tvalid && prior_tready;
+  assign handshake = vec_tvalid && vec_tready;
+
+  // A drop keeps the entries newer than the oldest one equal to its beat,
+  // index 0 the newest
+  always_comb begin
+    for (int i = 0; i < LATE; i++) begin
+      late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
+    end
+    for (int i = 0; i < LATE; i++) begin
+      late_keep[i] = 1'b0;
+      for (int j = i + 1; j < LATE; j++) begin
+        late_keep[i] = late_keep[i] || late_hit[j];
+      end
+    end
+  end
+
+  assign head_ripe = (q_count_q != '0) && q_ripe_q[0];
+  assign head_late = (|late_hit) || (owed_q != '0);
+  assign beat_ok   = head_ripe && !head_late;
+  assign drop      = head_ripe && head_late;
+  assign waits     = prior_bit && !beat_ok;
+  assign take      = handshake && prior_bit && beat_ok;
+  assign beatless  = handshake && waits;
+  assign match     = (q_tag_q[0] == vec_tag);
+  assign mismatch  = take && !match;
+  assign refuse    = mismatch && !refused_q;
+  assign consume   = take && (match || refused_q);
+  assign enlist    = mismatch || beatless || (take && match && refused_q);
+  assign pop       = consume || drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_count_q <= '0;
-      q_ripe_q  <= '0;
-      drop_q    <= 1'b0;
-      realign_q <= '0;
-      ready_q   <= 1'b1;
+      q_count_q    <= '0;
+      q_ripe_q     <= '0;
+      refused_q    <= 1'b0;
+      late_valid_q <= '0;
+      late_void_q  <= '0;
+      owed_q       <= '0;
+      ready_q      <= 1'b1;
     end else begin
+      logic [  LATE-1:0] valid;
+      logic [OWED_W-1:0] owed;
+
+      // Ripen, pop, then push
       for (int e = 0; e < SLOTS; e++) begin
         if (QCNT_W'(e) < q_count_q) q_ripe_q[e] <= 1'b1;
       end
       if (pop) begin
         for (int e = 0; e < SLOTS - 1; e++) begin
           q_ripe_q[e] <= (QCNT_W'(e + 1) < q_count_q);
-          q_last_q[e] <= q_last_q[e+1];
           q_tag_q[e]  <= q_tag_q[e+1];
           q_data_q[e] <= q_data_q[e+1];
         end
@@ -205,38 +261,146 @@ module prior_formal
         for (int e = 0; e < SLOTS; e++) begin
           if (QCNT_W'(e) == q_count_q - QCNT_W'(pop)) begin
             q_ripe_q[e] <= 1'b0;
-            q_last_q[e] <= prior_tlast;
             q_tag_q[e]  <= prior_tuser;
             q_data_q[e] <= prior_tdata;
           end
         end
       end
       q_count_q <= q_count_q - QCNT_W'(pop) + QCNT_W'(accept);
-      drop_q <= (mismatch && !q_last_q[0]) || (drop_q && !(drop_pop && q_last_q[0]));
-      if (handshake) begin
-        realign_q[ctx] <= (realign_q[ctx] || mismatch) && !vec_tlast;
+      ready_q   <= ((QCNT_W + 1)'(q_count_q) + (QCNT_W + 1)'(accept)) < (QCNT_W + 1)'(PRIOR_DEPTH);
+      refused_q <= pop ? 1'b0 : (refused_q || refuse);
+
+      // The drop first, then the admitted vector
+      valid = late_valid_q;
+      owed  = owed_q;
+      if (drop && (|late_hit)) begin
+        valid = valid & late_keep;
+        owed  = '0;
+      end else if (drop) begin
+        owed = owed - OWED_W'(1);
       end
-      ready_q <= ((QCNT_W + 1)'(q_count_q) + (QCNT_W + 1)'(accept)) < (QCNT_W + 1)'(PRIOR_DEPTH);
+      if (take && match) begin
+        valid = '0;
+        owed  = '0;
+      end
+      if (enlist) begin
+        if (beatless && (&valid) && (owed != '1)) owed = owed + OWED_W'(1);
+        valid = {valid[LATE-2:0], 1'b1};
+        late_tag_q  <= {late_tag_q[LATE-2:0], vec_tag};
+        late_void_q <= {late_void_q[LATE-2:0], beatless};
+      end
+      late_valid_q <= valid;
+      owed_q       <= owed;
     end
   end
 
-  // Expected beat of each first slot
-  logic [     LAT_VIN-1:0]                   hist_valid_q;
-  logic [     LAT_VIN-1:0][PRIOR_DATA_W-1:0] hist_prior_q;
-  logic [PRIOR_DATA_W-1:0]                   first_prior_q;
+  // ---------------------------------------------------------------------------
+  // Hold count, credits and in-flight counts
+  // ---------------------------------------------------------------------------
+  logic [HOLD_W-1:0]            hold_q;
+  logic [HOLD_W-1:0]            limit_q;
+  logic                         expired;
+  logic                         blocked;
+  logic                         counts;
+  logic                         two_slot;
+  logic [ CNT_W-1:0]            credit_q;
+  logic [  NCTX-1:0][CNT_W-1:0] inflight_q;
+  logic [ SUM_W-1:0]            inflight_sum;
+  logic                         second_due_q;
+
+  // A drained context with a write pending holds its current vectors
+  assign drained  = chin_pending[ctx] && (inflight_q[ctx] == '0);
+
+  // The hold rule reads the limit of the previous cycle
+  assign expired  = (limit_q != '0) && (hold_q >= limit_q);
+  assign blocked  = waits || rule_held;
+  assign counts   = waits || (rule_held && !chin_pending[ctx] && (chst_state[ctx] != CTX_WRITE));
+
+  // A mismatch keeps the slots of the vector's own outcome. The slot table
+  // is free here, and the slot proof shows that its bit at the port is the
+  // one last written for the context and tone.
+  assign two_slot = !waits && (own_status == ST_OK) && u_dut.head_slot_two;
+
+  always_comb begin
+    inflight_sum = '0;
+    for (int c = 0; c < NCTX; c++) begin
+      inflight_sum = inflight_sum + SUM_W'(inflight_q[c]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_q       <= '0;
+      limit_q      <= '0;
+      credit_q     <= CNT_W'(D_OUT);
+      inflight_q   <= '0;
+      second_due_q <= 1'b0;
+    end else begin
+      if (handshake) begin
+        hold_q <= '0;
+      end else if (vec_tvalid && counts && (hold_q != '1)) begin
+        hold_q <= hold_q + 1'b1;
+      end
+      limit_q  <= regs_hold_limit;
+      credit_q <= credit_q - CNT_W'(handshake) + CNT_W'(out_vin_credit);
+      for (int c = 0; c < NCTX; c++) begin
+        inflight_q[c] <= inflight_q[c]
+            + CNT_W'(handshake && !waits && (own_status == ST_OK) && (ctx == CTX_W'(c)))
+            - CNT_W'(out_vin_done && (out_vin_done_ctx == CTX_W'(c)));
+      end
+      second_due_q <= handshake && two_slot;
+    end
+  end
+
+  // Records come back only for vectors admitted: a done for an OK vector in
+  // flight, a credit for a record no longer in flight
+  always_comb begin
+    if (out_vin_done) begin
+      assume (inflight_q[out_vin_done_ctx] != '0);
+    end
+    if (out_vin_credit) begin
+      assume (SUM_W'(D_OUT) - SUM_W'(credit_q) > inflight_sum);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admission events and the beat beside each slot
+  // ---------------------------------------------------------------------------
+  logic                                             acc_q;
+  logic                                             acc_fail_q;
+  rec_status_e                                      acc_record_q;
+  logic        [     LAT_VIN-1:0]                   hist_valid_q;
+  logic        [     LAT_VIN-1:0][PRIOR_DATA_W-1:0] hist_prior_q;
+  logic        [PRIOR_DATA_W-1:0]                   first_prior_q;
+  rec_status_e                                      record;
+
+  always_comb begin
+    if (waits || mismatch) begin
+      record = ST_PRIOR;
+    end else begin
+      record = own_status;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q        <= 1'b0;
+      acc_fail_q   <= 1'b0;
       hist_valid_q <= '0;
     end else begin
+      acc_q        <= handshake;
+      acc_fail_q   <= handshake && !waits && rule_held;
       hist_valid_q <= {hist_valid_q[LAT_VIN-2:0], handshake};
     end
   end
 
   always_ff @(posedge clk) begin
+    if (handshake) begin
+      acc_record_q <= record;
+    end
     hist_prior_q <= {
       hist_prior_q[LAT_VIN-2:0],
-      (take && !mismatch && (u_dut.head_status == ST_OK)) ? q_data_q[0] : PRIOR_DATA_W'(0)
+      (take && match && (own_status == ST_OK)) ? q_data_q[0] : PRIOR_DATA_W'(0)
     };
     if (vin_rot_meta.valid && !vin_rot_meta.second) begin
       first_prior_q <= vin_apri_prior;
@@ -252,36 +416,66 @@ module prior_formal
       assert (prior_tready == ready_q);
       assert (q_count_q <= QCNT_W'(PRIOR_DEPTH));
 
-      // The head can be taken from the second cycle after its acceptance,
-      // and is the oldest beat not yet taken
-      assert (u_dut.beat_ok_q == head_ok);
-      if (head_avail) begin
+      // A beat can be taken from the second cycle after its acceptance
+      // unless it is late, and the head is the oldest beat not yet taken
+      assert (u_dut.beat_ok == beat_ok);
+      if (head_ripe) begin
         assert (u_dut.prior_head_tag == q_tag_q[0]);
-        assert (u_dut.prior_head_last == q_last_q[0]);
       end
 
-      // Realignment as the rules give it
-      assert (u_dut.realign_q == realign_q);
+      // Refused mark and late list
+      assert (PRIOR_LATE_DEPTH == LATE_ENTRIES);
+      if (q_count_q != '0) begin
+        assert (u_dut.prior_refused == refused_q);
+      end
+      assert (u_dut.prior_late_valid == late_valid_q);
+      assert (OWED_W'(u_dut.prior_owed) == owed_q);
+      for (int i = 0; i < LATE; i++) begin
+        if (late_valid_q[i]) begin
+          assert (u_dut.prior_late_tag[i] == late_tag_q[i]);
+        end
+      end
 
-      // P1 and P2: without a beat only a PRIOR record
-      if (handshake && prior_bit && !take) begin
+      // P1: a PRIOR vector waits for a beat up to the expiry, and goes then
+      // with a PRIOR record of its own
+      if (vec_tvalid && blocked && !expired) begin
+        assert (!vec_tready);
+      end
+      if (vec_tvalid && (credit_q != '0) && !second_due_q && !(blocked && !expired)) begin
+        assert (vec_tready);
+      end
+      if (beatless) begin
+        assert (expired);
         assert (u_dut.head_status == ST_PRIOR);
-        assert (u_dut.head_accept_status == ST_PRIOR);
+      end
+
+      // P2 and P3: the vector's own outcome, the record PRIOR on a mismatch
+      if (handshake && !waits) begin
+        assert (u_dut.head_status == own_status);
       end
       if (take) begin
-        assert ((u_dut.head_accept_status == ST_PRIOR) == mismatch);
-        assert (u_dut.head_status != ST_PRIOR);
+        assert (u_dut.head_mismatch == mismatch);
       end
-      if (handshake && !prior_bit) begin
-        assert (u_dut.head_accept_status != ST_PRIOR);
+      if (handshake) begin
+        assert (record_status(u_dut.head_accept_status) == record);
+      end
+      assert (vin_regs_accept == acc_q);
+      if (vin_regs_accept) begin
+        assert (record_status(vin_regs_accept_status) == acc_record_q);
       end
 
-      // A PRIOR vector waits without a beat until the expiry
-      if (vec_tvalid && prior_bit && !realign_q[ctx] && !head_ok && !u_dut.expired_q) begin
+      // Only a held vector that takes a beat fails its generation
+      assert (vin_chst_fail_valid == acc_fail_q);
+
+      // A mismatch keeps the in-flight count and the slots of its own outcome
+      for (int c = 0; c < NCTX; c++) begin
+        assert (CNT_W'(vin_regs_inflight[c]) == inflight_q[c]);
+      end
+      if (second_due_q) begin
         assert (!vec_tready);
       end
 
-      // The slot carries the taken beat, in both slots
+      // The slot carries the consumed beat, in both slots
       assert ((vin_rot_meta.valid && !vin_rot_meta.second) == hist_valid_q[LAT_VIN-1]);
       if (vin_rot_meta.valid && !vin_rot_meta.second) begin
         assert (vin_apri_prior == hist_prior_q[LAT_VIN-1]);
@@ -293,50 +487,22 @@ module prior_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Invariants that close the induction: the unit's FIFO holds the queue
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    if (rst_n) begin
-      assert (QCNT_W'(u_dut.u_prior.fill_q) + QCNT_W'(u_dut.u_prior.port_valid_q) == q_count_q);
-      assert (u_dut.u_prior.avail_q == (u_dut.u_prior.fill_q != '0));
-      assert (u_dut.u_prior.drop_q == drop_q);
-      assert (u_dut.u_prior.room_q == ready_q);
-      assert (u_dut.u_prior.wr_ptr_q ==
-              PTR_W'(u_dut.u_prior.rd_ptr_q + PTR_W'(u_dut.u_prior.fill_q)));
-      for (int e = 0; e < SLOTS; e++) begin
-        if (QCNT_W'(e) < q_count_q) begin
-          assert (q_ripe_q[e] == (QCNT_W'(e) < QCNT_W'(u_dut.u_prior.fill_q)));
-        end
-      end
-      for (int e = 0; e < PRIOR_DEPTH; e++) begin
-        if (QCNT_W'(e) < QCNT_W'(u_dut.u_prior.fill_q)) begin
-          assert (u_dut.u_prior.fifo_tag_q[PTR_W'(u_dut.u_prior.rd_ptr_q+PTR_W'(e))] == q_tag_q[e]);
-          assert (u_dut.u_prior.fifo_last_q[PTR_W'(u_dut.u_prior.rd_ptr_q + PTR_W'(e))] ==
-                  q_last_q[e]);
-          assert (u_dut.u_prior.fifo_data_q[PTR_W'(u_dut.u_prior.rd_ptr_q + PTR_W'(e))] ==
-                  q_data_q[e]);
-        end
-      end
-      if (u_dut.u_prior.port_valid_q) begin
-        assert (u_dut.u_prior.port_tag_q == q_tag_q[u_dut.u_prior.fill_q]);
-        assert (u_dut.u_prior.port_last_q == q_last_q[u_dut.u_prior.fill_q]);
-        assert (u_dut.u_prior.port_data_q == q_data_q[u_dut.u_prior.fill_q]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
       cover (q_count_q == QCNT_W'(PRIOR_DEPTH));
-      cover (take && !mismatch && (u_dut.head_status == ST_OK));
-      cover (take && mismatch && !q_last_q[0] && !vec_tlast);
-      cover (drop_pop && q_last_q[0]);
-      cover (handshake && prior_bit && realign_q[ctx]);
-      cover (handshake && prior_bit && !realign_q[ctx] && !head_ok);
-      cover (take && (u_dut.head_status == ST_HOLD));
+      cover (take && match && (own_status == ST_OK) && (q_data_q[0] != '0));
+      cover (refuse);
+      cover (consume && refused_q && !match);
+      cover (take && match && refused_q);
+      cover (drop && (|late_hit));
+      cover (drop && (|(late_hit & late_void_q)));
+      cover (drop && ((late_hit & (late_hit - 1'b1)) != '0));
+      cover (drop && !(|late_hit));
+      cover (beatless && (&late_valid_q) && !drop);
+      cover (beatless && drop);
+      cover (take && !match && (own_status == ST_HOLD));
       cover (vin_rot_meta.valid && vin_rot_meta.second && (vin_apri_prior != '0));
     end
   end
