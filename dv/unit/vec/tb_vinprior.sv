@@ -2,9 +2,10 @@
 // tb_vinprior.sv : prior stream pairing testbench
 // =============================================================================
 
-// dmd_vin and dmd_out with a fixed delay between them, as in tb_vinout. Every
-// expected outcome below follows from the pairing rules of the interface
-// document, written out case by case.
+// dmd_vin and dmd_out with a fixed delay between them, as in tb_vinout. The
+// expected record, beat and expiry report of every vector come from the
+// pairing model in this file, and each sequence also states the records the
+// document gives for it, which must agree with the model.
 module tb_vinprior;
   import dmd_pkg::*;
 
@@ -15,13 +16,12 @@ module tb_vinprior;
   localparam int BIN_LSB = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W;
 
   typedef struct {
-    logic [CTX_W-1:0]        ctx;
-    logic [TONE_W-1:0]       tone;
-    logic [GEN_W-1:0]        gen;
-    logic                    last;
-    rec_status_e             status;
-    logic [BIN_W-1:0]        bin;
-    logic [PRIOR_DATA_W-1:0] prior;
+    logic [CTX_W-1:0]  ctx;
+    logic [TONE_W-1:0] tone;
+    logic [GEN_W-1:0]  gen;
+    logic              last;
+    rec_status_e       status;
+    logic [BIN_W-1:0]  bin;
   } vec_t;
 
   // ---------------------------------------------------------------------------
@@ -346,71 +346,209 @@ module tb_vinprior;
   end
 
   // ---------------------------------------------------------------------------
+  // Pairing model: FIFO, refused mark, late list and owed count of the
+  // interface document
+  // ---------------------------------------------------------------------------
+  localparam int LATE_ENTRIES = 4;
+  localparam int OWED_MAX = 65535;
+
+  typedef struct {
+    prior_tag_t              tag;
+    logic [PRIOR_DATA_W-1:0] data;
+    int                      accepted;
+  } queued_t;
+
+  queued_t    model_fifo    [$];
+  prior_tag_t model_late    [$];
+  logic       model_refused;
+  int         model_owed;
+  int         model_drops;
+
+  // A beat accepted in cycle t can be taken from t + 2
+  function automatic logic model_ripe();
+    return (model_fifo.size() != 0) && (model_fifo[0].accepted <= cycle - 2);
+  endfunction
+
+  // The oldest list entry that the head beat equals, index 0 the newest,
+  // else -1
+  function automatic int model_late_hit();
+    if (model_fifo.size() == 0) return -1;
+    for (int i = model_late.size() - 1; i >= 0; i--) begin
+      if (model_late[i] == model_fifo[0].tag) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic model_head_late();
+    return (model_late_hit() >= 0) || (model_owed != 0);
+  endfunction
+
+  function automatic logic model_beat_ok();
+    return model_ripe() && !model_head_late();
+  endfunction
+
+  // The state moves at the edge with the values of the cycle ending: a drop
+  // first, then the admitted vector, then the accepted beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_fifo.delete();
+      model_late.delete();
+      model_refused = 1'b0;
+      model_owed    = 0;
+    end else begin
+      logic       beat_ok;
+      logic       drop;
+      int         hit;
+      prior_tag_t tag;
+      beat_ok = model_beat_ok();
+      drop    = model_ripe() && model_head_late();
+      hit     = model_late_hit();
+      tag     = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
+      if (drop) begin
+        void'(model_fifo.pop_front());
+        model_refused = 1'b0;
+        if (hit >= 0) begin
+          while (model_late.size() > hit) void'(model_late.pop_back());
+          model_owed = 0;
+        end else begin
+          model_owed--;
+        end
+        model_drops++;
+      end
+      if (vec_tvalid && vec_tready && vec_tuser[VEC_USER_W-1]) begin
+        if (!beat_ok) begin
+          if (model_late.size() == LATE_ENTRIES) begin
+            void'(model_late.pop_back());
+            if (model_owed < OWED_MAX) model_owed++;
+          end
+          model_late.push_front(tag);
+        end else if (model_fifo[0].tag == tag) begin
+          void'(model_fifo.pop_front());
+          model_late.delete();
+          model_owed = 0;
+          if (model_refused) model_late.push_front(tag);
+          model_refused = 1'b0;
+        end else begin
+          if (model_refused) void'(model_fifo.pop_front());
+          model_refused = !model_refused;
+          if (model_late.size() == LATE_ENTRIES) void'(model_late.pop_back());
+          model_late.push_front(tag);
+        end
+      end
+      if (prior_tvalid && prior_tready) begin
+        model_fifo.push_back('{tag: prior_tuser, data: prior_tdata, accepted: cycle});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Vector driver
   // ---------------------------------------------------------------------------
-  int accept_cycle;
+  typedef struct {
+    rec_status_e             record;
+    logic                    hold_fail;
+    logic [PRIOR_DATA_W-1:0] prior;
+    int                      held;
+  } outcome_t;
 
-  // Presents one vector and waits for its acceptance, then checks the
-  // admission events. held counts the cycles with tready low.
+  int   accept_cycle;
+  logic two_due;
+
+  // Presents one vector whose outcome by the admission table is own, and
+  // waits for its acceptance. In every cycle it waits, the model must give a
+  // reason: no beat to take, a held context or the second slot of the vector
+  // before. The record, the beat and the expiry report follow from the model
+  // in the cycle of acceptance.
   task automatic send(input int ctx, input int tone, input int g, input logic last,
-                      input logic prior, input rec_status_e expected, input logic hold_fail,
-                      input logic [PRIOR_DATA_W-1:0] expected_prior, output int held);
-    vec_t v;
-    v.ctx = CTX_W'(ctx);
-    v.tone = TONE_W'(tone);
-    v.gen = GEN_W'(g);
-    v.last = last;
-    v.status = expected;
-    v.bin = (expected == ST_OK) ? tone_ref[ctx][tone].bin : BIN_W'(0);
-    v.prior = expected_prior;
+                      input logic prior, input rec_status_e own, output outcome_t out);
+    vec_t       v;
+    prior_tag_t tag;
+    logic       beat;
+    logic       reads;
+    int         count;
+    tag        = '{gen: GEN_W'(g), tone: TONE_W'(tone), ctx: CTX_W'(ctx)};
+    v.ctx      = CTX_W'(ctx);
+    v.tone     = TONE_W'(tone);
+    v.gen      = GEN_W'(g);
+    v.last     = last;
     vec_tvalid = 1'b1;
-    vec_tdata = {(VEC_DATA_W / 32) {$urandom}};
-    vec_tlast = last;
-    vec_tuser = {prior, v.gen, v.tone, v.ctx};
-    held = 0;
+    vec_tdata  = {(VEC_DATA_W / 32) {$urandom}};
+    vec_tlast  = last;
+    vec_tuser  = {prior, v.gen, v.tone, v.ctx};
+    out.held   = 0;
+    count      = 0;
     #(SAMPLE);
-    while (!vec_tready) begin
+    forever begin
+      logic blocked;
+      logic expired;
+      logic slot_block;
+      beat       = prior && model_beat_ok();
+      blocked    = (prior && !beat) || (own == ST_HOLD);
+      expired    = (hold_limit != '0) && (count >= int'(hold_limit));
+      slot_block = two_due && (cycle == accept_cycle + 1);
+      if (vec_tready) begin
+        if (blocked && !expired) fail("vector admitted while it must wait");
+        break;
+      end
+      if (!slot_block && !(blocked && !expired)) fail("vector waited with nothing to wait for");
+      if ((prior && !beat) ||
+          ((own == ST_HOLD) && !pending_write[ctx] && (state[ctx] != CTX_WRITE))) begin
+        count++;
+      end
       @(negedge clk);
       #(SAMPLE);
-      held++;
+      out.held++;
     end
+
+    // Outcome in the cycle of acceptance
+    out.prior = '0;
+    if (prior && !beat) begin
+      out.record = ST_PRIOR;
+    end else if (prior && (model_fifo[0].tag != tag)) begin
+      out.record = ST_PRIOR;
+    end else begin
+      out.record = own;
+      if (prior && (own == ST_OK)) out.prior = model_fifo[0].data;
+    end
+    reads         = (own == ST_OK) && !(prior && !beat);
+    out.hold_fail = (own == ST_HOLD) && !(prior && !beat);
+    v.status      = out.record;
+    v.bin         = (out.record == ST_OK) ? tone_ref[ctx][tone].bin : BIN_W'(0);
     expect_q.push_back(v);
-    prior_q.push_back(expected_prior);
-    gain_q.push_back(((expected == ST_OK) || (accept_status_live(expected
-                     ))) ? mode[ctx].gain : GAIN_W'(0));
-    two_q.push_back(((expected == ST_OK) || accept_status_live(expected)) && two_of(ctx, tone));
+    prior_q.push_back(out.prior);
+    gain_q.push_back(reads ? mode[ctx].gain : GAIN_W'(0));
+    two_q.push_back(reads && two_of(ctx, tone));
+    two_due      = reads && two_of(ctx, tone);
     accept_cycle = cycle;
+
     @(negedge clk);
     vec_tvalid = 1'b0;
     vec_tuser  = '1;
     #(SAMPLE);
-    if (!accept || (accept_status != expected) || (accept_ctx != v.ctx)) begin
+    if (!accept || (record_status(accept_status) != out.record) || (accept_ctx != v.ctx)) begin
       $display("  vector ctx %0d tone %0d gen %0d prior %b: status %0d, expected %0d", ctx, tone,
-               g, prior, accept_status, expected);
+               g, prior, accept_status, out.record);
       fail("admission status differs");
     end
-    if (hold_fail != hold_fail_valid) begin
-      fail("hold expiry report differs");
-    end
+    if (out.hold_fail != hold_fail_valid) fail("hold expiry report differs");
   endtask
 
-  // The gain travels with every vector that reads the store. A mismatch
-  // keeps the store read of a vector admitted OK, which the test names by
-  // the flag below.
-  logic live_mismatch;
-
-  function automatic logic accept_status_live(rec_status_e expected);
-    return live_mismatch && (expected == ST_PRIOR);
-  endfunction
-
+  // The record each sequence states from the document, checked against the
+  // model, and the beat of a matching vector
   task automatic send_expect(input int ctx, input int tone, input int g, input logic last,
-                             input logic prior, input rec_status_e expected, input logic hold_fail,
+                             input logic prior, input rec_status_e own, input rec_status_e expected,
                              input logic [PRIOR_DATA_W-1:0] expected_prior,
                              input int held_expected);
-    int held;
-    send(ctx, tone, g, last, prior, expected, hold_fail, expected_prior, held);
-    if ((held_expected >= 0) && (held != held_expected)) begin
-      $display("  vector ctx %0d tone %0d held %0d cycles, expected %0d", ctx, tone, held,
+    outcome_t out;
+    send(ctx, tone, g, last, prior, own, out);
+    if (out.record != expected) begin
+      $display("  vector ctx %0d tone %0d: model gives status %0d, sequence %0d", ctx, tone,
+               out.record, expected);
+      fail("model and sequence differ");
+    end
+    if (out.prior != expected_prior) fail("model beat differs from the sequence's");
+    if ((held_expected >= 0) && (out.held != held_expected)) begin
+      $display("  vector ctx %0d tone %0d held %0d cycles, expected %0d", ctx, tone, out.held,
                held_expected);
       fail("hold time differs");
     end
@@ -429,10 +567,41 @@ module tb_vinprior;
     if (inflight != '0) fail("in-flight count left after drain");
   endtask
 
-  // Waits until every queued beat is accepted and has reached the FIFO head
+  // Waits until every queued beat is accepted and can be taken
   task automatic settle_beats();
     while (beat_q.size() != 0) @(negedge clk);
     repeat (3) @(negedge clk);
+  endtask
+
+  // Every sequence ends with the FIFO, the mark and the list empty
+  task automatic expect_clean(int drops_expected, int drops_before);
+    if (model_drops - drops_before != drops_expected) begin
+      $display("  %0d late beats dropped, expected %0d", model_drops - drops_before,
+               drops_expected);
+      fail("late drops differ");
+    end
+    if ((model_fifo.size() != 0) || (model_late.size() != 0) || model_refused ||
+        (model_owed != 0)) begin
+      fail("beats, mark, late entries or owed count left after the sequence");
+    end
+  endtask
+
+  // Reset with the refusal or beats left in the unit: records in flight are
+  // lost, and ready is high in the first cycle after it
+  task automatic reset_unit();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b0;
+    beat_q.delete();
+    expect_q.delete();
+    prior_q.delete();
+    gain_q.delete();
+    two_q.delete();
+    two_due = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    #(SAMPLE);
+    if (!prior_tready) fail("prior ready low in the first cycle after reset");
+    @(negedge clk);
   endtask
 
   function automatic ctx_mode_t make_mode(int base, int length, int k, int gain);
@@ -463,10 +632,10 @@ module tb_vinprior;
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-  int    held;
   int    first_cycle;
   int    count;
   int    k_two;
+  int    drops;
   beat_t b[$];
 
   initial begin
@@ -476,7 +645,11 @@ module tb_vinprior;
     slots_checked = 0;
     beats_accepted = 0;
     beat_gap = 0;
-    live_mismatch = 1'b0;
+    model_drops = 0;
+    model_refused = 1'b0;
+    model_owed = 0;
+    two_due = 1'b0;
+    accept_cycle = 0;
     k_two = (K_MAX > KPAR_MAX) ? 12 : K_MAX;
     vec_tvalid = 1'b0;
     vec_tdata = '0;
@@ -526,6 +699,7 @@ module tb_vinprior;
     // Four beats fill the FIFO, the fifth waits until two cycles after a take
     // -------------------------------------------------------------------------
     section("FIFO depth");
+    drops = model_drops;
     for (int i = 0; i < 6; i++) beat_q.push_back(make_beat(0, i, 1, i == 5));
     b = beat_q;
     repeat (12) @(negedge clk);
@@ -533,7 +707,7 @@ module tb_vinprior;
       $display("  %0d beats accepted into an idle FIFO, expected %0d", beats_accepted, PRIOR_DEPTH);
       fail("FIFO depth differs");
     end
-    send_expect(0, 0, 1, 1'b0, 1'b1, ST_OK, 1'b0, b[0].data, 0);
+    send_expect(0, 0, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
     // Ready rises in the second cycle after the take, so the fifth beat is
     // accepted then
     repeat (4) @(negedge clk);
@@ -542,8 +716,9 @@ module tb_vinprior;
       fail("ready did not return two cycles after the take");
     end
     for (int i = 1; i < 6; i++) begin
-      send_expect(0, i, 1, i == 5, 1'b1, ST_OK, 1'b0, b[i].data, -1);
+      send_expect(0, i, 1, i == 5, 1'b1, ST_OK, ST_OK, b[i].data, -1);
     end
+    expect_clean(0, drops);
     drain();
 
     // -------------------------------------------------------------------------
@@ -553,7 +728,7 @@ module tb_vinprior;
     b.delete();
     b.push_back(make_beat(1, 7, 0, 1'b1));
     fork
-      send_expect(1, 7, 0, 1'b1, 1'b1, ST_OK, 1'b0, b[0].data, -1);
+      send_expect(1, 7, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[0].data, -1);
       begin
         repeat (5) @(negedge clk);
         beat_q.push_back(b[0]);
@@ -566,13 +741,33 @@ module tb_vinprior;
     drain();
 
     // -------------------------------------------------------------------------
+    // Just in time: beat and vector offered in the same cycle, twice in a row
+    // -------------------------------------------------------------------------
+    section("beat and vector together");
+    b.delete();
+    b.push_back(make_beat(2, 3, 0, 1'b0));
+    b.push_back(make_beat(2, 4, 0, 1'b1));
+    @(posedge clk);
+    beat_q.push_back(b[0]);
+    @(negedge clk);
+    send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 2);
+    if (accept_cycle != beat_accept_cycle[beat_accept_cycle.size()-1] + 2) begin
+      fail("vector did not take a beat offered with it two cycles on");
+    end
+    @(posedge clk);
+    beat_q.push_back(b[1]);
+    @(negedge clk);
+    send_expect(2, 4, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 2);
+    drain();
+
+    // -------------------------------------------------------------------------
     // Full rate: a beat and a PRIOR vector in every cycle
     // -------------------------------------------------------------------------
     section("full rate");
     for (int i = 0; i < 40; i++) beat_q.push_back(make_beat(2, i % 30, 0, (i % 10) == 9));
     b = beat_q;
     for (int i = 0; i < 40; i++) begin
-      send_expect(2, i % 30, 0, (i % 10) == 9, 1'b1, ST_OK, 1'b0, b[i].data, -1);
+      send_expect(2, i % 30, 0, (i % 10) == 9, 1'b1, ST_OK, ST_OK, b[i].data, -1);
       if (i == 0) first_cycle = accept_cycle;
     end
     if (accept_cycle - first_cycle != 39) begin
@@ -593,10 +788,10 @@ module tb_vinprior;
     count = 0;
     for (int i = 0; i < 30; i++) begin
       if ((i % 3) != 1) begin
-        send_expect(1, i, 0, i == 29, 1'b1, ST_OK, 1'b0, b[count].data, -1);
+        send_expect(1, i, 0, i == 29, 1'b1, ST_OK, ST_OK, b[count].data, -1);
         count++;
       end else begin
-        send_expect(1, i, 0, i == 29, 1'b0, ST_OK, 1'b0, '0, -1);
+        send_expect(1, i, 0, i == 29, 1'b0, ST_OK, ST_OK, '0, -1);
       end
     end
     beat_gap = 0;
@@ -614,92 +809,280 @@ module tb_vinprior;
     beat_q.push_back(make_beat(0, 5, 1, 1'b1));
     b = beat_q;
     settle_beats();
-    send_expect(0, 3, 3, 1'b0, 1'b1, ST_STALE, 1'b0, '0, 0);
-    send_expect(0, 70, 1, 1'b0, 1'b1, ST_RANGE, 1'b0, '0, 0);
-    send_expect(2, 4, 3, 1'b0, 1'b1, ST_NOCHAN, 1'b0, '0, 0);
-    send_expect(0, 5, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[3].data, 0);
+    send_expect(0, 3, 3, 1'b0, 1'b1, ST_STALE, ST_STALE, '0, 0);
+    send_expect(0, 70, 1, 1'b0, 1'b1, ST_RANGE, ST_RANGE, '0, 0);
+    send_expect(2, 4, 3, 1'b0, 1'b1, ST_NOCHAN, ST_NOCHAN, '0, 0);
+    send_expect(0, 5, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, 0);
     fail_valid[2] = 1'b0;
     drain();
 
     // -------------------------------------------------------------------------
     // Hold limit without a beat: PRIOR record, no failed generation, counted
-    // even while the context has a write pending
+    // even while the context has a write pending, and the vector joins the
+    // late list. A matching beat of the next vector empties the list.
     // -------------------------------------------------------------------------
     section("expiry without a beat");
+    drops = model_drops;
     hold_limit = HOLD_W'(5);
-    send_expect(0, 9, 1, 1'b0, 1'b1, ST_PRIOR, 1'b0, '0, 5);
+    send_expect(0, 9, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 5);
     pending_write[1] = 1'b1;
-    send_expect(1, 9, 0, 1'b0, 1'b1, ST_PRIOR, 1'b0, '0, 5);
+    send_expect(1, 9, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 5);
     pending_write[1] = 1'b0;
-    if (inflight != '0) fail("void PRIOR record counted in flight");
-    // The beat then pairs with the next vector of its own
+    if (inflight != '0) fail("PRIOR record without a beat counted in flight");
     beat_q.push_back(make_beat(0, 10, 1, 1'b1));
     b = beat_q;
     settle_beats();
-    send_expect(0, 10, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[0].data, 0);
+    send_expect(0, 10, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    expect_clean(0, drops);
     drain();
 
     // -------------------------------------------------------------------------
-    // Hold limit with a beat: HOLD record, failed generation, beat taken
+    // Hold limit with a beat: HOLD record, failed generation, beat taken. A
+    // mismatch at the expiry still fails the generation, and its beat stays
+    // refused for the vector it belongs to. That vector joins the late list,
+    // which the next matching beat empties.
     // -------------------------------------------------------------------------
     section("expiry with a beat");
+    drops = model_drops;
     state[1] = CTX_EMPTY;
     beat_q.push_back(make_beat(1, 11, 0, 1'b0));
     beat_q.push_back(make_beat(0, 12, 1, 1'b1));
     b = beat_q;
     settle_beats();
-    send_expect(1, 11, 0, 1'b0, 1'b1, ST_HOLD, 1'b1, '0, 5);
-    send_expect(0, 12, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[1].data, 0);
-    // A mismatch at an expiry still fails the generation
+    send_expect(1, 11, 0, 1'b0, 1'b1, ST_HOLD, ST_HOLD, '0, 5);
+    send_expect(0, 12, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 0);
     beat_q.push_back(make_beat(1, 13, 0, 1'b1));
+    b = beat_q;
     settle_beats();
-    send_expect(1, 14, 0, 1'b1, 1'b1, ST_PRIOR, 1'b1, '0, 5);
+    send_expect(1, 14, 0, 1'b1, 1'b1, ST_HOLD, ST_PRIOR, '0, 5);
     state[1]   = CTX_READY;
     hold_limit = '0;
-    drain();
-
-    // -------------------------------------------------------------------------
-    // Mismatch without tlast: drop through the next prior tlast, the context
-    // realigns up to its next tlast vector, other contexts wait for the drop
-    // -------------------------------------------------------------------------
-    section("mismatch and realignment");
-    beat_q.push_back(make_beat(0, 21, 1, 1'b0));  // tone differs
-    beat_q.push_back(make_beat(0, 22, 1, 1'b0));  // dropped
-    beat_q.push_back(make_beat(0, 23, 1, 1'b1));  // dropped, ends the drop
-    beat_q.push_back(make_beat(1, 30, 0, 1'b1));
-    b = beat_q;
-    settle_beats();
-    beat_q.push_back(make_beat(0, 40, 1, 1'b1));
+    beat_q.push_back(make_beat(1, 15, 0, 1'b1));
     b.push_back(beat_q[0]);
-    live_mismatch = 1'b1;
-    send_expect(0, 20, 1, 1'b0, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    live_mismatch = 1'b0;
-    // Realigning: no beat, at once, even for a held generation
-    send_expect(0, 22, 2, 1'b0, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    // PRIOR clear is not affected
-    send_expect(0, 24, 1, 1'b0, 1'b0, ST_OK, 1'b0, '0, 0);
-    // Another context waits while the two beats are dropped
-    send_expect(1, 30, 0, 1'b1, 1'b1, ST_OK, 1'b0, b[3].data, -1);
-    // The tlast vector ends the realignment with a PRIOR record of its own
-    send_expect(0, 25, 1, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    send_expect(0, 40, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[4].data, -1);
+    send_expect(1, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    if (model_late.size() != 1) fail("consumer of a refused beat not on the model's list");
+    send_expect(1, 15, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, -1);
+    expect_clean(0, drops);
     drain();
 
     // -------------------------------------------------------------------------
-    // Mismatch of the context and of the generation on tlast beats and
-    // vectors: no drop and no realignment
+    // Lost beats: the vector that meets the next vector's beat gets the one
+    // PRIOR record, and that vector consumes the refused beat. The lost beat
+    // carries prior_tlast in the first case and not in the second.
     // -------------------------------------------------------------------------
-    section("mismatch on tlast");
-    beat_q.push_back(make_beat(1, 5, 1, 1'b1));  // context differs
-    beat_q.push_back(make_beat(0, 6, 2, 1'b1));  // generation differs
-    beat_q.push_back(make_beat(0, 7, 1, 1'b1));
+    section("lost beat with prior_tlast");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 31, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 32, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 34, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 35, 1, 1'b1));
     b = beat_q;
     settle_beats();
-    live_mismatch = 1'b1;
-    send_expect(0, 5, 1, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    send_expect(0, 6, 1, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    live_mismatch = 1'b0;
-    send_expect(0, 7, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[2].data, 0);
+    send_expect(0, 31, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 32, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(0, 33, 1, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 34, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(0, 35, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    section("lost beat without prior_tlast");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 41, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 43, 1, 1'b1));
+    beat_q.push_back(make_beat(0, 44, 1, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(0, 41, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 42, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 43, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(0, 44, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Repeated beat: the next vector leaves the copy refused, the one after
+    // consumes it, and the beats of both are dropped as late
+    // -------------------------------------------------------------------------
+    section("repeated beat");
+    drops = model_drops;
+    for (int i = 1; i <= 6; i++) begin
+      beat_q.push_back(make_beat(2, i, 0, 1'b0));
+      if (i == 3) beat_q.push_back(beat_q[beat_q.size()-1]);
+    end
+    b = beat_q;
+    send_expect(2, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
+    send_expect(2, 2, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
+    send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
+    send_expect(2, 4, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    // Two drops, one a cycle, before the sixth beat can be taken
+    send_expect(2, 6, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 2);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Wrong tag in the tone, the context or the generation: the beat is
+    // refused once and consumed by the next vector, whose own beat is then
+    // late and takes both entries out of the list
+    // -------------------------------------------------------------------------
+    for (int variant = 0; variant < 3; variant++) begin
+      section($sformatf("wrong-tag beat, field %0d", variant));
+      drops = model_drops;
+      beat_q.push_back(make_beat(0, 51, 1, 1'b0));
+      case (variant)
+        0: beat_q.push_back(make_beat(0, 60, 1, 1'b0));
+        1: beat_q.push_back(make_beat(3, 52, 1, 1'b0));
+        default: beat_q.push_back(make_beat(0, 52, 2, 1'b0));
+      endcase
+      beat_q.push_back(make_beat(0, 53, 1, 1'b0));
+      beat_q.push_back(make_beat(0, 54, 1, 1'b1));
+      b = beat_q;
+      settle_beats();
+      send_expect(0, 51, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+      send_expect(0, 52, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+      send_expect(0, 53, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+      send_expect(0, 54, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, 1);
+      expect_clean(1, drops);
+      drain();
+    end
+
+    // A wrong tag that is the next vector's: that vector consumes the refused
+    // beat as its own and joins the list, so its real beat is dropped
+    section("wrong-tag beat, tag of the next vector");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 51, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 53, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 53, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 54, 1, 1'b1));
+    b = beat_q;
+    settle_beats();
+    send_expect(0, 51, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 52, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 53, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(0, 54, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, 1);
+    expect_clean(1, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Extra beat sent for a vector with PRIOR clear
+    // -------------------------------------------------------------------------
+    section("extra beat for a PRIOR-clear vector");
+    drops = model_drops;
+    beat_q.push_back(make_beat(1, 1, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 2, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 3, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 4, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 5, 0, 1'b1));
+    b = beat_q;
+    send_expect(1, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
+    send_expect(1, 2, 0, 1'b0, 1'b0, ST_OK, ST_OK, '0, -1);
+    send_expect(1, 3, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(1, 4, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(1, 5, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[4].data, -1);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Interleaved contexts: a lost beat of one and a repeated beat of the
+    // other, each paired again within the stream of both
+    // -------------------------------------------------------------------------
+    section("interleaved contexts, lost beat");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 1, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 2, 1, 1'b0));
+    beat_q.push_back(make_beat(1, 2, 0, 1'b0));
+    beat_q.push_back(make_beat(0, 3, 1, 1'b1));
+    beat_q.push_back(make_beat(1, 3, 0, 1'b1));
+    b = beat_q;
+    send_expect(0, 1, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
+    send_expect(1, 1, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(0, 2, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
+    send_expect(1, 2, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
+    send_expect(0, 3, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, -1);
+    send_expect(1, 3, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[4].data, -1);
+    expect_clean(0, drops);
+    drain();
+
+    section("interleaved contexts, repeated beat");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 11, 1, 1'b0));
+    beat_q.push_back(make_beat(1, 11, 0, 1'b0));
+    beat_q.push_back(make_beat(0, 12, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 12, 1, 1'b0));
+    beat_q.push_back(make_beat(1, 12, 0, 1'b0));
+    beat_q.push_back(make_beat(0, 13, 1, 1'b1));
+    beat_q.push_back(make_beat(1, 13, 0, 1'b1));
+    beat_q[3].data = beat_q[2].data;
+    b = beat_q;
+    send_expect(0, 11, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
+    send_expect(1, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
+    send_expect(0, 12, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
+    send_expect(1, 12, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(0, 13, 1, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    send_expect(1, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, -1);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Late beats arriving after the vectors that missed them: a wrong beat is
+    // refused and consumed, and the two vectors' own beats come afterwards
+    // -------------------------------------------------------------------------
+    section("late beats after their vectors");
+    drops = model_drops;
+    beat_q.push_back(make_beat(2, 20, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 29, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(2, 20, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 21, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(2, 22, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    beat_q.push_back(make_beat(2, 21, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 22, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 23, 0, 1'b1));
+    b = beat_q;
+    // The beats are accepted in this and the next two cycles, the first two
+    // dropped as each can be taken, and the third taken two cycles on
+    send_expect(2, 23, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[2].data, 5);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Expiry without a beat, then the late arrival of that beat
+    // -------------------------------------------------------------------------
+    section("expiry, then its beat late");
+    drops = model_drops;
+    hold_limit = HOLD_W'(4);
+    send_expect(3, 10, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 4);
+    hold_limit = '0;
+    beat_q.push_back(make_beat(3, 10, 0, 1'b0));
+    beat_q.push_back(make_beat(3, 11, 0, 1'b1));
+    b = beat_q;
+    send_expect(3, 11, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 4);
+    expect_clean(1, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Full late list: the fifth and sixth expiries without a beat push out
+    // the two oldest entries and raise the owed count, so the two beats that
+    // equal no entry are dropped by the count and the other four by the list
+    // -------------------------------------------------------------------------
+    section("full late list");
+    drops = model_drops;
+    hold_limit = HOLD_W'(3);
+    for (int i = 0; i < LATE_ENTRIES + 2; i++) begin
+      send_expect(2, 10 + i, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    end
+    hold_limit = '0;
+    if ((model_late.size() != LATE_ENTRIES) || (model_owed != 2)) begin
+      fail("model list not full or owed count not two");
+    end
+    for (int i = 0; i <= LATE_ENTRIES + 2; i++) begin
+      beat_q.push_back(make_beat(2, 10 + i, 0, i == LATE_ENTRIES + 2));
+    end
+    b = beat_q;
+    send_expect(2, 10 + LATE_ENTRIES + 2, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[LATE_ENTRIES+2].data, -1);
+    expect_clean(LATE_ENTRIES + 2, drops);
     drain();
 
     // -------------------------------------------------------------------------
@@ -710,8 +1093,8 @@ module tb_vinprior;
     beat_q.push_back(make_beat(3, 2, 0, 1'b1));
     b = beat_q;
     settle_beats();
-    send_expect(3, 1, 0, 1'b0, 1'b1, ST_OK, 1'b0, b[0].data, 0);
-    send_expect(3, 2, 0, 1'b1, 1'b1, ST_OK, 1'b0, b[1].data, int'(two_of(3, 1)));
+    send_expect(3, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(3, 2, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, int'(two_of(3, 1)));
     drain();
 
     // -------------------------------------------------------------------------
@@ -719,50 +1102,63 @@ module tb_vinprior;
     // K above 8, one on a tone of K 8
     // -------------------------------------------------------------------------
     section("mismatch on one- and two-slot tones");
-    beat_q.push_back(make_beat(3, 9, 0, 1'b1));  // tone differs
-    beat_q.push_back(make_beat(3, 9, 0, 1'b1));  // tone differs
+    drops = model_drops;
+    beat_q.push_back(make_beat(3, 9, 0, 1'b0));
+    beat_q.push_back(make_beat(3, 9, 0, 1'b1));
+    b = beat_q;
     settle_beats();
-    live_mismatch = 1'b1;
-    send_expect(3, 7, 0, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    send_expect(0, 20, 1, 1'b0, 1'b0, ST_OK, 1'b0, '0, int'(two_of(3, 7)));
-    send_expect(3, 8, 0, 1'b1, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    send_expect(0, 21, 1, 1'b0, 1'b0, ST_OK, 1'b0, '0, int'(two_of(3, 8)));
-    live_mismatch = 1'b0;
+    send_expect(3, 7, 0, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 20, 1, 1'b0, 1'b0, ST_OK, ST_OK, '0, int'(two_of(3, 7)));
+    send_expect(3, 8, 0, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 21, 1, 1'b0, 1'b0, ST_OK, ST_OK, '0, int'(two_of(3, 8)));
+    send_expect(3, 9, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    expect_clean(0, drops);
     drain();
 
     // -------------------------------------------------------------------------
-    // Reset empties the FIFO and ends realignment
+    // Reset in the middle of a refusal clears the FIFO, the mark and the
+    // list: the refused vector's own beat is then taken, not dropped, and
+    // the first mismatch after reset is refused, not consumed
     // -------------------------------------------------------------------------
-    section("reset with beats queued");
-    beat_q.push_back(make_beat(0, 50, 1, 1'b0));
-    beat_q.push_back(make_beat(0, 51, 1, 1'b0));
+    section("reset during a refusal, list cleared");
     beat_q.push_back(make_beat(0, 52, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 53, 1, 1'b0));
     settle_beats();
-    live_mismatch = 1'b1;
-    send_expect(0, 49, 1, 1'b0, 1'b1, ST_PRIOR, 1'b0, '0, 0);
-    live_mismatch = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b0;
-    expect_q.delete();
-    prior_q.delete();
-    gain_q.delete();
-    two_q.delete();
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    #(SAMPLE);
-    if (!prior_tready) fail("prior ready low in the first cycle after reset");
-    @(negedge clk);
-    beat_q.push_back(make_beat(0, 60, 1, 1'b1));
+    send_expect(0, 51, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    reset_unit();
+    beat_q.push_back(make_beat(0, 51, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 52, 1, 1'b1));
     b = beat_q;
-    send_expect(0, 60, 1, 1'b1, 1'b1, ST_OK, 1'b0, b[0].data, -1);
+    settle_beats();
+    drops = model_drops;
+    send_expect(0, 51, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 52, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    section("reset during a refusal, mark cleared");
+    beat_q.push_back(make_beat(0, 57, 1, 1'b0));
+    settle_beats();
+    send_expect(0, 56, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    reset_unit();
+    beat_q.push_back(make_beat(0, 62, 1, 1'b0));
+    b = beat_q;
+    settle_beats();
+    drops = model_drops;
+    send_expect(0, 61, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(0, 62, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    beat_q.push_back(make_beat(0, 63, 1, 1'b1));
+    b = beat_q;
+    send_expect(0, 63, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[0].data, -1);
+    expect_clean(0, drops);
     drain();
 
     repeat (10) @(negedge clk);
     if ((errors != 0) || (records == 0) || (slots_checked == 0)) begin
       $error("tb_vinprior: FAIL, %0d errors, %0d records", errors, records);
     end else begin
-      $display("tb_vinprior: PASS, %0d records, %0d slots, %0d beats", records, slots_checked,
-               beats_accepted);
+      $display("tb_vinprior: PASS, %0d records, %0d slots, %0d beats, %0d dropped", records,
+               slots_checked, beats_accepted, model_drops);
     end
     $finish;
   end
