@@ -5,45 +5,50 @@
 module dmd_cover
   import dmd_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         vec_tvalid,
-    input logic                         vec_tready,
-    input logic       [ VEC_USER_W-1:0] vec_tuser,
-    input logic                         vec_tlast,
-    input logic                         prior_tvalid,
-    input logic                         prior_tready,
-    input logic                         prior_tlast,
-    input logic                         rec_tvalid,
-    input logic                         rec_tready,
-    input logic                         rec_tlast,
-    input logic       [ REC_USER_W-1:0] rec_tuser,
-    input ctx_state_e [       NCTX-1:0] chst_state,
-    input logic                         chin_commit_valid,
-    input logic       [      CTX_W-1:0] chin_commit_ctx,
-    input logic                         vin_regs_accept,
-    input logic       [      CTX_W-1:0] vin_regs_accept_ctx,
-    input slot_meta_t                   vin_rot_meta,
-    input entry_t                       vin_rot_entry,
-    input logic                         vin_head_held,
-    input logic       [    D_OUT_W-1:0] vin_credit,
-    input logic                         llr_out_valid,
-    input llr_rec_t                     llr_out_rec,
-    input logic                         apb_psel,
-    input logic                         apb_penable,
-    input logic                         apb_pwrite,
-    input logic       [           11:0] apb_paddr,
-    input logic       [           31:0] apb_pwdata,
-    input logic       [            3:0] apb_pstrb,
-    input logic                         apb_pready,
-    input logic                         apb_pslverr,
-    input logic                         chan_tvalid,
-    input logic                         chan_tready,
-    input logic       [CHAN_USER_W-1:0] chan_tuser,
-    input logic                         chin_qrd_valid,
-    input qrd_tone_t                    chin_qrd_tone,
-    input logic                         chin_regs_err_mode,
-    input ctx_mode_t  [       NCTX-1:0] regs_mode_active
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              vec_tvalid,
+    input logic                              vec_tready,
+    input logic       [      VEC_USER_W-1:0] vec_tuser,
+    input logic                              vec_tlast,
+    input logic                              prior_tvalid,
+    input logic                              prior_tready,
+    input logic                              prior_tlast,
+    input logic                              rec_tvalid,
+    input logic                              rec_tready,
+    input logic                              rec_tlast,
+    input logic       [      REC_USER_W-1:0] rec_tuser,
+    input ctx_state_e [            NCTX-1:0] chst_state,
+    input logic                              chin_commit_valid,
+    input logic       [           CTX_W-1:0] chin_commit_ctx,
+    input logic                              vin_regs_accept,
+    input logic       [           CTX_W-1:0] vin_regs_accept_ctx,
+    input slot_meta_t                        vin_rot_meta,
+    input entry_t                            vin_rot_entry,
+    input logic                              vin_head_held,
+    input logic       [         D_OUT_W-1:0] vin_credit,
+    input logic                              vin_beat_ok,
+    input logic                              vin_prior_refused,
+    input logic       [PRIOR_LATE_DEPTH-1:0] vin_prior_late_valid,
+    input prior_tag_t [PRIOR_LATE_DEPTH-1:0] vin_prior_late_tag,
+    input prior_tag_t                        vin_prior_head_tag,
+    input logic                              llr_out_valid,
+    input llr_rec_t                          llr_out_rec,
+    input logic                              apb_psel,
+    input logic                              apb_penable,
+    input logic                              apb_pwrite,
+    input logic       [                11:0] apb_paddr,
+    input logic       [                31:0] apb_pwdata,
+    input logic       [                 3:0] apb_pstrb,
+    input logic                              apb_pready,
+    input logic                              apb_pslverr,
+    input logic                              chan_tvalid,
+    input logic                              chan_tready,
+    input logic       [     CHAN_USER_W-1:0] chan_tuser,
+    input logic                              chin_qrd_valid,
+    input qrd_tone_t                         chin_qrd_tone,
+    input logic                              chin_regs_err_mode,
+    input ctx_mode_t  [            NCTX-1:0] regs_mode_active
 );
 
   localparam int STATUS_LSB = CTX_W + TONE_W + GEN_W;
@@ -283,6 +288,71 @@ module dmd_cover
   cover_prior_record_tlast :
   cover property (@(posedge clk) disable iff (!rst_n) prior_record && rec_tlast);
 
+  // Refused mark and late list
+  localparam int LATE_CNT_W = $clog2(PRIOR_LATE_DEPTH + 1);
+
+  prior_tag_t                  prior_vec_tag;
+  logic                        prior_mismatch;
+  logic                        prior_late_hit;
+  logic       [LATE_CNT_W-1:0] prior_late_count;
+  logic                        prior_late_hit_q;
+  logic       [LATE_CNT_W-1:0] prior_late_count_q;
+  prior_tag_t                  prior_head_tag_q;
+  logic                        prior_void_q;
+  prior_tag_t                  prior_void_tag_q;
+
+  assign prior_vec_tag  = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
+  assign prior_mismatch = prior_vector && vin_beat_ok && (vin_prior_head_tag != prior_vec_tag);
+
+  always_comb begin
+    prior_late_hit   = 1'b0;
+    prior_late_count = '0;
+    for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
+      prior_late_hit = prior_late_hit ||
+          (vin_prior_late_valid[i] && (vin_prior_late_tag[i] == vin_prior_head_tag));
+      prior_late_count = prior_late_count + LATE_CNT_W'(vin_prior_late_valid[i]);
+    end
+  end
+
+  // With no vector admitted, entries leave the list only by a drop. The last
+  // vector admitted without a beat at its expiry is kept, to see its beat
+  // dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_late_hit_q   <= 1'b0;
+      prior_late_count_q <= '0;
+      prior_void_q       <= 1'b0;
+    end else begin
+      prior_late_hit_q   <= prior_late_hit && !prior_vector;
+      prior_late_count_q <= prior_late_count;
+      if (prior_vector && !vin_beat_ok) begin
+        prior_void_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prior_head_tag_q <= vin_prior_head_tag;
+    if (prior_vector && !vin_beat_ok) begin
+      prior_void_tag_q <= prior_vec_tag;
+    end
+  end
+
+  cover_prior_refused_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_mismatch && !vin_prior_refused);
+
+  cover_prior_refused_consumed :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_mismatch && vin_prior_refused);
+
+  cover_prior_late_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_late_hit_q && (prior_late_count < prior_late_count_q));
+
+  cover_prior_expiry_beat_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_late_hit_q && (prior_late_count < prior_late_count_q) && prior_void_q &&
+      (prior_head_tag_q == prior_void_tag_q));
+
   // ---------------------------------------------------------------------------
   // Receive antennas
   // ---------------------------------------------------------------------------
@@ -453,43 +523,48 @@ module dmd_cover
 endmodule
 
 bind dmd_top dmd_cover u_dmd_cover (
-    .clk                (clk),
-    .rst_n              (rst_sync_n),
-    .vec_tvalid         (vec_tvalid),
-    .vec_tready         (vec_tready),
-    .vec_tuser          (vec_tuser),
-    .vec_tlast          (vec_tlast),
-    .prior_tvalid       (prior_tvalid),
-    .prior_tready       (prior_tready),
-    .prior_tlast        (prior_tlast),
-    .rec_tvalid         (rec_tvalid),
-    .rec_tready         (rec_tready),
-    .rec_tlast          (rec_tlast),
-    .rec_tuser          (rec_tuser),
-    .chst_state         (chst_state),
-    .chin_commit_valid  (chin_commit_valid),
-    .chin_commit_ctx    (chin_commit_ctx),
-    .vin_regs_accept    (u_vin.admit),
-    .vin_regs_accept_ctx(u_vin.head_ctx),
-    .vin_rot_meta       (vin_rot_meta),
-    .vin_rot_entry      (vin_rot_entry),
-    .vin_head_held      (u_vin.head_held),
-    .vin_credit         (u_vin.credit_q),
-    .llr_out_valid      (llr_out_valid),
-    .llr_out_rec        (llr_out_rec),
-    .apb_psel           (apb_psel),
-    .apb_penable        (apb_penable),
-    .apb_pwrite         (apb_pwrite),
-    .apb_paddr          (apb_paddr),
-    .apb_pwdata         (apb_pwdata),
-    .apb_pstrb          (apb_pstrb),
-    .apb_pready         (apb_pready),
-    .apb_pslverr        (apb_pslverr),
-    .chan_tvalid        (chan_tvalid),
-    .chan_tready        (chan_tready),
-    .chan_tuser         (chan_tuser),
-    .chin_qrd_valid     (chin_qrd_valid),
-    .chin_qrd_tone      (chin_qrd_tone),
-    .chin_regs_err_mode (chin_regs_err_mode),
-    .regs_mode_active   (regs_mode_active)
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .vec_tvalid          (vec_tvalid),
+    .vec_tready          (vec_tready),
+    .vec_tuser           (vec_tuser),
+    .vec_tlast           (vec_tlast),
+    .prior_tvalid        (prior_tvalid),
+    .prior_tready        (prior_tready),
+    .prior_tlast         (prior_tlast),
+    .rec_tvalid          (rec_tvalid),
+    .rec_tready          (rec_tready),
+    .rec_tlast           (rec_tlast),
+    .rec_tuser           (rec_tuser),
+    .chst_state          (chst_state),
+    .chin_commit_valid   (chin_commit_valid),
+    .chin_commit_ctx     (chin_commit_ctx),
+    .vin_regs_accept     (u_vin.admit),
+    .vin_regs_accept_ctx (u_vin.head_ctx),
+    .vin_rot_meta        (vin_rot_meta),
+    .vin_rot_entry       (vin_rot_entry),
+    .vin_head_held       (u_vin.head_held),
+    .vin_credit          (u_vin.credit_q),
+    .vin_beat_ok         (u_vin.beat_ok),
+    .vin_prior_refused   (u_vin.prior_refused),
+    .vin_prior_late_valid(u_vin.prior_late_valid),
+    .vin_prior_late_tag  (u_vin.prior_late_tag),
+    .vin_prior_head_tag  (u_vin.prior_head_tag),
+    .llr_out_valid       (llr_out_valid),
+    .llr_out_rec         (llr_out_rec),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pwrite          (apb_pwrite),
+    .apb_paddr           (apb_paddr),
+    .apb_pwdata          (apb_pwdata),
+    .apb_pstrb           (apb_pstrb),
+    .apb_pready          (apb_pready),
+    .apb_pslverr         (apb_pslverr),
+    .chan_tvalid         (chan_tvalid),
+    .chan_tready         (chan_tready),
+    .chan_tuser          (chan_tuser),
+    .chin_qrd_valid      (chin_qrd_valid),
+    .chin_qrd_tone       (chin_qrd_tone),
+    .chin_regs_err_mode  (chin_regs_err_mode),
+    .regs_mode_active    (regs_mode_active)
 );
