@@ -83,8 +83,8 @@ module dmd_vin_prior_chk
   // A beat accepted in cycle t ripens at the end of t + 1
   assign head_ripe = (q_count_q != '0) && q_ripe_q[0];
 
-  // A drop keeps the entries newer than the oldest one equal to its beat,
-  // index 0 the newest
+  // A drop while nothing is owed keeps the entries newer than the oldest one
+  // equal to its beat, index 0 the newest
   always_comb begin
     for (int i = 0; i < LATE; i++) begin
       late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
@@ -156,11 +156,10 @@ module dmd_vin_prior_chk
       // The drop first, then the admitted vector
       valid = late_valid_q;
       owed  = owed_q;
-      if (drop && (|late_hit)) begin
-        valid = valid & late_keep;
-        owed  = '0;
-      end else if (drop) begin
+      if (drop && (owed != '0)) begin
         owed = owed - OWED_W'(1);
+      end else if (drop) begin
+        valid = valid & late_keep;
       end
       if (take && match) begin
         valid = '0;

@@ -205,8 +205,8 @@ module prior_formal
   assign accept    = prior_tvalid && prior_tready;
   assign handshake = vec_tvalid && vec_tready;
 
-  // A drop keeps the entries newer than the oldest one equal to its beat,
-  // index 0 the newest
+  // A drop while nothing is owed keeps the entries newer than the oldest one
+  // equal to its beat, index 0 the newest
   always_comb begin
     for (int i = 0; i < LATE; i++) begin
       late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
@@ -273,11 +273,10 @@ module prior_formal
       // The drop first, then the admitted vector
       valid = late_valid_q;
       owed  = owed_q;
-      if (drop && (|late_hit)) begin
-        valid = valid & late_keep;
-        owed  = '0;
-      end else if (drop) begin
+      if (drop && (owed != '0)) begin
         owed = owed - OWED_W'(1);
+      end else if (drop) begin
+        valid = valid & late_keep;
       end
       if (take && match) begin
         valid = '0;
@@ -499,7 +498,8 @@ module prior_formal
       cover (drop && (|late_hit));
       cover (drop && (|(late_hit & late_void_q)));
       cover (drop && ((late_hit & (late_hit - 1'b1)) != '0));
-      cover (drop && !(|late_hit));
+      cover (drop && (owed_q != '0) && !(|late_hit));
+      cover (drop && (owed_q != '0) && (|late_hit));
       cover (beatless && (&late_valid_q) && !drop);
       cover (beatless && drop);
       cover (take && !match && (own_status == ST_HOLD));

@@ -407,11 +407,10 @@ module tb_vinprior;
       if (drop) begin
         void'(model_fifo.pop_front());
         model_refused = 1'b0;
-        if (hit >= 0) begin
-          while (model_late.size() > hit) void'(model_late.pop_back());
-          model_owed = 0;
-        end else begin
+        if (model_owed != 0) begin
           model_owed--;
+        end else begin
+          while (model_late.size() > hit) void'(model_late.pop_back());
         end
         model_drops++;
       end
@@ -1083,6 +1082,24 @@ module tb_vinprior;
     b = beat_q;
     send_expect(2, 10 + LATE_ENTRIES + 2, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[LATE_ENTRIES+2].data, -1);
     expect_clean(LATE_ENTRIES + 2, drops);
+    drain();
+
+    // The same with the oldest expiry's beat lost: the count takes the next
+    // two beats whatever their tags, the second of them equal to an entry
+    // that stays, and the list the rest
+    section("owed count before the list");
+    drops = model_drops;
+    hold_limit = HOLD_W'(3);
+    for (int i = 0; i < LATE_ENTRIES + 2; i++) begin
+      send_expect(1, 20 + i, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    end
+    hold_limit = '0;
+    for (int i = 1; i <= LATE_ENTRIES + 2; i++) begin
+      beat_q.push_back(make_beat(1, 20 + i, 0, i == LATE_ENTRIES + 2));
+    end
+    b = beat_q;
+    send_expect(1, 20 + LATE_ENTRIES + 2, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[LATE_ENTRIES+1].data, -1);
+    expect_clean(LATE_ENTRIES + 1, drops);
     drain();
 
     // -------------------------------------------------------------------------
