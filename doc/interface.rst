@@ -108,9 +108,10 @@ Reset returns every context to EMPTY with no failed generation, clears every
 shadow and active mode to the values in section 7, clears ARM, the status,
 the interrupt enables, the hold limit and every counter, restarts the hold
 count of the vector at the head of the stream, returns every credit and
-empties every queue, the prior FIFO included, and clears the refused mark
-and the late list of the prior stream (section 5.4). Records that were in flight are lost. There is one
-clock domain, so this is the only reset.
+empties every queue, the prior FIFO included, and clears the refused mark,
+the late list and the owed count of the prior stream (section 5.4). Records
+that were in flight are lost. There is one clock domain, so this is the only
+reset.
 
 5 Stream Formats
 ================
@@ -479,9 +480,10 @@ The hold count of section 5.2 also advances in every cycle in which
 whatever the state of its context. When the count expires (section 5.2) and
 no beat can be taken in that cycle (also when the head beat is late), the
 vector is admitted with an error record ``PRIOR`` that takes no beat, it
-joins the late list, and the context's generation does not fail. When a beat can be taken, an expiry is
-handled by section 5.2 (record ``HOLD``, generation failed) and the vector
-takes the beat.
+joins the late list, and the context's generation does not fail. When a beat
+can be taken, the vector takes it, and an expiry is handled by section 5.2
+only if a rule of that section still holds the vector (record ``HOLD``,
+generation failed). Otherwise the vector is admitted with its own outcome.
 
 These rules pair the streams again whether or not contexts interleave on
 them, and ``prior_tlast`` takes no part in them. As long as neighbouring
