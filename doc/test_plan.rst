@@ -1044,6 +1044,8 @@ The cover points below are collected in the testbench.
   beat offered.
 * A PRIOR vector accepted right after a vector with PRIOR clear.
 * A PRIOR record, and a PRIOR record with tlast.
+* A refused beat kept at the head, a refused beat consumed, a late beat
+  dropped, and the late beat of a vector that expired without one.
 * A record with status OK in every bin, and a one-slot and a two-slot vector
   in every bin.
 * A tone whose metric equals T1, T2 and T3 of its context.
