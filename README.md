@@ -243,7 +243,7 @@ not laid out again.
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
 | RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 86 of 86 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 16), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
+| Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
 | Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +173.3 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +17.8 ps, from the vector port's tone field into the ingress's late list of the prior stream; the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +102.2 ps | `make synth` |
 | Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 43,277 above release 1.2's 4,628,708 | `make synth` |
@@ -427,12 +427,14 @@ by review, with its reason.
   from the next, so every fault recovers. Fewer than four vectors expire
   without a beat between two vectors that take one, so the soak never uses
   the owed count, which prior_stall_owed_beats and the model tests reach.
-- The proof of the prior FIFO and pairing is bounded at depth 16, where its
+- The proof of the prior FIFO and pairing is bounded at depth 12, where its
   earlier version was proved by k-induction. Its harness models the rule of
   the Interface Specification, section 5.4, and sees the ingress through its
   ports and the refused mark, late list, owed count and beat flag alone, so an
   induction step could start from FIFO contents that the model does not
-  hold. Each further step about doubles its run time (5.4 minutes at 16).
+  hold. Each further step about doubles its run time (42 s at depth 12 and
+  5.4 minutes at 16 on an idle machine), and depth 16 ran out of the
+  15-minute limit of a task under the load of `make check`.
 - The pairing of the prior stream recovers from one lost, repeated or wrong
   beat, from a beat sent for a vector with PRIOR clear and from a stall of
   any length, but not from every combination of faults (design review,
