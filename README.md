@@ -241,9 +241,9 @@ not laid out again.
 | Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
 | Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 86 of 86 cover points | `make coverage` |
+| RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 90 of 90 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Formal proofs | every task decided | 35 tasks pass: 17 proofs by k-induction or in one step, 4 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
+| Formal proofs | every task decided | 35 tasks pass: 16 proofs by k-induction or in one step, 5 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
 | Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +173.3 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +17.8 ps, from the vector port's tone field into the ingress's late list of the prior stream; the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +102.2 ps | `make synth` |
 | Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 43,277 above release 1.2's 4,628,708 | `make synth` |
