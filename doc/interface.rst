@@ -78,7 +78,7 @@ vec_tuser     in   16          Context, tone, generation, PRIOR (section 5.2)
 prior_tvalid  in   1           Prior stream valid
 prior_tready  out  1           Prior stream ready
 prior_tdata   in   PRIOR_W     A priori LLRs of one vector (section 5.4)
-prior_tlast   in   1           Last beat of a packet's priors
+prior_tlast   in   1           Last beat of a packet's priors, not used
 prior_tuser   in   15          Context, tone, generation (section 5.4)
 rec_tvalid    out  1           Record stream valid
 rec_tready    in   1           Record stream ready
