@@ -181,6 +181,16 @@ passed and the 2 expected failures, every unit test, 312 top-level runs,
 coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
 planted faults killed and 35 formal tasks.
 
+With the new pairing of the prior stream, `.ci/run` passed 6 of 6 targets
+in 20.8 minutes from a fresh clone of commit 7afbdc5, whose files other than
+the documents are those of this README's commit, in the same environment
+(tb-cases 56, lint 152, elab 2, test 929 and mutants 104 seconds in turn,
+coverage 993 and formal 111 seconds beside them): 395 model tests passed and
+the 2 expected failures, every unit test, 275 top-level runs and 28 runs in
+the second simulator, coverage 97.6% of lines, 97.2% of branches and 90 of
+90 cover points, 42 planted faults killed with 7 surviving as the table
+lists them, and 35 formal tasks.
+
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall on the shipped builds and on the corners whose generate blocks differ from theirs, slang on every build and corner |
