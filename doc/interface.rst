@@ -109,7 +109,8 @@ shadow and active mode to the values in section 7, clears ARM, the status,
 the interrupt enables, the hold limit and every counter, restarts the hold
 count of the vector at the head of the stream, returns every credit and
 empties every queue, the prior FIFO included, and clears the refused mark,
-the late list and the owed count of the prior stream (section 5.4). Records
+the late list, the owed count and the last accepted beat of the prior stream
+(section 5.4), so the first beat after reset never repeats. Records
 that were in flight are lost. There is one clock domain, so this is the only
 reset.
 
@@ -334,7 +335,7 @@ A vector is accepted only in a cycle in which it is admitted, and no vector
 waits inside the detector. Within a cycle ``vec_tready`` depends only on the
 context, generation and PRIOR fields of ``vec_tuser`` and on registers (the
 credits, the slot, the hold count, the prior FIFO's head, the refused mark,
-the late list and the owed count of section 5.4, and the states and
+the late list with its weak marks and the owed count of section 5.4, and the states and
 flags of the contexts), not on ``vec_tvalid``, the tone, ``vec_tdata``,
 ``vec_tlast`` or the prior stream's ports. Admission needs a
 free credit (section 6).
@@ -430,7 +431,10 @@ number of cycles before its vector.
 
 A vector with PRIOR set is paired at the head of the vector stream by the
 rules below, which apply before those of section 5.2. A beat matches a vector
-when its context, tone and generation equal the vector's.
+when its context, tone and generation equal the vector's. A beat repeats when
+its context, tone, generation and ``tdata`` all equal those of the beat
+accepted last before it since reset, as the copy of a beat sent twice in a
+row does.
 
 P1. The vector can be admitted only in a cycle in which a beat can be taken,
     and it then takes the beat at the head of the FIFO, whatever its outcome
@@ -442,8 +446,9 @@ P2. A matching beat is consumed and its LLRs enter the vector's detection.
 P3. A beat that does not match gives the vector an error record ``PRIOR`` in
     place of the record of its own outcome. A beat that meets its first such
     vector stays at the head of the FIFO, marked as refused, because after a
-    lost beat it belongs to the next vector with PRIOR set. A refused beat
-    that meets a second vector it does not match is consumed.
+    lost beat it belongs to the next vector with PRIOR set, unless the beat
+    is suspect (below). A refused or suspect beat that meets a vector it does
+    not match is consumed.
 
 The mismatch changes only the record: the vector takes the slots, the credit
 and the in-flight count of its own outcome, and an expiry still fails the
@@ -453,27 +458,32 @@ counters follow the record's status, so only STATUS.PRIOR and CNT_PRIOR take
 the event.
 
 The detector keeps a late list, which holds the context, tone and generation
-of up to four vectors with PRIOR set that were admitted without their own
-beat, and an owed count. A vector joins the list when it is admitted with a
-``PRIOR`` record under rule P3 or at an expiry without a beat (below), and a
-vector that joins a full list pushes out the oldest entry. When the vector
-that pushes out an entry was admitted at an expiry without a beat, the owed
-count rises by one, saturating at 65,535. A vector that consumes a matching
-beat empties the list, and joins the list itself if that beat was refused,
-because its own beat may still follow.
+of up to four vectors with PRIOR set whose own beat may still follow, each
+entry firm or weak, and an owed count. A vector joins the list as a firm
+entry when it is admitted with a ``PRIOR`` record under rule P3 or at an
+expiry without a beat (below), and a vector that joins a full list pushes out
+the oldest entry. When the vector that pushes out an entry was admitted at an
+expiry without a beat, the owed count rises by one, saturating at 65,535. A
+vector that consumes a matching beat empties the list, unless that beat was
+refused or equals a weak entry. In those two cases every entry becomes weak
+and the vector joins the list as a firm entry: the beat may have belonged to
+no vector, and then the beats of the vector itself and of the vector that
+refused it still follow, while after a lost beat neither does.
 
-A beat at the head of the FIFO is late when the owed count is not zero or
-the beat equals an entry of the list. A late beat cannot be taken and is
-dropped in the first cycle in which it is at the head and was accepted at
-least two cycles before. While the count is not zero a dropped beat lowers it
-by one whatever its tag, because the beats that it counts belong to vectors
-older than every entry. Otherwise a dropped beat removes the oldest entry
-that it equals and every older entry. The refused mark, the list and the
-count change at the end of the cycle, the changes of a drop before those of
-the vector admitted in the cycle. A beat is taken when a vector consumes it or
-when it is dropped, and a beat can be taken in a cycle when the FIFO holds a
-beat accepted at least two cycles before and the beat at its head is not
-late.
+A beat at the head of the FIFO is late when the owed count is not zero or the
+beat equals a firm entry of the list, and suspect when it is not late and
+repeats or equals a weak entry. A late beat cannot be taken and is dropped in
+the first cycle in which it is at the head and was accepted at least two
+cycles before. While the count is not zero a dropped beat lowers it by one
+whatever its tag, because the beats that it counts belong to vectors older
+than every entry. Otherwise a dropped beat removes the oldest entry, firm or
+weak, that it equals and every older entry. The refused mark, the list and
+the count change at the end of the cycle, the changes of a drop before those
+of the vector admitted in the cycle. A beat is taken when a vector consumes it
+or when it is dropped, and a beat can be taken in a cycle when the FIFO holds
+a beat accepted at least two cycles before and the beat at its head is not
+late. Whether the head beat matches, repeats or is suspect decides only what
+the vector admitted with it does with it, never whether it is admitted.
 
 The hold count of section 5.2 also advances in every cycle in which
 ``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
@@ -486,17 +496,37 @@ only if a rule of that section still holds the vector (record ``HOLD``,
 generation failed). Otherwise the vector is admitted with its own outcome.
 
 These rules pair the streams again whether or not contexts interleave on
-them, and ``prior_tlast`` takes no part in them. As long as neighbouring
-vectors with PRIOR set differ in context, tone or generation, one lost beat
-gives one ``PRIOR`` record, that of the vector that meets the next vector's
-beat. One repeated beat, one beat whose tag is wrong, or one beat sent for a
-vector with PRIOR clear gives at most two. Every later vector takes its own
-beat. When the prior source stalls and vectors expire without a beat, their
-beats are dropped as late when they arrive, however many vectors expired. For
-example, when the beat of vector v3 is lost, v3 meets the beat of
-v4, which stays refused, and v4 consumes it. When the beat of v3 is sent
-twice, v4 meets the copy and leaves it refused, v5 consumes the copy, and the
-beats of v4 and v5 are dropped as late.
+them, and ``prior_tlast`` takes no part in them. Let v be the first vector
+with PRIOR set that meets a faulty beat, or that misses its lost beat, and
+v + 1, v + 2 and so on the vectors with PRIOR set after it. As long as
+neighbouring vectors with PRIOR set differ in context, tone or generation,
+one lost beat gives one ``PRIOR`` record, that of v, and one repeated beat
+gives one, that of v, which meets the copy; every other vector takes its own
+beat. One beat whose tag is wrong, or one beat sent for a vector with PRIOR
+clear, gives at most two ``PRIOR`` records among v to v + 3, each other vector
+of v to v + 2 takes its own beat or that of another vector with status OK,
+and every vector from v + 4 on takes its own beat. No rule can tell the
+following traffic from other faults, and it is named here exactly. A lost
+beat between two beats equal in tag and LLRs is taken for a repeated beat:
+it gives two ``PRIOR`` records, those of v and v + 1, and where v - 1 to
+v + 2 alternate between two tags, vectors go on taking the beats of other
+vectors, so that the streams may stay unpaired until reset. A beat sent for a
+vector with PRIOR clear that carries the tag of v or v + 1, where v to v + 3
+alternate between two tags, is taken for a lost beat: of v and v + 1, the
+vector with its tag takes it with status OK and the other gets a ``PRIOR``
+record, each vector from v + 2 takes the beat of the vector two before it
+until a vector breaks the alternation (its tag differs from that of the
+vector two before it), that vector gets the second ``PRIOR`` record, and
+every later vector takes its own beat. When the prior source stalls and vectors expire
+without a beat, their beats are dropped as late when they arrive, however
+many vectors expired. For example, when the beat of v3 is lost, v3 meets the
+beat of v4, which stays refused, and v4 consumes it. When the beat of v3 is
+sent twice, v4 meets the copy, which repeats, and consumes it with a
+``PRIOR`` record, and the beat of v4 is dropped as late. When a beat for a
+vector with PRIOR clear stands before the beat of v3 and carries the tag of
+v4, v3 refuses it and v4 consumes it with status OK, and the beat of v3,
+which then equals a weak entry, is consumed by v5 with a ``PRIOR`` record
+before the beats of v4 and v5 are dropped as late.
 
 A vector that gets a ``PRIOR`` record at an expiry without a beat carries
 ``vec_tlast`` into its record as usual. It reads no entry, counts as an error
