@@ -271,7 +271,9 @@ current generation is that of the context's last write, whether it committed
 or failed, so the packet of a failed write must
 also be closed by its ``tlast`` vector (answered NOCHAN) before the resend.
 Otherwise vectors of the old packet that are still queued
-become stale error records. A write that waits for this rule must not delay
+become stale error records. A ``tlast`` vector counts only if its generation
+was, when it was accepted, that of the context's last write or one of the two
+after it. A write that waits for this rule must not delay
 the writes of other contexts. A first beat on offer cannot be withdrawn, so
 the source must not raise ``chan_tvalid`` with the first beat of such a write
 before the ``tlast`` vector has been accepted (acceptance in the same cycle is
