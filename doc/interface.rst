@@ -110,7 +110,8 @@ the interrupt enables, the hold limit and every counter, restarts the hold
 count of the vector at the head of the stream, returns every credit and
 empties every queue, the prior FIFO included, and clears the refused mark,
 the late list, the owed count and the last accepted beat of the prior stream
-(section 5.4), so the first beat after reset never repeats. Records
+(section 5.4), so the first beat after reset never repeats, whatever its
+content. Records
 that were in flight are lost. There is one clock domain, so this is the only
 reset.
 
@@ -464,8 +465,9 @@ of up to four vectors with PRIOR set whose own beat may still follow, each
 entry firm or weak, and an owed count. A vector joins the list as a firm
 entry when it is admitted with a ``PRIOR`` record under rule P3 or at an
 expiry without a beat (below), and a vector that joins a full list pushes out
-the oldest entry. When the vector that pushes out an entry was admitted at an
-expiry without a beat, the owed count rises by one, saturating at 65,535. A
+the oldest entry. When the vector that pushes out a firm entry was admitted
+at an expiry without a beat, the owed count rises by one, saturating at
+65,535. A
 vector that consumes a matching beat empties the list, unless that beat was
 refused or equals a weak entry. In those two cases every entry becomes weak
 and the vector joins the list as a firm entry: the beat may have belonged to
@@ -478,8 +480,8 @@ repeats or equals a weak entry. A late beat cannot be taken and is dropped in
 the first cycle in which it is at the head and was accepted at least two
 cycles before. While the count is not zero a dropped beat lowers it by one
 whatever its tag, because the beats that it counts belong to vectors older
-than every entry. Otherwise a dropped beat removes the oldest entry, firm or
-weak, that it equals and every older entry. The refused mark, the list and
+than every entry. Otherwise a dropped beat removes the oldest firm entry that
+it equals and every older entry, firm or weak. The refused mark, the list and
 the count change at the end of the cycle, the changes of a drop before those
 of the vector admitted in the cycle. A beat is taken when a vector consumes it
 or when it is dropped, and a beat can be taken in a cycle when the FIFO holds
@@ -506,22 +508,27 @@ one lost beat gives one ``PRIOR`` record, that of v, and one repeated beat
 gives one, that of v, which meets the copy; every other vector takes its own
 beat. One beat whose tag is wrong, or one beat sent for a vector with PRIOR
 clear, gives at most two ``PRIOR`` records among v to v + 3, each other vector
-of v to v + 2 takes its own beat or that of another vector with status OK,
-and every vector from v + 4 on takes its own beat. No rule can tell the
-following traffic from other faults, and it is named here exactly. A lost
-beat between two beats equal in tag and LLRs is taken for a repeated beat:
-it gives two ``PRIOR`` records, those of v and v + 1, and where v - 1 to
-v + 2 alternate between two tags, vectors go on taking the beats of other
-vectors, so that the streams may stay unpaired until reset. A beat sent for a
+of v to v + 2 takes its own beat or that of another vector with status OK, v +
+3 takes its own beat when it gets no ``PRIOR`` record, and every vector from v
++ 4 on takes its own beat. A beat for a vector with PRIOR clear that equals in
+tag and LLRs the beat sent before it or the beat of v is taken for a repeated
+beat and gives one ``PRIOR`` record. No rule can tell the following traffic
+from other faults, and it is named here exactly. A lost beat between two beats
+equal in tag and LLRs is taken for a repeated beat. Where v - 1 to v + 2 do
+not alternate between two tags, it gives two ``PRIOR`` records, those of v and
+v + 1. Where they do, v gets a ``PRIOR`` record, each vector from v + 1 takes
+the beat of the vector two after it with status OK while the alternation
+lasts, and the streams may stay unpaired until reset. A beat sent for a
 vector with PRIOR clear that carries the tag of v or v + 1, where v to v + 3
 alternate between two tags, is taken for a lost beat: of v and v + 1, the
 vector with its tag takes it with status OK and the other gets a ``PRIOR``
 record, each vector from v + 2 takes the beat of the vector two before it
 until a vector breaks the alternation (its tag differs from that of the
 vector two before it), that vector gets the second ``PRIOR`` record, and
-every later vector takes its own beat. When the prior source stalls and vectors expire
-without a beat, their beats are dropped as late when they arrive, however
-many vectors expired. For example, when the beat of v3 is lost, v3 meets the
+every later vector takes its own beat. When the prior source stalls and
+vectors expire without a beat, their beats are dropped as late when they
+arrive, however many vectors expired, also after a fault that these rules
+recovered from, as long as no fault falls among the beats of the stall. For example, when the beat of v3 is lost, v3 meets the
 beat of v4, which stays refused, and v4 consumes it. When the beat of v3 is
 sent twice, v4 meets the copy, which repeats, and consumes it with a
 ``PRIOR`` record, and the beat of v4 is dropped as late. When a beat for a
