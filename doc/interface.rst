@@ -516,10 +516,10 @@ beat and gives one ``PRIOR`` record. No rule can tell the following traffic
 from other faults, and it is named here exactly. A lost beat between two beats
 equal in tag and LLRs is taken for a repeated beat. Where v - 1 to v + 2 do
 not alternate between two tags, it gives two ``PRIOR`` records, those of v and
-v + 1. Where they do, v gets a ``PRIOR`` record, each vector from v + 1 takes
-the beat of the vector two after it with status OK while the alternation
-lasts, and the streams may stay unpaired until reset. A beat sent for a
-vector with PRIOR clear that carries the tag of v or v + 1, where v to v + 3
+v + 1. Where they do, v gets a ``PRIOR`` record, and later vectors may take
+the beats of other vectors with status OK or get ``PRIOR`` records, so that
+the streams may stay unpaired until reset. Any other beat sent for a vector
+with PRIOR clear that carries the tag of v or v + 1, where v to v + 3
 alternate between two tags, is taken for a lost beat: of v and v + 1, the
 vector with its tag takes it with status OK and the other gets a ``PRIOR``
 record, each vector from v + 2 takes the beat of the vector two before it
