@@ -308,10 +308,13 @@ module dmd_vin
   logic       [    PRIOR_DATA_W-1:0] prior_taken_data;
   logic                              unused_prior_tlast;
 
-  // Refusal, late list and owed count are read only by the bound checkers
+  // Refusal, repeat mark, late list and owed count are read only by the bound
+  // checkers
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              prior_refused;
+  logic                              prior_head_repeat;
   logic       [PRIOR_LATE_DEPTH-1:0] prior_late_valid;
+  logic       [PRIOR_LATE_DEPTH-1:0] prior_late_weak;
   prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_late_tag;
   logic       [    PRIOR_OWED_W-1:0] prior_owed;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -323,23 +326,25 @@ module dmd_vin
   assign unused_prior_tlast = prior_tlast;
 
   dmd_vin_prior u_prior (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .prior_tvalid        (prior_tvalid),
-      .prior_tready        (prior_tready),
-      .prior_tdata         (prior_tdata),
-      .prior_tuser         (prior_tuser),
-      .vin_prior_take      (prior_take),
-      .vin_prior_void      (prior_void),
-      .vin_prior_tag_equal (head_tag_equal),
-      .vin_prior_tag       (head_tag),
-      .prior_vin_beat_ok   (beat_ok),
-      .prior_vin_refused   (prior_refused),
-      .prior_vin_head_tag  (prior_head_tag),
-      .prior_vin_late_valid(prior_late_valid),
-      .prior_vin_late_tag  (prior_late_tag),
-      .prior_vin_owed      (prior_owed),
-      .prior_vin_taken_data(prior_taken_data)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .prior_tvalid         (prior_tvalid),
+      .prior_tready         (prior_tready),
+      .prior_tdata          (prior_tdata),
+      .prior_tuser          (prior_tuser),
+      .vin_prior_take       (prior_take),
+      .vin_prior_void       (prior_void),
+      .vin_prior_tag_equal  (head_tag_equal),
+      .vin_prior_tag        (head_tag),
+      .prior_vin_beat_ok    (beat_ok),
+      .prior_vin_refused    (prior_refused),
+      .prior_vin_head_tag   (prior_head_tag),
+      .prior_vin_head_repeat(prior_head_repeat),
+      .prior_vin_late_valid (prior_late_valid),
+      .prior_vin_late_weak  (prior_late_weak),
+      .prior_vin_late_tag   (prior_late_tag),
+      .prior_vin_owed       (prior_owed),
+      .prior_vin_taken_data (prior_taken_data)
   );
 
   // ---------------------------------------------------------------------------

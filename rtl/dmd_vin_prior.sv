@@ -22,9 +22,11 @@ module dmd_vin_prior
     output logic       prior_vin_beat_ok,
     output logic       prior_vin_refused,
     output prior_tag_t prior_vin_head_tag,
+    output logic       prior_vin_head_repeat,
 
     // Late list, newest first
     output logic       [PRIOR_LATE_DEPTH-1:0] prior_vin_late_valid,
+    output logic       [PRIOR_LATE_DEPTH-1:0] prior_vin_late_weak,
     output prior_tag_t [PRIOR_LATE_DEPTH-1:0] prior_vin_late_tag,
     output logic       [    PRIOR_OWED_W-1:0] prior_vin_owed,
 
@@ -36,34 +38,53 @@ module dmd_vin_prior
   localparam int CNT_W = $clog2(PRIOR_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
-  // Port register
+  // Port register and repeat mark
   // ---------------------------------------------------------------------------
   logic                          port_valid_q;
+  logic                          port_loaded_q;
   logic       [PRIOR_DATA_W-1:0] port_data_q;
   prior_tag_t                    port_tag_q;
+  logic                          port_repeat_q;
   logic                          accept;
+  logic                          repeat_now;
 
-  assign accept = prior_tvalid && prior_tready;
+  // The port register loads only on acceptance, so it still holds the last
+  // accepted beat when the next one arrives, and the compare needs no copy
+  assign accept     = prior_tvalid && prior_tready;
+  assign repeat_now = port_loaded_q && (prior_tuser == port_tag_q) && (prior_tdata == port_data_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_valid_q <= 1'b0;
+      port_valid_q  <= 1'b0;
+      port_loaded_q <= 1'b0;
     end else begin
       port_valid_q <= accept;
+      if (accept) begin
+        port_loaded_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    port_data_q <= prior_tdata;
-    port_tag_q  <= prior_tuser;
+    if (accept) begin
+      port_data_q <= prior_tdata;
+      port_tag_q  <= prior_tuser;
+    end
+  end
+
+  // Written to the FIFO only with port_valid_q
+  always_ff @(posedge clk) begin
+    port_repeat_q <= repeat_now;
   end
 
   // ---------------------------------------------------------------------------
   // Beat FIFO
   // ---------------------------------------------------------------------------
-  logic       [PRIOR_DATA_W-1:0] fifo_data_q [PRIOR_DEPTH];
+  logic       [PRIOR_DATA_W-1:0] fifo_data_q   [PRIOR_DEPTH];
   prior_tag_t [ PRIOR_DEPTH-1:0] fifo_tag_q;
+  logic       [ PRIOR_DEPTH-1:0] fifo_repeat_q;
   prior_tag_t                    head_tag;
+  logic                          head_repeat;
   logic       [       PTR_W-1:0] wr_ptr_q;
   logic       [       PTR_W-1:0] rd_ptr_q;
   logic       [       PTR_W-1:0] taken_ptr_q;
@@ -74,6 +95,7 @@ module dmd_vin_prior
   logic                          avail_next;
   logic                          refused_q;
   logic                          head_late;
+  logic                          head_suspect;
   logic                          consume;
   logic                          drop;
   logic                          pop;
@@ -84,13 +106,15 @@ module dmd_vin_prior
   endfunction
 
   assign head_tag = fifo_tag_q[rd_ptr_q];
+  assign head_repeat = fifo_repeat_q[rd_ptr_q];
 
   // A late head is dropped at once, and no vector takes it
   assign drop = avail_q && head_late;
   assign prior_vin_beat_ok = avail_q && !head_late;
 
-  // The tag compare runs beside the admission and meets it in the last gate
-  assign consume = vin_prior_take && (vin_prior_tag_equal || refused_q);
+  // A refused or suspect head leaves with any vector. The tag compare runs
+  // beside the admission and meets it in the last gate.
+  assign consume = vin_prior_take && (vin_prior_tag_equal || refused_q || head_suspect);
   assign pop = consume || drop;
 
   // The fill and the head flag are formed for both outcomes, and the pop only
@@ -120,13 +144,15 @@ module dmd_vin_prior
   always_ff @(posedge clk) begin
     for (int e = 0; e < PRIOR_DEPTH; e++) begin
       if (port_valid_q && (wr_ptr_q == PTR_W'(e))) begin
-        fifo_data_q[e] <= port_data_q;
-        fifo_tag_q[e]  <= port_tag_q;
+        fifo_data_q[e]   <= port_data_q;
+        fifo_tag_q[e]    <= port_tag_q;
+        fifo_repeat_q[e] <= port_repeat_q;
       end
     end
   end
 
-  assign prior_vin_head_tag = head_tag;
+  assign prior_vin_head_tag    = head_tag;
+  assign prior_vin_head_repeat = head_repeat;
 
   // A taken entry can be written again only at the end of the next cycle, so
   // its data is still there when the slot stage reads it
@@ -139,7 +165,8 @@ module dmd_vin_prior
   // ---------------------------------------------------------------------------
   // Refused head
   // ---------------------------------------------------------------------------
-  // The first vector that the head does not match leaves it in place
+  // The first vector that does not match the head leaves it in place, unless
+  // the head is suspect
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refused_q <= 1'b0;
@@ -156,38 +183,59 @@ module dmd_vin_prior
   // Late list and owed count
   // ---------------------------------------------------------------------------
   logic       [PRIOR_LATE_DEPTH-1:0] late_valid_q;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_weak_q;
   prior_tag_t [PRIOR_LATE_DEPTH-1:0] late_tag_q;
+  prior_tag_t [PRIOR_LATE_DEPTH-1:0] late_tag;
+  prior_tag_t                        late_new_tag_q;
+  logic                              late_shift_q;
   logic       [PRIOR_LATE_DEPTH-1:0] late_hit;
-  logic                              late_hit_any;
+  logic                              firm_hit;
+  logic                              weak_hit;
   logic                              late_drop;
   logic       [PRIOR_LATE_DEPTH-1:0] late_keep;
   logic       [PRIOR_LATE_DEPTH-1:0] late_base;
+  logic       [PRIOR_LATE_DEPTH-1:0] weak_base;
+  logic                              late_stays;
   logic                              late_clear;
+  logic                              late_weaken;
   logic                              late_join;
-  logic       [    PRIOR_OWED_W-1:0] owed_q;
+  logic       [    PRIOR_OWED_W-1:0] owed_base_q;
+  logic                              owed_push_q;
+  logic                              owed_pending;
+  logic       [    PRIOR_OWED_W-1:0] owed;
   logic                              owed_zero;
   logic                              owed_drop;
-  logic       [    PRIOR_OWED_W-1:0] owed_keep;
-  logic       [    PRIOR_OWED_W-1:0] owed_rise;
   logic       [    PRIOR_OWED_W-1:0] owed_next;
   logic                              owed_push;
 
   for (genvar i = 0; i < PRIOR_LATE_DEPTH; i++) begin : g_late_hit
-    assign late_hit[i] = late_valid_q[i] && (late_tag_q[i] == head_tag);
+    assign late_hit[i] = late_valid_q[i] && (late_tag[i] == head_tag);
   end
 
-  assign late_hit_any = |late_hit;
-  assign owed_zero    = (owed_q == '0);
-  assign head_late    = late_hit_any || !owed_zero;
+  // The owed count takes a push-out a cycle late, so the admission reaches
+  // one register rather than the count's carry chain
+  assign owed_pending = owed_push_q && (owed_base_q != '1);
+  assign owed         = owed_base_q + PRIOR_OWED_W'(owed_pending);
+  assign owed_zero    = (owed_base_q == '0) && !owed_push_q;
+
+  // Late and suspect head
+  assign firm_hit     = |(late_hit & ~late_weak_q);
+  assign weak_hit     = |(late_hit & late_weak_q);
+  assign head_late    = firm_hit || !owed_zero;
+
+  // Suspect is read only with a take, which never meets a late head, so the
+  // late check is left out
+  assign head_suspect = head_repeat || weak_hit;
 
   // While beats are owed, a drop pays one of them whatever its tag and leaves
   // the list alone, because owed beats belong to vectors older than every
   // entry. Only with nothing owed is the drop's tag matched to the list.
-  assign owed_drop = drop && !owed_zero;
-  assign late_drop = drop && owed_zero;
+  assign owed_drop    = drop && !owed_zero;
+  assign late_drop    = drop && owed_zero;
 
-  // A drop removes the oldest entry it hits and every older one, so equal
-  // entries newer than the hit still catch the beats of their own vectors
+  // A drop removes the oldest entry it hits, firm or weak, and every older
+  // one, so equal entries newer than the hit still catch the beats of their
+  // own vectors
   always_comb begin
     logic older_hit;
     older_hit = 1'b0;
@@ -197,51 +245,69 @@ module dmd_vin_prior
     end
   end
 
-  // The count after a drop, and after a drop and a push-out, are formed from
-  // registers alone, so the admission only selects between them. A paid beat
-  // and a push-out in one cycle cancel.
-  assign owed_keep  = owed_drop ? owed_q - PRIOR_OWED_W'(1) : owed_q;
-  assign owed_rise  = (owed_drop || (owed_q == '1)) ? owed_q : owed_q + PRIOR_OWED_W'(1);
-
-  // A matching beat empties the list and the count. The vector joins the list
-  // when it is answered PRIOR, or when the beat it matched was refused by the
-  // vector before it.
-  assign late_clear = vin_prior_take && vin_prior_tag_equal;
-  assign late_join  = vin_prior_void || (vin_prior_take && (!vin_prior_tag_equal || refused_q));
-  assign late_base  = late_clear ? '0 : late_keep;
-
-  // Only an expiry that pushes an entry out of a full list owes a beat
-  assign owed_push  = vin_prior_void && late_keep[PRIOR_LATE_DEPTH-1];
-
+  // A paid beat and a pending push-out cancel
   always_comb begin
-    if (late_clear) begin
-      owed_next = '0;
-    end else if (owed_push) begin
-      owed_next = owed_rise;
-    end else begin
-      owed_next = owed_keep;
+    owed_next = owed_base_q;
+    if (owed_pending && !owed_drop) begin
+      owed_next = owed_base_q + PRIOR_OWED_W'(1);
+    end else if (owed_drop && !owed_pending) begin
+      owed_next = owed_base_q - PRIOR_OWED_W'(1);
     end
   end
+
+  // A matching beat empties the list, unless it was refused or equals a weak
+  // entry. Then every entry turns weak, and the vector joins as it does with
+  // a PRIOR record.
+  assign late_stays  = refused_q || weak_hit;
+  assign late_clear  = vin_prior_take && vin_prior_tag_equal && !late_stays;
+  assign late_weaken = vin_prior_take && vin_prior_tag_equal && late_stays;
+  assign late_join   = vin_prior_void || (vin_prior_take && (!vin_prior_tag_equal || late_stays));
+
+  // Entries after the drop and the take
+  assign late_base   = late_clear ? '0 : late_keep;
+  assign weak_base   = (late_weak_q | {PRIOR_LATE_DEPTH{late_weaken}}) & late_base;
+
+  // Only an expiry that pushes an entry out of a full list owes a beat. A take
+  // always finds the count at zero, because every head is late while beats
+  // are owed, so emptying the list leaves the count alone.
+  assign owed_push   = vin_prior_void && late_keep[PRIOR_LATE_DEPTH-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= '0;
-      owed_q       <= '0;
+      late_weak_q  <= '0;
+      owed_base_q  <= '0;
+      owed_push_q  <= 1'b0;
     end else begin
       late_valid_q <= late_join ? {late_base[PRIOR_LATE_DEPTH-2:0], 1'b1} : late_base;
-      owed_q       <= owed_next;
+      late_weak_q  <= late_join ? {weak_base[PRIOR_LATE_DEPTH-2:0], 1'b0} : weak_base;
+      owed_base_q  <= owed_next;
+      owed_push_q  <= owed_push;
+    end
+  end
+
+  // Every vector that takes the head or expires without a beat shifts its tag
+  // in a cycle late, so the admission reaches one register rather than every
+  // tag. A vector that empties the list shifts its tag into invalid entries.
+  assign late_tag = late_shift_q ? {late_tag_q[PRIOR_LATE_DEPTH-2:0], late_new_tag_q} : late_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_shift_q <= 1'b0;
+    end else begin
+      late_shift_q <= vin_prior_take || vin_prior_void;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (late_join) begin
-      late_tag_q <= {late_tag_q[PRIOR_LATE_DEPTH-2:0], vin_prior_tag};
-    end
+    late_new_tag_q <= vin_prior_tag;
+    late_tag_q     <= late_tag;
   end
 
   assign prior_vin_late_valid = late_valid_q;
-  assign prior_vin_late_tag   = late_tag_q;
-  assign prior_vin_owed       = owed_q;
+  assign prior_vin_late_weak  = late_weak_q;
+  assign prior_vin_late_tag   = late_tag;
+  assign prior_vin_owed       = owed;
 
   // ---------------------------------------------------------------------------
   // Ready
