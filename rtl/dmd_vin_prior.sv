@@ -206,6 +206,7 @@ module dmd_vin_prior
   logic                              owed_zero;
   logic                              owed_drop;
   logic       [    PRIOR_OWED_W-1:0] owed_next;
+  logic                              oldest_firm;
   logic                              owed_push;
 
   for (genvar i = 0; i < PRIOR_LATE_DEPTH; i++) begin : g_late_hit
@@ -233,15 +234,16 @@ module dmd_vin_prior
   assign owed_drop    = drop && !owed_zero;
   assign late_drop    = drop && owed_zero;
 
-  // A drop removes the oldest entry it hits, firm or weak, and every older
-  // one, so equal entries newer than the hit still catch the beats of their
-  // own vectors
+  // A drop removes the oldest firm entry it hits and every older one, so
+  // equal entries newer than the hit still catch the beats of their own
+  // vectors. A weak entry's beat may have been taken already, so a weak hit
+  // alone marks no place in the list.
   always_comb begin
     logic older_hit;
     older_hit = 1'b0;
     for (int i = PRIOR_LATE_DEPTH - 1; i >= 0; i--) begin
       late_keep[i] = late_valid_q[i] && !(late_drop && !older_hit);
-      older_hit    = older_hit || late_hit[i];
+      older_hit    = older_hit || (late_hit[i] && !late_weak_q[i]);
     end
   end
 
@@ -267,10 +269,11 @@ module dmd_vin_prior
   assign late_base   = late_clear ? '0 : late_keep;
   assign weak_base   = (late_weak_q | {PRIOR_LATE_DEPTH{late_weaken}}) & late_base;
 
-  // Only an expiry that pushes an entry out of a full list owes a beat. A take
-  // always finds the count at zero, because every head is late while beats
-  // are owed, so emptying the list leaves the count alone.
-  assign owed_push   = vin_prior_void && late_keep[PRIOR_LATE_DEPTH-1];
+  // Only an expiry that pushes a firm entry out of a full list owes a beat. A
+  // take always finds the count at zero, because every head is late while
+  // beats are owed, so emptying the list leaves the count alone.
+  assign oldest_firm = late_keep[PRIOR_LATE_DEPTH-1] && !late_weak_q[PRIOR_LATE_DEPTH-1];
+  assign owed_push   = vin_prior_void && oldest_firm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
