@@ -81,9 +81,10 @@ def pairing_line(entry):
 
     ``-`` PRIOR clear. With PRIOR set, ``T D`` consumes a matching beat, refused
     or not, ``K D`` refuses the head beat and leaves it there, ``M D`` consumes
-    a refused beat that does not match and ``N D`` expires without a beat. D
-    late beats leave the head after the vector and before the next vector with
-    PRIOR set meets a beat, whether the list or the owed count made them late.
+    a refused or suspect beat that does not match and ``N D`` expires without
+    a beat. D late beats leave the head after the vector and before the next
+    vector with PRIOR set meets a beat, whether the list or the owed count made
+    them late.
     """
     kind, drops = entry
     return kind if kind == "-" else f"{kind} {drops}"

@@ -38,14 +38,17 @@ and ``channel_tone_modes`` gives a case script the same tone modes before the
 model runs.
 
 The prior stream's beats enter a FIFO of ``PRIOR_DEPTH`` beats, so its script
-stops while the FIFO is full. A vector with PRIOR set waits while the FIFO is
-empty. A head beat whose tag is on the late list, or any head beat while the
-owed count is not zero, is dropped as soon as it is there, so the head the
-model shows a vector is never late. A mismatched head beat is refused once
-and stays, marked, and the next vector with PRIOR set consumes it, matching
-or not. ``Model.pairing`` holds, per vector, what it did at the head (``-``,
-``T``, ``K``, ``M`` or ``N``) and the late beats dropped after it, which
-count against the latest vector with PRIOR set.
+stops while the FIFO is full. A beat is marked as a repeat when it is
+accepted, if its tag and data equal those of the beat accepted last since
+reset. A vector with PRIOR set waits while the FIFO is empty. A head beat is
+late while the owed count is not zero or its tag equals a firm entry of the
+late list, and it is dropped as soon as it is there, so the head the model
+shows a vector is never late. A head beat that repeats or equals a weak
+entry is suspect and is never refused. Any other mismatched head beat is
+refused once and stays, marked, and the next vector with PRIOR set consumes
+it, matching or not. ``Model.pairing`` holds, per vector, what it did at the
+head (``-``, ``T``, ``K``, ``M`` or ``N``) and the late beats dropped after
+it, which count against the latest vector with PRIOR set.
 """
 
 import random
@@ -499,6 +502,7 @@ class Model:
         self.chin = {"state": "idle"}
         self.prior_fifo = []
         self.prior_beats = 0
+        self.last_beat = None
         self.refused = False
         self.late = []
         self.owed = 0
@@ -850,10 +854,15 @@ class Model:
         """A prior beat accepted into the FIFO. Returns False while the FIFO is full."""
         if len(self.prior_fifo) >= PRIOR_DEPTH:
             return False
-        self.prior_fifo.append((tuser, int(tlast), tdata))
+        beat = (tuser_fields(tuser), tdata)
+        self.prior_fifo.append((tuser, int(tlast), tdata, beat == self.last_beat))
+        self.last_beat = beat
         self.prior_beats += 1
         self._drop()
         return True
+
+    def _late_tags(self, weak):
+        return [tag for tag, entry_weak in self.late if entry_weak == weak]
 
     def _drop(self):
         """Late beats dropped from the head. The list is kept oldest first."""
@@ -863,21 +872,28 @@ class Model:
                 # Owed beats belong to vectors older than every entry, so the
                 # count drops them whatever their tag and leaves the list.
                 self.owed -= 1
-            elif tag in self.late:
-                # the oldest equal entry and every older one
-                del self.late[: self.late.index(tag) + 1]
+            elif tag in self._late_tags(weak=False):
+                # the oldest equal entry, firm or weak, and every older one
+                oldest = [entry_tag for entry_tag, _ in self.late].index(tag)
+                del self.late[: oldest + 1]
             else:
                 return
             self.prior_fifo.pop(0)
             self.pairing[self.late_owner][1] += 1
 
     def _join_late(self, tag, expiry=False):
-        """A vector joins the list. Pushing out an entry at an expiry without a beat owes a beat."""
+        """A vector joins the list as a firm entry. Pushing out an entry at an
+        expiry without a beat owes a beat."""
         if len(self.late) == LATE_DEPTH:
             del self.late[0]
             if expiry:
                 self.owed = min(OWED_MAX, self.owed + 1)
-        self.late.append(tag)
+        self.late.append((tag, False))
+
+    def head_suspect(self):
+        """The head beat repeats or equals a weak entry. The head is never late here."""
+        tuser, _, _, repeat = self.prior_fifo[0]
+        return repeat or tuser_fields(tuser) in self._late_tags(weak=True)
 
     def vec_decision(self, tuser):
         """``"held"`` or the record status of the vector at the head.
@@ -921,20 +937,25 @@ class Model:
             self.pairing.append(["N", 0])
             self._join_late((ctx, tone, gen), expiry=True)
         else:
-            beat_user, _, beat_data = self.prior_fifo[0]
-            mismatch = tuser_fields(beat_user) != (ctx, tone, gen)
+            beat_user, _, beat_data, _ = self.prior_fifo[0]
+            beat_tag = tuser_fields(beat_user)
+            mismatch = beat_tag != (ctx, tone, gen)
             if mismatch:
-                kind = "M" if self.refused else "K"
+                kind = "M" if self.refused or self.head_suspect() else "K"
                 self._join_late((ctx, tone, gen))
             else:
                 kind = "T"
                 record.prior = prior_llrs(beat_data, self.build)
                 # A beat is taken only while the owed count is zero, so a
-                # match has only the list to empty.
-                self.late.clear()
-                # the vector's own beat may still follow a refused one
-                if self.refused:
+                # match has only the list to change. A refused beat or one
+                # equal to a weak entry may have belonged to no vector, so
+                # the entries stay, weak, and this vector's own beat may
+                # still follow.
+                if self.refused or beat_tag in self._late_tags(weak=True):
+                    self.late = [(entry_tag, True) for entry_tag, _ in self.late]
                     self._join_late((ctx, tone, gen))
+                else:
+                    self.late.clear()
 
             # a refused beat stays at the head for the next vector
             self.refused = kind == "K"

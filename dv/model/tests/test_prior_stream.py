@@ -157,14 +157,15 @@ def test_lost_last_beat_of_a_packet_gives_one_prior_record():
     assert not model.prior_fifo and not model.late and not model.owed
 
 
-def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
+def test_repeated_last_beat_of_a_packet_gives_one_prior_record():
     case, _, items = packets("repeated_last_beat", 40)
     send_vectors(case, items)
     send_beats(case, items[:4] + items[3:])
     records, model = run(case)
-    # vector 4 refuses the copy, vector 5 consumes it, and the beats of 4 and 5 are late
-    expect(records, items, {4, 5})
-    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "K 0", "M 2", "T 0"]
+    # the copy repeats, so vector 4 consumes it with a PRIOR record and
+    # joins the list, and beat 4 is late
+    expect(records, items, {4})
+    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "M 1", "T 0", "T 0"]
     assert not model.prior_fifo and not model.late and not model.owed
 
 
@@ -374,15 +375,16 @@ def test_owed_count_saturates():
     for index in range(top.LATE_DEPTH + top.OWED_MAX + 1):
         model.admit(top.make_tuser(0, index % 16, 0, prior=True), 0, 0, PRIOR, beat=False)
     assert model.owed == top.OWED_MAX
-    assert [tone for _, tone, _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    assert [tone for (_, tone, _), _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    assert not any(weak for _, weak in model.late)
     # while the count is not zero every beat lowers it, one on an entry too
     model.prior_beat(top.make_tuser(1, 0, 0), 0, 0)
     for _ in range(top.OWED_MAX - 1):
-        model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+        model.prior_beat(top.make_tuser(*model.late[1][0]), 0, 0)
         assert len(model.late) == top.LATE_DEPTH
     assert model.owed == 0
     # then a beat on an entry takes it and the older one
-    model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+    model.prior_beat(top.make_tuser(*model.late[1][0]), 0, 0)
     assert model.owed == 0 and len(model.late) == top.LATE_DEPTH - 2
     assert model.prior_fifo == [] and model.pairing[-1] == ["N", top.OWED_MAX + 1]
 
@@ -444,22 +446,39 @@ def test_expiry_with_mismatched_beat_fails_the_generation():
 # Cycle-level agreement
 # ----------------------------------------------------------------------------
 def random_streams(rng):
-    """Vectors ``(tag, prior)`` over two contexts and their beats, with a few faults."""
-    vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
-    beats = [tag for tag, prior in vectors if prior]
+    """Vectors ``(tag, prior)`` over two contexts and their beats ``(tag, data)``, with a few faults.
+
+    Every beat of the fault-free stream has its own data, so only a fault
+    repeats a beat.
+    """
+    if rng.random() < 0.5:
+        vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
+    else:
+        # few tags, so neighbours alternate or share a tag
+        pool = [(ctx, tone, 0) for ctx in range(2) for tone in range(2)][: rng.randrange(2, 5)]
+        vectors = [(rng.choice(pool), rng.random() < 0.85) for _ in range(60)]
+    beats = [(tag, index) for index, (tag, prior) in enumerate(vectors) if prior]
+    stray = len(vectors)
     for _ in range(rng.randrange(1, 4)):
-        kind = rng.choice(["lost", "repeat", "wrong", "next", "extra", "extra2"])
+        kind = rng.choice(["lost", "repeat", "wrong", "next", "twin", "extra", "extra2"])
         at = rng.randrange(len(beats) - 1)
         if kind == "lost":
             del beats[at]
         elif kind == "repeat":
             beats.insert(at, beats[at])
         elif kind == "wrong":
-            beats[at] = beats[at][:2] + (1,)
+            beats[at] = (beats[at][0][:2] + (1,), beats[at][1])
         elif kind == "next":
+            beats[at] = (beats[at + 1][0], beats[at][1])
+        elif kind == "twin":
+            # the beat is lost and the next one sent twice in its place
             beats[at] = beats[at + 1]
         else:
-            beats[at:at] = [(3, 7, 0)] * (2 if kind == "extra2" else 1)
+            # two stray beats, the second a copy of the first or not
+            count = 2 if kind == "extra2" else 1
+            data = [stray, stray if rng.random() < 0.5 else stray + 1][:count]
+            beats[at:at] = [((3, 7, 0), value) for value in data]
+            stray += 2
     return vectors, beats
 
 
@@ -474,17 +493,22 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     """
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
-    seen = {"owed drops": 0, "entry drops": 0, "owing push-outs": 0, "refused matches": 0}
+    seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "owing push-outs": 0,
+            "refused matches": 0, "weak matches": 0, "suspect mismatches": 0, "repeat matches": 0}
+    last = None
     refused = False
     owed = 0
     owner = None
     hold = 0
     cycle = 0
     last_event = 0
-    while len(admitted) < len(vectors) or cycle <= last_event + 50:
+    # a vector that waits for good ends the stream once nothing has moved for a while
+    while (len(admitted) < len(vectors) and cycle <= last_event + 1000) or cycle <= last_event + 50:
         held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
-        head = fifo[0] if fifo and fifo[0][1] <= cycle - 2 else None
-        drop = head if head is not None and (head[0] in late or owed) else None
+        firm = [entry for entry, weak in late if not weak]
+        weak = [entry for entry, weak in late if weak]
+        head = fifo[0] if fifo and fifo[0]["cycle"] <= cycle - 2 else None
+        drop = head if head is not None and (head["tag"] in firm or owed) else None
         if drop is not None:
             pairing[owner][1] += 1
         kind = vector_tag = None
@@ -493,7 +517,12 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
             if not prior:
                 kind = "-"
             elif head is not None and drop is None:
-                kind = "T" if head[0] == vector_tag else "M" if refused else "K"
+                suspect = head["repeat"] or head["tag"] in weak
+                kind = "T" if head["tag"] == vector_tag else "M" if refused or suspect else "K"
+                if kind == "M" and suspect:
+                    seen["suspect mismatches"] += 1
+                if kind == "T" and head["repeat"]:
+                    seen["repeat matches"] += 1
             else:
                 hold += 1
                 kind = "N" if limit and hold >= limit else None
@@ -512,31 +541,38 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
                 owed -= 1
                 seen["owed drops"] += 1
             else:
-                del late[: late.index(drop[0]) + 1]
+                oldest = [entry for entry, _ in late].index(drop["tag"])
+                seen["weak entry drops"] += late[oldest][1]
+                del late[: oldest + 1]
                 seen["entry drops"] += 1
         if kind in ("T", "M"):
             fifo.pop(0)
             leaves.append(cycle)
+        joins = kind in ("K", "M", "N")
         if kind == "T":
             # a beat is taken only while nothing is owed
             assert owed == 0
-            late.clear()
-            if refused:
-                late.append(vector_tag)
-                seen["refused matches"] += 1
-        if kind in ("K", "M", "N"):
+            if refused or head["tag"] in weak:
+                seen["refused matches" if refused else "weak matches"] += 1
+                late = [(entry, True) for entry, _ in late]
+                joins = True
+            else:
+                late.clear()
+        if joins:
             if len(late) == top.LATE_DEPTH:
                 del late[0]
                 if kind == "N":
                     owed = min(top.OWED_MAX, owed + 1)
                     seen["owing push-outs"] += 1
-            late.append(vector_tag)
+            late.append((vector_tag, False))
         if kind in ("T", "K", "M"):
             refused = kind == "K"
 
         open_ = stall is None or len(accepts) < stall[0] or len(admitted) >= stall[1]
         if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and open_ and rng.random() < beat_chance:
-            fifo.append((beats[len(accepts)], cycle))
+            beat = beats[len(accepts)]
+            fifo.append({"tag": beat[0], "cycle": cycle, "repeat": beat == last})
+            last = beat
             accepts.append(cycle)
         if kind is not None or drop is not None or accepts[-1:] == [cycle]:
             last_event = cycle
@@ -585,7 +621,8 @@ def model_pairing(vectors, beats, stall=None, expire=False):
     def offer():
         nonlocal sent
         while sent < len(beats) and (stall is None or sent < stall[0] or len(model.pairing) >= stall[1]):
-            if not model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+            tag, data = beats[sent]
+            if not model.prior_beat(top.make_tuser(*tag), 0, data):
                 return
             sent += 1
 
@@ -604,20 +641,25 @@ def model_pairing(vectors, beats, stall=None, expire=False):
 
 def test_cycle_level_pairing_agrees_with_the_model():
     rng = random.Random("prior_cycle_agreement")
+    seen = {}
     compared = 0
     for _ in range(150):
         vectors, beats = random_streams(rng)
         expected = model_pairing(vectors, beats)
         for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
-            pairing, accepts, leaves, admitted, _ = cycle_stream(vectors, beats, rng, vector_chance,
-                                                                 beat_chance, 0)
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 0)
             if expected is None:
                 assert len(admitted) < len(vectors)
                 continue
             assert pairing == expected
             assert departures_from_lines(pairing, accepts, admitted) == leaves
             compared += 1
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
     assert compared >= 300
+    assert seen["suspect mismatches"] >= 50 and seen["weak matches"] >= 50 and seen["refused matches"] >= 50
+    assert seen["repeat matches"] >= 10 and seen["weak entry drops"] >= 10
 
 
 def test_cycle_level_stalls_agree_with_the_model():
@@ -639,12 +681,13 @@ def test_cycle_level_stalls_agree_with_the_model():
                 seen[name] = seen.get(name, 0) + count
     assert compared == 120
     assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
+    assert seen["suspect mismatches"] >= 10 and seen["weak matches"] >= 10
 
 
 def test_cycle_level_long_stall_agrees_with_the_model():
     rng = random.Random("prior_cycle_long_stall")
     vectors = [((0, i % LONG_STALL_PERIOD, 0), True) for i in range(74)]
-    beats = [tag for tag, _ in vectors]
+    beats = [(tag, index) for index, (tag, _) in enumerate(vectors)]
     stall = (2, 42)
     expected = model_pairing(vectors, beats, stall, expire=True)
     assert expected == [["T", 0]] * 2 + [["N", 0]] * 39 + [["N", 40]] + [["T", 0]] * 32
@@ -683,13 +726,13 @@ def test_reset_clears_refused_mark_late_list_and_owed_count():
     send_vectors(case, items[:4])
     send_beats(case, items[:3] + items[4:5])
     _, model = run(case)
-    assert model.refused and model.late == [tag(items[3])] and len(model.prior_fifo) == 1
+    assert model.refused and model.late == [(tag(items[3]), False)] and len(model.prior_fifo) == 1
     model.reset()
     assert not model.refused and model.late == [] and model.prior_fifo == []
 
     case, items = stall("reset_owed", range(8), range(2, 8))
     _, model = run(case)
-    assert model.late == [tag(item) for item in items[4:]] and model.owed == 2
+    assert model.late == [(tag(item), False) for item in items[4:]] and model.owed == 2
     model.reset()
     assert model.late == [] and model.owed == 0
 
@@ -705,7 +748,7 @@ def test_pairing_is_written_for_every_vector(tmp_path):
                if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
     assert len(lines) == len(vectors) == 16
     assert all(re.fullmatch(r"-|[TKMN] \d+", line) for line in lines)
-    assert lines[3:8] == ["T 0", "K 0", "M 2", "T 0", "T 0"]
+    assert lines[3:8] == ["T 0", "M 1", "T 0", "T 0", "T 0"]
     assert lines[9] == "-"
     beats = [line.split() for line in (tmp_path / "prior.txt").read_text().splitlines()
              if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
