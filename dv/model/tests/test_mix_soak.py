@@ -48,8 +48,9 @@ def test_every_beat_is_taken_or_dropped(monkeypatch):
 
 
 def test_prior_records_come_from_pairing_alone(monkeypatch):
-    # every PRIOR record is a refusal, the consumption of a refused beat or
-    # an expiry without a beat, and none is left to a prior wait by timing
+    # every PRIOR record is a refusal, the consumption of a refused or
+    # suspect beat or an expiry without a beat, and none is left to a prior
+    # wait by timing
     _, records, model, _ = run_soak(NAME, monkeypatch)
     kinds = [kind for kind, _ in model.pairing]
     assert len(kinds) == len(records)

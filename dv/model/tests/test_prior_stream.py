@@ -23,6 +23,10 @@ TWO_CTX_PACKETS = (4, 3)
 # tones of the long stall repeat with this period
 LONG_STALL_PERIOD = 32
 
+# hold limit and vector count of the recovery traffic
+RECOVERY_HOLD_LIMIT = 500
+RECOVERY_VECTORS = 80
+
 
 def run_case(name):
     """Records and pairing of every phase of a scenario."""
@@ -440,6 +444,379 @@ def test_expiry_with_mismatched_beat_fails_the_generation():
     assert kinds(model) == ["K 0", "M 1", "T 0", "T 0", "T 0", "T 0"]
     assert model.contexts[1].failed
     assert model.counters["hold"] == 0 and model.counters["prior"] == 2
+
+
+# ----------------------------------------------------------------------------
+# Repeat marks and weak entries
+# ----------------------------------------------------------------------------
+def ready_model():
+    model = top.Model()
+    for c in model.contexts:
+        c.state = top.READY
+    return model
+
+
+def offer_beat(model, beat_tag, data):
+    assert model.prior_beat(top.make_tuser(*beat_tag), 0, data)
+
+
+def offer_vector(model, vector_tag):
+    tuser = top.make_tuser(*vector_tag, prior=True)
+    assert model.vec_decision(tuser) == OK
+    model.admit(tuser, 0, 0, OK)
+    return model.records[-1]
+
+
+def test_repeat_mark_compares_tag_and_data():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 7)
+    offer_beat(model, (0, 1, 0), 7)
+    offer_beat(model, (0, 1, 0), 8)
+    offer_beat(model, (1, 1, 0), 8)
+    # only the copy of the beat accepted last before it repeats
+    assert [beat[3] for beat in model.prior_fifo] == [False, True, False, False]
+
+
+def test_repeat_mark_spans_a_consumed_beat():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 7)
+    offer_vector(model, (0, 1, 0))
+    offer_beat(model, (0, 1, 0), 7)
+    # the copy repeats although its original has left the FIFO
+    assert model.prior_fifo[0][3] and model.head_suspect()
+
+
+def test_reset_clears_the_last_beat():
+    # without a reset the copy is suspect, so vector 1 consumes it with a
+    # PRIOR record and beat 1 is late
+    model = ready_model()
+    offer_beat(model, (0, 0, 0), 7)
+    offer_vector(model, (0, 0, 0))
+    offer_beat(model, (0, 0, 0), 7)
+    offer_beat(model, (0, 1, 0), 8)
+    assert offer_vector(model, (0, 1, 0)).status == PRIOR
+    assert [kind for kind, _ in model.pairing] == ["T", "M"]
+    assert model.prior_fifo == [] and not model.refused
+
+    # after a reset the same beat is the first and does not repeat, so
+    # vector 1 refuses it and vector 0 of the next round consumes it
+    model.reset()
+    assert model.last_beat is None
+    for c in model.contexts:
+        c.state = top.READY
+    offer_beat(model, (0, 0, 0), 7)
+    assert not model.prior_fifo[0][3] and not model.head_suspect()
+    assert offer_vector(model, (0, 1, 0)).status == PRIOR
+    assert model.refused and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert [kind for kind, _ in model.pairing] == ["K", "T"]
+
+
+def test_suspect_repeat_is_consumed_not_refused():
+    model = ready_model()
+    for tone in range(3):
+        offer_beat(model, (0, tone, 0), tone)
+    offer_beat(model, (0, 2, 0), 2)
+    for tone in range(3):
+        offer_vector(model, (0, tone, 0))
+    assert model.head_suspect() and not model.late
+
+    # vector 3 meets the copy of beat 2: consumed with a PRIOR record, never
+    # left refused, and its own beat is late when it arrives
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert not model.refused and model.prior_fifo == []
+    assert model.late == [((0, 3, 0), False)]
+    offer_beat(model, (0, 3, 0), 3)
+    offer_beat(model, (0, 4, 0), 4)
+    assert model.late == [] and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 4, 0)).status == OK
+    assert model.pairing == [["T", 0]] * 3 + [["M", 1], ["T", 0]]
+
+
+def test_suspect_weak_entry_is_consumed_not_refused():
+    model = ready_model()
+    # beat X carries the tag of vector 4 and stands before beat 3
+    for tone in range(3):
+        offer_beat(model, (0, tone, 0), tone)
+    offer_beat(model, (0, 4, 0), 99)
+    for tone in range(3):
+        offer_vector(model, (0, tone, 0))
+
+    # vector 3 refuses X, and vector 4 consumes it as its own
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert model.refused and model.late == [((0, 3, 0), False)]
+    record = offer_vector(model, (0, 4, 0))
+    assert record.status == OK
+    assert np.array_equal(record.prior, top.prior_llrs(99, top.DEFAULT))
+    assert model.late == [((0, 3, 0), True), ((0, 4, 0), False)]
+
+    # beat 3 equals the weak entry: suspect, so vector 5 consumes it
+    offer_beat(model, (0, 3, 0), 3)
+    assert model.head_suspect()
+    assert offer_vector(model, (0, 5, 0)).status == PRIOR
+    assert not model.refused and model.prior_fifo == []
+    assert model.late == [((0, 3, 0), True), ((0, 4, 0), False), ((0, 5, 0), False)]
+
+    # beats 4 and 5 are late, and beat 4 also takes the older weak entry
+    offer_beat(model, (0, 4, 0), 4)
+    assert model.late == [((0, 5, 0), False)]
+    offer_beat(model, (0, 5, 0), 5)
+    offer_beat(model, (0, 6, 0), 6)
+    assert model.late == [] and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 6, 0)).status == OK
+    assert [kind for kind, _ in model.pairing] == ["T"] * 3 + ["K", "T", "M", "T"]
+    assert model.pairing[5] == ["M", 2]
+
+
+def test_weak_entry_is_not_late():
+    model = ready_model()
+    offer_beat(model, (0, 5, 0), 50)
+    assert offer_vector(model, (0, 0, 0)).status == PRIOR
+    assert offer_vector(model, (0, 5, 0)).status == OK
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), False)]
+    # a beat equal to the weak entry stays at the head and a vector of its
+    # tag consumes it as its own, and every entry turns weak
+    offer_beat(model, (0, 0, 0), 0)
+    assert len(model.prior_fifo) == 1 and model.head_suspect()
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+
+
+def test_weak_list_pushes_out_without_owing():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 10)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 1, 0))
+    # each beat equals a weak entry, so each match keeps the list
+    for tone in (0, 1, 0, 1):
+        offer_beat(model, (0, tone, 0), 100 + len(model.pairing))
+        assert offer_vector(model, (0, tone, 0)).status == OK
+    # six vectors joined a list of four: the two oldest are out and nothing is owed
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), True), ((0, 0, 0), True), ((0, 1, 0), False)]
+    assert model.owed == 0
+    assert [kind for kind, _ in model.pairing] == ["K"] + ["T"] * 5
+
+
+def test_matching_repeat_empties_the_list():
+    model = ready_model()
+    offer_beat(model, (0, 0, 0), 3)
+    offer_beat(model, (0, 0, 0), 3)
+    # a copy that meets a vector of its own tag is its beat, and the list stays empty
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert model.pairing == [["T", 0], ["T", 0]] and model.late == []
+
+
+def test_drop_takes_the_oldest_equal_entry_even_when_weak():
+    model = ready_model()
+    offer_beat(model, (0, 5, 0), 50)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 5, 0))
+    offer_beat(model, (0, 0, 0), 0)
+    offer_vector(model, (0, 0, 0))
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+    # a beat of tone 0 is late on the firm entry but takes the weak one,
+    # the oldest of its tag, so the next beat of tone 0 is late as well
+    offer_beat(model, (0, 0, 0), 1)
+    assert model.prior_fifo == [] and model.late == [((0, 5, 0), True), ((0, 0, 0), False)]
+    offer_beat(model, (0, 0, 0), 2)
+    assert model.prior_fifo == [] and model.late == []
+    assert model.pairing[-1] == ["T", 2]
+
+
+def test_suspect_mismatch_joins_and_pushes_out_a_weak_entry():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 10)
+    offer_beat(model, (0, 2, 0), 20)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 1, 0))
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert offer_vector(model, (0, 4, 0)).status == PRIOR
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False)]
+
+    # a beat equal to the weak entry is suspect, and the vector that
+    # consumes it pushes that entry out
+    offer_beat(model, (0, 0, 0), 0)
+    assert len(model.prior_fifo) == 1 and model.head_suspect()
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert model.late == [((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False), ((0, 3, 0), False)]
+
+    # tone 3 is on the list twice: the drop takes the older entry and that of tone 1
+    offer_beat(model, (0, 3, 0), 30)
+    assert model.late == [((0, 4, 0), False), ((0, 3, 0), False)]
+    assert [kind for kind, _ in model.pairing] == ["K", "T", "K", "M", "M"]
+    assert model.pairing[-1] == ["M", 1]
+
+
+# ----------------------------------------------------------------------------
+# Recovery in traffic of few tags
+# ----------------------------------------------------------------------------
+def setup_at(name, specs, hold_limit=RECOVERY_HOLD_LIMIT):
+    """Contexts of NSS 1, QPSK, K 1, M 0 with the ``(LENGTH, BASE)`` of ``specs``, all READY."""
+    case = CASES.Case(name)
+    links = [CASES.Link(case, 1, [CASES.QPSK], 12.0, length) for length, _ in specs]
+
+    def program(ctx, spec, _):
+        case.program(ctx, spec[0], k=1, m=0, base=specs[ctx][1], arm_gen=0)
+
+    CASES.write_ready(case, [(link, 1, 0) for link in links], program, hold_limit)
+    return case, links
+
+
+def with_copy(items, index):
+    """The beats of ``items`` with PRIOR set, that of ``index`` sent twice in a row."""
+    beats = [item for item in items if item["prior"]]
+    return beats[: index + 1] + beats[index:]
+
+
+def prior_kinds(model, items):
+    """Pairing lines of the vectors with PRIOR set."""
+    return [line for line, item in zip(kinds(model), items) if item["prior"]]
+
+
+def test_repeat_in_two_tone_traffic():
+    case, (link,) = setup_at("recover_two_tones", [(2, 0)])
+    items = [vector(case, link, 0, i % 2, tlast=i % 2 == 1) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    # vector 8 consumes the copy with a PRIOR record and beat 8 is late
+    expect(records, items, {8})
+    assert kinds(model) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 71
+
+
+def test_repeat_in_two_contexts_by_turns():
+    case, links = setup_at("recover_two_contexts", [(8, 0), (8, 16)])
+    items = [vector(case, links[i % 2], i % 2, 5, tlast=True) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    expect(records, items, {8})
+    assert kinds(model) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 71
+
+
+def test_repeat_with_prior_on_half_the_tones():
+    case, (link,) = setup_at("recover_half_prior", [(4, 0)])
+    items = [vector(case, link, 0, i % 4, tlast=i % 4 == 3, prior=i % 2 == 0) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    # vector 8 with PRIOR set is vector 16 of the stream
+    assert items[16]["prior"] and items[16]["tone"] == 0
+    expect(records, items, {16})
+    assert prior_kinds(model, items) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 31
+    assert kinds(model).count("-") == 40
+
+
+def test_repeat_in_packets_of_two_orders():
+    case, (link,) = setup_at("recover_two_orders", [(4, 0)])
+    orders = ([0, 1, 2, 3], [1, 3, 0, 2])
+    items = [vector(case, link, 0, orders[(i // 4) % 2][i % 4], tlast=i % 4 == 3) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 6))
+    records, model = run(case)
+    assert items[6]["tone"] == 0 and items[7]["tone"] == 2
+    expect(records, items, {7})
+    assert kinds(model) == ["T 0"] * 7 + ["M 1"] + ["T 0"] * 72
+
+
+def test_beat_of_a_prior_clear_vector_in_three_tone_packets():
+    case, (link,) = setup_at("recover_clear_beat", [(3, 0)])
+    items = [vector(case, link, 0, i % 3, tlast=i % 3 == 2) for i in range(RECOVERY_VECTORS - 1)]
+    clear = vector(case, link, 0, 1, prior=False)
+    stream = items[:3] + [clear] + items[3:]
+    send_vectors(case, stream)
+    send_beats(case, items[:3] + [clear] + items[3:])
+    records, model = run(case)
+    # vector 3 refuses the extra beat and vector 4 consumes it as its own.
+    # Beat 3 then equals a weak entry and vector 5 consumes it with a PRIOR
+    # record, and beats 4 and 5 are late.
+    expect(records, stream, {4, 6}, taken={5: clear["llrs"]})
+    assert kinds(model) == ["T 0"] * 3 + ["-", "K 0", "T 0", "M 2"] + ["T 0"] * 73
+
+
+def test_lost_beat_in_alternating_traffic():
+    case, (link,) = setup_at("lost_alternating", [(2, 0)])
+    items = [vector(case, link, 0, i % 2) for i in range(24)]
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    # vector 3 refuses beat 4, vector 4 consumes it and each later beat
+    # equals a weak entry, so the list keeps the last four vectors
+    expect(records, items, {3})
+    assert kinds(model) == ["T 0"] * 3 + ["K 0"] + ["T 0"] * 20
+    assert model.late == [(tag(item), True) for item in items[-4:-1]] + [(tag(items[-1]), False)]
+
+
+def test_equal_neighbours_take_their_own_equal_beats():
+    case, (link,) = setup_at("equal_neighbours", [(4, 0)])
+    items = [vector(case, link, 0, i // 2) for i in range(8)]
+    for first, second in zip(items[::2], items[1::2]):
+        second["llrs"] = first["llrs"].copy()
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    # every second beat repeats and meets a vector of its own tag
+    expect(records, items, set())
+    assert kinds(model) == ["T 0"] * 8 and model.late == []
+
+
+def test_two_contexts_repeated_ninth_beat():
+    case, items = two_contexts("two_ctx_repeated")
+    send_vectors(case, items)
+    send_beats(case, items[:9] + items[8:])
+    records, model = run(case, orders=1)
+    expect(records, items, {9})
+    assert kinds(model)[7:11] == ["T 0", "T 0", "M 1", "T 0"]
+
+
+# ----------------------------------------------------------------------------
+# Traffic that the rules cannot tell from another fault
+# ----------------------------------------------------------------------------
+def test_lost_beat_between_equal_beats_gives_two_prior_records():
+    case, (link,) = setup("lost_between_equal", [16])
+    items = [vector(case, link, 0, tone) for tone in (0, 1, 2, 1, 3, 4, 5, 6)]
+    items[3]["llrs"] = items[1]["llrs"].copy()
+    send_vectors(case, items)
+    send_beats(case, items[:2] + items[3:])
+    records, model = run(case)
+    # beat 2 is lost, and beat 3 equals beat 1 in tag and LLRs: vector 2
+    # consumes it for a copy, vector 3 refuses beat 4 and vector 4 consumes
+    # it, and vector 5 on take their own beats
+    expect(records, items, {2, 3})
+    assert kinds(model) == ["T 0", "T 0", "M 0", "K 0", "T 0", "T 0", "T 0", "T 0"]
+
+
+def clear_beat_in_alternation(name, carried):
+    """Tones 0, 1 by turns from vector 1 to 5, an extra beat of tone ``carried``
+    ahead of beat 1, and a vector of tone 2 that breaks the alternation."""
+    case, (link,) = setup(name, [16])
+    items = [vector(case, link, 0, tone) for tone in (3, 0, 1, 0, 1, 0, 2, 4, 5)]
+    extra = vector(case, link, 0, carried, prior=False)
+    stream = items[:1] + [extra] + items[1:]
+    send_vectors(case, stream)
+    send_beats(case, items[:1] + [extra] + items[1:])
+    records, model = run(case)
+    return records, model, stream
+
+
+def test_clear_beat_with_the_tag_of_v_in_alternation():
+    records, model, stream = clear_beat_in_alternation("clear_beat_tag_v", 0)
+    # v (vector 2) takes the extra beat, v + 1 refuses beat v, and from v + 2
+    # each vector takes the beat of the vector two before it until v + 5
+    # breaks the alternation with a PRIOR record
+    taken = {2: stream[1]["llrs"], 4: stream[2]["llrs"], 5: stream[3]["llrs"], 6: stream[4]["llrs"]}
+    expect(records, stream, {3, 7}, taken=taken)
+    assert kinds(model) == ["T 0", "-", "T 0", "K 0", "T 0", "T 0", "T 0", "M 2", "T 0", "T 0"]
+    assert model.late == []
+
+
+def test_clear_beat_with_the_tag_of_v_plus_one_in_alternation():
+    records, model, stream = clear_beat_in_alternation("clear_beat_tag_v1", 1)
+    taken = {3: stream[1]["llrs"], 4: stream[2]["llrs"], 5: stream[3]["llrs"], 6: stream[4]["llrs"]}
+    expect(records, stream, {2, 7}, taken=taken)
+    assert kinds(model) == ["T 0", "-", "K 0", "T 0", "T 0", "T 0", "T 0", "M 2", "T 0", "T 0"]
+    assert model.late == []
 
 
 # ----------------------------------------------------------------------------
