@@ -23,6 +23,10 @@ TWO_CTX_PACKETS = (4, 3)
 # tones of the long stall repeat with this period
 LONG_STALL_PERIOD = 32
 
+# hold limit and vector count of the recovery traffic
+RECOVERY_HOLD_LIMIT = 500
+RECOVERY_VECTORS = 80
+
 
 def run_case(name):
     """Records and pairing of every phase of a scenario."""
@@ -157,14 +161,15 @@ def test_lost_last_beat_of_a_packet_gives_one_prior_record():
     assert not model.prior_fifo and not model.late and not model.owed
 
 
-def test_repeated_last_beat_of_a_packet_gives_two_prior_records():
+def test_repeated_last_beat_of_a_packet_gives_one_prior_record():
     case, _, items = packets("repeated_last_beat", 40)
     send_vectors(case, items)
     send_beats(case, items[:4] + items[3:])
     records, model = run(case)
-    # vector 4 refuses the copy, vector 5 consumes it, and the beats of 4 and 5 are late
-    expect(records, items, {4, 5})
-    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "K 0", "M 2", "T 0"]
+    # the copy repeats, so vector 4 consumes it with a PRIOR record and
+    # joins the list, and beat 4 is late
+    expect(records, items, {4})
+    assert kinds(model)[:7] == ["T 0", "T 0", "T 0", "T 0", "M 1", "T 0", "T 0"]
     assert not model.prior_fifo and not model.late and not model.owed
 
 
@@ -374,15 +379,16 @@ def test_owed_count_saturates():
     for index in range(top.LATE_DEPTH + top.OWED_MAX + 1):
         model.admit(top.make_tuser(0, index % 16, 0, prior=True), 0, 0, PRIOR, beat=False)
     assert model.owed == top.OWED_MAX
-    assert [tone for _, tone, _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    assert [tone for (_, tone, _), _ in model.late] == [(top.OWED_MAX + i + 1) % 16 for i in range(top.LATE_DEPTH)]
+    assert not any(weak for _, weak in model.late)
     # while the count is not zero every beat lowers it, one on an entry too
     model.prior_beat(top.make_tuser(1, 0, 0), 0, 0)
     for _ in range(top.OWED_MAX - 1):
-        model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+        model.prior_beat(top.make_tuser(*model.late[1][0]), 0, 0)
         assert len(model.late) == top.LATE_DEPTH
     assert model.owed == 0
     # then a beat on an entry takes it and the older one
-    model.prior_beat(top.make_tuser(*model.late[1]), 0, 0)
+    model.prior_beat(top.make_tuser(*model.late[1][0]), 0, 0)
     assert model.owed == 0 and len(model.late) == top.LATE_DEPTH - 2
     assert model.prior_fifo == [] and model.pairing[-1] == ["N", top.OWED_MAX + 1]
 
@@ -441,25 +447,415 @@ def test_expiry_with_mismatched_beat_fails_the_generation():
 
 
 # ----------------------------------------------------------------------------
+# Repeat marks and weak entries
+# ----------------------------------------------------------------------------
+def ready_model():
+    model = top.Model()
+    for c in model.contexts:
+        c.state = top.READY
+    return model
+
+
+def offer_beat(model, beat_tag, data):
+    assert model.prior_beat(top.make_tuser(*beat_tag), 0, data)
+
+
+def offer_vector(model, vector_tag):
+    tuser = top.make_tuser(*vector_tag, prior=True)
+    assert model.vec_decision(tuser) == OK
+    model.admit(tuser, 0, 0, OK)
+    return model.records[-1]
+
+
+def test_repeat_mark_compares_tag_and_data():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 7)
+    offer_beat(model, (0, 1, 0), 7)
+    offer_beat(model, (0, 1, 0), 8)
+    offer_beat(model, (1, 1, 0), 8)
+    # only the copy of the beat accepted last before it repeats
+    assert [beat[3] for beat in model.prior_fifo] == [False, True, False, False]
+
+
+def test_repeat_mark_spans_a_consumed_beat():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 7)
+    offer_vector(model, (0, 1, 0))
+    offer_beat(model, (0, 1, 0), 7)
+    # the copy repeats although its original has left the FIFO
+    assert model.prior_fifo[0][3] and model.head_suspect()
+
+
+def test_reset_clears_the_last_beat():
+    # without a reset the copy is suspect, so vector 1 consumes it with a
+    # PRIOR record and beat 1 is late
+    model = ready_model()
+    offer_beat(model, (0, 0, 0), 7)
+    offer_vector(model, (0, 0, 0))
+    offer_beat(model, (0, 0, 0), 7)
+    offer_beat(model, (0, 1, 0), 8)
+    assert offer_vector(model, (0, 1, 0)).status == PRIOR
+    assert [kind for kind, _ in model.pairing] == ["T", "M"]
+    assert model.prior_fifo == [] and not model.refused
+
+    # after a reset the same beat is the first and does not repeat, so
+    # vector 1 refuses it and vector 0 of the next round consumes it
+    model.reset()
+    assert model.last_beat is None
+    for c in model.contexts:
+        c.state = top.READY
+    offer_beat(model, (0, 0, 0), 7)
+    assert not model.prior_fifo[0][3] and not model.head_suspect()
+    assert offer_vector(model, (0, 1, 0)).status == PRIOR
+    assert model.refused and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert [kind for kind, _ in model.pairing] == ["K", "T"]
+
+
+def test_suspect_repeat_is_consumed_not_refused():
+    model = ready_model()
+    for tone in range(3):
+        offer_beat(model, (0, tone, 0), tone)
+    offer_beat(model, (0, 2, 0), 2)
+    for tone in range(3):
+        offer_vector(model, (0, tone, 0))
+    assert model.head_suspect() and not model.late
+
+    # vector 3 meets the copy of beat 2: consumed with a PRIOR record, never
+    # left refused, and its own beat is late when it arrives
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert not model.refused and model.prior_fifo == []
+    assert model.late == [((0, 3, 0), False)]
+    offer_beat(model, (0, 3, 0), 3)
+    offer_beat(model, (0, 4, 0), 4)
+    assert model.late == [] and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 4, 0)).status == OK
+    assert model.pairing == [["T", 0]] * 3 + [["M", 1], ["T", 0]]
+
+
+def test_suspect_weak_entry_is_consumed_not_refused():
+    model = ready_model()
+    # beat X carries the tag of vector 4 and stands before beat 3
+    for tone in range(3):
+        offer_beat(model, (0, tone, 0), tone)
+    offer_beat(model, (0, 4, 0), 99)
+    for tone in range(3):
+        offer_vector(model, (0, tone, 0))
+
+    # vector 3 refuses X, and vector 4 consumes it as its own
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert model.refused and model.late == [((0, 3, 0), False)]
+    record = offer_vector(model, (0, 4, 0))
+    assert record.status == OK
+    assert np.array_equal(record.prior, top.prior_llrs(99, top.DEFAULT))
+    assert model.late == [((0, 3, 0), True), ((0, 4, 0), False)]
+
+    # beat 3 equals the weak entry: suspect, so vector 5 consumes it
+    offer_beat(model, (0, 3, 0), 3)
+    assert model.head_suspect()
+    assert offer_vector(model, (0, 5, 0)).status == PRIOR
+    assert not model.refused and model.prior_fifo == []
+    assert model.late == [((0, 3, 0), True), ((0, 4, 0), False), ((0, 5, 0), False)]
+
+    # beats 4 and 5 are late, and beat 4 also takes the older weak entry
+    offer_beat(model, (0, 4, 0), 4)
+    assert model.late == [((0, 5, 0), False)]
+    offer_beat(model, (0, 5, 0), 5)
+    offer_beat(model, (0, 6, 0), 6)
+    assert model.late == [] and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 6, 0)).status == OK
+    assert [kind for kind, _ in model.pairing] == ["T"] * 3 + ["K", "T", "M", "T"]
+    assert model.pairing[5] == ["M", 2]
+
+
+def test_weak_entry_is_not_late():
+    model = ready_model()
+    offer_beat(model, (0, 5, 0), 50)
+    assert offer_vector(model, (0, 0, 0)).status == PRIOR
+    assert offer_vector(model, (0, 5, 0)).status == OK
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), False)]
+    # a beat equal to the weak entry stays at the head and a vector of its
+    # tag consumes it as its own, and every entry turns weak
+    offer_beat(model, (0, 0, 0), 0)
+    assert len(model.prior_fifo) == 1 and model.head_suspect()
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+
+
+def test_weak_list_pushes_out_without_owing():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 10)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 1, 0))
+    # each beat equals a weak entry, so each match keeps the list
+    for tone in (0, 1, 0, 1):
+        offer_beat(model, (0, tone, 0), 100 + len(model.pairing))
+        assert offer_vector(model, (0, tone, 0)).status == OK
+    # six vectors joined a list of four: the two oldest are out and nothing is owed
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), True), ((0, 0, 0), True), ((0, 1, 0), False)]
+    assert model.owed == 0
+    assert [kind for kind, _ in model.pairing] == ["K"] + ["T"] * 5
+
+
+def test_matching_repeat_empties_the_list():
+    model = ready_model()
+    offer_beat(model, (0, 0, 0), 3)
+    offer_beat(model, (0, 0, 0), 3)
+    # a copy that meets a vector of its own tag is its beat, and the list stays empty
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert offer_vector(model, (0, 0, 0)).status == OK
+    assert model.pairing == [["T", 0], ["T", 0]] and model.late == []
+
+
+def test_drop_takes_the_oldest_equal_entry_even_when_weak():
+    model = ready_model()
+    offer_beat(model, (0, 5, 0), 50)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 5, 0))
+    offer_beat(model, (0, 0, 0), 0)
+    offer_vector(model, (0, 0, 0))
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+    # a beat of tone 0 is late on the firm entry but takes the weak one,
+    # the oldest of its tag, so the next beat of tone 0 is late as well
+    offer_beat(model, (0, 0, 0), 1)
+    assert model.prior_fifo == [] and model.late == [((0, 5, 0), True), ((0, 0, 0), False)]
+    offer_beat(model, (0, 0, 0), 2)
+    assert model.prior_fifo == [] and model.late == []
+    assert model.pairing[-1] == ["T", 2]
+
+
+def test_suspect_mismatch_joins_and_pushes_out_a_weak_entry():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 10)
+    offer_beat(model, (0, 2, 0), 20)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 1, 0))
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert offer_vector(model, (0, 4, 0)).status == PRIOR
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False)]
+
+    # a beat equal to the weak entry is suspect, and the vector that
+    # consumes it pushes that entry out
+    offer_beat(model, (0, 0, 0), 0)
+    assert len(model.prior_fifo) == 1 and model.head_suspect()
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert model.late == [((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False), ((0, 3, 0), False)]
+
+    # tone 3 is on the list twice: the drop takes the older entry and that of tone 1
+    offer_beat(model, (0, 3, 0), 30)
+    assert model.late == [((0, 4, 0), False), ((0, 3, 0), False)]
+    assert [kind for kind, _ in model.pairing] == ["K", "T", "K", "M", "M"]
+    assert model.pairing[-1] == ["M", 1]
+
+
+# ----------------------------------------------------------------------------
+# Recovery in traffic of few tags
+# ----------------------------------------------------------------------------
+def setup_at(name, specs, hold_limit=RECOVERY_HOLD_LIMIT):
+    """Contexts of NSS 1, QPSK, K 1, M 0 with the ``(LENGTH, BASE)`` of ``specs``, all READY."""
+    case = CASES.Case(name)
+    links = [CASES.Link(case, 1, [CASES.QPSK], 12.0, length) for length, _ in specs]
+
+    def program(ctx, spec, _):
+        case.program(ctx, spec[0], k=1, m=0, base=specs[ctx][1], arm_gen=0)
+
+    CASES.write_ready(case, [(link, 1, 0) for link in links], program, hold_limit)
+    return case, links
+
+
+def with_copy(items, index):
+    """The beats of ``items`` with PRIOR set, that of ``index`` sent twice in a row."""
+    beats = [item for item in items if item["prior"]]
+    return beats[: index + 1] + beats[index:]
+
+
+def prior_kinds(model, items):
+    """Pairing lines of the vectors with PRIOR set."""
+    return [line for line, item in zip(kinds(model), items) if item["prior"]]
+
+
+def test_repeat_in_two_tone_traffic():
+    case, (link,) = setup_at("recover_two_tones", [(2, 0)])
+    items = [vector(case, link, 0, i % 2, tlast=i % 2 == 1) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    # vector 8 consumes the copy with a PRIOR record and beat 8 is late
+    expect(records, items, {8})
+    assert kinds(model) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 71
+
+
+def test_repeat_in_two_contexts_by_turns():
+    case, links = setup_at("recover_two_contexts", [(8, 0), (8, 16)])
+    items = [vector(case, links[i % 2], i % 2, 5, tlast=True) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    expect(records, items, {8})
+    assert kinds(model) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 71
+
+
+def test_repeat_with_prior_on_half_the_tones():
+    case, (link,) = setup_at("recover_half_prior", [(4, 0)])
+    items = [vector(case, link, 0, i % 4, tlast=i % 4 == 3, prior=i % 2 == 0) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 7))
+    records, model = run(case)
+    # vector 8 with PRIOR set is vector 16 of the stream
+    assert items[16]["prior"] and items[16]["tone"] == 0
+    expect(records, items, {16})
+    assert prior_kinds(model, items) == ["T 0"] * 8 + ["M 1"] + ["T 0"] * 31
+    assert kinds(model).count("-") == 40
+
+
+def test_repeat_in_packets_of_two_orders():
+    case, (link,) = setup_at("recover_two_orders", [(4, 0)])
+    orders = ([0, 1, 2, 3], [1, 3, 0, 2])
+    items = [vector(case, link, 0, orders[(i // 4) % 2][i % 4], tlast=i % 4 == 3) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items)
+    send_beats(case, with_copy(items, 6))
+    records, model = run(case)
+    assert items[6]["tone"] == 0 and items[7]["tone"] == 2
+    expect(records, items, {7})
+    assert kinds(model) == ["T 0"] * 7 + ["M 1"] + ["T 0"] * 72
+
+
+def test_beat_of_a_prior_clear_vector_in_three_tone_packets():
+    case, (link,) = setup_at("recover_clear_beat", [(3, 0)])
+    items = [vector(case, link, 0, i % 3, tlast=i % 3 == 2) for i in range(RECOVERY_VECTORS - 1)]
+    clear = vector(case, link, 0, 1, prior=False)
+    stream = items[:3] + [clear] + items[3:]
+    send_vectors(case, stream)
+    send_beats(case, items[:3] + [clear] + items[3:])
+    records, model = run(case)
+    # vector 3 refuses the extra beat and vector 4 consumes it as its own.
+    # Beat 3 then equals a weak entry and vector 5 consumes it with a PRIOR
+    # record, and beats 4 and 5 are late.
+    expect(records, stream, {4, 6}, taken={5: clear["llrs"]})
+    assert kinds(model) == ["T 0"] * 3 + ["-", "K 0", "T 0", "M 2"] + ["T 0"] * 73
+
+
+def test_lost_beat_in_alternating_traffic():
+    case, (link,) = setup_at("lost_alternating", [(2, 0)])
+    items = [vector(case, link, 0, i % 2) for i in range(24)]
+    send_vectors(case, items)
+    send_beats(case, items[:3] + items[4:])
+    records, model = run(case)
+    # vector 3 refuses beat 4, vector 4 consumes it and each later beat
+    # equals a weak entry, so the list keeps the last four vectors
+    expect(records, items, {3})
+    assert kinds(model) == ["T 0"] * 3 + ["K 0"] + ["T 0"] * 20
+    assert model.late == [(tag(item), True) for item in items[-4:-1]] + [(tag(items[-1]), False)]
+
+
+def test_equal_neighbours_take_their_own_equal_beats():
+    case, (link,) = setup_at("equal_neighbours", [(4, 0)])
+    items = [vector(case, link, 0, i // 2) for i in range(8)]
+    for first, second in zip(items[::2], items[1::2]):
+        second["llrs"] = first["llrs"].copy()
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    # every second beat repeats and meets a vector of its own tag
+    expect(records, items, set())
+    assert kinds(model) == ["T 0"] * 8 and model.late == []
+
+
+def test_two_contexts_repeated_ninth_beat():
+    case, items = two_contexts("two_ctx_repeated")
+    send_vectors(case, items)
+    send_beats(case, items[:9] + items[8:])
+    records, model = run(case, orders=1)
+    expect(records, items, {9})
+    assert kinds(model)[7:11] == ["T 0", "T 0", "M 1", "T 0"]
+
+
+# ----------------------------------------------------------------------------
+# Traffic that the rules cannot tell from another fault
+# ----------------------------------------------------------------------------
+def test_lost_beat_between_equal_beats_gives_two_prior_records():
+    case, (link,) = setup("lost_between_equal", [16])
+    items = [vector(case, link, 0, tone) for tone in (0, 1, 2, 1, 3, 4, 5, 6)]
+    items[3]["llrs"] = items[1]["llrs"].copy()
+    send_vectors(case, items)
+    send_beats(case, items[:2] + items[3:])
+    records, model = run(case)
+    # beat 2 is lost, and beat 3 equals beat 1 in tag and LLRs: vector 2
+    # consumes it for a copy, vector 3 refuses beat 4 and vector 4 consumes
+    # it, and vector 5 on take their own beats
+    expect(records, items, {2, 3})
+    assert kinds(model) == ["T 0", "T 0", "M 0", "K 0", "T 0", "T 0", "T 0", "T 0"]
+
+
+def clear_beat_in_alternation(name, carried):
+    """Tones 0, 1 by turns from vector 1 to 5, an extra beat of tone ``carried``
+    ahead of beat 1, and a vector of tone 2 that breaks the alternation."""
+    case, (link,) = setup(name, [16])
+    items = [vector(case, link, 0, tone) for tone in (3, 0, 1, 0, 1, 0, 2, 4, 5)]
+    extra = vector(case, link, 0, carried, prior=False)
+    stream = items[:1] + [extra] + items[1:]
+    send_vectors(case, stream)
+    send_beats(case, items[:1] + [extra] + items[1:])
+    records, model = run(case)
+    return records, model, stream
+
+
+def test_clear_beat_with_the_tag_of_v_in_alternation():
+    records, model, stream = clear_beat_in_alternation("clear_beat_tag_v", 0)
+    # v (vector 2) takes the extra beat, v + 1 refuses beat v, and from v + 2
+    # each vector takes the beat of the vector two before it until v + 5
+    # breaks the alternation with a PRIOR record
+    taken = {2: stream[1]["llrs"], 4: stream[2]["llrs"], 5: stream[3]["llrs"], 6: stream[4]["llrs"]}
+    expect(records, stream, {3, 7}, taken=taken)
+    assert kinds(model) == ["T 0", "-", "T 0", "K 0", "T 0", "T 0", "T 0", "M 2", "T 0", "T 0"]
+    assert model.late == []
+
+
+def test_clear_beat_with_the_tag_of_v_plus_one_in_alternation():
+    records, model, stream = clear_beat_in_alternation("clear_beat_tag_v1", 1)
+    taken = {3: stream[1]["llrs"], 4: stream[2]["llrs"], 5: stream[3]["llrs"], 6: stream[4]["llrs"]}
+    expect(records, stream, {2, 7}, taken=taken)
+    assert kinds(model) == ["T 0", "-", "K 0", "T 0", "T 0", "T 0", "T 0", "M 2", "T 0", "T 0"]
+    assert model.late == []
+
+
+# ----------------------------------------------------------------------------
 # Cycle-level agreement
 # ----------------------------------------------------------------------------
 def random_streams(rng):
-    """Vectors ``(tag, prior)`` over two contexts and their beats, with a few faults."""
-    vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
-    beats = [tag for tag, prior in vectors if prior]
+    """Vectors ``(tag, prior)`` over two contexts and their beats ``(tag, data)``, with a few faults.
+
+    Every beat of the fault-free stream has its own data, so only a fault
+    repeats a beat.
+    """
+    if rng.random() < 0.5:
+        vectors = [((rng.randrange(2), i % 5, 0), rng.random() < 0.85) for i in range(60)]
+    else:
+        # few tags, so neighbours alternate or share a tag
+        pool = [(ctx, tone, 0) for ctx in range(2) for tone in range(2)][: rng.randrange(2, 5)]
+        vectors = [(rng.choice(pool), rng.random() < 0.85) for _ in range(60)]
+    beats = [(tag, index) for index, (tag, prior) in enumerate(vectors) if prior]
+    stray = len(vectors)
     for _ in range(rng.randrange(1, 4)):
-        kind = rng.choice(["lost", "repeat", "wrong", "next", "extra", "extra2"])
+        kind = rng.choice(["lost", "repeat", "wrong", "next", "twin", "extra", "extra2"])
         at = rng.randrange(len(beats) - 1)
         if kind == "lost":
             del beats[at]
         elif kind == "repeat":
             beats.insert(at, beats[at])
         elif kind == "wrong":
-            beats[at] = beats[at][:2] + (1,)
+            beats[at] = (beats[at][0][:2] + (1,), beats[at][1])
         elif kind == "next":
+            beats[at] = (beats[at + 1][0], beats[at][1])
+        elif kind == "twin":
+            # the beat is lost and the next one sent twice in its place
             beats[at] = beats[at + 1]
         else:
-            beats[at:at] = [(3, 7, 0)] * (2 if kind == "extra2" else 1)
+            # two stray beats, the second a copy of the first or not
+            count = 2 if kind == "extra2" else 1
+            data = [stray, stray if rng.random() < 0.5 else stray + 1][:count]
+            beats[at:at] = [((3, 7, 0), value) for value in data]
+            stray += 2
     return vectors, beats
 
 
@@ -474,17 +870,22 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     """
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
-    seen = {"owed drops": 0, "entry drops": 0, "owing push-outs": 0, "refused matches": 0}
+    seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "owing push-outs": 0,
+            "refused matches": 0, "weak matches": 0, "suspect mismatches": 0, "repeat matches": 0}
+    last = None
     refused = False
     owed = 0
     owner = None
     hold = 0
     cycle = 0
     last_event = 0
-    while len(admitted) < len(vectors) or cycle <= last_event + 50:
+    # a vector that waits for good ends the stream once nothing has moved for a while
+    while (len(admitted) < len(vectors) and cycle <= last_event + 1000) or cycle <= last_event + 50:
         held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
-        head = fifo[0] if fifo and fifo[0][1] <= cycle - 2 else None
-        drop = head if head is not None and (head[0] in late or owed) else None
+        firm = [entry for entry, weak in late if not weak]
+        weak = [entry for entry, weak in late if weak]
+        head = fifo[0] if fifo and fifo[0]["cycle"] <= cycle - 2 else None
+        drop = head if head is not None and (head["tag"] in firm or owed) else None
         if drop is not None:
             pairing[owner][1] += 1
         kind = vector_tag = None
@@ -493,7 +894,12 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
             if not prior:
                 kind = "-"
             elif head is not None and drop is None:
-                kind = "T" if head[0] == vector_tag else "M" if refused else "K"
+                suspect = head["repeat"] or head["tag"] in weak
+                kind = "T" if head["tag"] == vector_tag else "M" if refused or suspect else "K"
+                if kind == "M" and suspect:
+                    seen["suspect mismatches"] += 1
+                if kind == "T" and head["repeat"]:
+                    seen["repeat matches"] += 1
             else:
                 hold += 1
                 kind = "N" if limit and hold >= limit else None
@@ -512,31 +918,38 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
                 owed -= 1
                 seen["owed drops"] += 1
             else:
-                del late[: late.index(drop[0]) + 1]
+                oldest = [entry for entry, _ in late].index(drop["tag"])
+                seen["weak entry drops"] += late[oldest][1]
+                del late[: oldest + 1]
                 seen["entry drops"] += 1
         if kind in ("T", "M"):
             fifo.pop(0)
             leaves.append(cycle)
+        joins = kind in ("K", "M", "N")
         if kind == "T":
             # a beat is taken only while nothing is owed
             assert owed == 0
-            late.clear()
-            if refused:
-                late.append(vector_tag)
-                seen["refused matches"] += 1
-        if kind in ("K", "M", "N"):
+            if refused or head["tag"] in weak:
+                seen["refused matches" if refused else "weak matches"] += 1
+                late = [(entry, True) for entry, _ in late]
+                joins = True
+            else:
+                late.clear()
+        if joins:
             if len(late) == top.LATE_DEPTH:
                 del late[0]
                 if kind == "N":
                     owed = min(top.OWED_MAX, owed + 1)
                     seen["owing push-outs"] += 1
-            late.append(vector_tag)
+            late.append((vector_tag, False))
         if kind in ("T", "K", "M"):
             refused = kind == "K"
 
         open_ = stall is None or len(accepts) < stall[0] or len(admitted) >= stall[1]
         if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and open_ and rng.random() < beat_chance:
-            fifo.append((beats[len(accepts)], cycle))
+            beat = beats[len(accepts)]
+            fifo.append({"tag": beat[0], "cycle": cycle, "repeat": beat == last})
+            last = beat
             accepts.append(cycle)
         if kind is not None or drop is not None or accepts[-1:] == [cycle]:
             last_event = cycle
@@ -585,7 +998,8 @@ def model_pairing(vectors, beats, stall=None, expire=False):
     def offer():
         nonlocal sent
         while sent < len(beats) and (stall is None or sent < stall[0] or len(model.pairing) >= stall[1]):
-            if not model.prior_beat(top.make_tuser(*beats[sent]), 0, 0):
+            tag, data = beats[sent]
+            if not model.prior_beat(top.make_tuser(*tag), 0, data):
                 return
             sent += 1
 
@@ -604,20 +1018,25 @@ def model_pairing(vectors, beats, stall=None, expire=False):
 
 def test_cycle_level_pairing_agrees_with_the_model():
     rng = random.Random("prior_cycle_agreement")
+    seen = {}
     compared = 0
     for _ in range(150):
         vectors, beats = random_streams(rng)
         expected = model_pairing(vectors, beats)
         for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
-            pairing, accepts, leaves, admitted, _ = cycle_stream(vectors, beats, rng, vector_chance,
-                                                                 beat_chance, 0)
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 0)
             if expected is None:
                 assert len(admitted) < len(vectors)
                 continue
             assert pairing == expected
             assert departures_from_lines(pairing, accepts, admitted) == leaves
             compared += 1
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
     assert compared >= 300
+    assert seen["suspect mismatches"] >= 50 and seen["weak matches"] >= 50 and seen["refused matches"] >= 50
+    assert seen["repeat matches"] >= 10 and seen["weak entry drops"] >= 10
 
 
 def test_cycle_level_stalls_agree_with_the_model():
@@ -639,12 +1058,13 @@ def test_cycle_level_stalls_agree_with_the_model():
                 seen[name] = seen.get(name, 0) + count
     assert compared == 120
     assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
+    assert seen["suspect mismatches"] >= 10 and seen["weak matches"] >= 10
 
 
 def test_cycle_level_long_stall_agrees_with_the_model():
     rng = random.Random("prior_cycle_long_stall")
     vectors = [((0, i % LONG_STALL_PERIOD, 0), True) for i in range(74)]
-    beats = [tag for tag, _ in vectors]
+    beats = [(tag, index) for index, (tag, _) in enumerate(vectors)]
     stall = (2, 42)
     expected = model_pairing(vectors, beats, stall, expire=True)
     assert expected == [["T", 0]] * 2 + [["N", 0]] * 39 + [["N", 40]] + [["T", 0]] * 32
@@ -683,13 +1103,13 @@ def test_reset_clears_refused_mark_late_list_and_owed_count():
     send_vectors(case, items[:4])
     send_beats(case, items[:3] + items[4:5])
     _, model = run(case)
-    assert model.refused and model.late == [tag(items[3])] and len(model.prior_fifo) == 1
+    assert model.refused and model.late == [(tag(items[3]), False)] and len(model.prior_fifo) == 1
     model.reset()
     assert not model.refused and model.late == [] and model.prior_fifo == []
 
     case, items = stall("reset_owed", range(8), range(2, 8))
     _, model = run(case)
-    assert model.late == [tag(item) for item in items[4:]] and model.owed == 2
+    assert model.late == [(tag(item), False) for item in items[4:]] and model.owed == 2
     model.reset()
     assert model.late == [] and model.owed == 0
 
@@ -705,7 +1125,7 @@ def test_pairing_is_written_for_every_vector(tmp_path):
                if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
     assert len(lines) == len(vectors) == 16
     assert all(re.fullmatch(r"-|[TKMN] \d+", line) for line in lines)
-    assert lines[3:8] == ["T 0", "K 0", "M 2", "T 0", "T 0"]
+    assert lines[3:8] == ["T 0", "M 1", "T 0", "T 0", "T 0"]
     assert lines[9] == "-"
     beats = [line.split() for line in (tmp_path / "prior.txt").read_text().splitlines()
              if line and line.split()[0] not in ("#", "A", "B", "G", "P")]
