@@ -873,8 +873,8 @@ class Model:
                 # count drops them whatever their tag and leaves the list.
                 self.owed -= 1
             elif tag in self._late_tags(weak=False):
-                # the oldest equal entry, firm or weak, and every older one
-                oldest = [entry_tag for entry_tag, _ in self.late].index(tag)
+                # the oldest equal firm entry and every older one, firm or weak
+                oldest = self.late.index((tag, False))
                 del self.late[: oldest + 1]
             else:
                 return
@@ -882,11 +882,11 @@ class Model:
             self.pairing[self.late_owner][1] += 1
 
     def _join_late(self, tag, expiry=False):
-        """A vector joins the list as a firm entry. Pushing out an entry at an
-        expiry without a beat owes a beat."""
+        """A vector joins the list as a firm entry. Pushing out a firm entry at
+        an expiry without a beat owes a beat."""
         if len(self.late) == LATE_DEPTH:
-            del self.late[0]
-            if expiry:
+            _, weak = self.late.pop(0)
+            if expiry and not weak:
                 self.owed = min(OWED_MAX, self.owed + 1)
         self.late.append((tag, False))
 

@@ -607,7 +607,7 @@ def test_matching_repeat_empties_the_list():
     assert model.pairing == [["T", 0], ["T", 0]] and model.late == []
 
 
-def test_drop_takes_the_oldest_equal_entry_even_when_weak():
+def test_drop_takes_the_oldest_equal_firm_entry():
     model = ready_model()
     offer_beat(model, (0, 5, 0), 50)
     offer_vector(model, (0, 0, 0))
@@ -615,13 +615,14 @@ def test_drop_takes_the_oldest_equal_entry_even_when_weak():
     offer_beat(model, (0, 0, 0), 0)
     offer_vector(model, (0, 0, 0))
     assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
-    # a beat of tone 0 is late on the firm entry but takes the weak one,
-    # the oldest of its tag, so the next beat of tone 0 is late as well
+    # a beat of tone 0 is late on the firm entry, which goes with every older
+    # entry, the weak one of its tag included
     offer_beat(model, (0, 0, 0), 1)
-    assert model.prior_fifo == [] and model.late == [((0, 5, 0), True), ((0, 0, 0), False)]
-    offer_beat(model, (0, 0, 0), 2)
     assert model.prior_fifo == [] and model.late == []
-    assert model.pairing[-1] == ["T", 2]
+    assert model.pairing[-1] == ["T", 1]
+    # so the next beat of tone 0 waits for its vector
+    offer_beat(model, (0, 0, 0), 2)
+    assert len(model.prior_fifo) == 1 and model.late == []
 
 
 def test_suspect_mismatch_joins_and_pushes_out_a_weak_entry():
