@@ -101,8 +101,8 @@ class Reference:
 
     def join(self, tag, expiry=False):
         if len(self.late) == LATE_ENTRIES:
-            del self.late[0]
-            if expiry:
+            _, firm = self.late.pop(0)
+            if expiry and firm:
                 self.owed = min(OWED_LIMIT, self.owed + 1)
         self.late.append((tag, True))
 
@@ -119,7 +119,7 @@ class Reference:
             if self.owed:
                 self.owed -= 1
                 continue
-            oldest = next(i for i, (entry, _) in enumerate(self.late) if entry == beat.tag)
+            oldest = self.late.index((beat.tag, True))
             del self.late[: oldest + 1]
 
     def vector(self, tag, prior, expire=False):

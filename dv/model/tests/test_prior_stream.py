@@ -871,8 +871,9 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     """
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
-    seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "owing push-outs": 0,
-            "refused matches": 0, "weak matches": 0, "suspect mismatches": 0, "repeat matches": 0}
+    seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "drops past an equal weak entry": 0,
+            "owing push-outs": 0, "weak push-outs": 0, "refused matches": 0, "weak matches": 0,
+            "suspect mismatches": 0, "repeat matches": 0}
     last = None
     refused = False
     owed = 0
@@ -919,8 +920,10 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
                 owed -= 1
                 seen["owed drops"] += 1
             else:
-                oldest = [entry for entry, _ in late].index(drop["tag"])
-                seen["weak entry drops"] += late[oldest][1]
+                # oldest firm entry of the tag, with every entry older than it
+                oldest = late.index((drop["tag"], False))
+                seen["weak entry drops"] += any(weak for _, weak in late[:oldest])
+                seen["drops past an equal weak entry"] += (drop["tag"], True) in late[:oldest]
                 del late[: oldest + 1]
                 seen["entry drops"] += 1
         if kind in ("T", "M"):
@@ -938,8 +941,10 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
                 late.clear()
         if joins:
             if len(late) == top.LATE_DEPTH:
-                del late[0]
-                if kind == "N":
+                _, pushed_weak = late.pop(0)
+                if kind == "N" and pushed_weak:
+                    seen["weak push-outs"] += 1
+                elif kind == "N":
                     owed = min(top.OWED_MAX, owed + 1)
                     seen["owing push-outs"] += 1
             late.append((vector_tag, False))
@@ -1038,6 +1043,7 @@ def test_cycle_level_pairing_agrees_with_the_model():
     assert compared >= 300
     assert seen["suspect mismatches"] >= 50 and seen["weak matches"] >= 50 and seen["refused matches"] >= 50
     assert seen["repeat matches"] >= 10 and seen["weak entry drops"] >= 10
+    assert seen["drops past an equal weak entry"] >= 10
 
 
 def test_cycle_level_stalls_agree_with_the_model():
@@ -1060,6 +1066,39 @@ def test_cycle_level_stalls_agree_with_the_model():
     assert compared == 120
     assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
     assert seen["suspect mismatches"] >= 10 and seen["weak matches"] >= 10
+
+
+def alternating_streams(rng):
+    """Two tags by turns with one lost beat, and a stall a few beats later.
+
+    The lost beat leaves weak entries on the list for as long as the tags
+    alternate, so the expiries of the stall push weak entries out and the
+    late beats pass the weak entries of their tags.
+    """
+    tags = rng.sample([(ctx, tone, 0) for ctx in range(2) for tone in range(2)], 2)
+    vectors = [(tags[i % 2], True) for i in range(48)]
+    beats = [(tag, index) for index, (tag, _) in enumerate(vectors)]
+    at = rng.randrange(2, 12)
+    del beats[at]
+    first = at + rng.randrange(2, 14)
+    return vectors, beats, (first, first + 1 + rng.randrange(1, 8))
+
+
+def test_cycle_level_stalls_in_alternating_traffic_agree_with_the_model():
+    rng = random.Random("prior_cycle_alternating_stall")
+    seen = {}
+    for _ in range(40):
+        vectors, beats, stall = alternating_streams(rng)
+        expected = model_pairing(vectors, beats, stall, expire=True)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 64, stall)
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
+    assert seen["weak push-outs"] >= 100 and seen["owing push-outs"] >= 50
+    assert seen["drops past an equal weak entry"] >= 10
 
 
 def test_cycle_level_long_stall_agrees_with_the_model():
