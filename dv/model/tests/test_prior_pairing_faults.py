@@ -43,6 +43,8 @@ RECOVERY_SEEDS = {
 AGREEMENT_RUNS = 600
 STALL_RUNS = 200
 RECOVERY_RUNS = 500
+STALL_AFTER_RECOVERY_SEED = "pairing_fault_rowan"
+STALL_AFTER_RECOVERY_RUNS = 400
 
 # cases of the five reference traffics
 HOLD_LIMIT = 500
@@ -388,16 +390,29 @@ def alternate(tags, first, last):
     return all(tags[j] == tags[j - 2] for j in range(first + 2, last + 1))
 
 
+def same_beat(first, second):
+    return first is not None and second is not None and (first.tag, first.data) == (second.tag, second.data)
+
+
+def extra_beat(traffic):
+    """The extra beat and the beat sent before it."""
+    index = next(i for i, beat in enumerate(traffic.beats) if beat.owner == ("extra", traffic.first))
+    return traffic.beats[index], traffic.beats[index - 1] if index else None
+
+
 def exception_of(traffic):
     """The named exception that the traffic falls under, or None."""
     tags = traffic.prior_tags()
     v = traffic.first
     if traffic.fault == "lost" and v >= 1 and v + 1 < len(tags):
-        before, after = traffic.own[v - 1], traffic.own[v + 1]
-        if before.tag == after.tag and before.data == after.data:
+        if same_beat(traffic.own[v - 1], traffic.own[v + 1]):
             return "lost between equal beats"
-    if traffic.fault == "extra" and traffic.extra_tag in tags[v : v + 2] and alternate(tags, v, v + 3):
-        return "extra beat in an alternation"
+    if traffic.fault == "extra":
+        extra, sent_before = extra_beat(traffic)
+        if same_beat(extra, sent_before) or same_beat(extra, traffic.own[v]):
+            return "extra beat taken for a repeat"
+        if traffic.extra_tag in tags[v : v + 2] and alternate(tags, v, v + 3):
+            return "extra beat in an alternation"
     return None
 
 
@@ -427,6 +442,19 @@ def recovery_violations(traffic, outcomes):
         broken.append(f"vectors {before} ahead of v do not take their own beats")
     kind = exception_of(traffic)
 
+    def one_beat_bounds():
+        # one wrong or extra beat, the repeat taken for a stray beat included
+        if len(records) > 2 or not records <= set(range(v, v + 4)):
+            broken.append(f"PRIOR records {sorted(records)}, expected at most two among v to v + 3, v = {v}")
+        middle = [j for j in range(v, min(v + 3, count)) if j not in records and not takes_other(j)]
+        if middle:
+            broken.append(f"vectors {middle} of v to v + 2 neither get PRIOR nor take a beat with OK")
+        if v + 3 < count and v + 3 not in records and not takes_own(v + 3):
+            broken.append(f"vector v + 3 = {v + 3} gets no PRIOR record and does not take its own beat")
+        later = [j for j in range(v + 4, count) if not takes_own(j)]
+        if later:
+            broken.append(f"vectors {later} from v + 4 on do not take their own beats")
+
     if kind is None and traffic.fault in ("lost", "repeat"):
         if records != {v}:
             broken.append(f"PRIOR records {sorted(records)}, expected only v = {v}")
@@ -434,21 +462,20 @@ def recovery_violations(traffic, outcomes):
         if others:
             broken.append(f"vectors {others} after v do not take their own beats")
     elif kind is None:
-        if len(records) > 2 or not records <= set(range(v, v + 4)):
-            broken.append(f"PRIOR records {sorted(records)}, expected at most two among v to v + 3, v = {v}")
-        middle = [j for j in range(v, min(v + 3, count)) if j not in records and not takes_other(j)]
-        if middle:
-            broken.append(f"vectors {middle} of v to v + 2 neither get PRIOR nor take a beat with OK")
-        later = [j for j in range(v + 4, count) if not takes_own(j)]
-        if later:
-            broken.append(f"vectors {later} from v + 4 on do not take their own beats")
+        one_beat_bounds()
+    elif kind == "extra beat taken for a repeat":
+        # as a repeated beat: one PRIOR record, and every other vector takes
+        # a beat equal to its own in tag and LLRs
+        one_beat_bounds()
+        if len(records) != 1:
+            broken.append(f"PRIOR records {sorted(records)}, expected exactly one")
+        others = [j for j in range(v, count) if j not in records and not takes_own(j)]
+        if others:
+            broken.append(f"vectors {others} from v on neither get the PRIOR record nor take their own beats")
     elif kind == "lost between equal beats" and alternate(tags, v - 1, v + 2):
-        # the streams may stay unpaired until reset, so only the record of v is certain
+        # only the record of v is stated, the streams may stay unpaired until reset
         if v not in records:
             broken.append(f"v = {v} gets no PRIOR record")
-        own = [j for j in range(v + 1, min(v + 3, count)) if prior_outcomes[j].taken is traffic.own[j]]
-        if own:
-            broken.append(f"vectors {own} take their own beats within the alternation")
     elif kind == "lost between equal beats":
         if records != {v, v + 1}:
             broken.append(f"PRIOR records {sorted(records)}, expected those of v and v + 1, v = {v}")
@@ -456,7 +483,7 @@ def recovery_violations(traffic, outcomes):
         if others:
             broken.append(f"vectors {others} from v + 2 on do not take their own beats")
     else:
-        extra = next(beat for beat in traffic.beats if beat.owner == ("extra", v))
+        extra, _ = extra_beat(traffic)
         holder = v if traffic.extra_tag == tags[v] else v + 1
         other = v + 1 if holder == v else v
         if not taken_from(holder, extra):
@@ -556,8 +583,76 @@ def test_extra_beat_recovers():
 
 
 def test_extra_beat_with_recurring_llrs_recovers():
+    # LLRs that recur with their tag make most extra beats equal to the beat
+    # sent before them or to the beat of v
     seen = check_recovery(recovery_runs("extra", "per_tag"))
-    assert seen.get("general", 0) >= 200 and seen.get("extra beat in an alternation", 0) >= 20
+    assert seen.get("general", 0) >= 150 and seen.get("extra beat taken for a repeat", 0) >= 200
+    assert seen.get("extra beat in an alternation", 0) >= 5
+
+
+def recovered_from(traffic):
+    """First vector with PRIOR set from which the recovery paragraph has every
+    vector take its own beat, or None where it states no such vector."""
+    tags = traffic.prior_tags()
+    v = traffic.first
+    kind = exception_of(traffic)
+    if kind == "lost between equal beats":
+        return None if alternate(tags, v - 1, v + 2) else v + 2
+    if kind == "extra beat in an alternation":
+        breaker = next((j for j in range(v + 2, len(tags)) if tags[j] != tags[j - 2]), None)
+        return None if breaker is None else breaker + 1
+    return v + 4
+
+
+def stall_after_recovery(rng, traffic):
+    """Hold back the beats of PRIOR vectors ``first`` to ``last``, all after the
+    recovery, until ``last`` has been admitted. None when there is no room."""
+    recovered = recovered_from(traffic)
+    count = len(traffic.own)
+    if recovered is None or recovered + 2 > count:
+        return None
+    first = rng.randrange(recovered, count - 1)
+    last = min(count - 2, first + rng.randrange(9))
+    prior_positions = [i for i, (_, prior) in enumerate(traffic.vectors) if prior]
+    start = next(i for i, beat in enumerate(traffic.beats) if beat is traffic.own[first])
+    traffic.stall = (start, prior_positions[last] + 1)
+    return first, last
+
+
+def stall_violations(traffic, outcomes, first, last):
+    """Vectors from the recovery on that neither take their own beat nor, within the
+    stall, expire without a beat while their beat is dropped."""
+    prior_outcomes = [o for o, (_, prior) in zip(outcomes, traffic.vectors) if prior]
+    taken = {id(o.taken) for o in outcomes if o.taken is not None}
+    broken = []
+    for j in range(recovered_from(traffic), len(prior_outcomes)):
+        outcome = prior_outcomes[j]
+        if first <= j <= last:
+            if outcome.kind != "N" or id(traffic.own[j]) in taken:
+                broken.append(f"vector {j} of the stall: {outcome.line()}, its beat consumed by a vector "
+                              f"{id(traffic.own[j]) in taken}")
+        elif not (outcome.status == OK and same_beat(outcome.taken, traffic.own[j])):
+            broken.append(f"vector {j} after the recovery: {outcome.line()}, not its own beat")
+    return broken
+
+
+def test_stall_after_recovery_drops_the_beats_of_the_expired_vectors():
+    rng = random.Random(STALL_AFTER_RECOVERY_SEED)
+    seen = {"runs": 0, "expiries": 0, "past the list": 0}
+    for index in range(STALL_AFTER_RECOVERY_RUNS):
+        traffic = draw_traffic(rng, FAULTS[index % len(FAULTS)], rng.choice(TAG_MODES), rng.choice(DATA_MODES))
+        stall = stall_after_recovery(rng, traffic)
+        if stall is None:
+            continue
+        outcomes = reference_run(traffic)
+        broken = stall_violations(traffic, outcomes, *stall)
+        assert not broken, describe(traffic) + f"; stall of {stall}\n" + "\n".join(broken)
+        found = differences(traffic, outcomes, *model_run(traffic))
+        assert not found, describe(traffic) + f"; stall of {stall}\n" + "\n".join(found[:6])
+        seen["runs"] += 1
+        seen["expiries"] += stall[1] - stall[0] + 1
+        seen["past the list"] += stall[1] - stall[0] + 1 > LATE_ENTRIES
+    assert seen["runs"] >= 300 and seen["expiries"] >= 1000 and seen["past the list"] >= 100
 
 
 # ----------------------------------------------------------------------------
@@ -582,13 +677,34 @@ def plain_traffic(tags, fault, at, extra_tag=None):
 
 
 def test_extra_beat_equal_to_the_beat_of_v():
-    # A B A B C with the extra beat a copy of the beat of v, tag and LLRs
+    # A B A B C D E with the extra beat a copy of the beat of v in tag and LLRs.
+    # v takes the extra beat, the beat of v repeats it and v + 1 consumes it
+    # with a PRIOR record, and the beat of v + 1 is dropped as late.
     tags = [(0, tone, 0) for tone in (0, 1, 0, 1, 2, 3, 4)]
     traffic = plain_traffic(tags, "extra", 0, extra_tag=tags[0])
     traffic.beats[0].data = traffic.own[0].data
     outcomes = reference_run(traffic)
-    assert exception_of(traffic) == "extra beat in an alternation"
+    assert exception_of(traffic) == "extra beat taken for a repeat"
     assert not recovery_violations(traffic, outcomes)
+    assert not differences(traffic, outcomes, *model_run(traffic))
+    assert [o.line() for o in outcomes] == ["-", "T 0", "M 1", "T 0", "T 0", "T 0", "T 0", "T 0"]
+    assert outcomes[1].taken.owner == ("extra", 0)
+    assert [o.taken.owner for o in outcomes[3:]] == [2, 3, 4, 5, 6]
+
+
+def test_extra_beat_equal_to_the_beat_sent_before_it():
+    # A B A B A B C with the extra beat, of tag B, a copy of the beat of v - 1.
+    # The tag is that of v + 1 and v to v + 3 alternate, but the beat repeats:
+    # v consumes it with a PRIOR record and the beat of v is dropped as late.
+    tags = [(0, tone, 0) for tone in (0, 1, 0, 1, 0, 1, 2, 3)]
+    traffic = plain_traffic(tags, "extra", 2, extra_tag=tags[1])
+    traffic.beats[2].data = traffic.own[1].data
+    outcomes = reference_run(traffic)
+    assert exception_of(traffic) == "extra beat taken for a repeat"
+    assert not recovery_violations(traffic, outcomes)
+    assert not differences(traffic, outcomes, *model_run(traffic))
+    assert [o.line() for o in outcomes] == ["T 0", "T 0", "-", "M 1", "T 0", "T 0", "T 0", "T 0", "T 0"]
+    assert [o.taken.owner for o in outcomes if o.kind == "T"] == [0, 1, 3, 4, 5, 6, 7]
 
 
 def test_worked_examples():
