@@ -749,6 +749,27 @@ def test_lost_beat_in_alternating_traffic():
     assert model.late == [(tag(item), True) for item in items[-4:-1]] + [(tag(items[-1]), False)]
 
 
+def test_expiry_after_a_lost_beat_in_two_tone_traffic():
+    case, (link,) = setup_at("lost_then_expiry_two_tones", [(2, 0)])
+    items = [vector(case, link, 0, i % 2, tlast=i % 2 == 1) for i in range(RECOVERY_VECTORS)]
+    send_vectors(case, items[:21])
+    case.vec_post("expired")
+    send_vectors(case, items[21:])
+    send_beats(case, items[:5] + items[6:20])
+    case.prior_wait("expired")
+    send_beats(case, items[20:])
+    records, model = run(case)
+    # Vector 5 refuses beat 6 and vector 6 consumes it. Each later beat
+    # equals a weak entry, so vector 19 leaves 16 to 18 weak and itself firm.
+    # Vector 20 expires and pushes out the weak entry of 16, which owes
+    # nothing. Beat 20 is late on the firm entry of 20 and takes the whole
+    # list, so vector 21 consumes its own beat.
+    expect(records, items, {5, 20})
+    assert kinds(model) == ["T 0"] * 5 + ["K 0"] + ["T 0"] * 14 + ["N 1"] + ["T 0"] * 59
+    assert not model.late and not model.owed and not model.prior_fifo
+    assert not model.contexts[0].failed
+
+
 def test_equal_neighbours_take_their_own_equal_beats():
     case, (link,) = setup_at("equal_neighbours", [(4, 0)])
     items = [vector(case, link, 0, i // 2) for i in range(8)]
