@@ -413,8 +413,8 @@ prior_tuser_mismatch               A beat of another context, tone or generation
                                    PRIOR set consumes it and that vector's own beat is dropped
                                    as late, with a vector of another context and PRIOR clear
                                    between the two
-prior_repeated_beat                A beat sent twice in mid-packet: the next vector refuses the
-                                   copy, the one after consumes it, and their own beats are
+prior_repeated_beat                A beat sent twice in mid-packet: the next vector consumes the
+                                   copy, which repeats the beat ahead of it, and its own beat is
                                    dropped as late
 prior_lost_beat_mid                A beat lost in mid-packet: its vector refuses the next beat,
                                    which the next vector then takes
@@ -427,8 +427,8 @@ prior_lost_tlast_beat              160 PRIOR vectors of context 0 (NSS 1, QPSK, 
                                    HOLD_LIMIT 500, the beat of tone 3 with prior_tlast never sent:
                                    the vector of tone 3 alone is answered PRIOR
 prior_repeated_tlast_beat          As prior_lost_tlast_beat with that beat sent twice: the
-                                   vectors of tones 4 and 5 are answered PRIOR, and the vector of
-                                   tone 6 waits two cycles for the two late beats to drop
+                                   vector of tone 4 alone is answered PRIOR, and the vector of
+                                   tone 5 waits a cycle for the late beat to drop
 prior_lost_beat_no_hold            As prior_lost_tlast_beat over 12 packets with HOLD_LIMIT 0:
                                    every vector is answered, tone 3 alone PRIOR
 prior_interleaved_lost_beat        240 PRIOR vectors each of contexts 0 (packets of four) and 1
@@ -786,17 +786,21 @@ another context, tone or generation. About one vector with PRIOR clear in a
 hundred is given a beat of its own tag, which no vector expects. A fault is
 placed only where four vectors with PRIOR set follow it before the next
 expiry or the end of the stream, with tags that differ from each other and
-from the fault's, and faults are four such vectors apart. Every late beat
-has then left and the late list is empty before an expiring vector waits.
-A vector that expires with PRIOR set joins the late list, so such an expiry
+from the fault's, and faults are four such vectors apart. A lost, wrong or
+extra beat is also not placed where the beat that it brings to the head
+repeats the beat sent before it, in tag and LLRs, as all-zero priors on one
+tag can, because the pairing rules then take it for the copy of a repeated
+beat. Every late beat has then left and the late list is empty before an
+expiring vector waits. A vector that expires with PRIOR set joins the late list, so such an expiry
 is drawn only while fewer than four of them have followed the last vector
 that took a beat, and a vector whose tag equals one of them keeps PRIOR
 clear. No beat is then owed, and the first vector with PRIOR set after an
 expiry takes its own beat and empties the list. The case writer checks that
-the model answers PRIOR exactly the vector of each lost beat, the two
-vectors that meet each other fault and every vector that expires without a
-beat. Because a vector that waits for its beat counts towards HOLD_LIMIT in
-any state of its context, a round either lets its vectors set PRIOR under a
+the model answers PRIOR exactly the vector of each lost beat, the vector
+that meets the copy of each repeated beat, the two vectors that meet each
+other fault and every vector that expires without a beat. Because a
+vector that waits for its beat counts towards HOLD_LIMIT in any state of
+its context, a round either lets its vectors set PRIOR under a
 limit of 0 or of at least 16 LATENCY, or draws the antenna soak's limits
 and expiries with PRIOR clear. The host writes a reachable limit only once every PRIOR vector has
 been accepted. In two expiries in five the head vector sets PRIOR and the

@@ -5497,9 +5497,10 @@ def prior_tuser_mismatch(name, build=top.DEFAULT):
 def prior_repeated_beat(name, build=top.DEFAULT):
     """A beat sent twice in mid-packet.
 
-    The vector after the repeated beat's own leaves the copy refused, the
-    one after that consumes it, and both get PRIOR records. Their own beats
-    then reach the head as late beats and are dropped.
+    The copy repeats the beat accepted before it, so the vector after the
+    repeated beat's own consumes it with the only PRIOR record and joins
+    the late list. Its own beat then reaches the head as a late beat and is
+    dropped, and every later vector takes its own beat.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
@@ -5508,7 +5509,7 @@ def prior_repeated_beat(name, build=top.DEFAULT):
     beats = [beat_of_item(item) for item in items]
     send_items(case, items, beats[:2] + [beats[1]] + beats[2:])
     prior_vectors(case, 0, 0, link, 8, tones=6 + np.arange(8), last=4)
-    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2, 3], {3: 2})
+    return expect_prior_records(prior_finish(case, status=top.ST_PRIOR), [2], {2: 1})
 
 
 def prior_lost_beat_mid(name, build=top.DEFAULT):
@@ -5516,8 +5517,9 @@ def prior_lost_beat_mid(name, build=top.DEFAULT):
 
     Its vector meets the next vector's beat, gets a PRIOR record and leaves
     the beat refused at the head. The next vector takes that beat as its
-    own and joins the late list, which the vector after it empties with
-    its own beat, so no beat is dropped.
+    own and joins the late list, in which the first vector's entry turns
+    weak. The vector after it empties the list with its own beat, so no
+    beat is dropped.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)
@@ -5614,15 +5616,14 @@ def prior_lost_tlast_beat(name, build=top.DEFAULT):
 def prior_repeated_tlast_beat(name, build=top.DEFAULT):
     """As prior_lost_tlast_beat, with the beat of tone 3 sent twice instead.
 
-    Tone 3 consumes its beat. The vector of tone 4 leaves the copy refused
-    and the vector of tone 5 consumes it, so these two get the only PRIOR
-    records. The beats of tones 4 and 5 then reach the head as late beats
-    and are dropped, one a cycle, and the vector of tone 6 waits for the
-    two drops before it takes its own beat.
+    Tone 3 consumes its beat. The copy repeats it, so the vector of tone 4
+    consumes the copy with the only PRIOR record. The beat of tone 4 then
+    reaches the head as a late beat and is dropped, and the vector of tone
+    5 waits a cycle for the drop before it takes its own beat.
     """
     case = tone_run_case(name, build, TONE_RUN_PACKETS, TONE_RUN_HOLD_LIMIT,
-                         lambda beats: beats[:4] + [beats[3]] + beats[4:], drops=2)
-    return expect_prior_records(case, [4, 5], {5: 2})
+                         lambda beats: beats[:4] + [beats[3]] + beats[4:], drops=1)
+    return expect_prior_records(case, [4], {4: 1})
 
 
 def prior_lost_beat_no_hold(name, build=top.DEFAULT):
@@ -5721,10 +5722,11 @@ def prior_wrong_tag_next(name, build=top.DEFAULT):
     beat and gets the only PRIOR record. The fourth vector matches the
     refused beat and consumes it, so its record is OK and carries the
     third vector's a priori LLRs, and it joins the late list because its
-    own beat may still follow. Its own beat then reaches the head as late
-    and is dropped, and the fifth vector waits one cycle for the drop
-    before it takes its own beat. The case fails to write unless the
-    fourth vector's LLRs differ from those that its own beat would give.
+    own beat may still follow, while the third vector's entry turns weak.
+    Its own beat then reaches the head as late and is dropped with both
+    entries, and the fifth vector waits one cycle for the drop before it
+    takes its own beat. The case fails to write unless the fourth vector's
+    LLRs differ from those that its own beat would give.
     """
     case = Case(name, build)
     link = Link(case, 2, [QAM16, QAM16], 18.0, 16)

@@ -210,6 +210,11 @@ def random_llrs(case):
     return case.rng.integers(low, high + 1, (case.build.nss_max, top.LABEL_BITS))
 
 
+def repeats(beat, before):
+    """Whether ``beat`` repeats ``before``, equal in context, tone, generation and LLRs."""
+    return before is not None and list(beat[:3]) == list(before[:3]) and np.array_equal(beat[3], before[3])
+
+
 def write_prior_beats(case, priors, expiries, lengths):
     """The prior stream of a complete vector stream.
 
@@ -231,12 +236,15 @@ def write_prior_beats(case, priors, expiries, lengths):
     and the pairing rules close the offset. Faults are also at least
     MIX_CLEAN_PRIORS vectors with PRIOR set apart, counted from the last
     fault or expiry, so the first vector with PRIOR set after an expiry
-    takes its own beat and empties the list.
+    takes its own beat and empties the list. A lost, wrong or extra beat
+    is not placed where the beat that it brings to the head repeats the
+    beat sent before it, as zero priors on one tag can, because the pairing
+    rules take that beat for the copy of a repeated one.
 
     Returns the positions among the vectors of those that the pairing rules
     answer PRIOR: the vector of a lost beat, the two vectors that meet a
-    wrong beat, the copy of a repeated beat or a beat for a vector with
-    PRIOR clear, and every expiring vector.
+    wrong beat or a beat for a vector with PRIOR clear, the vector that
+    meets the copy of a repeated beat, and every expiring vector.
     """
     rng = case.rng
     vectors = [(index, op) for index, op in enumerate(case.vec) if op[0] == "T"]
@@ -247,6 +255,7 @@ def write_prior_beats(case, priors, expiries, lengths):
     hold_back = None
     clean = 0
     answered = []
+    last_beat = None
     for position, (index, op) in enumerate(vectors):
         ctx, tone, gen_ = tags[position]
         if index in expiries:
@@ -266,25 +275,31 @@ def write_prior_beats(case, priors, expiries, lengths):
             if room and rng.random() < MIX_BAD_BEAT_CHANCE:
                 kind = str(rng.choice(MIX_BAD_BEATS))
                 if kind == "lost":
-                    beats = []
-                    answered.append(position)
+                    following = vectors[ahead[0]][0]
+                    fault, head, taken = [], [*tags[ahead[0]], priors[following], lasts[following]], [position]
                 elif kind == "repeat":
-                    beats = [natural, list(natural)]
-                    answered += ahead[:2]
+                    fault, head, taken = [natural, list(natural)], None, ahead[:1]
                 else:
-                    beats = [wrong_beat(case, natural, lengths[ctx], window)]
-                    answered += [position, ahead[0]]
-                clean = 0
+                    head = wrong_beat(case, natural, lengths[ctx], window)
+                    fault, taken = [head], [position, ahead[0]]
+                if head is None or not repeats(head, last_beat):
+                    beats = fault
+                    answered += taken
+                    clean = 0
         elif room and rng.random() < MIX_EXTRA_BEAT_CHANCE:
             # a beat for a vector with PRIOR clear, which the next two with PRIOR set meet
-            beats = [[ctx, tone, gen_, random_llrs(case), bool(rng.random() < MIX_BAD_TLAST_CHANCE)]]
-            answered += ahead[:2]
-            clean = 0
+            extra = [ctx, tone, gen_, random_llrs(case), bool(rng.random() < MIX_BAD_TLAST_CHANCE)]
+            if not repeats(extra, last_beat):
+                beats = [extra]
+                answered += ahead[:2]
+                clean = 0
         if beats and hold_back is not None:
             case.prior_wait(hold_back)
             hold_back = None
         for beat in beats:
             case.prior_beat(*beat)
+        if beats:
+            last_beat = beats[-1]
     return answered
 
 
