@@ -451,6 +451,26 @@ prior_wrong_tag_next               24 PRIOR vectors (NSS 2, 16-QAM, K 4, M 1) on
                                    fourth vector's tag: the third vector alone is answered PRIOR,
                                    the fourth is detected with the third's a priori LLRs, and its
                                    own beat is dropped as late
+prior_repeat_two_tones             80 PRIOR vectors of one context (NSS 1, QPSK, K 1, M 0, 2 tones)
+                                   on tones 0 and 1 in turn, one a cycle with the beats ahead and
+                                   HOLD_LIMIT 500, the eighth beat sent twice: the ninth vector
+                                   alone is answered PRIOR, its own beat is dropped as late, and
+                                   every other vector is detected with its own beat
+prior_repeat_two_contexts          As prior_repeat_two_tones with contexts 0 and 1 (8 tones each,
+                                   at bases 0 and 16) in turn on tone 5, each vector a packet
+prior_repeat_half_prior            As prior_repeat_two_tones on 4 tones in packets on tones 0 to 3
+                                   with PRIOR set on tones 0 and 2 alone: the ninth PRIOR vector
+                                   alone is answered PRIOR, and its late beat drops while a vector
+                                   with PRIOR clear is accepted
+prior_repeat_two_orders            As prior_repeat_two_tones on 4 tones in packets on tones 0, 1,
+                                   2, 3 and 1, 3, 0, 2 in turn, the seventh beat sent twice: the
+                                   eighth vector alone is answered PRIOR
+prior_extra_beat_clear_vector      As prior_repeat_two_tones on 3 tones in packets on tones 0, 1
+                                   and 2, with a vector of tone 1 and PRIOR clear after the first
+                                   packet and a beat sent for it: PRIOR vectors 3 and 5 (from 0)
+                                   are answered PRIOR, vector 4 is detected with the extra beat's
+                                   LLRs, the beats of 4 and 5 are dropped as late, and every later
+                                   vector is detected with its own beat
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
                                    taking its beat, between detected vectors, an expiry that
                                    refuses a beat of another tone (PRIOR record, generation
@@ -508,21 +528,36 @@ The pairing cases (prior_tuser_mismatch, prior_repeated_beat,
 prior_lost_beat_mid, prior_lost_beat_end, prior_lost_tlast_beat,
 prior_repeated_tlast_beat, prior_lost_beat_no_hold,
 prior_interleaved_lost_beat, prior_stall_owed_beats, prior_two_extra_beats,
-prior_wrong_tag_next, prior_error_records and adapt_prior_mismatch) state
-which vectors the rules of the Interface Specification, section 5.4, answer
-PRIOR and how many late beats are dropped behind each vector with PRIOR
-set. The case writer fails when the model's PRIOR records or drops are
-others, and each case reads CNT_PRIOR against the number of PRIOR records
-once every record is in. prior_lost_tlast_beat, prior_repeated_tlast_beat,
-prior_lost_beat_no_hold, prior_interleaved_lost_beat, prior_two_extra_beats
-and prior_wrong_tag_next offer their vectors back to back, each taking one
-slot, and check the span from the first acceptance to the last: one cycle
-per vector, plus one for each late beat dropped while a vector waits. The
-interleave of prior_interleaved_lost_beat is drawn from the seed
-``prior_interleave_peony``, which places a beat of the other context between
-the lost beat and the next beat with prior_tlast. The case writer of
-prior_wrong_tag_next also fails unless the fourth vector's LLRs differ from
-those that its own beat would give.
+prior_wrong_tag_next, the five recovery cases below, prior_error_records and
+adapt_prior_mismatch) state which vectors the rules of the Interface
+Specification, section 5.4, answer PRIOR and how many late beats are dropped
+behind each vector with PRIOR set. The case writer fails when the model's
+PRIOR records or drops are others, and each case reads CNT_PRIOR against the
+number of PRIOR records once every record is in. prior_lost_tlast_beat,
+prior_repeated_tlast_beat, prior_lost_beat_no_hold,
+prior_interleaved_lost_beat, prior_two_extra_beats and prior_wrong_tag_next
+offer their vectors back to back, each taking one slot, and check the span
+from the first acceptance to the last: one cycle per vector, plus one for each
+late beat dropped while a vector waits. The interleave of
+prior_interleaved_lost_beat is drawn from the seed ``prior_interleave_peony``,
+which places a beat of the other context between the lost beat and the next
+beat with prior_tlast. The case writer of prior_wrong_tag_next also fails
+unless the fourth vector's LLRs differ from those that its own beat would
+give.
+
+The recovery cases prior_repeat_two_tones, prior_repeat_two_contexts,
+prior_repeat_half_prior, prior_repeat_two_orders and
+prior_extra_beat_clear_vector send 80 vectors at NSS 1, QPSK, K 1 and M 0
+back to back under HOLD_LIMIT 500, with the beats ahead, and check the span
+in the same way, where a drop costs no cycle when a vector with PRIOR clear
+is accepted in its cycle. Their neighbouring vectors with PRIOR set take
+only two to four tags in turn, so a copy or an extra beat matches a later
+vector. Each case writer also fails unless every vector with PRIOR set that
+is not answered PRIOR is detected with the a priori LLRs of its own beat,
+or, for vector 4 of prior_extra_beat_clear_vector, with those of the extra
+beat. A pairing without the repeat mark and the weak entries of the late
+list fails them, because from a few vectors after the fault to the end of
+the traffic its vectors take other vectors' beats or PRIOR records.
 
 Three of the drop rules each have a case that fails under a pairing
 without the rule. In prior_stall_owed_beats the first two late beats equal no
@@ -692,6 +727,14 @@ prior_lost_tlast_beat              yes            yes
 prior_repeated_tlast_beat          yes            yes
 prior_lost_beat_no_hold            yes            yes
 prior_interleaved_lost_beat        yes            yes
+prior_stall_owed_beats             yes            yes
+prior_two_extra_beats              yes            yes
+prior_wrong_tag_next               yes            yes
+prior_repeat_two_tones             yes            yes
+prior_repeat_two_contexts          yes            yes
+prior_repeat_half_prior            yes            yes
+prior_repeat_two_orders            yes            yes
+prior_extra_beat_clear_vector      yes            yes
 prior_error_records                yes            yes
 prior_zero_equals_clear            yes            yes
 prior_ext_and_app                  yes            yes

@@ -5796,6 +5796,173 @@ def prior_stall_owed_beats(name, build=top.DEFAULT):
     return expect_prior_records(case, list(range(STALL_EXPIRIES)), {STALL_EXPIRIES - 1: STALL_EXPIRIES})
 
 
+# Runs of 80 vectors at NSS 1, QPSK, K 1 and M 0, one a cycle with the beats
+# ahead, in which one fault must cost at most two PRIOR records
+RECOVERY_VECTORS = 80
+
+
+def recovery_setup(case, lengths, bases=None):
+    """Contexts of ``lengths`` tones at NSS 1, QPSK, K 1 and M 0, READY at generation 0, HOLD_LIMIT 500.
+
+    The store ranges follow one another unless ``bases`` gives them.
+    """
+    links = [Link(case, 1, [QPSK], 10.0, length) for length in lengths]
+
+    def program(ctx, spec, base):
+        case.program(ctx, spec[0], k=1, m=0, base=base if bases is None else bases[ctx], arm_gen=0)
+
+    write_ready(case, [(link,) for link in links], program, TONE_RUN_HOLD_LIMIT)
+    return links
+
+
+def recovery_run(case, items, beats, answered, drops, borrowed=None):
+    """``items`` back to back with ``beats`` ahead, the pairing checked against section 5.4.
+
+    ``answered`` and the keys of ``drops`` and ``borrowed`` number the
+    vectors with PRIOR set from 0. The numbers in ``answered`` get PRIOR
+    records, ``drops`` gives the late beats dropped behind a vector, and
+    every other vector with PRIOR set must be detected with the a priori
+    LLRs of its own beat, or with those that ``borrowed`` gives it, which
+    must differ from its own. A drop costs a cycle of the run unless a
+    vector with PRIOR clear is accepted in that cycle.
+    """
+    borrowed = borrowed or {}
+    takers = [index for index, item in enumerate(items) if item["prior"]]
+    waits = 0
+    for number, count in drops.items():
+        index = takers[number]
+        clear = (takers[number + 1] if number + 1 < len(takers) else len(items)) - index - 1
+        waits += max(0, count - clear)
+    one_slot_run(case, items, beats, waits)
+    case = prior_finish(case, status=top.ST_PRIOR)
+    records = check_prior_records(case, [takers[number] for number in answered],
+                                  {takers[number]: count for number, count in drops.items()})
+
+    def word_llrs(llrs):
+        return top.prior_llrs(top.prior_word(llrs, case.build), case.build)
+
+    for number, index in enumerate(takers):
+        if number in answered:
+            continue
+        own = word_llrs(items[index]["llrs"])
+        want = word_llrs(borrowed[number]) if number in borrowed else own
+        if number in borrowed and np.array_equal(want, own):
+            raise top.CaseError(f"the beat that vector {number} takes carries its own LLRs")
+        record = records[index]
+        if record.status != top.OK or record.prior is None or not np.array_equal(record.prior, want):
+            taken = "the beat it is given" if number in borrowed else "its own beat"
+            raise top.CaseError(f"vector {number} with PRIOR set is not detected with {taken}")
+    case.read(CNT_PRIOR, len(answered))
+    return case
+
+
+def repeated_beats(items, number):
+    """The beats of the vectors of ``items`` with PRIOR set, that of vector ``number`` sent twice."""
+    beats = [beat_of_item(item) for item in items if item["prior"]]
+    return beats[: number + 1] + [list(beats[number])] + beats[number + 1 :]
+
+
+def prior_repeat_two_tones(name, build=top.DEFAULT):
+    """One context of two tones in turn, the beat of the eighth vector (tone 1) sent twice.
+
+    Context 0 has LENGTH 2, and its 80 vectors with PRIOR set take tones 0
+    and 1 in turn, with vec_tlast on tone 1. The copy repeats the beat
+    ahead of it, so the ninth vector (tone 0) consumes it with the only
+    PRIOR record and joins the late list, and its own beat is dropped as
+    late. Every other vector is detected with its own beat. A pairing that
+    refused the copy would leave every vector from the eleventh on with the
+    beat of the vector two before it, and status OK.
+    """
+    case = Case(name, build)
+    (link,) = recovery_setup(case, [2])
+    tones = np.arange(RECOVERY_VECTORS) % 2
+    items = prior_vectors(case, 0, 0, link, RECOVERY_VECTORS, tones=tones, last=2, send=False)
+    return recovery_run(case, items, repeated_beats(items, 7), [8], {8: 1})
+
+
+def prior_repeat_two_contexts(name, build=top.DEFAULT):
+    """Two contexts in turn on tone 5, the beat of the eighth vector (context 1) sent twice.
+
+    Contexts 0 and 1 have LENGTH 8 at BASE 0 and 16, and the 80 vectors
+    with PRIOR set alternate between them from context 0, each on tone 5
+    with vec_tlast. The ninth vector (context 0) consumes the copy with the
+    only PRIOR record, and its own beat is dropped as late.
+    """
+    case = Case(name, build)
+    links = recovery_setup(case, [8, 8], bases=[0, 16])
+    half = RECOVERY_VECTORS // 2
+    parts = [prior_vectors(case, ctx, 0, link, half, tones=np.full(half, 5), last=1, send=False)
+             for ctx, link in enumerate(links)]
+    items = [item for pair in zip(*parts) for item in pair]
+    return recovery_run(case, items, repeated_beats(items, 7), [8], {8: 1})
+
+
+def prior_repeat_half_prior(name, build=top.DEFAULT):
+    """PRIOR set on tones 0 and 2 of packets on tones 0 to 3, the beat of the eighth PRIOR vector sent twice.
+
+    Context 0 has LENGTH 4, and 20 packets of four vectors take tones 0 to
+    3 with vec_tlast on tone 3. The repeated beat is that of tone 2 in the
+    fourth packet. The ninth vector with PRIOR set (tone 0) consumes the
+    copy with the only PRIOR record, and its own beat is dropped while the
+    vector of tone 1 behind it, with PRIOR clear, is accepted, so the drop
+    costs no cycle.
+    """
+    case = Case(name, build)
+    (link,) = recovery_setup(case, [4])
+    tones = np.arange(RECOVERY_VECTORS) % 4
+    items = prior_vectors(case, 0, 0, link, RECOVERY_VECTORS, tones=tones, last=4, send=False)
+    for item in items:
+        item["prior"] = item["tone"] in (0, 2)
+    mark_beat_last(items)
+    return recovery_run(case, items, repeated_beats(items, 7), [8], {8: 1})
+
+
+def prior_repeat_two_orders(name, build=top.DEFAULT):
+    """Packets on tones 0, 1, 2, 3 and 1, 3, 0, 2 in turn, the beat of the seventh vector sent twice.
+
+    Context 0 has LENGTH 4, and its 80 vectors with PRIOR set come in
+    packets of four with vec_tlast on the fourth. The repeated beat is that
+    of tone 0 in the second packet. The eighth vector (tone 2) consumes the
+    copy with the only PRIOR record, and its own beat is dropped as late. A
+    pairing that refused the copy would fall further behind with every
+    refusal and answer almost every later vector PRIOR.
+    """
+    case = Case(name, build)
+    (link,) = recovery_setup(case, [4])
+    orders = ([0, 1, 2, 3], [1, 3, 0, 2])
+    tones = np.array([tone for packet in range(RECOVERY_VECTORS // 4) for tone in orders[packet % 2]])
+    items = prior_vectors(case, 0, 0, link, RECOVERY_VECTORS, tones=tones, last=4, send=False)
+    return recovery_run(case, items, repeated_beats(items, 6), [7], {7: 1})
+
+
+def prior_extra_beat_clear_vector(name, build=top.DEFAULT):
+    """A vector of tone 1 with PRIOR clear between the first two packets, and a beat sent for it.
+
+    Context 0 has LENGTH 3, and 79 vectors with PRIOR set come in packets
+    on tones 0, 1 and 2 with vec_tlast on tone 2 and on the last vector.
+    The vector with PRIOR clear is a packet of its own, and its beat goes
+    between the beats of vectors 2 and 3 (numbered among those with PRIOR
+    set). Vector 3 refuses that beat with a PRIOR record, and vector 4
+    consumes it with status OK and its LLRs, which leaves vector 3 on the
+    late list as a weak entry. The beat of vector 3 then equals that entry,
+    so vector 5 consumes it with the second PRIOR record, the beats of
+    vectors 4 and 5 are dropped as late, and vector 6 on take their own
+    beats. A pairing without weak entries would leave every vector from 6
+    on with the beat of the vector three before it.
+    """
+    case = Case(name, build)
+    (link,) = recovery_setup(case, [3])
+    count = RECOVERY_VECTORS - 1
+    items = prior_vectors(case, 0, 0, link, count, tones=np.arange(count) % 3, last=3, send=False)
+    (extra,) = prior_vectors(case, 0, 0, link, 1, tones=np.array([1]), send=False)
+    extra["prior"] = False
+    beats = [beat_of_item(item) for item in items]
+    extra_beat = beat_of_item(extra)
+    order = items[:3] + [extra] + items[3:]
+    return recovery_run(case, order, beats[:3] + [extra_beat] + beats[3:], [3, 5], {5: 2},
+                        borrowed={4: extra["llrs"]})
+
+
 def prior_error_records(name, build=top.DEFAULT):
     """PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each taking its beat.
 
@@ -6002,6 +6169,11 @@ PRIOR_CASES = {
     "prior_stall_owed_beats": prior_stall_owed_beats,
     "prior_two_extra_beats": prior_two_extra_beats,
     "prior_wrong_tag_next": prior_wrong_tag_next,
+    "prior_repeat_two_tones": prior_repeat_two_tones,
+    "prior_repeat_two_contexts": prior_repeat_two_contexts,
+    "prior_repeat_half_prior": prior_repeat_half_prior,
+    "prior_repeat_two_orders": prior_repeat_two_orders,
+    "prior_extra_beat_clear_vector": prior_extra_beat_clear_vector,
     "prior_error_records": prior_error_records,
     "prior_zero_equals_clear": prior_zero_equals_clear,
     "prior_ext_and_app": prior_ext_and_app,
