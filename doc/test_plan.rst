@@ -471,6 +471,11 @@ prior_extra_beat_clear_vector      As prior_repeat_two_tones on 3 tones in packe
                                    are answered PRIOR, vector 4 is detected with the extra beat's
                                    LLRs, the beats of 4 and 5 are dropped as late, and every later
                                    vector is detected with its own beat
+prior_lost_beat_then_expiry        As prior_repeat_two_tones with the beat of PRIOR vector 5 lost
+                                   and vector 20 expiring without a beat while the prior source
+                                   idles: vectors 5 and 20 alone are answered PRIOR, the late
+                                   beat of 20 is dropped, and every other vector is detected with
+                                   its own beat
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
                                    taking its beat, between detected vectors, an expiry that
                                    refuses a beat of another tone (PRIOR record, generation
@@ -558,6 +563,11 @@ or, for vector 4 of prior_extra_beat_clear_vector, with those of the extra
 beat. A pairing without the repeat mark and the weak entries of the late
 list fails them, because from a few vectors after the fault to the end of
 the traffic its vectors take other vectors' beats or PRIOR records.
+prior_lost_beat_then_expiry runs the same traffic as prior_repeat_two_tones
+with one lost beat and, later, one expiry without a beat, and checks the
+same records and LLRs without the span. A pairing that owes a beat when an
+expiry pushes a weak entry out of the list, or whose late drop stops at an
+older weak entry, fails it.
 
 Three of the drop rules each have a case that fails under a pairing
 without the rule. In prior_stall_owed_beats the first two late beats equal no
@@ -735,6 +745,7 @@ prior_repeat_two_contexts          yes            yes
 prior_repeat_half_prior            yes            yes
 prior_repeat_two_orders            yes            yes
 prior_extra_beat_clear_vector      yes            yes
+prior_lost_beat_then_expiry        yes            yes
 prior_error_records                yes            yes
 prior_zero_equals_clear            yes            yes
 prior_ext_and_app                  yes            yes

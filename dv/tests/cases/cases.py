@@ -5834,7 +5834,13 @@ def recovery_run(case, items, beats, answered, drops, borrowed=None):
         clear = (takers[number + 1] if number + 1 < len(takers) else len(items)) - index - 1
         waits += max(0, count - clear)
     one_slot_run(case, items, beats, waits)
-    case = prior_finish(case, status=top.ST_PRIOR)
+    return check_recovery(prior_finish(case, status=top.ST_PRIOR), items, answered, drops, borrowed)
+
+
+def check_recovery(case, items, answered, drops, borrowed=None):
+    """The PRIOR records and late drops of ``recovery_run``, and the LLRs every other vector with PRIOR set takes."""
+    borrowed = borrowed or {}
+    takers = [index for index, item in enumerate(items) if item["prior"]]
     records = check_prior_records(case, [takers[number] for number in answered],
                                   {takers[number]: count for number, count in drops.items()})
 
@@ -5961,6 +5967,44 @@ def prior_extra_beat_clear_vector(name, build=top.DEFAULT):
     order = items[:3] + [extra] + items[3:]
     return recovery_run(case, order, beats[:3] + [extra_beat] + beats[3:], [3, 5], {5: 2},
                         borrowed={4: extra["llrs"]})
+
+
+# The vector of the two-tone run that expires without a beat after a lost one
+LOST_THEN_EXPIRY_LOST = 5
+LOST_THEN_EXPIRY_STALL = 20
+
+
+def prior_lost_beat_then_expiry(name, build=top.DEFAULT):
+    """Two tones in turn, the beat of vector 5 lost, and later vector 20 expiring alone without a beat.
+
+    Context 0 has LENGTH 2 and its 80 vectors with PRIOR set take tones 0
+    and 1 in turn, with vec_tlast on tone 1. Vector 5 refuses the beat of
+    vector 6 with a PRIOR record and vector 6 consumes it, so the late list
+    turns weak, and in this traffic every later beat equals the weak entry
+    of the vector two before it, which keeps the list full. The prior
+    source then idles before the beat of vector 20 until that vector
+    expires under HOLD_LIMIT 500 and pushes a weak entry out, which owes no
+    beat. Its beat, sent after the expiry, equals its firm entry and is
+    dropped with every older entry, so vector 21 on take their own beats
+    and vectors 5 and 20 get the only PRIOR records. Owing a beat for the
+    weak entry would drop the beat of vector 20 on the count and leave the
+    firm entry of vector 19 to drop the beat of vector 21.
+    """
+    case = Case(name, build)
+    (link,) = recovery_setup(case, [2])
+    tones = np.arange(RECOVERY_VECTORS) % 2
+    items = prior_vectors(case, 0, 0, link, RECOVERY_VECTORS, tones=tones, last=2, send=False)
+    beats = [beat_of_item(item) for item in items]
+    lost, stall = LOST_THEN_EXPIRY_LOST, LOST_THEN_EXPIRY_STALL
+
+    # the expiry with the prior source idle, then the late beat and the rest
+    send_items(case, items[: stall + 1], beats[:lost] + beats[lost + 1 : stall])
+    case.poll(CNT_PRIOR, 2, MASK32)
+    case.apb_post("expired")
+    case.vec_wait("expired")
+    case.prior_wait("expired")
+    send_items(case, items[stall + 1 :], beats[stall:])
+    return check_recovery(prior_finish(case, status=top.ST_PRIOR), items, [lost, stall], {stall: 1})
 
 
 def prior_error_records(name, build=top.DEFAULT):
@@ -6174,6 +6218,7 @@ PRIOR_CASES = {
     "prior_repeat_half_prior": prior_repeat_half_prior,
     "prior_repeat_two_orders": prior_repeat_two_orders,
     "prior_extra_beat_clear_vector": prior_extra_beat_clear_vector,
+    "prior_lost_beat_then_expiry": prior_lost_beat_then_expiry,
     "prior_error_records": prior_error_records,
     "prior_zero_equals_clear": prior_zero_equals_clear,
     "prior_ext_and_app": prior_ext_and_app,
