@@ -22,6 +22,8 @@ dv/chk/dmd_regs_chk.sv
 dv/chk/dmd_stage_chk.sv
 dv/chk/dmd_top_chk.sv
 dv/chk/dmd_vin_chk.sv
+dv/chk/dmd_vin_prior_ref.sv
+dv/chk/dmd_vin_prior_chk.sv
 dv/tb/dmd_tb_if.sv
 dv/tb/dmd_tb_pkg.sv
 dv/tb/tb_top.sv

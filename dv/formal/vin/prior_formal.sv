@@ -32,11 +32,9 @@ module prior_formal
     input logic       [       CTX_W-1:0]            out_vin_done_ctx
 );
 
-  localparam int SLOTS = PRIOR_DEPTH + 1;
-  localparam int QCNT_W = $clog2(SLOTS + 1);
   localparam int LATE = PRIOR_LATE_DEPTH;
   localparam int LATE_ENTRIES = 4;
-  localparam int OWED_W = 16;
+  localparam int OWED_BITS = 16;
   localparam int CNT_W = D_OUT_W + 1;
   localparam int SUM_W = CNT_W + 2;
 
@@ -170,128 +168,78 @@ module prior_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Queue of accepted beats, oldest first, refused mark, late list and owed
-  // count
+  // Reference of section 5.4
   // ---------------------------------------------------------------------------
-  logic       [ SLOTS-1:0]                   q_ripe_q;
-  prior_tag_t [ SLOTS-1:0]                   q_tag_q;
-  logic       [ SLOTS-1:0][PRIOR_DATA_W-1:0] q_data_q;
-  logic       [QCNT_W-1:0]                   q_count_q;
-  logic                                      refused_q;
-  logic                                      ready_q;
-  logic       [  LATE-1:0]                   late_valid_q;
-  prior_tag_t [  LATE-1:0]                   late_tag_q;
-  logic       [  LATE-1:0]                   late_void_q;
-  logic       [OWED_W-1:0]                   owed_q;
-  logic       [  LATE-1:0]                   late_hit;
-  logic       [  LATE-1:0]                   late_keep;
+  logic                                     ref_prior_tready;
+  logic       [$clog2(PRIOR_DEPTH + 2)-1:0] ref_count;
+  logic                                     ref_head_ripe;
+  prior_tag_t                               ref_head_tag;
+  logic       [           PRIOR_DATA_W-1:0] ref_head_data;
+  logic                                     ref_head_repeat;
+  logic       [                   LATE-1:0] ref_late_hit;
+  logic       [                   LATE-1:0] ref_late_gone;
+  logic                                     ref_head_late;
+  logic                                     ref_head_suspect;
+  logic                                     ref_beat_ok;
+  logic                                     ref_drop;
+  logic                                     ref_take;
+  logic                                     ref_match;
+  logic                                     ref_refuse;
+  logic                                     ref_consume;
+  logic                                     ref_beatless;
+  logic                                     ref_weaken;
+  logic                                     ref_enlist;
+  logic                                     ref_refused;
+  logic       [                   LATE-1:0] ref_late_valid;
+  prior_tag_t [                   LATE-1:0] ref_late_tag;
+  logic       [                   LATE-1:0] ref_late_weak;
+  logic       [                   LATE-1:0] ref_late_expiry;
+  logic       [           PRIOR_OWED_W-1:0] ref_owed;
 
-  logic                                      accept;
-  logic                                      handshake;
-  logic                                      head_ripe;
-  logic                                      head_late;
-  logic                                      beat_ok;
-  logic                                      drop;
-  logic                                      take;
-  logic                                      match;
-  logic                                      mismatch;
-  logic                                      refuse;
-  logic                                      consume;
-  logic                                      waits;
-  logic                                      beatless;
-  logic                                      enlist;
-  logic                                      pop;
+  dmd_vin_prior_ref u_ref (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .prior_tvalid    (prior_tvalid),
+      .prior_tready    (prior_tready),
+      .prior_tdata     (prior_tdata),
+      .prior_tuser     (prior_tuser),
+      .vec_tvalid      (vec_tvalid),
+      .vec_tready      (vec_tready),
+      .vec_tuser       (vec_tuser),
+      .ref_prior_tready(ref_prior_tready),
+      .ref_count       (ref_count),
+      .ref_head_ripe   (ref_head_ripe),
+      .ref_head_tag    (ref_head_tag),
+      .ref_head_data   (ref_head_data),
+      .ref_head_repeat (ref_head_repeat),
+      .ref_late_hit    (ref_late_hit),
+      .ref_late_gone   (ref_late_gone),
+      .ref_head_late   (ref_head_late),
+      .ref_head_suspect(ref_head_suspect),
+      .ref_beat_ok     (ref_beat_ok),
+      .ref_drop        (ref_drop),
+      .ref_take        (ref_take),
+      .ref_match       (ref_match),
+      .ref_refuse      (ref_refuse),
+      .ref_consume     (ref_consume),
+      .ref_beatless    (ref_beatless),
+      .ref_weaken      (ref_weaken),
+      .ref_enlist      (ref_enlist),
+      .ref_refused     (ref_refused),
+      .ref_late_valid  (ref_late_valid),
+      .ref_late_tag    (ref_late_tag),
+      .ref_late_weak   (ref_late_weak),
+      .ref_late_expiry (ref_late_expiry),
+      .ref_owed        (ref_owed)
+  );
 
-  assign accept    = prior_tvalid && prior_tready;
+  logic handshake;
+  logic waits;
+  logic mismatch;
+
   assign handshake = vec_tvalid && vec_tready;
-
-  // A drop while nothing is owed keeps the entries newer than the oldest one
-  // equal to its beat, index 0 the newest
-  always_comb begin
-    for (int i = 0; i < LATE; i++) begin
-      late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
-    end
-    for (int i = 0; i < LATE; i++) begin
-      late_keep[i] = 1'b0;
-      for (int j = i + 1; j < LATE; j++) begin
-        late_keep[i] = late_keep[i] || late_hit[j];
-      end
-    end
-  end
-
-  assign head_ripe = (q_count_q != '0) && q_ripe_q[0];
-  assign head_late = (|late_hit) || (owed_q != '0);
-  assign beat_ok   = head_ripe && !head_late;
-  assign drop      = head_ripe && head_late;
-  assign waits     = prior_bit && !beat_ok;
-  assign take      = handshake && prior_bit && beat_ok;
-  assign beatless  = handshake && waits;
-  assign match     = (q_tag_q[0] == vec_tag);
-  assign mismatch  = take && !match;
-  assign refuse    = mismatch && !refused_q;
-  assign consume   = take && (match || refused_q);
-  assign enlist    = mismatch || beatless || (take && match && refused_q);
-  assign pop       = consume || drop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_count_q    <= '0;
-      q_ripe_q     <= '0;
-      refused_q    <= 1'b0;
-      late_valid_q <= '0;
-      late_void_q  <= '0;
-      owed_q       <= '0;
-      ready_q      <= 1'b1;
-    end else begin
-      logic [  LATE-1:0] valid;
-      logic [OWED_W-1:0] owed;
-
-      // Ripen, pop, then push
-      for (int e = 0; e < SLOTS; e++) begin
-        if (QCNT_W'(e) < q_count_q) q_ripe_q[e] <= 1'b1;
-      end
-      if (pop) begin
-        for (int e = 0; e < SLOTS - 1; e++) begin
-          q_ripe_q[e] <= (QCNT_W'(e + 1) < q_count_q);
-          q_tag_q[e]  <= q_tag_q[e+1];
-          q_data_q[e] <= q_data_q[e+1];
-        end
-      end
-      if (accept) begin
-        for (int e = 0; e < SLOTS; e++) begin
-          if (QCNT_W'(e) == q_count_q - QCNT_W'(pop)) begin
-            q_ripe_q[e] <= 1'b0;
-            q_tag_q[e]  <= prior_tuser;
-            q_data_q[e] <= prior_tdata;
-          end
-        end
-      end
-      q_count_q <= q_count_q - QCNT_W'(pop) + QCNT_W'(accept);
-      ready_q   <= ((QCNT_W + 1)'(q_count_q) + (QCNT_W + 1)'(accept)) < (QCNT_W + 1)'(PRIOR_DEPTH);
-      refused_q <= pop ? 1'b0 : (refused_q || refuse);
-
-      // The drop first, then the admitted vector
-      valid = late_valid_q;
-      owed  = owed_q;
-      if (drop && (owed != '0)) begin
-        owed = owed - OWED_W'(1);
-      end else if (drop) begin
-        valid = valid & late_keep;
-      end
-      if (take && match) begin
-        valid = '0;
-        owed  = '0;
-      end
-      if (enlist) begin
-        if (beatless && (&valid) && (owed != '1)) owed = owed + OWED_W'(1);
-        valid = {valid[LATE-2:0], 1'b1};
-        late_tag_q  <= {late_tag_q[LATE-2:0], vec_tag};
-        late_void_q <= {late_void_q[LATE-2:0], beatless};
-      end
-      late_valid_q <= valid;
-      owed_q       <= owed;
-    end
-  end
+  assign waits     = prior_bit && !ref_beat_ok;
+  assign mismatch  = ref_take && !ref_match;
 
   // ---------------------------------------------------------------------------
   // Hold count, credits and in-flight counts
@@ -399,7 +347,7 @@ module prior_formal
     end
     hist_prior_q <= {
       hist_prior_q[LAT_VIN-2:0],
-      (take && match && (own_status == ST_OK)) ? q_data_q[0] : PRIOR_DATA_W'(0)
+      (ref_take && ref_match && (own_status == ST_OK)) ? ref_head_data : PRIOR_DATA_W'(0)
     };
     if (vin_rot_meta.valid && !vin_rot_meta.second) begin
       first_prior_q <= vin_apri_prior;
@@ -412,26 +360,30 @@ module prior_formal
   always_comb begin
     if (rst_n) begin
       // Ready rule and depth
-      assert (prior_tready == ready_q);
-      assert (q_count_q <= QCNT_W'(PRIOR_DEPTH));
+      assert (prior_tready == ref_prior_tready);
+      assert (ref_count <= PRIOR_DEPTH);
 
       // A beat can be taken from the second cycle after its acceptance
-      // unless it is late, and the head is the oldest beat not yet taken
-      assert (u_dut.beat_ok == beat_ok);
-      if (head_ripe) begin
-        assert (u_dut.prior_head_tag == q_tag_q[0]);
+      // unless it is late, and the head is the oldest beat not yet taken,
+      // with its repeat mark
+      assert (u_dut.beat_ok == ref_beat_ok);
+      if (ref_head_ripe) begin
+        assert (u_dut.prior_head_tag == ref_head_tag);
+        assert (u_dut.prior_head_repeat == ref_head_repeat);
       end
 
-      // Refused mark and late list
+      // Refused mark, late list with its weak marks and owed count
       assert (PRIOR_LATE_DEPTH == LATE_ENTRIES);
-      if (q_count_q != '0) begin
-        assert (u_dut.prior_refused == refused_q);
+      assert (PRIOR_OWED_W == OWED_BITS);
+      if (ref_count != '0) begin
+        assert (u_dut.prior_refused == ref_refused);
       end
-      assert (u_dut.prior_late_valid == late_valid_q);
-      assert (OWED_W'(u_dut.prior_owed) == owed_q);
+      assert (u_dut.prior_late_valid == ref_late_valid);
+      assert (u_dut.prior_owed == ref_owed);
       for (int i = 0; i < LATE; i++) begin
-        if (late_valid_q[i]) begin
-          assert (u_dut.prior_late_tag[i] == late_tag_q[i]);
+        if (ref_late_valid[i]) begin
+          assert (u_dut.prior_late_tag[i] == ref_late_tag[i]);
+          assert (u_dut.prior_late_weak[i] == ref_late_weak[i]);
         end
       end
 
@@ -443,7 +395,7 @@ module prior_formal
       if (vec_tvalid && (credit_q != '0) && !second_due_q && !(blocked && !expired)) begin
         assert (vec_tready);
       end
-      if (beatless) begin
+      if (ref_beatless) begin
         assert (expired);
         assert (u_dut.head_status == ST_PRIOR);
       end
@@ -452,7 +404,7 @@ module prior_formal
       if (handshake && !waits) begin
         assert (u_dut.head_status == own_status);
       end
-      if (take) begin
+      if (ref_take) begin
         assert (u_dut.head_mismatch == mismatch);
       end
       if (handshake) begin
@@ -490,19 +442,26 @@ module prior_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n) begin
-      cover (q_count_q == QCNT_W'(PRIOR_DEPTH));
-      cover (take && match && (own_status == ST_OK) && (q_data_q[0] != '0));
-      cover (refuse);
-      cover (consume && refused_q && !match);
-      cover (take && match && refused_q);
-      cover (drop && (|late_hit));
-      cover (drop && (|(late_hit & late_void_q)));
-      cover (drop && ((late_hit & (late_hit - 1'b1)) != '0));
-      cover (drop && (owed_q != '0) && !(|late_hit));
-      cover (drop && (owed_q != '0) && (|late_hit));
-      cover (beatless && (&late_valid_q) && !drop);
-      cover (beatless && drop);
-      cover (take && !match && (own_status == ST_HOLD));
+      cover (ref_count == PRIOR_DEPTH);
+      cover (ref_take && ref_match && (own_status == ST_OK) && (ref_head_data != '0));
+      cover (ref_refuse);
+      cover (ref_consume && ref_refused && !ref_match);
+      cover (ref_take && ref_match && ref_refused);
+      cover (ref_drop && (|ref_late_hit));
+      cover (ref_drop && (|(ref_late_hit & ref_late_expiry)));
+      cover (ref_drop && ((ref_late_hit & (ref_late_hit - 1'b1)) != '0));
+      cover (ref_drop && (ref_owed != '0) && !(|ref_late_hit));
+      cover (ref_drop && (ref_owed != '0) && (|ref_late_hit));
+      cover (ref_beatless && (&ref_late_valid) && !ref_drop);
+      cover (ref_beatless && ref_drop);
+      cover (ref_take && !ref_match && (own_status == ST_HOLD));
+
+      // Repeat marks and weak entries
+      cover (ref_consume && !ref_match && ref_head_repeat);
+      cover (ref_weaken && (|ref_late_valid));
+      cover (ref_consume && ref_head_suspect && (|(ref_late_hit & ref_late_weak)));
+      cover (ref_consume && ref_match && ref_head_suspect && !ref_refused);
+      cover (ref_drop && (ref_owed == '0) && (|(ref_late_gone & ref_late_weak)));
       cover (vin_rot_meta.valid && vin_rot_meta.second && (vin_apri_prior != '0));
     end
   end

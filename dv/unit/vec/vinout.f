@@ -9,6 +9,7 @@ rtl/dmd_vin.sv
 rtl/dmd_out.sv
 dv/chk/dmd_vin_chk.sv
 dv/chk/dmd_vin_formal_chk.sv
+dv/chk/dmd_vin_prior_ref.sv
 dv/chk/dmd_vin_prior_chk.sv
 dv/chk/dmd_out_chk.sv
 dv/chk/dmd_ram_1r1w_chk.sv
