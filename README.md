@@ -438,13 +438,15 @@ by review, with its reason.
   without a beat between two vectors that take one, so the soak never uses
   the owed count, which prior_stall_owed_beats and the model tests reach.
 - The proof of the prior FIFO and pairing is bounded at depth 12, where its
-  earlier version was proved by k-induction. Its harness models the rule of
-  the Interface Specification, section 5.4, and sees the ingress through its
-  ports and the refused mark, late list, owed count and beat flag alone, so an
-  induction step could start from FIFO contents that the model does not
-  hold. Each further step about doubles its run time (42 s at depth 12 and
-  5.4 minutes at 16 on an idle machine), and depth 16 ran out of the
-  15-minute limit of a task under the load of `make check`.
+  earlier version was proved by k-induction. Its harness shares one model of
+  the rule of the Interface Specification, section 5.4, with the simulation
+  checker (dv/chk/dmd_vin_prior_ref.sv), and sees the ingress through its
+  ports and the refused mark, late list with its weak marks, owed count, head
+  repeat mark and beat flag alone, so an induction step could start from FIFO
+  contents that the model does not hold, and k-induction at depth 12 fails.
+  The run takes 44 s at depth 12 and 108 s at 14 on the shared machine, and
+  depth 16 ran out of the 15-minute limit of a task under the load of
+  `make check` before the repeat marks were added.
 - The pairing of the prior stream recovers from one lost, repeated or wrong
   beat, from a beat sent for a vector with PRIOR clear and from a stall of
   any length, but not from every combination of faults (design review,
