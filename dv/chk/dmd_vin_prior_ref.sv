@@ -109,8 +109,8 @@ module dmd_vin_prior_ref
   assign ref_head_data = q_data_q[0];
   assign ref_head_repeat = q_repeat_q[0];
 
-  // A drop while nothing is owed removes the oldest entry equal to its beat
-  // and every older one, index 0 the newest
+  // A drop while nothing is owed removes the oldest firm entry equal to its
+  // beat and every older one, index 0 the newest
   always_comb begin
     for (int i = 0; i < LATE; i++) begin
       ref_late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
@@ -120,7 +120,7 @@ module dmd_vin_prior_ref
     for (int i = 0; i < LATE; i++) begin
       ref_late_gone[i] = late_valid_q[i];
       for (int j = i + 1; j < LATE; j++) begin
-        if (ref_late_hit[j]) ref_late_gone[i] = 1'b0;
+        if (firm_hit[j]) ref_late_gone[i] = 1'b0;
       end
     end
   end
@@ -241,7 +241,11 @@ module dmd_vin_prior_ref
       late_valid_d = '0;
     end
     if (ref_enlist) begin
-      if (ref_beatless && (&late_valid_d) && (owed_d != '1)) owed_d = owed_d + OWED_W'(1);
+      // Only a firm entry pushed out by an expiry is owed, because the beat of
+      // a weak entry may never come
+      if (ref_beatless && (&late_valid_d) && !late_weak_d[LATE-1] && (owed_d != '1)) begin
+        owed_d = owed_d + OWED_W'(1);
+      end
       late_valid_d  = {late_valid_d[LATE-2:0], 1'b1};
       late_tag_d    = {late_tag_q[LATE-2:0], vec_tag};
       late_weak_d   = {late_weak_d[LATE-2:0], 1'b0};

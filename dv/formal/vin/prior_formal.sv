@@ -462,6 +462,7 @@ module prior_formal
       cover (ref_consume && ref_head_suspect && (|(ref_late_hit & ref_late_weak)));
       cover (ref_consume && ref_match && ref_head_suspect && !ref_refused);
       cover (ref_drop && (ref_owed == '0) && (|(ref_late_gone & ref_late_weak)));
+      cover (ref_beatless && (&ref_late_valid) && ref_late_weak[LATE-1] && !ref_drop);
       cover (vin_rot_meta.valid && vin_rot_meta.second && (vin_apri_prior != '0));
     end
   end
