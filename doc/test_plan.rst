@@ -1104,6 +1104,10 @@ The cover points below are collected in the testbench.
 * A PRIOR record, and a PRIOR record with tlast.
 * A refused beat kept at the head, a refused beat consumed, a late beat
   dropped, and the late beat of a vector that expired without one.
+* A repeated beat consumed by a vector it does not match, a refused beat
+  consumed by a vector it matches, a beat equal to a weak entry consumed by a
+  vector it does not match, and a weak entry pushed out of a full list by an
+  expiry.
 * A record with status OK in every bin, and a one-slot and a two-slot vector
   in every bin.
 * A tone whose metric equals T1, T2 and T3 of its context.

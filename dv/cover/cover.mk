@@ -17,7 +17,7 @@ VERILATOR_COV    ?= verilator_coverage
 # state (4), commits (2), credits (1), LLR limits (2), NRX values (8), NRX
 # changes (2), refused NRX (3), the prior stream (13), records by bin (4),
 # slot counts by bin (8) and a metric at each threshold (3)
-COVER_POINTS     ?= 90
+COVER_POINTS     ?= 94
 
 # ------------------------------------------------------------------------------
 # Runs
@@ -31,7 +31,9 @@ COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 qpsk_2ss_k16 mixed_mod_
                     nss_below_max_unused_cols hiqam_4ss_positions drain_commit_cross_ctx \
                     stale_and_hold empty_ctx_hold missing_tlast_next_gen arm_gen_mismatch \
                     apb_errors nrx_invalid_commit nrx_drain_change prior_beat_timing \
-                    prior_tuser_mismatch prior_stall_owed_beats prior_reset_mid_traffic adapt_threshold_edges \
+                    prior_tuser_mismatch prior_stall_owed_beats prior_reset_mid_traffic \
+                    prior_repeat_two_tones prior_extra_beat_clear_vector prior_lost_beat_then_expiry \
+                    adapt_threshold_edges \
                     adapt_bin_extremes adapt_invalid_commit adapt_registers adapt_prior_mismatch
 COVER_STRESS     ?= ctx_rewrite_drain stale_and_hold
 COVER_RESETS     ?=

@@ -29,7 +29,9 @@ module dmd_cover
     input logic       [         D_OUT_W-1:0] vin_credit,
     input logic                              vin_beat_ok,
     input logic                              vin_prior_refused,
+    input logic                              vin_prior_head_repeat,
     input logic       [PRIOR_LATE_DEPTH-1:0] vin_prior_late_valid,
+    input logic       [PRIOR_LATE_DEPTH-1:0] vin_prior_late_weak,
     input prior_tag_t [PRIOR_LATE_DEPTH-1:0] vin_prior_late_tag,
     input prior_tag_t                        vin_prior_head_tag,
     input logic                              llr_out_valid,
@@ -294,6 +296,7 @@ module dmd_cover
   prior_tag_t                  prior_vec_tag;
   logic                        prior_mismatch;
   logic                        prior_late_hit;
+  logic                        prior_weak_hit;
   logic       [LATE_CNT_W-1:0] prior_late_count;
   logic                        prior_late_hit_q;
   logic       [LATE_CNT_W-1:0] prior_late_count_q;
@@ -306,10 +309,13 @@ module dmd_cover
 
   always_comb begin
     prior_late_hit   = 1'b0;
+    prior_weak_hit   = 1'b0;
     prior_late_count = '0;
     for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
       prior_late_hit = prior_late_hit ||
           (vin_prior_late_valid[i] && (vin_prior_late_tag[i] == vin_prior_head_tag));
+      prior_weak_hit = prior_weak_hit || (vin_prior_late_valid[i] && vin_prior_late_weak[i] &&
+          (vin_prior_late_tag[i] == vin_prior_head_tag));
       prior_late_count = prior_late_count + LATE_CNT_W'(vin_prior_late_valid[i]);
     end
   end
@@ -343,6 +349,23 @@ module dmd_cover
 
   cover_prior_refused_consumed :
   cover property (@(posedge clk) disable iff (!rst_n) prior_mismatch && vin_prior_refused);
+
+  cover_prior_repeat_consumed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_mismatch && vin_prior_head_repeat && !vin_prior_refused);
+
+  cover_prior_refused_matched :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_vector && vin_beat_ok && !prior_mismatch && vin_prior_refused);
+
+  cover_prior_weak_consumed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_mismatch && prior_weak_hit && !vin_prior_head_repeat);
+
+  cover_prior_weak_pushed_by_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_vector && !vin_beat_ok && (&vin_prior_late_valid) &&
+      vin_prior_late_weak[PRIOR_LATE_DEPTH-1]);
 
   cover_prior_late_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -523,48 +546,50 @@ module dmd_cover
 endmodule
 
 bind dmd_top dmd_cover u_dmd_cover (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .vec_tvalid          (vec_tvalid),
-    .vec_tready          (vec_tready),
-    .vec_tuser           (vec_tuser),
-    .vec_tlast           (vec_tlast),
-    .prior_tvalid        (prior_tvalid),
-    .prior_tready        (prior_tready),
-    .prior_tlast         (prior_tlast),
-    .rec_tvalid          (rec_tvalid),
-    .rec_tready          (rec_tready),
-    .rec_tlast           (rec_tlast),
-    .rec_tuser           (rec_tuser),
-    .chst_state          (chst_state),
-    .chin_commit_valid   (chin_commit_valid),
-    .chin_commit_ctx     (chin_commit_ctx),
-    .vin_regs_accept     (u_vin.admit),
-    .vin_regs_accept_ctx (u_vin.head_ctx),
-    .vin_rot_meta        (vin_rot_meta),
-    .vin_rot_entry       (vin_rot_entry),
-    .vin_head_held       (u_vin.head_held),
-    .vin_credit          (u_vin.credit_q),
-    .vin_beat_ok         (u_vin.beat_ok),
-    .vin_prior_refused   (u_vin.prior_refused),
-    .vin_prior_late_valid(u_vin.prior_late_valid),
-    .vin_prior_late_tag  (u_vin.prior_late_tag),
-    .vin_prior_head_tag  (u_vin.prior_head_tag),
-    .llr_out_valid       (llr_out_valid),
-    .llr_out_rec         (llr_out_rec),
-    .apb_psel            (apb_psel),
-    .apb_penable         (apb_penable),
-    .apb_pwrite          (apb_pwrite),
-    .apb_paddr           (apb_paddr),
-    .apb_pwdata          (apb_pwdata),
-    .apb_pstrb           (apb_pstrb),
-    .apb_pready          (apb_pready),
-    .apb_pslverr         (apb_pslverr),
-    .chan_tvalid         (chan_tvalid),
-    .chan_tready         (chan_tready),
-    .chan_tuser          (chan_tuser),
-    .chin_qrd_valid      (chin_qrd_valid),
-    .chin_qrd_tone       (chin_qrd_tone),
-    .chin_regs_err_mode  (chin_regs_err_mode),
-    .regs_mode_active    (regs_mode_active)
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .vec_tvalid           (vec_tvalid),
+    .vec_tready           (vec_tready),
+    .vec_tuser            (vec_tuser),
+    .vec_tlast            (vec_tlast),
+    .prior_tvalid         (prior_tvalid),
+    .prior_tready         (prior_tready),
+    .prior_tlast          (prior_tlast),
+    .rec_tvalid           (rec_tvalid),
+    .rec_tready           (rec_tready),
+    .rec_tlast            (rec_tlast),
+    .rec_tuser            (rec_tuser),
+    .chst_state           (chst_state),
+    .chin_commit_valid    (chin_commit_valid),
+    .chin_commit_ctx      (chin_commit_ctx),
+    .vin_regs_accept      (u_vin.admit),
+    .vin_regs_accept_ctx  (u_vin.head_ctx),
+    .vin_rot_meta         (vin_rot_meta),
+    .vin_rot_entry        (vin_rot_entry),
+    .vin_head_held        (u_vin.head_held),
+    .vin_credit           (u_vin.credit_q),
+    .vin_beat_ok          (u_vin.beat_ok),
+    .vin_prior_refused    (u_vin.prior_refused),
+    .vin_prior_head_repeat(u_vin.prior_head_repeat),
+    .vin_prior_late_valid (u_vin.prior_late_valid),
+    .vin_prior_late_weak  (u_vin.prior_late_weak),
+    .vin_prior_late_tag   (u_vin.prior_late_tag),
+    .vin_prior_head_tag   (u_vin.prior_head_tag),
+    .llr_out_valid        (llr_out_valid),
+    .llr_out_rec          (llr_out_rec),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pwdata           (apb_pwdata),
+    .apb_pstrb            (apb_pstrb),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .chan_tvalid          (chan_tvalid),
+    .chan_tready          (chan_tready),
+    .chan_tuser           (chan_tuser),
+    .chin_qrd_valid       (chin_qrd_valid),
+    .chin_qrd_tone        (chin_qrd_tone),
+    .chin_regs_err_mode   (chin_regs_err_mode),
+    .regs_mode_active     (regs_mode_active)
 );
