@@ -658,30 +658,30 @@ beat.
    * - S11
      - One context and 80 vectors with PRIOR set on tones 0, 1, 0, 1 and so on, with b(5) lost and the prior source idle before b(20) until v(20) alone expires. v(5) refuses b(6) and v(6) consumes it, so the list turns weak. From then on the own beat of every vector equals the weak entry of the vector two before it, so each vector weakens the list again and joins it as a firm entry, and the list never empties. Before v(20) it holds v(19) firm and v(16) to v(18) weak. v(20) expires, pushes out the weak v(16) and raises the owed count to one. b(20) is dropped by the count, and b(21) to b(24) are dropped as late because they equal the firm entries of v(19) and v(20). Each of the first two of these drops removes only an older weak entry of its tone. v(21) then consumes b(25) with status OK, and all 55 records from v(21) to v(75) have status OK with the priors of the vector four after them. Contexts 0 and 1 by turns on one tone give the same. The previous rule, which emptied the list when a vector consumed a beat that was not refused, gives PRIOR records on v(5) and v(20) only.
      - High
-     - Open. The records carry status OK, the case needs only one lost beat and one normal expiry, and it lasts as long as the two tags alternate. In the review's model, dropping the weak-entry condition from the list update (a vector that consumes a matching beat that was not refused empties the list) cures this case and leaves the five cases unchanged. However, a beat for a vector with PRIOR clear in two-tag traffic (the second exception of section 5.4) then often fails to pair again where the alternation ends (1,190 of 3,000 model runs with three to six tags after it), where the present rule always pairs again with one PRIOR record. The choice between the two is open.
-     - Not covered
+     - Fixed in section 5.4. An expiry owes a beat only when it pushes a firm entry out of the list, and a late beat removes the oldest firm entry that it equals and every older entry, firm or weak. In the case above the expiry of v(20) pushes out the weak v(16) and owes nothing, b(20) equals the firm entry of v(20) and empties the list when it is dropped, and v(5) and v(20) get the only PRIOR records. The five cases and every outcome of one fault without a stall are unchanged, and with a stall after a recovered fault every vector outside the stall takes its own beat in the review's model and the model tests.
+     - prior_lost_beat_then_expiry (default and reduced); the model tests of an expiry after a lost beat in two-tone traffic and of stalls in alternating traffic
    * - S12
      - One context on tones 0 to 119 in order, with PRIOR on every vector. The prior source idles before b(20) until v(20) to v(23) expire, so the list holds four firm entries and the owed count stays zero. Then (a) a beat for no vector arrives between b(20) and b(21), or (b) b(20) carries a tag of no nearby vector, or (c) v(20) to v(24) expire and b(20) is sent twice, or (d) a beat with the tag of v(20) arrives before b(20) and is consumed by v(20), and then v(21) to v(23) expire. The vectors that refuse and consume the faulty beat join the full list and push out entries of expired vectors, which raises no owed count. The beat of the oldest vector pushed out is then refused and consumed in turn, and from v(24) on (v(25) in case c) every vector gets a PRIOR record until reset. S10 needs more than four expiries, while these cases need three or four, or five with a repeated beat.
      - Medium
-     - Open. Proposed for section 5.4: the owed count rises when the entry pushed out joined at an expiry or the vector that pushes it out was admitted at one, which takes one mark per entry, and a refused beat that becomes late is dropped with its mark. In the review's model cases (a) and (d) then give two PRIOR records, (b) and (c) one, and every later vector takes its own beat. No outcome of traffic without expiries changes, because no entry is then marked, and traffic without a fault stays paired through stalls. Of the 20,736 runs with one fault near a stall, the change cures 213 runs that never paired again and breaks none. It does not cure S10.
+     - None. Each case needs a fault among the beats of a stall of three or more expiries, which the recovery statement of section 5.4 leaves out. The proposed expiry marks cure some of these runs but not S10, and add a mark per entry and an owed rule of two sources, so they were not taken with this change (README, Known Issues).
      - Not covered
    * - S13
      - The traffic of S11 without a lost beat. The prior source idles before b(20) until v(20) and v(21) expire, then sends b(20) twice and b(21) on. b(20) is dropped as late and removes the entry of v(20). The copy repeats but is not late, and v(22), whose tone is that of v(20), matches it and consumes it as its own with status OK and the priors of v(20). That empties the list, the entry of v(21) included, so b(21) is not late, and all 58 records from v(22) to the end have status OK with the priors of the vector two before them. With distinct tones the copy gives one PRIOR record, that of v(22), and the streams pair again.
      - Medium
-     - Open. Proposed for section 5.4, with the entry marks of S12: a beat that repeats is also late while the list holds a firm entry that joined at an expiry, and a dropped beat that equals no entry leaves the list as it is. In the review's model the case above then gives the two expiry records only, and with the change of S12 the same 20,736 runs gain 150 more that pair again. The 28 runs it breaks all have two alternating tags with equal LLRs on every beat, the traffic of the first exception of section 5.4.
+     - None, for the reason of S12: the copy falls among the beats of a stall (README, Known Issues).
      - Not covered
    * - S14
      - Section 5.4 says that a lost beat between two beats equal in tag and LLRs gives two PRIOR records, those of v and v + 1. In the traffic of S11 with b(20) lost instead of b(5) and b(19) and b(21) equal in LLRs, v(20) consumes b(21), which repeats b(19), with a PRIOR record, b(22) is dropped as late and v(21) consumes b(23) with status OK. v + 1 gets no PRIOR record, all records from v(21) to v(77) have status OK with the priors of the vector two after them, and v(78) and v(79) expire. Where the two tones alternate only up to v(22), v(20) to v(23) get four PRIOR records. Two records come out only where v - 1 to v + 2 do not alternate (400 of 400 model runs). The case is not rare, because with NSS 1 and QPSK a beat holds two LLRs, so saturated priors of random bits make two beats of one tag equal once in four.
      - Medium
-     - Open for the text. Proposed for section 5.4: "A lost beat between two beats equal in tag and LLRs is taken for a repeated beat. Where v - 1 to v + 2 do not alternate between two tags, it gives two PRIOR records, those of v and v + 1. Where they do, v gets a PRIOR record, each vector from v + 1 takes the beat of the vector two after it with status OK while the alternation lasts, and the streams may stay unpaired until reset." None for the behaviour, because such a stream is the same as one with a repeated beat.
-     - Not covered
+     - Section 5.4 now gives two PRIOR records only where v - 1 to v + 2 do not alternate, and otherwise states v's record alone and that the streams may stay unpaired until reset. None for the behaviour, because such a stream is the same as one with a repeated beat.
+     - The statement checks of the model test of injected faults
    * - S15
      - Three statements of section 5.4 are inexact. First, for one beat whose tag is wrong or one beat for a vector with PRIOR clear it gives the outcome of v to v + 2 and of v + 4 on but not of v + 3. With tones 2, 3, 2, 0 on v to v + 3 and a beat with the tone of v before b(v), v takes that beat, v + 1 refuses b(v), v + 2 consumes b(v) with status OK, and v + 3 gets a PRIOR record for b(v + 1), which equals a weak entry. In the model v + 3 takes its own beat whenever it gets no PRIOR record. Second, the second exception does not happen when the beat for a vector with PRIOR clear equals the beat before it or b(v) in tag and LLRs. It is then taken for a repeated beat, gives one PRIOR record (v or v + 1), and every other vector takes its own beat (11,859 of 11,859 model runs). Third, "however many vectors expired" holds only when no other fault meets the stall (S10 to S13).
      - Low
-     - Open. Proposed for section 5.4: "... gives at most two PRIOR records among v to v + 3, each other vector of v to v + 2 takes its own beat or that of another vector with status OK, v + 3 takes its own beat when it gets no PRIOR record, and every vector from v + 4 on takes its own beat." After the second exception: "A beat for a vector with PRIOR clear that equals in tag and LLRs the beat sent before it or the beat of v is taken for a repeated beat and gives one PRIOR record." And: "... their beats are dropped as late when they arrive, however many vectors expired, as long as no other fault meets the stall."
-     - Not covered
+     - Taken into section 5.4 as proposed, except that the stall sentence now reads that the beats are dropped also after a fault that the rules recovered from, as long as no fault falls among the beats of the stall.
+     - The statement checks of the model test of injected faults
    * - S16
      - Section 4 says that reset clears the last accepted beat, so that the first beat after reset never repeats. Read as a register cleared to zero, a first beat with context 0, tone 0, generation 0 and all LLRs zero repeats. When that beat belongs to no vector, v(0) consumes it with a PRIOR record and b(0) is dropped as late, one PRIOR record, where the rule as meant gives two (v(0) refuses it, v(1) consumes it, and b(0) and b(1) are dropped). A checker and the RTL can then disagree on this beat.
      - Low
-     - Open. Proposed for section 4: "... and the owed count of the prior stream and leaves it with no last accepted beat (section 5.4), so the first beat after reset never repeats, whatever its content." The RTL then needs a valid bit beside the last accepted beat.
-     - Not covered
+     - Section 4 now says that the first beat after reset never repeats, whatever its content. The ingress keeps a flag of a beat accepted since reset beside the last accepted beat, which its port register holds.
+     - The reset sequence of the ingress's prior testbench and the model test of reset

@@ -60,10 +60,11 @@ in ASAP7.
   Gray labels with programmable bit order and polarity.
 - A priori LLRs on a prior stream paired with the vectors that set PRIOR,
   through a four-beat FIFO at one beat per cycle, with a tag check. A beat
-  that does not match is refused once, and the late beats of vectors answered
+  that does not match is refused once, a beat equal in tag and LLRs to the
+  beat before it is taken for a repeat, and the late beats of vectors answered
   without their own are dropped, so the streams pair again after a lost,
-  repeated or wrong beat or a stalled prior source, with contexts interleaved
-  or not. The candidate list is formed
+  repeated or wrong beat, a beat for a vector with PRIOR clear or a stalled
+  prior source, with contexts interleaved or not. The candidate list is formed
   without priors, and each candidate's prior sum enters the totals, the
   zero-forcing counter-hypotheses and the hard decisions, with a posteriori
   or extrinsic LLRs selected per context (EXT).
@@ -225,9 +226,9 @@ in `tools/README.rst`.
 
 The results below were measured in this repository on the RTL with per-tone
 adaptive K and M. Each names the make target that produced it. `make synth`
-and `make pnr-gates` were run on commit 2be5409, whose RTL and synthesis
-scripts are those of this README's commit. `make pnr` was run on that commit
-for the ingress, on commit a88ba03 (the same RTL for these units) for the
+was run on commit eadb833 and `make pnr-gates` on commit 46599a6, whose RTL
+and synthesis scripts are those of this README's commit. `make pnr` was run
+on commit eadb833 for the ingress, on commit a88ba03 (the same RTL for these units) for the
 channel input, the registers and the output, and on commit b728682 (release
 1.3) for every other unit. The RTL of those other units has since been
 tidied by a review (formatting, one statement per line, named widths, padded
@@ -254,17 +255,17 @@ not laid out again.
 | RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 90 of 90 cover points | `make coverage` |
 | Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 35 tasks pass: 16 proofs by k-induction or in one step, 5 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +173.3 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +17.8 ps, from the vector port's tone field into the ingress's late list of the prior stream; the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +102.2 ps | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +214.5 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +35.3 ps, inside the channel input (state register to commit fire register); the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +87.6 ps | `make synth` |
 | Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 43,277 above release 1.2's 4,628,708 | `make synth` |
 | Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 (measured on the RTL of release 1.2) | `make synth` |
 | Cells, one detection stage, default build | at most 800,000 (plan) | 633,325, 789,866, 710,403 and 629,398 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
-| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,671,985, of them 1,018,946 flops (ingress 45,618 with its slot table, LLR unit 280,837); the whole-design timing run took 20.1 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC (LLR unit) and +761.4 ps at BC (ingress), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every asynchronous clear timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss, 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) and 160 of 160 of reduced_prior_lost_tlast_beat bit-exact on the synthesized reduced netlist (1,037,192 cells); all seven control outputs known in reset and for 64 cycles after, and the six of the Interface Specification, section 4, low in reset | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins`, `GATE_CASE=reduced_prior_lost_tlast_beat` |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,675,301, of them 1,018,972 flops (ingress 48,934 with its slot table, LLR unit 280,837); the whole-design timing run took 20.1 GB | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC (LLR unit) and +786.9 ps at BC (ingress), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every asynchronous clear timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss, 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) and 80 of 80 of each of reduced_prior_repeat_two_tones, reduced_prior_extra_beat_clear_vector and reduced_prior_lost_beat_then_expiry bit-exact, with every testbench check of the prior stream, on the synthesized reduced netlist (1,044,539 cells); all seven control outputs known in reset and for 64 cycles after, and the six of the Interface Specification, section 4, low in reset | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins`, and `GATE_CASE=` each of the three prior cases |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -287,7 +288,7 @@ every unit was made on commit b728682, whose RTL is that of release 1.3,
 three units at a time, from a fresh clone (92 minutes on a shared machine).
 The channel input, the registers and the output were laid out again with the
 top's budget on their top ports on commit a88ba03, and the ingress with its
-new pairing and the same budgets on commit 2be5409, each in one to two
+present pairing and the same budgets on commit eadb833, each in one to two
 minutes. The units and their figures are listed in the table below (slack in
 ps, WC then BC).
 
@@ -315,7 +316,7 @@ ps, WC then BC).
 | dmd_rot | 67,828 | 387.2 / 1084.1 | 26.6 / 12.2 | 1192.1 / 1360.9 | 71.5 / 29.6 |
 | dmd_stage, STAGE 1 | 182,587 | 231.8 / 925.5 | 28.4 / 3.5 | 999.4 / 1278.7 | 158.8 / 62.0 |
 | dmd_stage, STAGE 2 | 152,000 | 373.6 / 1004.0 | 36.2 / 10.9 | 795.2 / 1165.4 | 137.1 / 64.3 |
-| dmd_vin | 20,015 | 397.8 / 761.4 | 33.9 / 17.9 | 1201.7 / 1370.2 | 63.4 / 37.4 |
+| dmd_vin | 21,654 | 425.5 / 786.9 | 41.4 / 20.4 | 1286.4 / 1407.0 | 69.3 / 38.4 |
 
 Every routed netlist is proved equal to the word-level reference of its own
 synthesis and to the equivalence checker's independent reference of the RTL,
@@ -449,15 +450,27 @@ by review, with its reason.
   `make check` before the repeat marks were added.
 - The pairing of the prior stream recovers from one lost, repeated or wrong
   beat, from a beat sent for a vector with PRIOR clear and from a stall of
-  any length, but not from every combination of faults (design review,
-  section 13). Three or more beats in a row that belong to no vector, or one
-  such beat among the owed beats of a stall past four expiries, leave the
-  streams unpaired, so that every later vector with PRIOR set gets a PRIOR
-  record until reset. A vector resent alone with the tag of a listed vector
-  has its beat dropped as late until a vector of another tag takes its beat.
-  A beat whose tag equals another vector's is paired with that vector, so
-  recovery needs neighbouring vectors with PRIOR set to differ in context,
-  tone or generation.
+  any length, also after such a fault, but not from every combination of
+  faults (design review, section 13). A fault among the beats of a stall of
+  three or more expiries (rows S10, S12 and S13), or three or more beats in a
+  row that belong to no vector, can leave the streams unpaired, so that later
+  vectors with PRIOR set get PRIOR records, or records with status OK and the
+  priors of other vectors, until reset. A vector resent alone with the tag of
+  a listed vector has its beat dropped as late until a vector of another tag
+  takes its beat. A beat whose tag equals another vector's is paired with
+  that vector, so recovery needs neighbouring vectors with PRIOR set to differ
+  in context, tone or generation, and a wrong or extra beat can give one
+  vector another vector's priors with status OK.
+- A lost prior beat between two beats equal in tag and LLRs is taken for a
+  repeated beat, and a beat for a vector with PRIOR clear that carries the
+  tag of one of the next two vectors is taken for a lost beat, because no
+  rule can tell these streams apart (Interface Specification, section 5.4).
+  Where the vectors around the fault alternate between two tags, the first
+  can leave the streams unpaired until reset, and the second gives vectors
+  the priors of the vector two before them with status OK until the
+  alternation ends. Equal beats are not rare: at NSS 1 and QPSK a beat holds
+  two LLRs, so saturated priors of random bits make two beats of one tag
+  equal once in four.
 - The stress runs of the soaks skip the slot-run spans, the expiry waits and
   the commit spans, because the testbench turns its timing checks off under
   stalls and gaps. Two-slot tones appear in the mixed soak only on the
@@ -471,7 +484,7 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: the default build is 4,671,985 cells against the eight-antenna
+- Cells: the default build is 4,675,301 cells against the eight-antenna
   plan's 4.5 million, while the budgets of the a priori input (450,000 cells
   above release 1.1, 356,463 used) and of the adaptive K and M (60,000 above
   release 1.2, 43,277 used) are met. Every stage has just over a fifth of its
@@ -479,14 +492,11 @@ by review, with its reason.
   789,866 cells, under the a priori plan's 800,000 but over the area plan's
   700,000. The parts outside the stages are well above the four-antenna
   plan's 500,000 (`make synth`).
-- The whole design meets 575 MHz before layout by 17.8 ps, on the path from
-  the vector port's tone field into the tag registers of the ingress's late
-  list, where the netlist as written drives the list's load enable to 64
-  flops through one gate. The ingress synthesized alone meets the same
-  endpoint by 173.3 ps, with the buffering that its own run adds. The path
-  through the ingress slot table (a 13-bit one-hot select over 8,192 bits)
-  into the register that blocks the slot after a two-slot vector meets it by
-  102.2 ps (`make synth`). The reduced build has no slot table, so that path
+- The whole design meets 575 MHz before layout by 35.3 ps, on a path inside
+  the channel input from its state register to the register that fires a
+  commit. The path through the ingress slot table (a 13-bit one-hot select
+  over 8,192 bits) into the register that blocks the slot after a two-slot
+  vector meets it by 87.6 ps (`make synth`). The reduced build has no slot table, so that path
   is not in `make pnr`. The ingress with its table was laid out alone at the
   default build only before the new pairing of the prior stream (`make pnr
   PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), with no DRC
