@@ -3,15 +3,17 @@
 // =============================================================================
 
 // dmd_vin and dmd_out with a fixed delay between them, as in tb_vinout. The
-// expected record, beat and expiry report of every vector come from the
-// pairing model in this file, and each sequence also states the records the
-// document gives for it, which must agree with the model.
+// expected record, beat and expiry report of every vector and prior_tready in
+// every cycle come from the pairing model in this file. Each sequence also
+// states the records, hold times and late lists worked from the document,
+// which must agree with the model.
 module tb_vinprior;
   import dmd_pkg::*;
 
   localparam int PIPE = LATENCY - LAT_VIN - LAT_OUT;
   localparam int PERIOD = 10;
   localparam int SAMPLE = 1;
+  localparam int PROBE_STEP = 1;
   localparam int KPAR_MAX = 8;
   localparam int BIN_LSB = CTX_W + TONE_W + GEN_W + STATUS_W + 3 * STAT_W;
 
@@ -220,11 +222,39 @@ module tb_vinprior;
   // ---------------------------------------------------------------------------
   int cycle;
   int errors;
+  int tone_probes;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A failed sequence leaves the unit and the model apart, so the next one
+  // starts from reset and each failure is reported on its own
+  string failed_sections[$];
+  string section_name;
+  int    section_errors;
+  logic  skipping;
+
   task automatic section(string name);
+    if (errors != section_errors) begin
+      failed_sections.push_back(section_name);
+      vec_tvalid = 1'b0;
+      vec_tuser  = '1;
+      skipping   = 1'b0;
+      reset_unit();
+    end
+    skipping       = 1'b0;
+    section_name   = name;
+    section_errors = errors;
     $display("tb_vinprior: %s (cycle %0d)", name, cycle);
+  endtask
+
+  // A vector or beat that waits this long ends its sequence
+  localparam int STUCK_LIMIT = 2000;
+
+  task automatic give_up(string what);
+    fail(what);
+    skipping   = 1'b1;
+    vec_tvalid = 1'b0;
+    vec_tuser  = '1;
   endtask
 
   task automatic fail(string message);
@@ -346,8 +376,8 @@ module tb_vinprior;
   end
 
   // ---------------------------------------------------------------------------
-  // Pairing model: FIFO, refused mark, late list and owed count of the
-  // interface document
+  // Pairing model: FIFO with repeat marks, refused mark, late list with weak
+  // marks and owed count of the interface document
   // ---------------------------------------------------------------------------
   localparam int LATE_ENTRIES = 4;
   localparam int OWED_MAX = 65535;
@@ -356,35 +386,90 @@ module tb_vinprior;
     prior_tag_t              tag;
     logic [PRIOR_DATA_W-1:0] data;
     int                      accepted;
+    logic                    repeats;
   } queued_t;
 
-  queued_t    model_fifo    [$];
-  prior_tag_t model_late    [$];
-  logic       model_refused;
-  int         model_owed;
-  int         model_drops;
+  typedef struct {
+    prior_tag_t tag;
+    logic       is_weak;
+  } late_t;
+
+  queued_t                       model_fifo        [$];
+  late_t                         model_late        [$];
+  logic                          model_refused;
+  int                            model_owed;
+  int                            model_drops;
+  logic                          model_last_valid;
+  prior_tag_t                    model_last_tag;
+  logic       [PRIOR_DATA_W-1:0] model_last_data;
+  logic                          model_ready_known;
+  logic                          model_ready_next;
 
   // A beat accepted in cycle t can be taken from t + 2
   function automatic logic model_ripe();
     return (model_fifo.size() != 0) && (model_fifo[0].accepted <= cycle - 2);
   endfunction
 
-  // The oldest list entry that the head beat equals, index 0 the newest,
-  // else -1
+  // The oldest list entry, firm or weak, that the head beat equals, index 0
+  // the newest, else -1
   function automatic int model_late_hit();
     if (model_fifo.size() == 0) return -1;
     for (int i = model_late.size() - 1; i >= 0; i--) begin
-      if (model_late[i] == model_fifo[0].tag) return i;
+      if (model_late[i].tag == model_fifo[0].tag) return i;
     end
     return -1;
   endfunction
 
+  // Whether the head beat equals an entry of the given mark
+  function automatic logic model_head_equals(logic is_weak);
+    if (model_fifo.size() == 0) return 1'b0;
+    foreach (model_late[i]) begin
+      if ((model_late[i].is_weak == is_weak) && (model_late[i].tag == model_fifo[0].tag))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic model_head_late();
-    return (model_late_hit() >= 0) || (model_owed != 0);
+    return model_head_equals(1'b0) || (model_owed != 0);
+  endfunction
+
+  function automatic logic model_head_suspect();
+    if (model_fifo.size() == 0) return 1'b0;
+    return !model_head_late() && (model_fifo[0].repeats || model_head_equals(1'b1));
   endfunction
 
   function automatic logic model_beat_ok();
     return model_ripe() && !model_head_late();
+  endfunction
+
+  // Joins a vector as a firm entry, pushing out the oldest of a full list
+  function automatic void model_join(prior_tag_t tag, logic beatless);
+    if (model_late.size() == LATE_ENTRIES) begin
+      void'(model_late.pop_back());
+      if (beatless && (model_owed < OWED_MAX)) model_owed++;
+    end
+    model_late.push_front('{tag: tag, is_weak: 1'b0});
+  endfunction
+
+  // The list newest first, as "ctx.tone.gen" with F or W per entry
+  function automatic string model_list_text();
+    string text;
+    text = "";
+    foreach (model_late[i]) begin
+      if (i != 0) text = {text, " "};
+      text = {
+        text,
+        $sformatf(
+            "%0d.%0d.%0d%s",
+            model_late[i].tag.ctx,
+            model_late[i].tag.tone,
+            model_late[i].tag.gen,
+            model_late[i].is_weak ? "W" : "F"
+        )
+      };
+    end
+    return text;
   endfunction
 
   // The state moves at the edge with the values of the cycle ending: a drop
@@ -393,17 +478,31 @@ module tb_vinprior;
     if (!rst_n) begin
       model_fifo.delete();
       model_late.delete();
-      model_refused = 1'b0;
-      model_owed    = 0;
+      model_refused     = 1'b0;
+      model_owed        = 0;
+      model_last_valid  = 1'b0;
+      model_ready_known = 1'b0;
     end else begin
       logic       beat_ok;
       logic       drop;
+      logic       suspect;
+      logic       weak_hit;
+      logic       accepted;
+      logic       repeats;
       int         hit;
       prior_tag_t tag;
-      beat_ok = model_beat_ok();
-      drop    = model_ripe() && model_head_late();
-      hit     = model_late_hit();
-      tag     = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
+      beat_ok           = model_beat_ok();
+      drop              = model_ripe() && model_head_late();
+      suspect           = model_head_suspect();
+      weak_hit          = model_head_equals(1'b1);
+      hit               = model_late_hit();
+      tag               = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
+      accepted          = prior_tvalid && prior_tready;
+
+      // Ready in the next cycle from the beats held before this edge's takes
+      model_ready_next  = (model_fifo.size() + int'(accepted)) < PRIOR_DEPTH;
+      model_ready_known = 1'b1;
+
       if (drop) begin
         void'(model_fifo.pop_front());
         model_refused = 1'b0;
@@ -414,29 +513,46 @@ module tb_vinprior;
         end
         model_drops++;
       end
+
       if (vec_tvalid && vec_tready && vec_tuser[VEC_USER_W-1]) begin
         if (!beat_ok) begin
-          if (model_late.size() == LATE_ENTRIES) begin
-            void'(model_late.pop_back());
-            if (model_owed < OWED_MAX) model_owed++;
-          end
-          model_late.push_front(tag);
+          model_join(tag, 1'b1);
         end else if (model_fifo[0].tag == tag) begin
           void'(model_fifo.pop_front());
-          model_late.delete();
-          model_owed = 0;
-          if (model_refused) model_late.push_front(tag);
+          if (model_refused || weak_hit) begin
+            foreach (model_late[i]) model_late[i].is_weak = 1'b1;
+            model_join(tag, 1'b0);
+          end else begin
+            model_late.delete();
+          end
           model_refused = 1'b0;
         end else begin
-          if (model_refused) void'(model_fifo.pop_front());
-          model_refused = !model_refused;
-          if (model_late.size() == LATE_ENTRIES) void'(model_late.pop_back());
-          model_late.push_front(tag);
+          if (model_refused || suspect) begin
+            void'(model_fifo.pop_front());
+            model_refused = 1'b0;
+          end else begin
+            model_refused = 1'b1;
+          end
+          model_join(tag, 1'b0);
         end
       end
-      if (prior_tvalid && prior_tready) begin
-        model_fifo.push_back('{tag: prior_tuser, data: prior_tdata, accepted: cycle});
+
+      if (accepted) begin
+        repeats = model_last_valid && (prior_tuser == model_last_tag) &&
+            (prior_tdata == model_last_data);
+        model_fifo.push_back('{tag: prior_tuser, data: prior_tdata, accepted: cycle,
+                             repeats: repeats});
+        model_last_valid = 1'b1;
+        model_last_tag   = prior_tuser;
+        model_last_data  = prior_tdata;
       end
+    end
+  end
+
+  // prior_tready against the model's count, every cycle after the first
+  always @(negedge clk) begin
+    if (rst_n && model_ready_known && (prior_tready !== model_ready_next)) begin
+      fail("prior ready differs from the model's FIFO count");
     end
   end
 
@@ -453,6 +569,31 @@ module tb_vinprior;
   int   accept_cycle;
   logic two_due;
 
+  // Sets other tones on the vector in the cycle and compares vec_tready with
+  // that of its own tone: the head beat's tone, which makes a beat of the
+  // same context and generation match, and a neighbour, which makes it
+  // mismatch. The tone is back before the edge, so the model never sees it.
+  task automatic tone_probe(input int tone);
+    logic ready;
+    int   others[2];
+    ready     = vec_tready;
+    others[0] = (model_fifo.size() != 0) ? int'(model_fifo[0].tag.tone) : tone + 1;
+    others[1] = tone ^ 1;
+    foreach (others[i]) begin
+      if (TONE_W'(others[i]) == TONE_W'(tone)) continue;
+      vec_tuser[CTX_W+:TONE_W] = TONE_W'(others[i]);
+      #(PROBE_STEP);
+      if (vec_tready !== ready) begin
+        $display("  vector tone %0d: ready %b, with tone %0d %b", tone, ready, others[i],
+                 vec_tready);
+        fail("vec_tready depends on the tone");
+      end
+    end
+    vec_tuser[CTX_W+:TONE_W] = TONE_W'(tone);
+    #(PROBE_STEP);
+    tone_probes++;
+  endtask
+
   // Presents one vector whose outcome by the admission table is own, and
   // waits for its acceptance. In every cycle it waits, the model must give a
   // reason: no beat to take, a held context or the second slot of the vector
@@ -465,6 +606,11 @@ module tb_vinprior;
     logic       beat;
     logic       reads;
     int         count;
+    out.record    = ST_OK;
+    out.hold_fail = 1'b0;
+    out.prior     = '0;
+    out.held      = 0;
+    if (skipping) return;
     tag        = '{gen: GEN_W'(g), tone: TONE_W'(tone), ctx: CTX_W'(ctx)};
     v.ctx      = CTX_W'(ctx);
     v.tone     = TONE_W'(tone);
@@ -481,6 +627,7 @@ module tb_vinprior;
       logic blocked;
       logic expired;
       logic slot_block;
+      tone_probe(tone);
       beat       = prior && model_beat_ok();
       blocked    = (prior && !beat) || (own == ST_HOLD);
       expired    = (hold_limit != '0) && (count >= int'(hold_limit));
@@ -493,6 +640,10 @@ module tb_vinprior;
       if ((prior && !beat) ||
           ((own == ST_HOLD) && !pending_write[ctx] && (state[ctx] != CTX_WRITE))) begin
         count++;
+      end
+      if (out.held >= STUCK_LIMIT) begin
+        give_up("vector not admitted");
+        return;
       end
       @(negedge clk);
       #(SAMPLE);
@@ -540,6 +691,7 @@ module tb_vinprior;
                              input int held_expected);
     outcome_t out;
     send(ctx, tone, g, last, prior, own, out);
+    if (skipping) return;
     if (out.record != expected) begin
       $display("  vector ctx %0d tone %0d: model gives status %0d, sequence %0d", ctx, tone,
                out.record, expected);
@@ -558,6 +710,7 @@ module tb_vinprior;
   task automatic drain();
     int guard;
     guard = 0;
+    if (skipping) return;
     while (((expect_q.size() != 0) || (inflight != '0)) && (guard < 10 * LATENCY)) begin
       @(negedge clk);
       guard++;
@@ -568,12 +721,20 @@ module tb_vinprior;
 
   // Waits until every queued beat is accepted and can be taken
   task automatic settle_beats();
-    while (beat_q.size() != 0) @(negedge clk);
+    int guard;
+    guard = 0;
+    if (skipping) return;
+    while ((beat_q.size() != 0) && (guard < STUCK_LIMIT)) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (beat_q.size() != 0) give_up("beats not accepted");
     repeat (3) @(negedge clk);
   endtask
 
   // Every sequence ends with the FIFO, the mark and the list empty
   task automatic expect_clean(int drops_expected, int drops_before);
+    if (skipping) return;
     if (model_drops - drops_before != drops_expected) begin
       $display("  %0d late beats dropped, expected %0d", model_drops - drops_before,
                drops_expected);
@@ -582,6 +743,19 @@ module tb_vinprior;
     if ((model_fifo.size() != 0) || (model_late.size() != 0) || model_refused ||
         (model_owed != 0)) begin
       fail("beats, mark, late entries or owed count left after the sequence");
+    end
+  endtask
+
+  // The model's list in the cycle after the vector just sent, newest first,
+  // against the sequence's. It takes no time, so the vector stream keeps its
+  // pace.
+  task automatic expect_list(string expected);
+    string seen;
+    if (skipping) return;
+    seen = model_list_text();
+    if (seen != expected) begin
+      $display("  late list \"%s\", expected \"%s\"", seen, expected);
+      fail("model late list differs from the sequence's");
     end
   endtask
 
@@ -621,6 +795,109 @@ module tb_vinprior;
     return m;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Decisions of the pairing, each from reset
+  // ---------------------------------------------------------------------------
+  localparam int DECISIONS = 5;
+
+  function automatic string decision_name(int kind);
+    case (kind)
+      0: return "copy at the head";
+      1: return "beat of the next vector";
+      2: return "refused beat";
+      3: return "beat equal to a weak entry";
+      default: return "late beat at the head";
+    endcase
+  endfunction
+
+  // Brings context 2 to the decision from reset, then sends the deciding
+  // vector on the tone of the beat it decides on (matching) or on another.
+  // The hand-worked record and hold time of each are below.
+  task automatic decision_run(input int kind, input logic on_head_tone, output int held);
+    beat_t       beats         [$];
+    outcome_t    out;
+    int          head;
+    int          tone;
+    int          held_expected;
+    rec_status_e expected;
+    reset_unit();
+    held_expected = 0;
+    case (kind)
+      // b1, copy of b1: v1 own, then the copy
+      0: begin
+        beats.push_back(make_beat(2, 1, 0, 1'b0));
+        beats.push_back(beats[0]);
+        head = 1;
+        tone = on_head_tone ? 1 : 2;
+      end
+      // b1, b3: v1 own, then b3
+      1: begin
+        beats.push_back(make_beat(2, 1, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        head = 1;
+        tone = on_head_tone ? 3 : 2;
+      end
+      // b1, b3: v1 own, v2 refuses b3, then b3 refused
+      2: begin
+        beats.push_back(make_beat(2, 1, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        head = 1;
+        tone = on_head_tone ? 3 : 4;
+      end
+      // X with the tag of v4, b3: v3 refuses X, v4 takes it, then b3 equal
+      // to the weak entry of v3
+      3: begin
+        beats.push_back(make_beat(2, 4, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        head = 1;
+        tone = on_head_tone ? 3 : 5;
+      end
+      // b1, copy, b2, b3: v1 own, v2 consumes the copy, then b2 late. The
+      // vector waits for the drop on either tone and meets b3.
+      default: begin
+        beats.push_back(make_beat(2, 1, 0, 1'b0));
+        beats.push_back(beats[0]);
+        beats.push_back(make_beat(2, 2, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        head = 3;
+        tone = on_head_tone ? 3 : 2;
+        held_expected = 1;
+      end
+    endcase
+    beat_q = beats;
+    settle_beats();
+
+    case (kind)
+      0, 1: send_expect(2, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+      2: begin
+        send_expect(2, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+        send_expect(2, 2, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+      end
+      3: begin
+        send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+        send_expect(2, 4, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+      end
+      default: begin
+        send_expect(2, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+        send_expect(2, 2, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+      end
+    endcase
+
+    expected = on_head_tone ? ST_OK : ST_PRIOR;
+    send(2, tone, 0, 1'b1, 1'b1, ST_OK, out);
+    held = skipping ? -1 : out.held;
+    if (skipping) return;
+    if ((out.record != expected) || (out.prior != (on_head_tone ? beats[head].data : '0))) begin
+      $display("  deciding vector tone %0d: status %0d, expected %0d", tone, out.record, expected);
+      fail("deciding vector's record or beat differs");
+    end
+    if (out.held != held_expected) begin
+      $display("  deciding vector held %0d cycles, expected %0d", out.held, held_expected);
+      fail("hold time differs");
+    end
+    drain();
+  endtask
+
   // A vector that is never admitted would stop the sequence
   initial begin
     #(PERIOD * 200_000);
@@ -639,6 +916,11 @@ module tb_vinprior;
 
   initial begin
     errors = 0;
+    tone_probes = 0;
+    section_errors = 0;
+    section_name = "";
+    skipping = 1'b0;
+    model_ready_known = 1'b0;
     cycle = 0;
     records = 0;
     slots_checked = 0;
@@ -838,8 +1120,9 @@ module tb_vinprior;
     // -------------------------------------------------------------------------
     // Hold limit with a beat: HOLD record, failed generation, beat taken. A
     // mismatch at the expiry still fails the generation, and its beat stays
-    // refused for the vector it belongs to. That vector joins the late list,
-    // which the next matching beat empties.
+    // refused for the vector it belongs to. That vector joins the late list
+    // and turns the refusing vector's entry weak, and the next matching beat
+    // empties the list.
     // -------------------------------------------------------------------------
     section("expiry with a beat");
     drops = model_drops;
@@ -859,7 +1142,7 @@ module tb_vinprior;
     beat_q.push_back(make_beat(1, 15, 0, 1'b1));
     b.push_back(beat_q[0]);
     send_expect(1, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[0].data, 0);
-    if (model_late.size() != 1) fail("consumer of a refused beat not on the model's list");
+    expect_list("1.13.0F 1.14.0W");
     send_expect(1, 15, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, -1);
     expect_clean(0, drops);
     drain();
@@ -900,8 +1183,7 @@ module tb_vinprior;
     drain();
 
     // -------------------------------------------------------------------------
-    // Repeated beat: the next vector leaves the copy refused, the one after
-    // consumes it, and the beats of both are dropped as late
+    // Repeated beat: v4 consumes the copy with PRIOR, b4 dropped, v5 and v6 own
     // -------------------------------------------------------------------------
     section("repeated beat");
     drops = model_drops;
@@ -914,10 +1196,11 @@ module tb_vinprior;
     send_expect(2, 2, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
     send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
     send_expect(2, 4, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
-    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
-    // Two drops, one a cycle, before the sixth beat can be taken
-    send_expect(2, 6, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 2);
-    expect_clean(2, drops);
+    expect_list("2.4.0F");
+    // One drop in the cycle after, then the fifth beat
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 1);
+    send_expect(2, 6, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(1, drops);
     drain();
 
     // -------------------------------------------------------------------------
@@ -996,8 +1279,11 @@ module tb_vinprior;
     b = beat_q;
     send_expect(0, 1, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
     send_expect(1, 1, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
+    expect_list("1.1.0F");
     send_expect(0, 2, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
+    expect_list("0.2.1F 1.1.0W");
     send_expect(1, 2, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
+    expect_list("");
     send_expect(0, 3, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, -1);
     send_expect(1, 3, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[4].data, -1);
     expect_clean(0, drops);
@@ -1017,10 +1303,12 @@ module tb_vinprior;
     send_expect(0, 11, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, -1);
     send_expect(1, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, -1);
     send_expect(0, 12, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, -1);
+    // Copy consumed with PRIOR, beat of (1, 12) dropped, the rest own
     send_expect(1, 12, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, -1);
-    send_expect(0, 13, 1, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, -1);
-    send_expect(1, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, -1);
-    expect_clean(2, drops);
+    expect_list("1.12.0F");
+    send_expect(0, 13, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[5].data, 1);
+    send_expect(1, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(1, drops);
     drain();
 
     // -------------------------------------------------------------------------
@@ -1133,6 +1421,189 @@ module tb_vinprior;
     drain();
 
     // -------------------------------------------------------------------------
+    // Beat sent twice, settled: copy consumed with PRIOR, b12 dropped in one
+    // cycle, b13 and b14 own
+    // -------------------------------------------------------------------------
+    section("beat sent twice");
+    drops = model_drops;
+    beat_q.push_back(make_beat(2, 11, 0, 1'b0));
+    beat_q.push_back(beat_q[0]);
+    beat_q.push_back(make_beat(2, 12, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 13, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    beat_q.push_back(make_beat(2, 14, 0, 1'b1));
+    b.push_back(beat_q[0]);
+    send_expect(2, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 12, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.12.0F");
+    send_expect(2, 13, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 1);
+    expect_list("");
+    send_expect(2, 14, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_clean(1, drops);
+    drain();
+
+    // Equal beats for two vectors of one tag: both own, list stays empty
+    section("equal beats, equal neighbouring tags");
+    drops = model_drops;
+    beat_q.push_back(make_beat(2, 15, 0, 1'b0));
+    beat_q.push_back(beat_q[0]);
+    beat_q.push_back(make_beat(2, 16, 0, 1'b1));
+    b = beat_q;
+    settle_beats();
+    send_expect(2, 15, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 15, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    expect_list("");
+    send_expect(2, 16, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // Copy with other data: refused by v22, consumed by v23, b22 and b23
+    // dropped
+    section("copy with other data");
+    drops = model_drops;
+    beat_q.push_back(make_beat(2, 21, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 21, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 22, 0, 1'b0));
+    beat_q.push_back(make_beat(2, 23, 0, 1'b0));
+    b = beat_q;
+    if (b[1].data == b[0].data) fail("copy with other data has equal data");
+    settle_beats();
+    beat_q.push_back(make_beat(2, 24, 0, 1'b1));
+    b.push_back(beat_q[0]);
+    send_expect(2, 21, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 22, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.22.0F");
+    send_expect(2, 23, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.23.0F 2.22.0F");
+    send_expect(2, 24, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[4].data, 2);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Extra beat with the tag of v4 before b3: v3 refuses it, v4 takes it
+    // (v3 weak), v5 consumes b3 with PRIOR, b4 and b5 dropped, v6 on own
+    // -------------------------------------------------------------------------
+    section("extra beat with the next vector's tag");
+    drops = model_drops;
+    for (int i = 0; i < 3; i++) beat_q.push_back(make_beat(0, i, 1, i == 2));
+    b = beat_q;
+    settle_beats();
+    for (int i = 0; i < 3; i++) send_expect(0, i, 1, i == 2, 1'b1, ST_OK, ST_OK, b[i].data, 0);
+    beat_q.push_back(make_beat(0, 1, 1, 1'b0));
+    for (int i = 3; i < 6; i++) beat_q.push_back(make_beat(0, i % 3, 1, (i % 3) == 2));
+    b = beat_q;
+    settle_beats();
+    for (int i = 6; i < 9; i++) beat_q.push_back(make_beat(0, i % 3, 1, (i % 3) == 2));
+    b = {b, beat_q};
+    send_expect(0, 1, 1, 1'b0, 1'b0, ST_OK, ST_OK, '0, 0);
+    send_expect(0, 0, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.0.1F");
+    send_expect(0, 1, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    expect_list("0.1.1F 0.0.1W");
+    send_expect(0, 2, 1, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.2.1F 0.1.1F 0.0.1W");
+    // Two drops, one a cycle, before b6
+    send_expect(0, 0, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 2);
+    expect_list("");
+    send_expect(0, 1, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
+    send_expect(0, 2, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(2, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Lost beat of v3 in traffic of two tags by turns: v3 refuses b4, v4
+    // takes it (v3 weak), v5 on take their own as suspect beats, with the list
+    // kept weak until a third tag empties it
+    // -------------------------------------------------------------------------
+    section("lost beat, two tags by turns");
+    drops = model_drops;
+    b.delete();
+    for (int i = 0; i < 9; i++) begin
+      if (i != 3) b.push_back(make_beat(1, (i == 8) ? 32 : 30 + (i % 2), 0, i == 8));
+    end
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < 8; i++) beat_q.push_back(b[i]);
+    send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.31.0F");
+    send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("1.30.0F 1.31.0W");
+    // b5 equals the weak entry of v3 and matches v5: taken as its own, and
+    // the list turns weak behind v5
+    send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("1.31.0F 1.30.0W 1.31.0W");
+    send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
+    expect_list("1.30.0F 1.31.0W 1.30.0W 1.31.0W");
+    send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_list("1.31.0F 1.30.0W 1.31.0W 1.30.0W");
+    send_expect(1, 32, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[7].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Drops that remove weak entries
+    // -------------------------------------------------------------------------
+    // Second beat for v4: dropped, it takes out v4 firm and v3 weak, so b3 is
+    // refused by v5 and consumed by v6, b5 and b6 dropped
+    section("drop behind a weak entry");
+    drops = model_drops;
+    beat_q.push_back(make_beat(1, 4, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 4, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 3, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 5, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    beat_q.push_back(make_beat(1, 6, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 7, 0, 1'b1));
+    b = {b, beat_q};
+    send_expect(1, 3, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.3.0F");
+    send_expect(1, 4, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    expect_list("1.4.0F 1.3.0W");
+    send_expect(1, 5, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 1);
+    expect_list("1.5.0F");
+    send_expect(1, 6, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.6.0F 1.5.0F");
+    send_expect(1, 7, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[5].data, 2);
+    expect_clean(3, drops);
+    drain();
+
+    // b3 late after b5 in two tags by turns: dropped by the firm entry of v5,
+    // it removes only the older weak entry of v3, and v6 on take their own
+    section("drop of the oldest entry, weak");
+    drops = model_drops;
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 42, 0, 1'b1));
+    b = {b, beat_q};
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.41.0F");
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("1.40.0F 1.41.0W");
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("1.41.0F 1.40.0W 1.41.0W");
+    // One drop before b6
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 1);
+    expect_list("1.40.0F 1.41.0W 1.40.0W");
+    send_expect(1, 42, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[7].data, 0);
+    expect_clean(1, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
     // Reset in the middle of a refusal clears the FIFO, the mark and the
     // list: the refused vector's own beat is then taken, not dropped, and
     // the first mismatch after reset is refused, not consumed
@@ -1170,12 +1641,78 @@ module tb_vinprior;
     expect_clean(0, drops);
     drain();
 
+    // -------------------------------------------------------------------------
+    // Equal beats either side of a reset: after reset the beat is no repeat,
+    // so v39 refuses it and v40 takes it. Without the reset it repeats, so
+    // v39 consumes it with PRIOR and v40 refuses the next beat.
+    // -------------------------------------------------------------------------
+    section("equal beats across a reset");
+    beat_q.push_back(make_beat(0, 40, 1, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    drain();
+    reset_unit();
+    beat_q.push_back(b[0]);
+    beat_q.push_back(make_beat(0, 41, 1, 1'b1));
+    b = beat_q;
+    settle_beats();
+    drops = model_drops;
+    send_expect(0, 39, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.39.1F");
+    send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    expect_list("0.40.1F 0.39.1W");
+    send_expect(0, 41, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    section("equal beats without a reset");
+    drops = model_drops;
+    beat_q.push_back(make_beat(0, 40, 1, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    beat_q.push_back(b[0]);
+    beat_q.push_back(make_beat(0, 41, 1, 1'b0));
+    beat_q.push_back(make_beat(0, 42, 1, 1'b1));
+    b = beat_q;
+    settle_beats();
+    send_expect(0, 39, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.39.1F");
+    send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.40.1F 0.39.1F");
+    send_expect(0, 41, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    expect_list("0.41.1F 0.40.1W 0.39.1W");
+    send_expect(0, 42, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Each decision twice, the deciding vector on the head beat's tone and on
+    // another: admitted in the same cycle
+    // -------------------------------------------------------------------------
+    for (int kind = 0; kind < DECISIONS; kind++) begin
+      int held_match;
+      int held_other;
+      section($sformatf("decision %s, tone of the head beat", decision_name(kind)));
+      decision_run(kind, 1'b1, held_match);
+      section($sformatf("decision %s, other tone", decision_name(kind)));
+      decision_run(kind, 1'b0, held_other);
+      if ((held_match >= 0) && (held_other >= 0) && (held_match != held_other)) begin
+        $display("  held %0d cycles on the head beat's tone, %0d on another", held_match,
+                 held_other);
+        fail("admission at a decision depends on the tone");
+      end
+    end
+
     repeat (10) @(negedge clk);
-    if ((errors != 0) || (records == 0) || (slots_checked == 0)) begin
+    if (errors != section_errors) failed_sections.push_back(section_name);
+    foreach (failed_sections[i]) $display("tb_vinprior: failed sequence: %s", failed_sections[i]);
+    if ((errors != 0) || (records == 0) || (slots_checked == 0) || (tone_probes == 0)) begin
       $error("tb_vinprior: FAIL, %0d errors, %0d records", errors, records);
     end else begin
-      $display("tb_vinprior: PASS, %0d records, %0d slots, %0d beats, %0d dropped", records,
-               slots_checked, beats_accepted, model_drops);
+      $display("tb_vinprior: PASS, %0d records, %0d slots, %0d beats, %0d dropped, %0d tone probes",
+               records, slots_checked, beats_accepted, model_drops, tone_probes);
     end
     $finish;
   end
