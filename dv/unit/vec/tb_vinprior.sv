@@ -410,12 +410,12 @@ module tb_vinprior;
     return (model_fifo.size() != 0) && (model_fifo[0].accepted <= cycle - 2);
   endfunction
 
-  // The oldest list entry, firm or weak, that the head beat equals, index 0
-  // the newest, else -1
+  // The oldest firm entry that the head beat equals, index 0 the newest,
+  // else -1
   function automatic int model_late_hit();
     if (model_fifo.size() == 0) return -1;
     for (int i = model_late.size() - 1; i >= 0; i--) begin
-      if (model_late[i].tag == model_fifo[0].tag) return i;
+      if (!model_late[i].is_weak && (model_late[i].tag == model_fifo[0].tag)) return i;
     end
     return -1;
   endfunction
@@ -443,11 +443,13 @@ module tb_vinprior;
     return model_ripe() && !model_head_late();
   endfunction
 
-  // Joins a vector as a firm entry, pushing out the oldest of a full list
+  // Joins a vector as a firm entry, pushing out the oldest of a full list.
+  // Only a firm entry pushed out at an expiry is owed.
   function automatic void model_join(prior_tag_t tag, logic beatless);
     if (model_late.size() == LATE_ENTRIES) begin
-      void'(model_late.pop_back());
-      if (beatless && (model_owed < OWED_MAX)) model_owed++;
+      late_t oldest;
+      oldest = model_late.pop_back();
+      if (beatless && !oldest.is_weak && (model_owed < OWED_MAX)) model_owed++;
     end
     model_late.push_front('{tag: tag, is_weak: 1'b0});
   endfunction
@@ -605,23 +607,25 @@ module tb_vinprior;
     prior_tag_t tag;
     logic       beat;
     logic       reads;
+    logic       waited_unduly;
     int         count;
     out.record    = ST_OK;
     out.hold_fail = 1'b0;
     out.prior     = '0;
     out.held      = 0;
     if (skipping) return;
-    tag        = '{gen: GEN_W'(g), tone: TONE_W'(tone), ctx: CTX_W'(ctx)};
-    v.ctx      = CTX_W'(ctx);
-    v.tone     = TONE_W'(tone);
-    v.gen      = GEN_W'(g);
-    v.last     = last;
-    vec_tvalid = 1'b1;
-    vec_tdata  = {(VEC_DATA_W / 32) {$urandom}};
-    vec_tlast  = last;
-    vec_tuser  = {prior, v.gen, v.tone, v.ctx};
-    out.held   = 0;
-    count      = 0;
+
+    tag           = '{gen: GEN_W'(g), tone: TONE_W'(tone), ctx: CTX_W'(ctx)};
+    v.ctx         = CTX_W'(ctx);
+    v.tone        = TONE_W'(tone);
+    v.gen         = GEN_W'(g);
+    v.last        = last;
+    vec_tvalid    = 1'b1;
+    vec_tdata     = {(VEC_DATA_W / 32) {$urandom}};
+    vec_tlast     = last;
+    vec_tuser     = {prior, v.gen, v.tone, v.ctx};
+    count         = 0;
+    waited_unduly = 1'b0;
     #(SAMPLE);
     forever begin
       logic blocked;
@@ -636,7 +640,11 @@ module tb_vinprior;
         if (blocked && !expired) fail("vector admitted while it must wait");
         break;
       end
-      if (!slot_block && !(blocked && !expired)) fail("vector waited with nothing to wait for");
+      // Reported once a vector, as a stuck vector would repeat it every cycle
+      if (!slot_block && !(blocked && !expired) && !waited_unduly) begin
+        fail("vector waited with nothing to wait for");
+        waited_unduly = 1'b1;
+      end
       if ((prior && !beat) ||
           ((own == ST_HOLD) && !pending_write[ctx] && (state[ctx] != CTX_WRITE))) begin
         count++;
@@ -1573,8 +1581,9 @@ module tb_vinprior;
     drain();
 
     // b3 late after b5 in two tags by turns: dropped by the firm entry of v5,
-    // it removes only the older weak entry of v3, and v6 on take their own
-    section("drop of the oldest entry, weak");
+    // it removes that entry and the weak ones behind it, so b6 is no longer
+    // late for v6 of the same tag
+    section("drop of a firm entry, weak entry of its tag behind");
     drops = model_drops;
     beat_q.push_back(make_beat(1, 40, 0, 1'b0));
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
@@ -1584,7 +1593,7 @@ module tb_vinprior;
     settle_beats();
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
-    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
     beat_q.push_back(make_beat(1, 42, 0, 1'b1));
     b = {b, beat_q};
     send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
@@ -1597,9 +1606,40 @@ module tb_vinprior;
     send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
     expect_list("1.41.0F 1.40.0W 1.41.0W");
     // One drop before b6
-    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 1);
-    expect_list("1.40.0F 1.41.0W 1.40.0W");
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 1);
+    expect_list("");
     send_expect(1, 42, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[7].data, 0);
+    expect_clean(1, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // Expiry pushing a weak entry out of a full list: nothing owed, so the
+    // expired vector's beat is dropped by its entry, which empties the list,
+    // and the next vector of the same tag takes its own beat
+    // -------------------------------------------------------------------------
+    section("expiry pushing out a weak entry");
+    drops = model_drops;
+    beat_q.push_back(make_beat(1, 45, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 45, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 46, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 45, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(1, 45, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(1, 46, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(1, 45, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(1, 46, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(1, 45, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("1.45.0F 1.46.0W 1.45.0W 1.46.0W");
+    hold_limit = HOLD_W'(3);
+    send_expect(1, 47, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    hold_limit = '0;
+    expect_list("1.47.0F 1.45.0F 1.46.0W 1.45.0W");
+    if (model_owed != 0) fail("weak entry pushed out at an expiry owed in the model");
+    beat_q.push_back(make_beat(1, 47, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 47, 0, 1'b1));
+    b = beat_q;
+    send_expect(1, 47, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 4);
     expect_clean(1, drops);
     drain();
 
