@@ -182,14 +182,14 @@ passed and the 2 expected failures, every unit test, 312 top-level runs,
 coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
 planted faults killed and 35 formal tasks.
 
-With the new pairing of the prior stream, `.ci/run` passed 6 of 6 targets
-in 20.8 minutes from a fresh clone of commit 7afbdc5, whose files other than
-the documents are those of this README's commit, in the same environment
-(tb-cases 56, lint 152, elab 2, test 929 and mutants 104 seconds in turn,
-coverage 993 and formal 111 seconds beside them): 395 model tests passed and
-the 2 expected failures, every unit test, 275 top-level runs and 28 runs in
-the second simulator, coverage 97.6% of lines, 97.2% of branches and 90 of
-90 cover points, 42 planted faults killed with 7 surviving as the table
+With the pairing of the prior stream by repeat marks and weak late-list
+entries, `.ci/run` passed 6 of 6 targets in 13.2 minutes from a fresh clone
+of commit 471baf5, whose files other than the documents are those of this
+README's commit, in the same environment (tb-cases 49, lint 121, elab 2,
+test 528 and mutants 82 seconds in turn, coverage 537 and formal 100 seconds
+beside them): 434 model tests passed and the 2 expected failures, every unit
+test, 308 top-level runs, coverage 97.6% of lines, 97.3% of branches and 94
+of 94 cover points, 46 planted faults killed with 7 surviving as the table
 lists them, and 35 formal tasks.
 
 | Target | What it runs |
@@ -252,8 +252,8 @@ not laid out again.
 | Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
 | Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.6% lines, 97.2% branches, 90 of 90 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 49 rows: 42 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| RTL line and branch coverage | 90% each | 97.6% lines, 97.3% branches, 94 of 94 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 53 rows: 46 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 35 tasks pass: 16 proofs by k-induction or in one step, 5 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
 | Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +214.5 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
 | Clock, 575 MHz, whole design before layout | slack not negative | met: +35.3 ps, inside the channel input (state register to commit fire register); the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +87.6 ps | `make synth` |
@@ -435,7 +435,9 @@ by review, with its reason.
   timing, which the model cannot predict. Its prior source sends one beat per
   vector with PRIOR set and injects lost, repeated and wrong beats and beats
   for vectors with PRIOR clear, each at least four vectors with PRIOR set
-  from the next, so every fault recovers. Fewer than four vectors expire
+  from the next, so every fault recovers, and it leaves out a fault after
+  which a beat would equal the beat before it in tag and LLRs, because the
+  pairing takes such a beat for a repeat. Fewer than four vectors expire
   without a beat between two vectors that take one, so the soak never uses
   the owed count, which prior_stall_owed_beats and the model tests reach.
 - The proof of the prior FIFO and pairing is bounded at depth 12, where its
