@@ -461,33 +461,59 @@ counters follow the record's status, so only STATUS.PRIOR and CNT_PRIOR take
 the event.
 
 The detector keeps a late list, which holds the context, tone and generation
-of up to four vectors with PRIOR set whose own beat may still follow, each
-entry firm or weak, and an owed count. A vector joins the list as a firm
-entry when it is admitted with a ``PRIOR`` record under rule P3 or at an
-expiry without a beat (below), and a vector that joins a full list pushes out
-the oldest entry. When the vector that pushes out a firm entry was admitted
-at an expiry without a beat, the owed count rises by one, saturating at
-65,535. A
-vector that consumes a matching beat empties the list, unless that beat was
-refused or equals a weak entry. In those two cases every entry becomes weak
-and the vector joins the list as a firm entry: the beat may have belonged to
-no vector, and then the beats of the vector itself and of the vector that
-refused it still follow, while after a lost beat neither does.
+of up to four vectors with PRIOR set whose own beat may still follow, oldest
+first, each entry firm or weak, and an owed count. Every weak entry is older
+than every firm entry. A vector that joins a full list pushes out the oldest
+entry, and when the vector that pushes out a firm entry was admitted at an
+expiry without a beat, the owed count rises by one, saturating at 65,535. A
+vector with PRIOR set changes the list as follows.
+
+- A vector admitted at an expiry without a beat (below) joins the list as a
+  firm entry.
+- A vector that refuses a beat empties the list and joins it as a firm entry,
+  because the beat fits no entry.
+- A vector that consumes a beat equal to the oldest entry, while that entry is
+  weak, removes that entry. When the beat matches, every other entry becomes
+  weak and the vector joins as a weak entry. When it does not, every other
+  entry becomes firm and the vector joins as a firm entry.
+- Otherwise a vector that consumes a matching beat empties the list, unless
+  the beat was refused. Then every entry becomes weak and the vector joins as
+  a firm entry.
+- Otherwise a vector that consumes a beat that does not match removes every
+  weak entry and joins as a firm entry.
+
+A refused beat that the next vector consumes as its own leaves two readings
+open: a beat was lost, and no listed beat follows, or the refused beat
+belonged to no vector, and the beat of the vector that refused it, then that
+of the vector that consumed it, still follow in that order. The weak entries
+are the beats that the second reading still expects, in order, so only the
+oldest one can be the next. While each later vector consumes a beat that
+matches it and equals that entry, both readings hold, the vector's own beat
+joins the expected ones and the beat consumed leaves them. The first beat
+that fits one reading alone settles it: a matching beat that is not the
+oldest weak entry empties the list, and a beat equal to the oldest weak entry
+that the vector does not match turns the rest of the list firm, so that those
+beats are dropped as late when they arrive. A beat that fits neither reading
+is a new fault, and the weak entries leave the list. The vector that
+consumes a refused beat joins as a firm entry because the refused beat may
+also have been the beat of the vector that refused it, sent with a wrong tag,
+and its own beat then follows at once and is dropped as late.
 
 A beat at the head of the FIFO is late when the owed count is not zero or the
 beat equals a firm entry of the list, and suspect when it is not late and
-repeats or equals a weak entry. A late beat cannot be taken and is dropped in
-the first cycle in which it is at the head and was accepted at least two
-cycles before. While the count is not zero a dropped beat lowers it by one
-whatever its tag, because the beats that it counts belong to vectors older
-than every entry. Otherwise a dropped beat removes the oldest firm entry that
-it equals and every older entry, firm or weak. The refused mark, the list and
-the count change at the end of the cycle, the changes of a drop before those
-of the vector admitted in the cycle. A beat is taken when a vector consumes it
-or when it is dropped, and a beat can be taken in a cycle when the FIFO holds
-a beat accepted at least two cycles before and the beat at its head is not
-late. Whether the head beat matches, repeats or is suspect decides only what
-the vector admitted with it does with it, never whether it is admitted.
+repeats or equals the oldest entry while that entry is weak. A late beat
+cannot be taken and is dropped in the first cycle in which it is at the head
+and was accepted at least two cycles before. While the count is not zero a
+dropped beat lowers it by one whatever its tag, because the beats that it
+counts belong to vectors older than every entry. Otherwise a dropped beat
+removes the oldest firm entry that it equals and every older entry, firm or
+weak. The refused mark, the list and the count change at the end of the cycle,
+the changes of a drop before those of the vector admitted in the cycle. A beat
+is taken when a vector consumes it or when it is dropped, and a beat can be
+taken in a cycle when the FIFO holds a beat accepted at least two cycles
+before and the beat at its head is not late. Whether the head beat matches,
+repeats or is suspect decides only what the vector admitted with it does with
+it, never whether it is admitted.
 
 The hold count of section 5.2 also advances in every cycle in which
 ``vec_tvalid`` is high and a vector with PRIOR set waits under rule P1,
@@ -512,30 +538,55 @@ of v to v + 2 takes its own beat or that of another vector with status OK, v +
 3 takes its own beat when it gets no ``PRIOR`` record, and every vector from v
 + 4 on takes its own beat. A beat for a vector with PRIOR clear that equals in
 tag and LLRs the beat sent before it or the beat of v is taken for a repeated
-beat and gives one ``PRIOR`` record. No rule can tell the following traffic
-from other faults, and it is named here exactly. A lost beat between two beats
-equal in tag and LLRs is taken for a repeated beat. Where v - 1 to v + 2 do
-not alternate between two tags, it gives two ``PRIOR`` records, those of v and
-v + 1. Where they do, v gets a ``PRIOR`` record, and later vectors may take
-the beats of other vectors with status OK or get ``PRIOR`` records, so that
-the streams may stay unpaired until reset. Any other beat sent for a vector
-with PRIOR clear that carries the tag of v or v + 1, where v to v + 3
-alternate between two tags, is taken for a lost beat: of v and v + 1, the
-vector with its tag takes it with status OK and the other gets a ``PRIOR``
-record, each vector from v + 2 takes the beat of the vector two before it
-until a vector breaks the alternation (its tag differs from that of the
-vector two before it), that vector gets the second ``PRIOR`` record, and
-every later vector takes its own beat. When the prior source stalls and
-vectors expire without a beat, their beats are dropped as late when they
-arrive, however many vectors expired, also after a fault that these rules
-recovered from, as long as no fault falls among the beats of the stall. For example, when the beat of v3 is lost, v3 meets the
-beat of v4, which stays refused, and v4 consumes it. When the beat of v3 is
-sent twice, v4 meets the copy, which repeats, and consumes it with a
-``PRIOR`` record, and the beat of v4 is dropped as late. When a beat for a
-vector with PRIOR clear stands before the beat of v3 and carries the tag of
-v4, v3 refuses it and v4 consumes it with status OK, and the beat of v3,
-which then equals a weak entry, is consumed by v5 with a ``PRIOR`` record
-before the beats of v4 and v5 are dropped as late.
+beat and gives one ``PRIOR`` record.
+
+No rule can tell the following traffic from other faults, and it is named here
+exactly. A lost beat between two beats equal in tag and LLRs is taken for a
+repeated beat. Where v - 1 to v + 2 do not alternate between two tags, it
+gives two ``PRIOR`` records, those of v and v + 1. Where they do, v gets a
+``PRIOR`` record, and later vectors may take the beats of other vectors with
+status OK or get ``PRIOR`` records, so that the streams may stay unpaired
+until reset. Any other beat sent for a vector with PRIOR clear that carries
+the tag of v or v + 1, where v to v + 3 alternate between two tags, is taken
+for a lost beat: of v and v + 1, the vector with its tag takes it with status
+OK and the other gets a ``PRIOR`` record, each vector from v + 2 takes the
+beat of the vector two before it until a vector breaks the alternation (its
+tag differs from that of the vector two before it), that vector gets the
+second ``PRIOR`` record, and every later vector takes its own beat.
+Conversely, a later fault can be taken for such a beat. When a vector u
+refuses a beat that u + 1 consumes as its own, as after a lost beat at u, let
+w be the first vector from u + 2 on that breaks the alternation, where no
+vector from u + 2 to w - 1 gets a ``PRIOR`` record. A fault that puts a beat
+with the tag of w - 2 at the head when w is admitted (the beat of w lost where
+the next beat carries that tag, the beat of w sent with that tag, or a beat
+with that tag for a vector with PRIOR clear sent before the beat of w) is
+taken for the beat of w - 2 after a beat for no vector: w consumes it with a
+``PRIOR`` record, the next beats with the tags of w - 1 and w are dropped as
+late, and later vectors may take the beats of other vectors with status OK or
+get ``PRIOR`` records, so that the streams may stay unpaired until reset.
+
+Faults also recover one after another. A fault that comes when the
+statements above have every vector take its own beat again after the fault
+before it, and at least four vectors with PRIOR set after the vector v of
+that fault, has the outcome that they state for one fault, unless it is the
+traffic named in the last paragraph. When the prior source stalls and vectors
+expire without a beat, their beats are dropped as late when they arrive,
+however many vectors expired, also after faults that these rules recovered
+from, as long as no fault falls among the beats of the stall.
+
+For example, when the beat of v3 is lost, v3 meets the beat of v4, which
+stays refused, and v4 consumes it. When the beat of v3 is sent twice, v4 meets
+the copy, which repeats, and consumes it with a ``PRIOR`` record, and the beat
+of v4 is dropped as late. When a beat for a vector with PRIOR clear stands
+before the beat of v3 and carries the tag of v4, v3 refuses it and v4
+consumes it with status OK, and the beat of v3, which then equals the oldest
+entry, a weak one, is consumed by v5 with a ``PRIOR`` record before the beats
+of v4 and v5 are dropped as late. When the beats of v4 and v8 are lost where
+v4 to v7 carry two tags by turns and v8 and v9 carry a third and the tag of
+v7, v4 refuses the beat of v5 and v5 consumes it, v6 and v7 consume their own
+beats, each equal to the oldest weak entry, v8 refuses the beat of v9, which
+equals no firm entry and only a weak entry that is not the oldest, and v9
+consumes it: v4 and v8 get the only ``PRIOR`` records.
 
 A vector that gets a ``PRIOR`` record at an expiry without a beat carries
 ``vec_tlast`` into its record as usual. It reads no entry, counts as an error
