@@ -470,15 +470,15 @@ vector with PRIOR set changes the list as follows.
 
 - A vector admitted at an expiry without a beat (below) joins the list as a
   firm entry.
-- A vector that refuses a beat empties the list and joins it as a firm entry,
-  because the beat fits no entry.
+- A vector that refuses a beat removes every weak entry and joins as a firm
+  entry.
 - A vector that consumes a beat equal to the oldest entry, while that entry is
   weak, removes that entry. When the beat matches, every other entry becomes
   weak and the vector joins as a weak entry. When it does not, every other
   entry becomes firm and the vector joins as a firm entry.
 - Otherwise a vector that consumes a matching beat empties the list, unless
-  the beat was refused. Then every entry becomes weak and the vector joins as
-  a firm entry.
+  the beat was refused. Then the list keeps only the entry of the vector that
+  refused the beat, as a weak entry, and the vector joins as a firm entry.
 - Otherwise a vector that consumes a beat that does not match removes every
   weak entry and joins as a firm entry.
 
@@ -540,12 +540,13 @@ of v to v + 2 takes its own beat or that of another vector with status OK, v +
 tag and LLRs the beat sent before it or the beat of v is taken for a repeated
 beat and gives one ``PRIOR`` record.
 
-No rule can tell the following traffic from other faults, and it is named here
-exactly. A lost beat between two beats equal in tag and LLRs is taken for a
-repeated beat. Where v - 1 to v + 2 do not alternate between two tags, it
-gives two ``PRIOR`` records, those of v and v + 1. Where they do, v gets a
-``PRIOR`` record, and later vectors may take the beats of other vectors with
-status OK or get ``PRIOR`` records, so that the streams may stay unpaired
+No rule can tell the following traffic from other faults. Every traffic that
+breaks the statements above is named here, though some of the traffic named
+recovers as they state. A lost beat between two beats equal in tag and LLRs is
+taken for a repeated beat. Where v - 1 to v + 2 do not alternate between two
+tags, it gives two ``PRIOR`` records, those of v and v + 1. Where they do, v
+gets a ``PRIOR`` record, and later vectors may take the beats of other vectors
+with status OK or get ``PRIOR`` records, so that the streams may stay unpaired
 until reset. Any other beat sent for a vector with PRIOR clear that carries
 the tag of v or v + 1, where v to v + 3 alternate between two tags, is taken
 for a lost beat: of v and v + 1, the vector with its tag takes it with status
@@ -561,9 +562,9 @@ with the tag of w - 2 at the head when w is admitted (the beat of w lost where
 the next beat carries that tag, the beat of w sent with that tag, or a beat
 with that tag for a vector with PRIOR clear sent before the beat of w) is
 taken for the beat of w - 2 after a beat for no vector: w consumes it with a
-``PRIOR`` record, the next beats with the tags of w - 1 and w are dropped as
-late, and later vectors may take the beats of other vectors with status OK or
-get ``PRIOR`` records, so that the streams may stay unpaired until reset.
+``PRIOR`` record and joins the list with w - 1 as firm entries, and later
+vectors may take the beats of other vectors with status OK or get ``PRIOR``
+records, so that the streams may stay unpaired until reset.
 
 Faults also recover one after another. A fault that comes when the
 statements above have every vector take its own beat again after the fault
