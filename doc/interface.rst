@@ -557,14 +557,16 @@ second ``PRIOR`` record, and every later vector takes its own beat.
 Conversely, a later fault can be taken for such a beat. When a vector u
 refuses a beat that u + 1 consumes as its own, as after a lost beat at u, let
 w be the first vector from u + 2 on that breaks the alternation, where no
-vector from u + 2 to w - 1 gets a ``PRIOR`` record. A fault that puts a beat
-with the tag of w - 2 at the head when w is admitted (the beat of w lost where
-the next beat carries that tag, the beat of w sent with that tag, or a beat
-with that tag for a vector with PRIOR clear sent before the beat of w) is
-taken for the beat of w - 2 after a beat for no vector: w consumes it with a
-``PRIOR`` record and joins the list with w - 1 as firm entries, and later
-vectors may take the beats of other vectors with status OK or get ``PRIOR``
-records, so that the streams may stay unpaired until reset.
+vector from u + 2 to w - 1 gets a ``PRIOR`` record and no beat is dropped as
+late after u + 1 consumes the refused beat. A fault that puts a beat with the
+tag of w - 2 at the head when w is admitted (the beat of w lost where the next
+beat carries that tag, the beat of w sent with that tag, or a beat with that
+tag for a vector with PRIOR clear sent before the beat of w) is taken for the
+beat of w - 2 after a beat for no vector, also where the previous sentence
+would take it for a lost beat: w consumes it with a ``PRIOR`` record and joins
+the list with w - 1 as firm entries, and later vectors may take the beats of
+other vectors with status OK or get ``PRIOR`` records, so that the streams may
+stay unpaired until reset.
 
 Faults also recover one after another. A fault that comes when the
 statements above have every vector take its own beat again after the fault
