@@ -525,20 +525,23 @@ can be taken, the vector takes it, and an expiry is handled by section 5.2
 only if a rule of that section still holds the vector (record ``HOLD``,
 generation failed). Otherwise the vector is admitted with its own outcome.
 
-These rules pair the streams again whether or not contexts interleave on
-them, and ``prior_tlast`` takes no part in them. Let v be the first vector
-with PRIOR set that meets a faulty beat, or that misses its lost beat, and
-v + 1, v + 2 and so on the vectors with PRIOR set after it. As long as
-neighbouring vectors with PRIOR set differ in context, tone or generation,
-one lost beat gives one ``PRIOR`` record, that of v, and one repeated beat
-gives one, that of v, which meets the copy; every other vector takes its own
-beat. One beat whose tag is wrong, or one beat sent for a vector with PRIOR
-clear, gives at most two ``PRIOR`` records among v to v + 3, each other vector
-of v to v + 2 takes its own beat or that of another vector with status OK, v +
-3 takes its own beat when it gets no ``PRIOR`` record, and every vector from v
-+ 4 on takes its own beat. A beat for a vector with PRIOR clear that equals in
-tag and LLRs the beat sent before it or the beat of v is taken for a repeated
-beat and gives one ``PRIOR`` record.
+These rules pair the streams again whether or not contexts interleave on them,
+and ``prior_tlast`` takes no part in them. Let v be the first vector with
+PRIOR set that meets a faulty beat, or that misses its lost beat, and v + 1, v
++ 2 and so on the vectors with PRIOR set after it. As long as neighbouring
+vectors with PRIOR set differ in context, tone or generation, one lost beat
+gives one ``PRIOR`` record, that of v, and one repeated beat gives one, that
+of v, which meets the copy; every other vector takes its own beat. One beat
+whose tag is wrong, or one beat sent for a vector with PRIOR clear, gives at
+most two ``PRIOR`` records among v to v + 3, each other vector of v to v + 2
+takes its own beat or that of another vector with status OK, v + 3 takes its
+own beat when it gets no ``PRIOR`` record, and every vector from v + 4 on
+takes its own beat. A beat for a vector with PRIOR clear that equals in tag
+and LLRs the beat sent before it or the beat of v is taken for a repeated beat
+and gives one ``PRIOR`` record. Two beats in a row that belong to no vector,
+differ from each other and carry tags that no vector with PRIOR set carries
+give ``PRIOR`` records to v to v + 3, and every other vector takes its own
+beat.
 
 No rule can tell the following traffic from other faults. Every traffic that
 breaks the statements above is named here, though some of the traffic named
