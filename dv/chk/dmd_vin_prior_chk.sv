@@ -47,6 +47,8 @@ module dmd_vin_prior_chk
   logic                                     ref_head_repeat;
   logic       [                   LATE-1:0] ref_late_hit;
   logic       [                   LATE-1:0] ref_late_gone;
+  logic       [                   LATE-1:0] ref_late_oldest;
+  logic                                     ref_oldest_hit;
   logic                                     ref_head_late;
   logic                                     ref_head_suspect;
   logic                                     ref_beat_ok;
@@ -57,7 +59,11 @@ module dmd_vin_prior_chk
   logic                                     ref_consume;
   logic                                     ref_beatless;
   logic                                     ref_weaken;
+  logic                                     ref_harden;
+  logic                                     ref_shed;
+  logic                                     ref_empty;
   logic                                     ref_enlist;
+  logic                                     ref_join_weak;
   logic                                     ref_refused;
   logic       [                   LATE-1:0] ref_late_valid;
   prior_tag_t [                   LATE-1:0] ref_late_tag;
@@ -83,6 +89,8 @@ module dmd_vin_prior_chk
       .ref_head_repeat (ref_head_repeat),
       .ref_late_hit    (ref_late_hit),
       .ref_late_gone   (ref_late_gone),
+      .ref_late_oldest (ref_late_oldest),
+      .ref_oldest_hit  (ref_oldest_hit),
       .ref_head_late   (ref_head_late),
       .ref_head_suspect(ref_head_suspect),
       .ref_beat_ok     (ref_beat_ok),
@@ -93,7 +101,11 @@ module dmd_vin_prior_chk
       .ref_consume     (ref_consume),
       .ref_beatless    (ref_beatless),
       .ref_weaken      (ref_weaken),
+      .ref_harden      (ref_harden),
+      .ref_shed        (ref_shed),
+      .ref_empty       (ref_empty),
       .ref_enlist      (ref_enlist),
+      .ref_join_weak   (ref_join_weak),
       .ref_refused     (ref_refused),
       .ref_late_valid  (ref_late_valid),
       .ref_late_tag    (ref_late_tag),
@@ -108,6 +120,7 @@ module dmd_vin_prior_chk
   logic             mismatch;
   logic             late_tags_equal;
   logic             late_weak_equal;
+  logic             late_order;
 
   assign prior_bit = vec_tuser[VEC_USER_W-1];
   assign ctx       = vec_tuser[CTX_W-1:0];
@@ -121,6 +134,16 @@ module dmd_vin_prior_chk
     for (int i = 0; i < LATE; i++) begin
       if (ref_late_valid[i] && (prior_late_tag[i] !== ref_late_tag[i])) late_tags_equal = 1'b0;
       if (ref_late_valid[i] && (prior_late_weak[i] !== ref_late_weak[i])) late_weak_equal = 1'b0;
+    end
+  end
+
+  // Entries fill the list from the newest, and a weak entry has only weak
+  // entries older than it
+  always_comb begin
+    late_order = 1'b1;
+    for (int i = 1; i < LATE; i++) begin
+      if (prior_late_valid[i] && !prior_late_valid[i-1]) late_order = 1'b0;
+      if (prior_late_valid[i] && prior_late_weak[i-1] && !prior_late_weak[i]) late_order = 1'b0;
     end
   end
 
@@ -197,6 +220,9 @@ module dmd_vin_prior_chk
 
   a_prior_late_weak :
   assert property (@(posedge clk) disable iff (!rst_n) late_weak_equal);
+
+  a_prior_weak_older :
+  assert property (@(posedge clk) disable iff (!rst_n) late_order);
 
   a_prior_owed :
   assert property (@(posedge clk) disable iff (!rst_n) prior_owed == ref_owed);

@@ -30,6 +30,8 @@ module dmd_vin_prior_ref
     // Head beat against the list
     output logic [PRIOR_LATE_DEPTH-1:0] ref_late_hit,
     output logic [PRIOR_LATE_DEPTH-1:0] ref_late_gone,
+    output logic [PRIOR_LATE_DEPTH-1:0] ref_late_oldest,
+    output logic                        ref_oldest_hit,
     output logic                        ref_head_late,
     output logic                        ref_head_suspect,
     output logic                        ref_beat_ok,
@@ -42,7 +44,11 @@ module dmd_vin_prior_ref
     output logic ref_consume,
     output logic ref_beatless,
     output logic ref_weaken,
+    output logic ref_harden,
+    output logic ref_shed,
+    output logic ref_empty,
     output logic ref_enlist,
+    output logic ref_join_weak,
 
     // Refused mark, late list, newest first, and owed count
     output logic                              ref_refused,
@@ -91,8 +97,8 @@ module dmd_vin_prior_ref
   prior_tag_t                                      vec_tag;
   logic                                            accept_repeat;
   logic       [        LATE-1:0]                   firm_hit;
-  logic       [        LATE-1:0]                   weak_hit;
   logic                                            mismatch;
+  logic                                            own_beat;
   logic                                            pop;
 
   assign accept = prior_tvalid && prior_tready;
@@ -110,12 +116,16 @@ module dmd_vin_prior_ref
   assign ref_head_repeat = q_repeat_q[0];
 
   // A drop while nothing is owed removes the oldest firm entry equal to its
-  // beat and every older one, index 0 the newest
+  // beat and every older one. Index 0 is the newest entry, and the valid
+  // entries always fill the list from index 0.
   always_comb begin
     for (int i = 0; i < LATE; i++) begin
-      ref_late_hit[i] = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
-      firm_hit[i]     = ref_late_hit[i] && !late_weak_q[i];
-      weak_hit[i]     = ref_late_hit[i] && late_weak_q[i];
+      ref_late_hit[i]    = late_valid_q[i] && (late_tag_q[i] == q_tag_q[0]);
+      ref_late_oldest[i] = late_valid_q[i];
+      firm_hit[i]        = ref_late_hit[i] && !late_weak_q[i];
+    end
+    for (int i = 0; i < LATE - 1; i++) begin
+      if (late_valid_q[i+1]) ref_late_oldest[i] = 1'b0;
     end
     for (int i = 0; i < LATE; i++) begin
       ref_late_gone[i] = late_valid_q[i];
@@ -125,8 +135,11 @@ module dmd_vin_prior_ref
     end
   end
 
+  // Only the oldest weak entry can be the next beat of the reading in which
+  // the refused beat belonged to no vector
+  assign ref_oldest_hit   = |(ref_late_hit & ref_late_oldest & late_weak_q);
   assign ref_head_late    = (owed_q != '0) || (|firm_hit);
-  assign ref_head_suspect = !ref_head_late && (q_repeat_q[0] || (|weak_hit));
+  assign ref_head_suspect = !ref_head_late && (q_repeat_q[0] || ref_oldest_hit);
   assign ref_beat_ok      = ref_head_ripe && !ref_head_late;
   assign ref_drop         = ref_head_ripe && ref_head_late;
 
@@ -137,9 +150,16 @@ module dmd_vin_prior_ref
   assign mismatch         = ref_take && !ref_match;
   assign ref_refuse       = mismatch && !refused_q && !ref_head_suspect;
   assign ref_consume      = ref_take && (ref_match || refused_q || ref_head_suspect);
-  assign ref_weaken       = ref_take && ref_match && (refused_q || (|weak_hit));
-  assign ref_enlist       = mismatch || ref_beatless || ref_weaken;
   assign pop              = ref_consume || ref_drop;
+
+  // List changes of the admitted vector, first match
+  assign ref_join_weak    = ref_take && ref_oldest_hit && ref_match;
+  assign ref_harden       = ref_take && ref_oldest_hit && !ref_match;
+  assign own_beat         = ref_take && !ref_oldest_hit && ref_match;
+  assign ref_weaken       = ref_join_weak || (own_beat && refused_q);
+  assign ref_empty        = ref_refuse || (own_beat && !refused_q);
+  assign ref_shed         = ref_consume && !ref_oldest_hit && !ref_match;
+  assign ref_enlist       = mismatch || ref_beatless || ref_weaken;
 
   // ---------------------------------------------------------------------------
   // FIFO
@@ -235,10 +255,20 @@ module dmd_vin_prior_ref
     end else if (ref_drop) begin
       late_valid_d = late_valid_q & ~ref_late_gone;
     end
+    if (ref_take && ref_oldest_hit) begin
+      late_valid_d = late_valid_d & ~ref_late_oldest;
+    end
+    if (ref_empty) begin
+      late_valid_d = '0;
+    end
+    if (ref_shed) begin
+      late_valid_d = late_valid_d & ~late_weak_q;
+    end
     if (ref_weaken) begin
       late_weak_d = '1;
-    end else if (ref_take && ref_match) begin
-      late_valid_d = '0;
+    end
+    if (ref_harden) begin
+      late_weak_d = '0;
     end
     if (ref_enlist) begin
       // Only a firm entry pushed out by an expiry is owed, because the beat of
@@ -248,7 +278,7 @@ module dmd_vin_prior_ref
       end
       late_valid_d  = {late_valid_d[LATE-2:0], 1'b1};
       late_tag_d    = {late_tag_q[LATE-2:0], vec_tag};
-      late_weak_d   = {late_weak_d[LATE-2:0], 1'b0};
+      late_weak_d   = {late_weak_d[LATE-2:0], ref_join_weak};
       late_expiry_d = {late_expiry_q[LATE-2:0], ref_beatless};
     end
   end

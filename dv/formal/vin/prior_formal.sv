@@ -178,6 +178,8 @@ module prior_formal
   logic                                     ref_head_repeat;
   logic       [                   LATE-1:0] ref_late_hit;
   logic       [                   LATE-1:0] ref_late_gone;
+  logic       [                   LATE-1:0] ref_late_oldest;
+  logic                                     ref_oldest_hit;
   logic                                     ref_head_late;
   logic                                     ref_head_suspect;
   logic                                     ref_beat_ok;
@@ -188,7 +190,11 @@ module prior_formal
   logic                                     ref_consume;
   logic                                     ref_beatless;
   logic                                     ref_weaken;
+  logic                                     ref_harden;
+  logic                                     ref_shed;
+  logic                                     ref_empty;
   logic                                     ref_enlist;
+  logic                                     ref_join_weak;
   logic                                     ref_refused;
   logic       [                   LATE-1:0] ref_late_valid;
   prior_tag_t [                   LATE-1:0] ref_late_tag;
@@ -214,6 +220,8 @@ module prior_formal
       .ref_head_repeat (ref_head_repeat),
       .ref_late_hit    (ref_late_hit),
       .ref_late_gone   (ref_late_gone),
+      .ref_late_oldest (ref_late_oldest),
+      .ref_oldest_hit  (ref_oldest_hit),
       .ref_head_late   (ref_head_late),
       .ref_head_suspect(ref_head_suspect),
       .ref_beat_ok     (ref_beat_ok),
@@ -224,7 +232,11 @@ module prior_formal
       .ref_consume     (ref_consume),
       .ref_beatless    (ref_beatless),
       .ref_weaken      (ref_weaken),
+      .ref_harden      (ref_harden),
+      .ref_shed        (ref_shed),
+      .ref_empty       (ref_empty),
       .ref_enlist      (ref_enlist),
+      .ref_join_weak   (ref_join_weak),
       .ref_refused     (ref_refused),
       .ref_late_valid  (ref_late_valid),
       .ref_late_tag    (ref_late_tag),
@@ -384,6 +396,15 @@ module prior_formal
         if (ref_late_valid[i]) begin
           assert (u_dut.prior_late_tag[i] == ref_late_tag[i]);
           assert (u_dut.prior_late_weak[i] == ref_late_weak[i]);
+        end
+      end
+
+      // The reference fills the list from the newest entry and keeps every
+      // weak entry older than every firm one
+      for (int i = 1; i < LATE; i++) begin
+        if (ref_late_valid[i]) begin
+          assert (ref_late_valid[i-1]);
+          assert (ref_late_weak[i] || !ref_late_weak[i-1]);
         end
       end
 
