@@ -485,6 +485,13 @@ module prior_formal
       cover (ref_drop && (ref_owed == '0) && (|(ref_late_gone & ref_late_weak)));
       cover (ref_beatless && (&ref_late_valid) && ref_late_weak[LATE-1] && !ref_drop);
       cover (vin_rot_meta.valid && vin_rot_meta.second && (vin_apri_prior != '0));
+
+      // Transitions at the oldest weak entry
+      cover (ref_join_weak && ref_late_valid[1] && !ref_late_weak[0]);
+      cover (ref_harden && ref_late_valid[1] && ref_late_weak[0]);
+      cover (ref_refuse && (|(ref_late_valid & ref_late_weak)));
+      cover (ref_shed && ref_head_repeat && (|(ref_late_valid & ref_late_weak)));
+      cover (ref_take && (|(ref_late_hit & ref_late_weak & ~ref_late_oldest)));
     end
   end
 
