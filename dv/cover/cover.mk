@@ -15,9 +15,9 @@ VERILATOR_COV    ?= verilator_coverage
 # Every cover statement of dmd_cover at the default build: modulation by
 # position (24), NSS (4), K (2), slot order (2), M (3), status (5), arrival
 # state (4), commits (2), credits (1), LLR limits (2), NRX values (8), NRX
-# changes (2), refused NRX (3), the prior stream (13), records by bin (4),
+# changes (2), refused NRX (3), the prior stream (20), records by bin (4),
 # slot counts by bin (8) and a metric at each threshold (3)
-COVER_POINTS     ?= 94
+COVER_POINTS     ?= 97
 
 # ------------------------------------------------------------------------------
 # Runs

@@ -293,29 +293,46 @@ module dmd_cover
   // Refused mark and late list
   localparam int LATE_CNT_W = $clog2(PRIOR_LATE_DEPTH + 1);
 
-  prior_tag_t                  prior_vec_tag;
-  logic                        prior_mismatch;
-  logic                        prior_late_hit;
-  logic                        prior_weak_hit;
-  logic       [LATE_CNT_W-1:0] prior_late_count;
-  logic                        prior_late_hit_q;
-  logic       [LATE_CNT_W-1:0] prior_late_count_q;
-  prior_tag_t                  prior_head_tag_q;
-  logic                        prior_void_q;
-  prior_tag_t                  prior_void_tag_q;
+  prior_tag_t                        prior_vec_tag;
+  logic                              prior_mismatch;
+  logic       [PRIOR_LATE_DEPTH-1:0] prior_late_oldest;
+  logic                              prior_late_hit;
+  logic                              prior_oldest_hit;
+  logic                              prior_newer_weak_hit;
+  logic                              prior_weak_listed;
+  logic       [      LATE_CNT_W-1:0] prior_late_count;
+  logic                              prior_late_hit_q;
+  logic       [      LATE_CNT_W-1:0] prior_late_count_q;
+  prior_tag_t                        prior_head_tag_q;
+  logic                              prior_void_q;
+  prior_tag_t                        prior_void_tag_q;
 
   assign prior_vec_tag  = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
   assign prior_mismatch = prior_vector && vin_beat_ok && (vin_prior_head_tag != prior_vec_tag);
 
+  // The oldest entry is the last valid one, the list filling from index 0
   always_comb begin
-    prior_late_hit   = 1'b0;
-    prior_weak_hit   = 1'b0;
-    prior_late_count = '0;
+    prior_late_oldest = vin_prior_late_valid;
+    for (int i = 0; i < PRIOR_LATE_DEPTH - 1; i++) begin
+      if (vin_prior_late_valid[i+1]) prior_late_oldest[i] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    prior_late_hit       = 1'b0;
+    prior_oldest_hit     = 1'b0;
+    prior_newer_weak_hit = 1'b0;
+    prior_weak_listed    = 1'b0;
+    prior_late_count     = '0;
     for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
       prior_late_hit = prior_late_hit ||
           (vin_prior_late_valid[i] && (vin_prior_late_tag[i] == vin_prior_head_tag));
-      prior_weak_hit = prior_weak_hit || (vin_prior_late_valid[i] && vin_prior_late_weak[i] &&
+      prior_oldest_hit = prior_oldest_hit || (prior_late_oldest[i] && vin_prior_late_weak[i] &&
           (vin_prior_late_tag[i] == vin_prior_head_tag));
+      prior_newer_weak_hit = prior_newer_weak_hit || (vin_prior_late_valid[i] &&
+          !prior_late_oldest[i] && vin_prior_late_weak[i] &&
+          (vin_prior_late_tag[i] == vin_prior_head_tag));
+      prior_weak_listed = prior_weak_listed || (vin_prior_late_valid[i] && vin_prior_late_weak[i]);
       prior_late_count = prior_late_count + LATE_CNT_W'(vin_prior_late_valid[i]);
     end
   end
@@ -360,7 +377,20 @@ module dmd_cover
 
   cover_prior_weak_consumed :
   cover property (@(posedge clk) disable iff (!rst_n)
-      prior_mismatch && prior_weak_hit && !vin_prior_head_repeat);
+      prior_mismatch && prior_oldest_hit && !vin_prior_head_repeat);
+
+  cover_prior_weak_joined :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_vector && vin_beat_ok && !prior_mismatch && prior_oldest_hit);
+
+  cover_prior_weak_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_mismatch && prior_weak_listed && !vin_prior_refused && !vin_prior_head_repeat &&
+      !prior_oldest_hit);
+
+  cover_prior_newer_weak_head :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prior_vector && vin_beat_ok && prior_newer_weak_hit);
 
   cover_prior_weak_pushed_by_expiry :
   cover property (@(posedge clk) disable iff (!rst_n)
