@@ -1105,9 +1105,12 @@ The cover points below are collected in the testbench.
 * A refused beat kept at the head, a refused beat consumed, a late beat
   dropped, and the late beat of a vector that expired without one.
 * A repeated beat consumed by a vector it does not match, a refused beat
-  consumed by a vector it matches, a beat equal to a weak entry consumed by a
-  vector it does not match, and a weak entry pushed out of a full list by an
-  expiry.
+  consumed by a vector it matches, and a weak entry pushed out of a full list
+  by an expiry.
+* A beat equal to the oldest entry of the late list, a weak one, consumed by
+  a vector it matches and by a vector it does not match, a refusal while the
+  list holds weak entries, and a head beat equal to a weak entry that is not
+  the oldest.
 * A record with status OK in every bin, and a one-slot and a two-slot vector
   in every bin.
 * A tone whose metric equals T1, T2 and T3 of its context.
