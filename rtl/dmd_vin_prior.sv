@@ -36,6 +36,7 @@ module dmd_vin_prior
 
   localparam int PTR_W = $clog2(PRIOR_DEPTH);
   localparam int CNT_W = $clog2(PRIOR_DEPTH + 1);
+  localparam int LATE_KEPT = PRIOR_LATE_DEPTH - 1;
 
   // ---------------------------------------------------------------------------
   // Port register and repeat mark
@@ -189,16 +190,24 @@ module dmd_vin_prior
   prior_tag_t                        late_new_tag_q;
   logic                              late_shift_q;
   logic       [PRIOR_LATE_DEPTH-1:0] late_hit;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_oldest;
   logic                              firm_hit;
-  logic                              weak_hit;
+  logic                              oldest_weak_hit;
   logic                              late_drop;
   logic       [PRIOR_LATE_DEPTH-1:0] late_keep;
-  logic       [PRIOR_LATE_DEPTH-1:0] late_base;
-  logic       [PRIOR_LATE_DEPTH-1:0] weak_base;
-  logic                              late_stays;
-  logic                              late_clear;
-  logic                              late_weaken;
-  logic                              late_join;
+  logic       [       LATE_KEPT-1:0] match_rest;
+  logic       [       LATE_KEPT-1:0] differ_rest;
+  logic                              match_join;
+  logic       [PRIOR_LATE_DEPTH-1:0] match_valid;
+  logic       [PRIOR_LATE_DEPTH-1:0] match_weak;
+  logic       [PRIOR_LATE_DEPTH-1:0] differ_valid;
+  logic       [PRIOR_LATE_DEPTH-1:0] void_valid;
+  logic       [PRIOR_LATE_DEPTH-1:0] void_weak;
+  logic                              take_match;
+  logic                              take_differ;
+  logic                              late_stay;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_valid_next;
+  logic       [PRIOR_LATE_DEPTH-1:0] late_weak_next;
   logic       [    PRIOR_OWED_W-1:0] owed_base_q;
   logic                              owed_push_q;
   logic                              owed_pending;
@@ -213,26 +222,29 @@ module dmd_vin_prior
     assign late_hit[i] = late_valid_q[i] && (late_tag[i] == head_tag);
   end
 
+  // Valid entries run from index 0, so the oldest is the highest one
+  assign late_oldest     = late_valid_q & ~(late_valid_q >> 1);
+
   // The owed count takes a push-out a cycle late, so the admission reaches
   // one register rather than the count's carry chain
-  assign owed_pending = owed_push_q && (owed_base_q != '1);
-  assign owed         = owed_base_q + PRIOR_OWED_W'(owed_pending);
-  assign owed_zero    = (owed_base_q == '0) && !owed_push_q;
+  assign owed_pending    = owed_push_q && (owed_base_q != '1);
+  assign owed            = owed_base_q + PRIOR_OWED_W'(owed_pending);
+  assign owed_zero       = (owed_base_q == '0) && !owed_push_q;
 
   // Late and suspect head
-  assign firm_hit     = |(late_hit & ~late_weak_q);
-  assign weak_hit     = |(late_hit & late_weak_q);
-  assign head_late    = firm_hit || !owed_zero;
+  assign firm_hit        = |(late_hit & ~late_weak_q);
+  assign oldest_weak_hit = |(late_hit & late_weak_q & late_oldest);
+  assign head_late       = firm_hit || !owed_zero;
 
   // Suspect is read only with a take, which never meets a late head, so the
   // late check is left out
-  assign head_suspect = head_repeat || weak_hit;
+  assign head_suspect    = head_repeat || oldest_weak_hit;
 
   // While beats are owed, a drop pays one of them whatever its tag and leaves
   // the list alone, because owed beats belong to vectors older than every
   // entry. Only with nothing owed is the drop's tag matched to the list.
-  assign owed_drop    = drop && !owed_zero;
-  assign late_drop    = drop && owed_zero;
+  assign owed_drop       = drop && !owed_zero;
+  assign late_drop       = drop && owed_zero;
 
   // A drop removes the oldest firm entry it hits and every older one, so
   // equal entries newer than the hit still catch the beats of their own
@@ -257,23 +269,53 @@ module dmd_vin_prior
     end
   end
 
-  // A matching beat empties the list, unless it was refused or equals a weak
-  // entry. Then every entry turns weak, and the vector joins as it does with
-  // a PRIOR record.
-  assign late_stays  = refused_q || weak_hit;
-  assign late_clear  = vin_prior_take && vin_prior_tag_equal && !late_stays;
-  assign late_weaken = vin_prior_take && vin_prior_tag_equal && late_stays;
-  assign late_join   = vin_prior_void || (vin_prior_take && (!vin_prior_tag_equal || late_stays));
+  // Entries behind a vector that takes the head and joins, for a matching and
+  // a differing beat. Weak entries are older than firm ones, so removing the
+  // weak entries or the oldest one clears valid bits at the old end only, and
+  // the tags shift as on any join.
+  always_comb begin
+    match_rest  = '0;
+    differ_rest = '0;
+    if (oldest_weak_hit) begin
+      match_rest  = late_valid_q[LATE_KEPT-1:0] & ~late_oldest[LATE_KEPT-1:0];
+      differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_oldest[LATE_KEPT-1:0];
+    end else if (refused_q) begin
+      match_rest  = late_valid_q[LATE_KEPT-1:0];
+      differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_weak_q[LATE_KEPT-1:0];
+    end else if (head_repeat) begin
+      differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_weak_q[LATE_KEPT-1:0];
+    end
+  end
 
-  // Entries after the drop and the take
-  assign late_base   = late_clear ? '0 : late_keep;
-  assign weak_base   = (late_weak_q | {PRIOR_LATE_DEPTH{late_weaken}}) & late_base;
+  // Lists after a take, for each outcome of the tag compare
+  assign match_join = oldest_weak_hit || refused_q;
+  assign match_valid = match_join ? {match_rest, 1'b1} : '0;
+  assign match_weak = {match_valid[PRIOR_LATE_DEPTH-1:1], oldest_weak_hit};
+  assign differ_valid = {differ_rest, 1'b1};
+
+  // List after an expiry, behind a drop of the same cycle
+  assign void_valid = {late_keep[LATE_KEPT-1:0], 1'b1};
+  assign void_weak = {late_weak_q[LATE_KEPT-1:0] & late_keep[LATE_KEPT-1:0], 1'b0};
+
+  // The lists are formed ahead of the admission and its tag compare, which
+  // only select in the last gates
+  assign take_match = vin_prior_take && vin_prior_tag_equal;
+  assign take_differ = vin_prior_take && !vin_prior_tag_equal;
+  assign late_stay = !vin_prior_take && !vin_prior_void;
+
+  assign late_valid_next = ({PRIOR_LATE_DEPTH{take_match}} & match_valid) |
+      ({PRIOR_LATE_DEPTH{take_differ}} & differ_valid) |
+      ({PRIOR_LATE_DEPTH{vin_prior_void}} & void_valid) |
+      ({PRIOR_LATE_DEPTH{late_stay}} & late_keep);
+  assign late_weak_next = ({PRIOR_LATE_DEPTH{take_match}} & match_weak) |
+      ({PRIOR_LATE_DEPTH{vin_prior_void}} & void_weak) |
+      ({PRIOR_LATE_DEPTH{late_stay}} & late_weak_q & late_keep);
 
   // Only an expiry that pushes a firm entry out of a full list owes a beat. A
   // take always finds the count at zero, because every head is late while
   // beats are owed, so emptying the list leaves the count alone.
   assign oldest_firm = late_keep[PRIOR_LATE_DEPTH-1] && !late_weak_q[PRIOR_LATE_DEPTH-1];
-  assign owed_push   = vin_prior_void && oldest_firm;
+  assign owed_push = vin_prior_void && oldest_firm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,8 +324,8 @@ module dmd_vin_prior
       owed_base_q  <= '0;
       owed_push_q  <= 1'b0;
     end else begin
-      late_valid_q <= late_join ? {late_base[PRIOR_LATE_DEPTH-2:0], 1'b1} : late_base;
-      late_weak_q  <= late_join ? {weak_base[PRIOR_LATE_DEPTH-2:0], 1'b0} : weak_base;
+      late_valid_q <= late_valid_next;
+      late_weak_q  <= late_weak_next;
       owed_base_q  <= owed_next;
       owed_push_q  <= owed_push;
     end
