@@ -3,10 +3,11 @@
 // =============================================================================
 
 // dmd_vin and dmd_out with a fixed delay between them, as in tb_vinout. The
-// expected record, beat and expiry report of every vector and prior_tready in
-// every cycle come from the pairing model in this file. Each sequence also
-// states the records, hold times and late lists worked from the document,
-// which must agree with the model.
+// expected record, beat and expiry report of every vector, and prior_tready,
+// the refused mark, the late list and the owed count in every cycle, come
+// from the pairing model in this file. Each sequence also states the records,
+// hold times and late lists worked from the document, which must agree with
+// the model.
 module tb_vinprior;
   import dmd_pkg::*;
 
@@ -232,6 +233,7 @@ module tb_vinprior;
   string section_name;
   int    section_errors;
   logic  skipping;
+  logic  state_reported;
 
   task automatic section(string name);
     if (errors != section_errors) begin
@@ -242,6 +244,7 @@ module tb_vinprior;
       reset_unit();
     end
     skipping       = 1'b0;
+    state_reported = 1'b0;
     section_name   = name;
     section_errors = errors;
     $display("tb_vinprior: %s (cycle %0d)", name, cycle);
@@ -420,38 +423,55 @@ module tb_vinprior;
     return -1;
   endfunction
 
-  // Whether the head beat equals an entry of the given mark
-  function automatic logic model_head_equals(logic is_weak);
+  // Whether the head beat equals a firm entry
+  function automatic logic model_head_firm();
     if (model_fifo.size() == 0) return 1'b0;
     foreach (model_late[i]) begin
-      if ((model_late[i].is_weak == is_weak) && (model_late[i].tag == model_fifo[0].tag))
-        return 1'b1;
+      if (!model_late[i].is_weak && (model_late[i].tag == model_fifo[0].tag)) return 1'b1;
     end
     return 1'b0;
   endfunction
 
+  // Whether the head beat equals the oldest entry while that entry is weak
+  function automatic logic model_head_oldest_weak();
+    late_t oldest;
+    if ((model_fifo.size() == 0) || (model_late.size() == 0)) return 1'b0;
+    oldest = model_late[model_late.size()-1];
+    return oldest.is_weak && (oldest.tag == model_fifo[0].tag);
+  endfunction
+
   function automatic logic model_head_late();
-    return model_head_equals(1'b0) || (model_owed != 0);
+    return model_head_firm() || (model_owed != 0);
   endfunction
 
   function automatic logic model_head_suspect();
     if (model_fifo.size() == 0) return 1'b0;
-    return !model_head_late() && (model_fifo[0].repeats || model_head_equals(1'b1));
+    return !model_head_late() && (model_fifo[0].repeats || model_head_oldest_weak());
   endfunction
 
   function automatic logic model_beat_ok();
     return model_ripe() && !model_head_late();
   endfunction
 
-  // Joins a vector as a firm entry, pushing out the oldest of a full list.
-  // Only a firm entry pushed out at an expiry is owed.
-  function automatic void model_join(prior_tag_t tag, logic beatless);
+  // Joins a vector, pushing out the oldest entry of a full list. Only a firm
+  // entry pushed out at an expiry is owed.
+  function automatic void model_join(prior_tag_t tag, logic beatless, logic is_weak);
     if (model_late.size() == LATE_ENTRIES) begin
       late_t oldest;
       oldest = model_late.pop_back();
       if (beatless && !oldest.is_weak && (model_owed < OWED_MAX)) model_owed++;
     end
-    model_late.push_front('{tag: tag, is_weak: 1'b0});
+    model_late.push_front('{tag: tag, is_weak: is_weak});
+  endfunction
+
+  function automatic void model_mark_all(logic is_weak);
+    foreach (model_late[i]) model_late[i].is_weak = is_weak;
+  endfunction
+
+  function automatic void model_remove_weak();
+    for (int i = model_late.size() - 1; i >= 0; i--) begin
+      if (model_late[i].is_weak) model_late.delete(i);
+    end
   endfunction
 
   // The list newest first, as "ctx.tone.gen" with F or W per entry
@@ -488,15 +508,16 @@ module tb_vinprior;
       logic       beat_ok;
       logic       drop;
       logic       suspect;
-      logic       weak_hit;
+      logic       oldest_weak;
       logic       accepted;
       logic       repeats;
+      logic       match;
       int         hit;
       prior_tag_t tag;
       beat_ok           = model_beat_ok();
       drop              = model_ripe() && model_head_late();
       suspect           = model_head_suspect();
-      weak_hit          = model_head_equals(1'b1);
+      oldest_weak       = model_head_oldest_weak();
       hit               = model_late_hit();
       tag               = prior_tag_t'(vec_tuser[PRIOR_USER_W-1:0]);
       accepted          = prior_tvalid && prior_tready;
@@ -516,26 +537,35 @@ module tb_vinprior;
         model_drops++;
       end
 
+      // The list rules of the document in their order
       if (vec_tvalid && vec_tready && vec_tuser[VEC_USER_W-1]) begin
         if (!beat_ok) begin
-          model_join(tag, 1'b1);
+          model_join(tag, 1'b1, 1'b0);
+        end else if (oldest_weak) begin
+          match = (model_fifo[0].tag == tag);
+          void'(model_fifo.pop_front());
+          void'(model_late.pop_back());
+          model_mark_all(match);
+          model_join(tag, 1'b0, match);
+          model_refused = 1'b0;
         end else if (model_fifo[0].tag == tag) begin
           void'(model_fifo.pop_front());
-          if (model_refused || weak_hit) begin
-            foreach (model_late[i]) model_late[i].is_weak = 1'b1;
-            model_join(tag, 1'b0);
+          if (model_refused) begin
+            model_mark_all(1'b1);
+            model_join(tag, 1'b0, 1'b0);
           end else begin
             model_late.delete();
           end
           model_refused = 1'b0;
+        end else if (model_refused || suspect) begin
+          void'(model_fifo.pop_front());
+          model_refused = 1'b0;
+          model_remove_weak();
+          model_join(tag, 1'b0, 1'b0);
         end else begin
-          if (model_refused || suspect) begin
-            void'(model_fifo.pop_front());
-            model_refused = 1'b0;
-          end else begin
-            model_refused = 1'b1;
-          end
-          model_join(tag, 1'b0);
+          model_refused = 1'b1;
+          model_late.delete();
+          model_join(tag, 1'b0, 1'b0);
         end
       end
 
@@ -555,6 +585,47 @@ module tb_vinprior;
   always @(negedge clk) begin
     if (rst_n && model_ready_known && (prior_tready !== model_ready_next)) begin
       fail("prior ready differs from the model's FIFO count");
+    end
+  end
+
+  // The unit's list in the format of the model's
+  function automatic string unit_list_text();
+    string text;
+    text = "";
+    for (int i = 0; i < PRIOR_LATE_DEPTH; i++) begin
+      if (!u_vin.prior_late_valid[i]) continue;
+      if (text != "") text = {text, " "};
+      text = {
+        text,
+        $sformatf(
+            "%0d.%0d.%0d%s",
+            u_vin.prior_late_tag[i].ctx,
+            u_vin.prior_late_tag[i].tone,
+            u_vin.prior_late_tag[i].gen,
+            u_vin.prior_late_weak[i] ? "W" : "F"
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  // Refused mark, late list and owed count of the unit against the model's,
+  // every cycle after the first. Reported once a sequence, as a list that
+  // differs stays apart.
+  always @(negedge clk) begin
+    if (rst_n && model_ready_known && !state_reported) begin
+      logic [PRIOR_LATE_DEPTH-1:0] valid_expected;
+      valid_expected = PRIOR_LATE_DEPTH'((1 << model_late.size()) - 1);
+      if ((u_vin.prior_late_valid !== valid_expected) ||
+          (unit_list_text() != model_list_text()) || (int'(u_vin.prior_owed) != model_owed) ||
+          (u_vin.prior_refused !== model_refused)) begin
+        $display("  unit: list \"%s\" valid %b owed %0d refused %b", unit_list_text(),
+                 u_vin.prior_late_valid, u_vin.prior_owed, u_vin.prior_refused);
+        $display("  model: list \"%s\" owed %0d refused %b", model_list_text(), model_owed,
+                 model_refused);
+        fail("unit's late list, owed count or refused mark differs from the model's");
+        state_reported = 1'b1;
+      end
     end
   end
 
@@ -806,14 +877,15 @@ module tb_vinprior;
   // ---------------------------------------------------------------------------
   // Decisions of the pairing, each from reset
   // ---------------------------------------------------------------------------
-  localparam int DECISIONS = 5;
+  localparam int DECISIONS = 6;
 
   function automatic string decision_name(int kind);
     case (kind)
       0: return "copy at the head";
       1: return "beat of the next vector";
       2: return "refused beat";
-      3: return "beat equal to a weak entry";
+      3: return "beat equal to the oldest weak entry";
+      4: return "beat equal to a newer weak entry";
       default: return "late beat at the head";
     endcase
   endfunction
@@ -860,6 +932,16 @@ module tb_vinprior;
         head = 1;
         tone = on_head_tone ? 3 : 5;
       end
+      // X with the tag of v4, b3, a second beat of tag 3: v3 refuses X, v4
+      // takes it, v5 of tag 3 takes b3 in place of the weak entry of v3, then
+      // the second beat equal to the weak entry of v5, which is not the oldest
+      4: begin
+        beats.push_back(make_beat(2, 4, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        beats.push_back(make_beat(2, 3, 0, 1'b0));
+        head = 2;
+        tone = on_head_tone ? 3 : 5;
+      end
       // b1, copy, b2, b3: v1 own, v2 consumes the copy, then b2 late. The
       // vector waits for the drop on either tone and meets b3.
       default: begin
@@ -884,6 +966,12 @@ module tb_vinprior;
       3: begin
         send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
         send_expect(2, 4, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+      end
+      4: begin
+        send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+        send_expect(2, 4, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
+        send_expect(2, 3, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[1].data, 0);
+        expect_list("2.3.0W 2.4.0W");
       end
       default: begin
         send_expect(2, 1, 0, 1'b0, 1'b1, ST_OK, ST_OK, beats[0].data, 0);
@@ -922,12 +1010,32 @@ module tb_vinprior;
   int    drops;
   beat_t b[$];
 
+  // Tones 0 1 2, 1 2 0 and 2 0 1 by turns, three vectors a packet, and the
+  // late list after each vector when the beats of v4 and v8 are lost
+  function automatic int turned_tone(int index);
+    return ((index % 3) + ((index / 3) % 3)) % 3;
+  endfunction
+
+  function automatic string turned_list(int index);
+    case (index)
+      4: return "1.2.0F";
+      5: return "1.0.0F 1.2.0W";
+      6: return "1.2.0W 1.0.0W";
+      7: return "1.0.0W 1.2.0W";
+      8: return "1.1.0F";
+      9: return "1.0.0F 1.1.0W";
+      10: return "1.1.0W 1.0.0W";
+      default: return "";
+    endcase
+  endfunction
+
   initial begin
     errors = 0;
     tone_probes = 0;
     section_errors = 0;
     section_name = "";
     skipping = 1'b0;
+    state_reported = 1'b0;
     model_ready_known = 1'b0;
     cycle = 0;
     records = 0;
@@ -1490,7 +1598,8 @@ module tb_vinprior;
 
     // -------------------------------------------------------------------------
     // Extra beat with the tag of v4 before b3: v3 refuses it, v4 takes it
-    // (v3 weak), v5 consumes b3 with PRIOR, b4 and b5 dropped, v6 on own
+    // (v3 weak), v5 consumes b3, the oldest weak entry, with PRIOR, b4 and b5
+    // dropped, v6 on own
     // -------------------------------------------------------------------------
     section("extra beat with the next vector's tag");
     drops = model_drops;
@@ -1510,7 +1619,7 @@ module tb_vinprior;
     send_expect(0, 1, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
     expect_list("0.1.1F 0.0.1W");
     send_expect(0, 2, 1, 1'b1, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("0.2.1F 0.1.1F 0.0.1W");
+    expect_list("0.2.1F 0.1.1F");
     // Two drops, one a cycle, before b6
     send_expect(0, 0, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 2);
     expect_list("");
@@ -1521,8 +1630,8 @@ module tb_vinprior;
 
     // -------------------------------------------------------------------------
     // Lost beat of v3 in traffic of two tags by turns: v3 refuses b4, v4
-    // takes it (v3 weak), v5 on take their own as suspect beats, with the list
-    // kept weak until a third tag empties it
+    // takes it (v3 weak), and v5 on take their own beats, each equal to the
+    // oldest weak entry, which it replaces, until a third tag empties the list
     // -------------------------------------------------------------------------
     section("lost beat, two tags by turns");
     drops = model_drops;
@@ -1540,14 +1649,14 @@ module tb_vinprior;
     expect_list("1.31.0F");
     send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
     expect_list("1.30.0F 1.31.0W");
-    // b5 equals the weak entry of v3 and matches v5: taken as its own, and
-    // the list turns weak behind v5
+    // b5 equals the weak entry of v3 and matches v5: v3 leaves, and v5
+    // joins weak behind v4, now weak too
     send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
-    expect_list("1.31.0F 1.30.0W 1.31.0W");
+    expect_list("1.31.0W 1.30.0W");
     send_expect(1, 30, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
-    expect_list("1.30.0F 1.31.0W 1.30.0W 1.31.0W");
+    expect_list("1.30.0W 1.31.0W");
     send_expect(1, 31, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 0);
-    expect_list("1.31.0F 1.30.0W 1.31.0W 1.30.0W");
+    expect_list("1.31.0W 1.30.0W");
     send_expect(1, 32, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[7].data, 0);
     expect_clean(0, drops);
     drain();
@@ -1580,10 +1689,10 @@ module tb_vinprior;
     expect_clean(3, drops);
     drain();
 
-    // b3 late after b5 in two tags by turns: dropped by the firm entry of v5,
-    // it removes that entry and the weak ones behind it, so b6 is no longer
-    // late for v6 of the same tag
-    section("drop of a firm entry, weak entry of its tag behind");
+    // b3 late after b5 in two tags by turns. b5 equals the oldest weak entry
+    // of v3 and is taken by v5, v6 of the same tag takes b3, so v7 refuses b6
+    // and v8 consumes it, and b7 and b8 are dropped.
+    section("beat of v3 after that of v5");
     drops = model_drops;
     beat_q.push_back(make_beat(1, 40, 0, 1'b0));
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
@@ -1594,7 +1703,9 @@ module tb_vinprior;
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
     beat_q.push_back(make_beat(1, 41, 0, 1'b0));
-    beat_q.push_back(make_beat(1, 42, 0, 1'b1));
+    beat_q.push_back(make_beat(1, 42, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 43, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 44, 0, 1'b1));
     b = {b, beat_q};
     send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
     send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
@@ -1604,18 +1715,50 @@ module tb_vinprior;
     send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
     expect_list("1.40.0F 1.41.0W");
     send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
-    expect_list("1.41.0F 1.40.0W 1.41.0W");
-    // One drop before b6
-    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[6].data, 1);
+    expect_list("1.41.0W 1.40.0W");
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
     expect_list("");
-    send_expect(1, 42, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[7].data, 0);
+    send_expect(1, 42, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.42.0F");
+    send_expect(1, 43, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.43.0F 1.42.0F");
+    // Two drops before b9
+    send_expect(1, 44, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[9].data, 2);
+    expect_clean(2, drops);
+    drain();
+
+    // Lost beat of v3, then v5 of the same tag expires: b5 is dropped by the
+    // firm entry of v5 and removes the weak entry of v3 behind it, so b6 is
+    // neither late nor suspect for v6 of the same tag
+    section("drop of a firm entry, weak entry of its tag behind");
+    drops = model_drops;
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 40, 0, 1'b0));
+    b = beat_q;
+    settle_beats();
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(1, 40, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("1.40.0F 1.41.0W");
+    hold_limit = HOLD_W'(3);
+    send_expect(1, 41, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    hold_limit = '0;
+    expect_list("1.41.0F 1.40.0F 1.41.0W");
+    beat_q.push_back(make_beat(1, 41, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 41, 0, 1'b1));
+    b = beat_q;
+    send_expect(1, 41, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 4);
     expect_clean(1, drops);
     drain();
 
     // -------------------------------------------------------------------------
-    // Expiry pushing a weak entry out of a full list: nothing owed, so the
-    // expired vector's beat is dropped by its entry, which empties the list,
-    // and the next vector of the same tag takes its own beat
+    // Expiries pushing a weak entry out of a full list: nothing owed, so the
+    // expired vectors' beats are dropped by their entries, which empties the
+    // list, and the next vector of the last tag takes its own beat
     // -------------------------------------------------------------------------
     section("expiry pushing out a weak entry");
     drops = model_drops;
@@ -1630,17 +1773,17 @@ module tb_vinprior;
     send_expect(1, 45, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
     send_expect(1, 46, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
     send_expect(1, 45, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
-    expect_list("1.45.0F 1.46.0W 1.45.0W 1.46.0W");
+    expect_list("1.45.0W 1.46.0W");
     hold_limit = HOLD_W'(3);
-    send_expect(1, 47, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    for (int i = 47; i < 50; i++) send_expect(1, i, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
     hold_limit = '0;
-    expect_list("1.47.0F 1.45.0F 1.46.0W 1.45.0W");
+    expect_list("1.49.0F 1.48.0F 1.47.0F 1.45.0W");
     if (model_owed != 0) fail("weak entry pushed out at an expiry owed in the model");
-    beat_q.push_back(make_beat(1, 47, 0, 1'b0));
-    beat_q.push_back(make_beat(1, 47, 0, 1'b1));
+    for (int i = 47; i < 50; i++) beat_q.push_back(make_beat(1, i, 0, 1'b0));
+    beat_q.push_back(make_beat(1, 49, 0, 1'b1));
     b = beat_q;
-    send_expect(1, 47, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[1].data, 4);
-    expect_clean(1, drops);
+    send_expect(1, 49, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[3].data, 6);
+    expect_clean(3, drops);
     drain();
 
     // -------------------------------------------------------------------------
@@ -1720,10 +1863,211 @@ module tb_vinprior;
     send_expect(0, 39, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
     expect_list("0.39.1F");
     send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("0.40.1F 0.39.1F");
+    expect_list("0.40.1F");
     send_expect(0, 41, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
-    expect_list("0.41.1F 0.40.1W 0.39.1W");
+    expect_list("0.41.1F 0.40.1W");
     send_expect(0, 42, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // -------------------------------------------------------------------------
+    // After a refused beat that the next vector consumes as its own, the weak
+    // entries are the beats that the reading of a beat for no vector still
+    // expects. Each sequence fails on a list that keeps, marks or compares its
+    // entries otherwise.
+    // -------------------------------------------------------------------------
+    // Lost beat of v3, two tags by turns: v5 takes b5, equal to the oldest
+    // weak entry, as its own, so v3 leaves and v5 joins weak. b6 for v6 of
+    // the tag of v5 is then neither late nor suspect and empties the list.
+    section("oldest weak entry replaced, then its tag again");
+    drops = model_drops;
+    b.delete();
+    b.push_back(make_beat(0, 20, 1, 1'b0));
+    b.push_back(make_beat(0, 21, 1, 1'b0));
+    b.push_back(make_beat(0, 20, 1, 1'b0));
+    b.push_back(make_beat(0, 20, 1, 1'b0));
+    b.push_back(make_beat(0, 21, 1, 1'b0));
+    b.push_back(make_beat(0, 21, 1, 1'b0));
+    b.push_back(make_beat(0, 22, 1, 1'b1));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(0, 20, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 21, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(0, 20, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(0, 21, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.21.1F");
+    send_expect(0, 20, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("0.20.1F 0.21.1W");
+    send_expect(0, 21, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("0.21.1W 0.20.1W");
+    send_expect(0, 21, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
+    expect_list("");
+    send_expect(0, 22, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // Extra beat X with the tag of v4 before b3, two tags by turns until v6:
+    // v3 refuses X, v4 takes it, v5 takes b3, the oldest weak entry, and v6
+    // of a third tag consumes b4, the oldest weak entry again, with PRIOR.
+    // v4 leaves, v5 turns firm, and b5 and b6 are dropped as late.
+    section("oldest weak entry consumed by another tag");
+    drops = model_drops;
+    b.delete();
+    b.push_back(make_beat(0, 24, 1, 1'b0));
+    b.push_back(make_beat(0, 25, 1, 1'b0));
+    b.push_back(make_beat(0, 24, 1, 1'b0));
+    b.push_back(make_beat(0, 24, 1, 1'b0));
+    b.push_back(make_beat(0, 25, 1, 1'b0));
+    b.push_back(make_beat(0, 24, 1, 1'b0));
+    b.push_back(make_beat(0, 25, 1, 1'b0));
+    b.push_back(make_beat(0, 26, 1, 1'b0));
+    b.push_back(make_beat(0, 27, 1, 1'b1));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(0, 24, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(0, 25, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(0, 24, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(0, 25, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.25.1F");
+    send_expect(0, 24, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("0.24.1F 0.25.1W");
+    send_expect(0, 25, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("0.25.1W 0.24.1W");
+    send_expect(0, 26, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.26.1F 0.25.1F");
+    // Two drops before b7
+    send_expect(0, 27, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[8].data, 2);
+    expect_clean(2, drops);
+    drain();
+
+    // Lost beats of v3 and v5, the beat of v3 sent after b6: v5 refuses b6
+    // while the list holds v4 firm and v3 weak, and empties it. b3 then
+    // equals no entry, so v7 refuses it and v8 consumes it, and b7 and b8
+    // are dropped.
+    section("refusal of a list with firm and weak entries");
+    drops = model_drops;
+    b.delete();
+    b.push_back(make_beat(1, 10, 0, 1'b0));
+    b.push_back(make_beat(1, 11, 0, 1'b0));
+    b.push_back(make_beat(1, 12, 0, 1'b0));
+    b.push_back(make_beat(1, 14, 0, 1'b0));
+    b.push_back(make_beat(1, 16, 0, 1'b0));
+    b.push_back(make_beat(1, 13, 0, 1'b0));
+    b.push_back(make_beat(1, 17, 0, 1'b0));
+    b.push_back(make_beat(1, 18, 0, 1'b0));
+    b.push_back(make_beat(1, 19, 0, 1'b1));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(1, 10, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(1, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(1, 12, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(1, 13, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.13.0F");
+    send_expect(1, 14, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    expect_list("1.14.0F 1.13.0W");
+    send_expect(1, 15, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.15.0F");
+    send_expect(1, 16, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("1.16.0F 1.15.0W");
+    send_expect(1, 17, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.17.0F");
+    send_expect(1, 18, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("1.18.0F 1.17.0F");
+    // Two drops before b9
+    send_expect(1, 19, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[8].data, 2);
+    expect_clean(2, drops);
+    drain();
+
+    // Lost beat of v3, two tags by turns, b5 sent twice: v6 consumes the copy
+    // with PRIOR, which removes the weak entries of v5 and v4, and b6 is
+    // dropped by the firm entry of v6
+    section("repeat consumed by another tag, weak entries removed");
+    drops = model_drops;
+    b.delete();
+    b.push_back(make_beat(2, 5, 0, 1'b0));
+    b.push_back(make_beat(2, 6, 0, 1'b0));
+    b.push_back(make_beat(2, 5, 0, 1'b0));
+    b.push_back(make_beat(2, 5, 0, 1'b0));
+    b.push_back(make_beat(2, 6, 0, 1'b0));
+    b.push_back(b[4]);
+    b.push_back(make_beat(2, 5, 0, 1'b0));
+    b.push_back(make_beat(2, 6, 0, 1'b0));
+    b.push_back(make_beat(2, 7, 0, 1'b1));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 6, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(2, 6, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    send_expect(2, 6, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("2.6.0W 2.5.0W");
+    send_expect(2, 5, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.5.0F");
+    // One drop before b7
+    send_expect(2, 6, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[7].data, 1);
+    expect_list("");
+    send_expect(2, 7, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[8].data, 0);
+    expect_clean(1, drops);
+    drain();
+
+    // Lost beats of v3 and v6, two tags by turns until v6: b7 at v6 equals
+    // the weak entry of v5, not the oldest, so it is not suspect. v6 refuses
+    // it and v7 takes it.
+    section("head equal to a newer weak entry");
+    drops = model_drops;
+    b.delete();
+    b.push_back(make_beat(2, 10, 0, 1'b0));
+    b.push_back(make_beat(2, 11, 0, 1'b0));
+    b.push_back(make_beat(2, 10, 0, 1'b0));
+    b.push_back(make_beat(2, 10, 0, 1'b0));
+    b.push_back(make_beat(2, 11, 0, 1'b0));
+    b.push_back(make_beat(2, 11, 0, 1'b0));
+    b.push_back(make_beat(2, 13, 0, 1'b1));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(2, 10, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[0].data, 0);
+    send_expect(2, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
+    send_expect(2, 10, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[2].data, 0);
+    send_expect(2, 11, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    send_expect(2, 10, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
+    send_expect(2, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
+    expect_list("2.11.0W 2.10.0W");
+    send_expect(2, 12, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.12.0F");
+    send_expect(2, 11, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
+    expect_list("2.11.0F 2.12.0W");
+    send_expect(2, 13, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(0, drops);
+    drain();
+
+    // Lost beats of v4 and v8 in packets of three tones in turned orders:
+    // only v4 and v8 get PRIOR records. v6 and v7 take beats equal to the
+    // oldest weak entry, and b9 at v8 equals only the weak entry of v7.
+    section("lost beats of v4 and v8, three tones in turned orders");
+    drops = model_drops;
+    b.delete();
+    for (int i = 0; i < 27; i++) begin
+      if ((i != 4) && (i != 8)) b.push_back(make_beat(1, turned_tone(i), 0, (i % 3) == 2));
+    end
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    count = 0;
+    for (int i = 0; i < 27; i++) begin
+      if ((i == 4) || (i == 8)) begin
+        send_expect(1, turned_tone(i), 0, (i % 3) == 2, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+      end else begin
+        send_expect(1, turned_tone(i), 0, (i % 3) == 2, 1'b1, ST_OK, ST_OK, b[count].data, 0);
+        count++;
+      end
+      expect_list(turned_list(i));
+    end
     expect_clean(0, drops);
     drain();
 
