@@ -43,8 +43,9 @@ accepted, if its tag and data equal those of the beat accepted last since
 reset. A vector with PRIOR set waits while the FIFO is empty. A head beat is
 late while the owed count is not zero or its tag equals a firm entry of the
 late list, and it is dropped as soon as it is there, so the head the model
-shows a vector is never late. A head beat that repeats or equals a weak
-entry is suspect and is never refused. Any other mismatched head beat is
+shows a vector is never late. A head beat that repeats or equals the oldest
+entry while that entry is weak is suspect and is never refused. Weak entries
+are always older than firm ones. Any other mismatched head beat is
 refused once and stays, marked, and the next vector with PRIOR set consumes
 it, matching or not. ``Model.pairing`` holds, per vector, what it did at the
 head (``-``, ``T``, ``K``, ``M`` or ``N``) and the late beats dropped after
@@ -881,19 +882,24 @@ class Model:
             self.prior_fifo.pop(0)
             self.pairing[self.late_owner][1] += 1
 
-    def _join_late(self, tag, expiry=False):
-        """A vector joins the list as a firm entry. Pushing out a firm entry at
-        an expiry without a beat owes a beat."""
+    def _join_late(self, tag, expiry=False, weak=False):
+        """A vector joins the list. Pushing out a firm entry at an expiry
+        without a beat owes a beat."""
         if len(self.late) == LATE_DEPTH:
-            _, weak = self.late.pop(0)
-            if expiry and not weak:
+            _, pushed_weak = self.late.pop(0)
+            if expiry and not pushed_weak:
                 self.owed = min(OWED_MAX, self.owed + 1)
-        self.late.append((tag, False))
+        self.late.append((tag, weak))
+
+    def _oldest_weak(self, tag):
+        """The oldest entry is weak and equals ``tag``."""
+        return bool(self.late) and self.late[0] == (tag, True)
 
     def head_suspect(self):
-        """The head beat repeats or equals a weak entry. The head is never late here."""
+        """The head beat repeats or equals the oldest entry while that entry
+        is weak. The head is never late here."""
         tuser, _, _, repeat = self.prior_fifo[0]
-        return repeat or tuser_fields(tuser) in self._late_tags(weak=True)
+        return repeat or self._oldest_weak(tuser_fields(tuser))
 
     def vec_decision(self, tuser):
         """``"held"`` or the record status of the vector at the head.
@@ -940,22 +946,30 @@ class Model:
             beat_user, _, beat_data, _ = self.prior_fifo[0]
             beat_tag = tuser_fields(beat_user)
             mismatch = beat_tag != (ctx, tone, gen)
+            kind = "T"
             if mismatch:
                 kind = "M" if self.refused or self.head_suspect() else "K"
-                self._join_late((ctx, tone, gen))
             else:
-                kind = "T"
                 record.prior = prior_llrs(beat_data, self.build)
-                # A beat is taken only while the owed count is zero, so a
-                # match has only the list to change. A refused beat or one
-                # equal to a weak entry may have belonged to no vector, so
-                # the entries stay, weak, and this vector's own beat may
-                # still follow.
-                if self.refused or beat_tag in self._late_tags(weak=True):
-                    self.late = [(entry_tag, True) for entry_tag, _ in self.late]
-                    self._join_late((ctx, tone, gen))
-                else:
-                    self.late.clear()
+
+            # A beat is taken only while the owed count is zero, so only the
+            # list changes. The weak entries are the beats still expected if
+            # a refused beat belonged to no vector, in order.
+            if kind == "K":
+                self.late.clear()
+                self._join_late((ctx, tone, gen))
+            elif self._oldest_weak(beat_tag):
+                del self.late[0]
+                self.late = [(entry_tag, not mismatch) for entry_tag, _ in self.late]
+                self._join_late((ctx, tone, gen), weak=not mismatch)
+            elif not mismatch and self.refused:
+                self.late = [(entry_tag, True) for entry_tag, _ in self.late]
+                self._join_late((ctx, tone, gen))
+            elif not mismatch:
+                self.late.clear()
+            else:
+                self.late = [entry for entry in self.late if not entry[1]]
+                self._join_late((ctx, tone, gen))
 
             # a refused beat stays at the head for the next vector
             self.refused = kind == "K"

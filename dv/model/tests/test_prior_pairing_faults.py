@@ -94,19 +94,22 @@ class Reference:
         self.last_accepted = (beat.tag, beat.data)
         self.fifo.append((beat, repeat))
 
-    # list entries, oldest first
+    # list entries ``(tag, firm)``, oldest first
     def firm(self, tag):
         return any(entry == tag and firm for entry, firm in self.late)
 
-    def weak(self, tag):
-        return any(entry == tag and not firm for entry, firm in self.late)
+    def oldest_weak(self, tag):
+        return bool(self.late) and self.late[0] == (tag, False)
 
-    def join(self, tag, expiry=False):
+    def join(self, tag, expiry=False, firm=True):
         if len(self.late) == LATE_ENTRIES:
-            _, firm = self.late.pop(0)
-            if expiry and firm:
+            _, pushed_firm = self.late.pop(0)
+            if expiry and pushed_firm:
                 self.owed = min(OWED_LIMIT, self.owed + 1)
-        self.late.append((tag, True))
+        self.late.append((tag, firm))
+
+    def mark(self, firm):
+        self.late = [(entry, firm) for entry, _ in self.late]
 
     def head_late(self):
         return bool(self.fifo) and (self.owed > 0 or self.firm(self.fifo[0][0].tag))
@@ -136,27 +139,38 @@ class Reference:
             return self.own(Outcome("N"))
 
         beat, repeat = self.fifo[0]
-        weak = self.weak(beat.tag)
-        suspect = repeat or weak
-        if beat.tag == tag:
-            self.fifo.pop(0)
-            if self.refused or weak:
-                self.late = [(entry, False) for entry, _ in self.late]
-                self.join(tag)
-            else:
-                self.late = []
-            self.refused = False
-            return self.own(Outcome("T", taken=beat))
-        if suspect or self.refused:
-            self.fifo.pop(0)
-            self.refused = False
+        equals_oldest_weak = self.oldest_weak(beat.tag)
+        suspect = repeat or equals_oldest_weak
+        matches = beat.tag == tag
+
+        # refusal
+        if not (matches or suspect or self.refused):
+            self.refused = True
+            self.late = []
             self.join(tag)
-            return self.own(Outcome("M"))
-        self.refused = True
-        self.join(tag)
-        return self.own(Outcome("K"))
+            return self.own(Outcome("K"))
+
+        # consumption, by the list bullets in their order
+        self.fifo.pop(0)
+        if equals_oldest_weak:
+            del self.late[0]
+            self.mark(firm=not matches)
+            self.join(tag, firm=not matches)
+        elif matches and self.refused:
+            self.mark(firm=False)
+            self.join(tag)
+        elif matches:
+            self.late = []
+        else:
+            self.late = [(entry, firm) for entry, firm in self.late if firm]
+            self.join(tag)
+        self.refused = False
+        return self.own(Outcome("T", taken=beat) if matches else Outcome("M"))
 
     def own(self, outcome):
+        # every weak entry is older than every firm entry
+        firm = [firm for _, firm in self.late]
+        assert firm == sorted(firm)
         self.owner = outcome
         return outcome
 

@@ -315,29 +315,25 @@ def test_long_stall_with_repeating_tags_recovers():
     assert not model.contexts[0].failed
 
 
-def test_two_stray_beats_in_a_row_recover():
-    case, (link,) = setup("two_stray_beats", [16])
-    items = [vector(case, link, 0, tone) for tone in range(12)]
-    strays = [vector(case, link, 0, tone) for tone in (12, 13)]
-    send_vectors(case, items)
-    send_beats(case, items[:2] + strays + items[2:])
-    records, model = run(case)
-    # vectors 2 and 3 take the first stray, 4 and 5 the second, which fills
-    # the list. Beats 2 to 5 are dropped and vector 6 consumes its own.
-    expect(records, items, {2, 3, 4, 5})
-    assert kinds(model)[:7] == ["T 0", "T 0", "K 0", "M 0", "K 0", "M 4", "T 0"]
+def test_two_stray_beats_in_a_row_leave_the_streams_unpaired():
+    beats = [((0, 0, 0), 0), ((0, 1, 0), 1), ((0, 12, 0), 100), ((0, 13, 0), 101)]
+    beats += [((0, tone, 0), tone) for tone in range(2, 12)]
+    model = fed_model([((0, tone, 0), True) for tone in range(12)], beats)
+    # Vectors 2 and 3 take the first stray beat and 4 and 5 the second. The
+    # refusal of the second empties the list, so beats 2 and 3 are not late,
+    # and from then on each pair of vectors refuses and consumes one beat.
+    assert [make_case.pairing_line(entry) for entry in model.pairing] == ["T 0"] * 2 + ["K 0", "M 0"] * 5
+    assert model.late == [((0, 10, 0), False), ((0, 11, 0), False)]
+    assert [top.tuser_fields(beat[0])[1] for beat in model.prior_fifo] == [5, 6, 7, 8]
 
 
-def test_beats_of_two_prior_clear_vectors_recover():
-    case, (link,) = setup("two_clear_beats", [16])
-    items = [vector(case, link, 0, tone) for tone in range(12)]
-    items[2]["prior"] = items[3]["prior"] = False
-    send_vectors(case, items)
-    send_beats(case, items)
-    records, model = run(case)
-    # vectors 4 to 7 take beats 2 and 3, and their own beats are late
-    expect(records, items, {4, 5, 6, 7})
-    assert kinds(model)[:9] == ["T 0", "T 0", "-", "-", "K 0", "M 0", "K 0", "M 4", "T 0"]
+def test_beats_of_two_prior_clear_vectors_leave_the_streams_unpaired():
+    vectors = [((0, tone, 0), tone not in (2, 3)) for tone in range(12)]
+    model = fed_model(vectors, [(tag, tone) for tone, (tag, _) in enumerate(vectors)])
+    # vectors 4 and 5 take beat 2, and the refusal of beat 3 by vector 6
+    # empties the list, so beats 4 and 5 are not late
+    assert [make_case.pairing_line(entry) for entry in model.pairing] == ["T 0"] * 2 + ["-"] * 2 + ["K 0", "M 0"] * 4
+    assert [top.tuser_fields(beat[0])[1] for beat in model.prior_fifo] == [6, 7, 8, 9]
 
 
 def test_wrong_tag_of_the_next_vector_gives_one_prior_record():
@@ -467,6 +463,29 @@ def offer_vector(model, vector_tag):
     return model.records[-1]
 
 
+def expire(model, vector_tag):
+    """A vector that expires without a beat."""
+    tuser = top.make_tuser(*vector_tag, prior=True)
+    assert model.vec_decision(tuser) == "held"
+    model.admit(tuser, 0, 0, OK, beat=False)
+
+
+def fed_model(vectors, beats):
+    """The model after ``vectors`` ``(tag, prior)``, each beat ``(tag, data)`` offered while
+    the FIFO has room."""
+    model = ready_model()
+    sent = 0
+    for vector_tag, prior in vectors:
+        while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent][0]), 0, beats[sent][1]):
+            sent += 1
+        tuser = top.make_tuser(*vector_tag, prior)
+        assert model.vec_decision(tuser) == OK
+        model.admit(tuser, 0, 0, OK)
+    while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent][0]), 0, beats[sent][1]):
+        sent += 1
+    return model
+
+
 def test_repeat_mark_compares_tag_and_data():
     model = ready_model()
     offer_beat(model, (0, 1, 0), 7)
@@ -550,14 +569,15 @@ def test_suspect_weak_entry_is_consumed_not_refused():
     assert np.array_equal(record.prior, top.prior_llrs(99, top.DEFAULT))
     assert model.late == [((0, 3, 0), True), ((0, 4, 0), False)]
 
-    # beat 3 equals the weak entry: suspect, so vector 5 consumes it
+    # beat 3 equals the oldest entry, a weak one: suspect, so vector 5
+    # consumes it, the entry leaves and the rest turns firm
     offer_beat(model, (0, 3, 0), 3)
     assert model.head_suspect()
     assert offer_vector(model, (0, 5, 0)).status == PRIOR
     assert not model.refused and model.prior_fifo == []
-    assert model.late == [((0, 3, 0), True), ((0, 4, 0), False), ((0, 5, 0), False)]
+    assert model.late == [((0, 4, 0), False), ((0, 5, 0), False)]
 
-    # beats 4 and 5 are late, and beat 4 also takes the older weak entry
+    # beats 4 and 5 are late
     offer_beat(model, (0, 4, 0), 4)
     assert model.late == [((0, 5, 0), False)]
     offer_beat(model, (0, 5, 0), 5)
@@ -575,26 +595,33 @@ def test_weak_entry_is_not_late():
     assert offer_vector(model, (0, 5, 0)).status == OK
     assert model.late == [((0, 0, 0), True), ((0, 5, 0), False)]
     # a beat equal to the weak entry stays at the head and a vector of its
-    # tag consumes it as its own, and every entry turns weak
+    # tag consumes it as its own. The entry leaves, the other turns weak and
+    # the vector joins as a weak entry.
     offer_beat(model, (0, 0, 0), 0)
     assert len(model.prior_fifo) == 1 and model.head_suspect()
     assert offer_vector(model, (0, 0, 0)).status == OK
-    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+    assert model.late == [((0, 5, 0), True), ((0, 0, 0), True)]
 
 
-def test_weak_list_pushes_out_without_owing():
+def test_expiries_push_out_weak_entries_without_owing():
     model = ready_model()
     offer_beat(model, (0, 1, 0), 10)
     offer_vector(model, (0, 0, 0))
     offer_vector(model, (0, 1, 0))
-    # each beat equals a weak entry, so each match keeps the list
+    # each beat equals the oldest entry, a weak one, so the list keeps the
+    # last two vectors as weak entries
     for tone in (0, 1, 0, 1):
         offer_beat(model, (0, tone, 0), 100 + len(model.pairing))
         assert offer_vector(model, (0, tone, 0)).status == OK
-    # six vectors joined a list of four: the two oldest are out and nothing is owed
-    assert model.late == [((0, 0, 0), True), ((0, 1, 0), True), ((0, 0, 0), True), ((0, 1, 0), False)]
-    assert model.owed == 0
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), True)]
     assert [kind for kind, _ in model.pairing] == ["K"] + ["T"] * 5
+
+    # five expiries: the third and fourth push out the weak entries and owe
+    # nothing, and the fifth pushes out a firm entry and owes a beat
+    for tone in range(2, 7):
+        expire(model, (0, tone, 0))
+        assert model.owed == (tone == 6)
+    assert model.late == [((0, tone, 0), False) for tone in range(3, 7)]
 
 
 def test_matching_repeat_empties_the_list():
@@ -612,41 +639,86 @@ def test_drop_takes_the_oldest_equal_firm_entry():
     offer_beat(model, (0, 5, 0), 50)
     offer_vector(model, (0, 0, 0))
     offer_vector(model, (0, 5, 0))
-    offer_beat(model, (0, 0, 0), 0)
-    offer_vector(model, (0, 0, 0))
-    assert model.late == [((0, 0, 0), True), ((0, 5, 0), True), ((0, 0, 0), False)]
+    expire(model, (0, 0, 0))
+    assert model.late == [((0, 0, 0), True), ((0, 5, 0), False), ((0, 0, 0), False)]
     # a beat of tone 0 is late on the firm entry, which goes with every older
     # entry, the weak one of its tag included
     offer_beat(model, (0, 0, 0), 1)
     assert model.prior_fifo == [] and model.late == []
-    assert model.pairing[-1] == ["T", 1]
+    assert model.pairing[-1] == ["N", 1]
     # so the next beat of tone 0 waits for its vector
     offer_beat(model, (0, 0, 0), 2)
     assert len(model.prior_fifo) == 1 and model.late == []
 
 
-def test_suspect_mismatch_joins_and_pushes_out_a_weak_entry():
+def alternation_after_a_lost_beat():
+    """Vector 0 refuses the beat of vector 1, and tones 1, 0, 1 follow with their own beats."""
     model = ready_model()
     offer_beat(model, (0, 1, 0), 10)
-    offer_beat(model, (0, 2, 0), 20)
     offer_vector(model, (0, 0, 0))
     offer_vector(model, (0, 1, 0))
-    assert offer_vector(model, (0, 3, 0)).status == PRIOR
-    assert offer_vector(model, (0, 4, 0)).status == PRIOR
-    assert model.late == [((0, 0, 0), True), ((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False)]
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), False)]
+    offer_beat(model, (0, 0, 0), 20)
+    offer_vector(model, (0, 0, 0))
+    offer_beat(model, (0, 1, 0), 21)
+    offer_vector(model, (0, 1, 0))
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), True)]
+    return model
 
-    # a beat equal to the weak entry is suspect, and the vector that
-    # consumes it pushes that entry out
-    offer_beat(model, (0, 0, 0), 0)
-    assert len(model.prior_fifo) == 1 and model.head_suspect()
-    assert offer_vector(model, (0, 3, 0)).status == PRIOR
-    assert model.late == [((0, 1, 0), False), ((0, 3, 0), False), ((0, 4, 0), False), ((0, 3, 0), False)]
 
-    # tone 3 is on the list twice: the drop takes the older entry and that of tone 1
+def test_suspect_mismatch_turns_the_rest_of_the_list_firm():
+    model = alternation_after_a_lost_beat()
+    # a beat of tone 0 equals the oldest entry, a weak one, and a vector of
+    # tone 3 consumes it. The entry leaves, the rest turns firm and the
+    # vector joins as a firm entry.
+    offer_beat(model, (0, 0, 0), 22)
+    assert model.head_suspect()
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    assert model.late == [((0, 1, 0), False), ((0, 3, 0), False)]
+
+    # the beats of tones 1 and 3 are late, and vector 4 consumes its own
+    offer_beat(model, (0, 1, 0), 23)
+    assert model.late == [((0, 3, 0), False)]
     offer_beat(model, (0, 3, 0), 30)
-    assert model.late == [((0, 4, 0), False), ((0, 3, 0), False)]
-    assert [kind for kind, _ in model.pairing] == ["K", "T", "K", "M", "M"]
+    offer_beat(model, (0, 4, 0), 40)
+    assert model.late == [] and len(model.prior_fifo) == 1
+    assert offer_vector(model, (0, 4, 0)).status == OK
+    assert [kind for kind, _ in model.pairing] == ["K"] + ["T"] * 3 + ["M", "T"]
+    assert model.pairing[4] == ["M", 2]
+
+
+def test_repeat_mismatch_removes_the_weak_entries():
+    model = alternation_after_a_lost_beat()
+    # the copy of the last beat repeats, and a vector of tone 0 consumes it
+    # with a PRIOR record. The beat fits neither reading, so the weak entries
+    # leave and the vector joins as a firm entry.
+    offer_beat(model, (0, 1, 0), 21)
+    assert model.prior_fifo[0][3]
+    assert offer_vector(model, (0, 0, 0)).status == PRIOR
+    assert model.late == [((0, 0, 0), False)]
+
+    # the own beat of that vector is late
+    offer_beat(model, (0, 0, 0), 24)
+    assert model.late == [] and model.prior_fifo == []
     assert model.pairing[-1] == ["M", 1]
+
+
+def test_refusal_empties_the_list():
+    model = ready_model()
+    offer_beat(model, (0, 1, 0), 10)
+    offer_vector(model, (0, 0, 0))
+    offer_vector(model, (0, 1, 0))
+    assert model.late == [((0, 0, 0), True), ((0, 1, 0), False)]
+    # a beat of tone 5 fits no entry and vector 2 refuses it
+    offer_beat(model, (0, 5, 0), 50)
+    assert not model.head_suspect()
+    assert offer_vector(model, (0, 2, 0)).status == PRIOR
+    assert model.refused and model.late == [((0, 2, 0), False)]
+
+    # the entry of tone 1 is gone, so a later beat of tone 1 is not late
+    assert offer_vector(model, (0, 3, 0)).status == PRIOR
+    offer_beat(model, (0, 1, 0), 11)
+    assert model.late == [((0, 2, 0), False), ((0, 3, 0), False)] and len(model.prior_fifo) == 1
 
 
 # ----------------------------------------------------------------------------
@@ -742,11 +814,12 @@ def test_lost_beat_in_alternating_traffic():
     send_vectors(case, items)
     send_beats(case, items[:3] + items[4:])
     records, model = run(case)
-    # vector 3 refuses beat 4, vector 4 consumes it and each later beat
-    # equals a weak entry, so the list keeps the last four vectors
+    # vector 3 refuses beat 4 and vector 4 consumes it. Each later beat
+    # equals the oldest entry, a weak one, so the list keeps the last two
+    # vectors as weak entries.
     expect(records, items, {3})
     assert kinds(model) == ["T 0"] * 3 + ["K 0"] + ["T 0"] * 20
-    assert model.late == [(tag(item), True) for item in items[-4:-1]] + [(tag(items[-1]), False)]
+    assert model.late == [(tag(item), True) for item in items[-2:]]
 
 
 def test_expiry_after_a_lost_beat_in_two_tone_traffic():
@@ -760,10 +833,9 @@ def test_expiry_after_a_lost_beat_in_two_tone_traffic():
     send_beats(case, items[20:])
     records, model = run(case)
     # Vector 5 refuses beat 6 and vector 6 consumes it. Each later beat
-    # equals a weak entry, so vector 19 leaves 16 to 18 weak and itself firm.
-    # Vector 20 expires and pushes out the weak entry of 16, which owes
-    # nothing. Beat 20 is late on the firm entry of 20 and takes the whole
-    # list, so vector 21 consumes its own beat.
+    # equals the oldest entry, a weak one, so vector 19 leaves 18 and 19 as
+    # weak entries. Vector 20 expires and joins as a firm entry. Beat 20 is
+    # late on it and takes the whole list, so vector 21 consumes its own beat.
     expect(records, items, {5, 20})
     assert kinds(model) == ["T 0"] * 5 + ["K 0"] + ["T 0"] * 14 + ["N 1"] + ["T 0"] * 59
     assert not model.late and not model.owed and not model.prior_fifo
@@ -893,8 +965,9 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
     seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "drops past an equal weak entry": 0,
-            "owing push-outs": 0, "weak push-outs": 0, "refused matches": 0, "weak matches": 0,
-            "suspect mismatches": 0, "repeat matches": 0}
+            "owing push-outs": 0, "weak push-outs": 0, "refused matches": 0, "oldest weak matches": 0,
+            "oldest weak mismatches": 0, "weak entries removed": 0, "suspect mismatches": 0,
+            "repeat matches": 0}
     last = None
     refused = False
     owed = 0
@@ -906,9 +979,9 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     while (len(admitted) < len(vectors) and cycle <= last_event + 1000) or cycle <= last_event + 50:
         held = sum(a < cycle for a in accepts) - sum(leave < cycle - 1 for leave in leaves)
         firm = [entry for entry, weak in late if not weak]
-        weak = [entry for entry, weak in late if weak]
         head = fifo[0] if fifo and fifo[0]["cycle"] <= cycle - 2 else None
         drop = head if head is not None and (head["tag"] in firm or owed) else None
+        oldest_weak = head is not None and late[:1] == [(head["tag"], True)]
         if drop is not None:
             pairing[owner][1] += 1
         kind = vector_tag = None
@@ -917,7 +990,7 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
             if not prior:
                 kind = "-"
             elif head is not None and drop is None:
-                suspect = head["repeat"] or head["tag"] in weak
+                suspect = head["repeat"] or oldest_weak
                 kind = "T" if head["tag"] == vector_tag else "M" if refused or suspect else "K"
                 if kind == "M" and suspect:
                     seen["suspect mismatches"] += 1
@@ -950,16 +1023,25 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
         if kind in ("T", "M"):
             fifo.pop(0)
             leaves.append(cycle)
-        joins = kind in ("K", "M", "N")
-        if kind == "T":
             # a beat is taken only while nothing is owed
             assert owed == 0
-            if refused or head["tag"] in weak:
-                seen["refused matches" if refused else "weak matches"] += 1
-                late = [(entry, True) for entry, _ in late]
-                joins = True
-            else:
-                late.clear()
+        joins = kind in ("K", "M", "N")
+        joins_weak = False
+        if kind == "K":
+            late = []
+        elif kind in ("T", "M") and oldest_weak:
+            seen["oldest weak matches" if kind == "T" else "oldest weak mismatches"] += 1
+            late = [(entry, kind == "T") for entry, _ in late[1:]]
+            joins, joins_weak = True, kind == "T"
+        elif kind == "T" and refused:
+            seen["refused matches"] += 1
+            late = [(entry, True) for entry, _ in late]
+            joins = True
+        elif kind == "T":
+            late.clear()
+        elif kind == "M":
+            seen["weak entries removed"] += any(weak for _, weak in late)
+            late = [(entry, weak) for entry, weak in late if not weak]
         if joins:
             if len(late) == top.LATE_DEPTH:
                 _, pushed_weak = late.pop(0)
@@ -968,7 +1050,9 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
                 elif kind == "N":
                     owed = min(top.OWED_MAX, owed + 1)
                     seen["owing push-outs"] += 1
-            late.append((vector_tag, False))
+            late.append((vector_tag, joins_weak))
+        # every weak entry is older than every firm entry
+        assert [weak for _, weak in late] == sorted((weak for _, weak in late), reverse=True)
         if kind in ("T", "K", "M"):
             refused = kind == "K"
 
@@ -1062,9 +1146,9 @@ def test_cycle_level_pairing_agrees_with_the_model():
             for name, count in counts.items():
                 seen[name] = seen.get(name, 0) + count
     assert compared >= 300
-    assert seen["suspect mismatches"] >= 50 and seen["weak matches"] >= 50 and seen["refused matches"] >= 50
+    assert seen["suspect mismatches"] >= 50 and seen["oldest weak matches"] >= 50 and seen["refused matches"] >= 50
+    assert seen["oldest weak mismatches"] >= 20
     assert seen["repeat matches"] >= 10 and seen["weak entry drops"] >= 10
-    assert seen["drops past an equal weak entry"] >= 10
 
 
 def test_cycle_level_stalls_agree_with_the_model():
@@ -1086,7 +1170,7 @@ def test_cycle_level_stalls_agree_with_the_model():
                 seen[name] = seen.get(name, 0) + count
     assert compared == 120
     assert seen["owed drops"] >= 20 and seen["owing push-outs"] >= 20 and seen["refused matches"] >= 10
-    assert seen["suspect mismatches"] >= 10 and seen["weak matches"] >= 10
+    assert seen["suspect mismatches"] >= 10 and seen["oldest weak matches"] >= 10
 
 
 def alternating_streams(rng):
