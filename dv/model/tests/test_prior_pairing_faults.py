@@ -46,9 +46,24 @@ RECOVERY_RUNS = 500
 STALL_AFTER_RECOVERY_SEED = "pairing_fault_rowan"
 STALL_AFTER_RECOVERY_RUNS = 400
 
-# cases of the five reference traffics
+# faults one after another
+SERIES_SEED = "pairing_fault_spruce"
+SERIES_RUNS = 3000
+SPACED_SEED = "pairing_fault_willow"
+SPACED_RUNS = 2000
+SERIES_TAG_MODES = ("two", "three", "four", "rotating", "distinct")
+SERIES_VECTORS = 56
+SERIES_FAULTS = (2, 4)
+SERIES_GAPS = (0, 0, 0, 0, 1, 2, 3, 5, 8)
+SERIES_TAIL = 10
+SERIES_BREAK_CHANCE = 0.3
+FAULT_SPACING = 4
+PACKET_ORDERS = ((0, 1, 2), (1, 2, 0), (2, 0, 1))
+
+# full-flow cases
 HOLD_LIMIT = 500
 CASE_VECTORS = 80
+ROTATING_VECTORS = 81
 
 
 # ----------------------------------------------------------------------------
@@ -178,14 +193,25 @@ class Reference:
 # ----------------------------------------------------------------------------
 # Traffic
 # ----------------------------------------------------------------------------
+@dataclass(eq=False)
+class Fault:
+    kind: str
+    v: int
+    beat: Beat = None
+    before: Beat = None
+    after: Beat = None
+
+    @property
+    def extra_tag(self):
+        return self.beat.tag if self.kind == "extra" else None
+
+
 @dataclass
 class Traffic:
     vectors: list
     beats: list
     own: list
-    fault: str
-    first: int
-    extra_tag: tuple = None
+    faults: list
     stall: tuple = None
     gens: list = field(default_factory=lambda: [0] * CONTEXTS)
 
@@ -205,12 +231,16 @@ def draw_tag_sequence(rng, count, mode, gens):
             if tag not in tags:
                 tags.append(tag)
         return tags
-    size = {"two": 2, "three": 3, "four": 4}[mode]
+    size = {"two": 2, "three": 3, "four": 4, "rotating": 3}[mode]
     pool = []
     while len(pool) < size:
         tag = fresh()
         if tag not in pool:
             pool.append(tag)
+    if mode == "rotating":
+        # packets of three in the orders 0 1 2, 1 2 0 and 2 0 1 by turns
+        phase = rng.randrange(9)
+        return [pool[PACKET_ORDERS[(i // 3) % 3][i % 3]] for i in range(phase, phase + count)]
     tags = [rng.choice(pool)]
     while len(tags) < count:
         tags.append(rng.choice([tag for tag in pool if tag != tags[-1]]))
@@ -226,67 +256,95 @@ def wrong_tag(rng, tags, index, gens):
     return rng.choice([tag for tag in choices if tag != tags[index]])
 
 
+class Stream:
+    """Beats of the PRIOR vectors of ``tags`` and the tags of the PRIOR-clear vectors in front of them."""
+
+    def __init__(self, rng, tags, gens, data_mode):
+        self.rng = rng
+        self.tags = tags
+        self.gens = gens
+        self.data_mode = data_mode
+        self.by_tag = {}
+        self.used = set()
+        self.own = [Beat(tag, self.data_of(tag), index) for index, tag in enumerate(tags)]
+        self.beats = list(self.own)
+        self.owners = list(self.own)
+        self.clear = {}
+
+    def fresh_data(self):
+        while True:
+            data = self.rng.getrandbits(48)
+            if data not in self.used:
+                self.used.add(data)
+                return data
+
+    def data_of(self, tag):
+        if self.data_mode == "per_tag":
+            if tag not in self.by_tag:
+                self.by_tag[tag] = self.fresh_data()
+            return self.by_tag[tag]
+        return self.fresh_data()
+
+    def position(self, beat):
+        return next(i for i, sent in enumerate(self.beats) if sent is beat)
+
+    def inject(self, kind, at, tag=None):
+        """One fault on PRIOR vector ``at``: its beat lost, sent twice, sent with ``tag``, or
+        an extra beat of ``tag`` for a PRIOR-clear vector in front of it."""
+        own = self.own
+        if kind == "lost":
+            index = self.position(own[at])
+            del self.beats[index]
+            self.owners[at] = None
+            return Fault(kind, at, before=self.beats[index - 1] if index else None,
+                         after=self.beats[index] if index < len(self.beats) else None)
+        if kind == "repeat":
+            copy = Beat(own[at].tag, own[at].data, ("copy", at))
+            self.beats.insert(self.position(own[at]) + 1, copy)
+            return Fault(kind, at + 1, copy, before=own[at])
+        if kind == "wrong":
+            index = self.position(own[at])
+            wrong = Beat(tag, own[at].data, ("wrong", at))
+            self.beats[index] = wrong
+            self.owners[at] = None
+            return Fault(kind, at, wrong)
+        index = self.position(own[at])
+        extra = Beat(tag, self.data_of(tag), ("extra", at))
+        self.beats.insert(index, extra)
+        self.clear[at] = tag
+        return Fault(kind, at, extra, before=self.beats[index - 1] if index else None)
+
+    def traffic(self, faults, clear_chance=CLEAR_CHANCE):
+        """Vectors with PRIOR-clear ones between them, each extra beat's in front of its v."""
+        vectors = []
+        for index, tag in enumerate(self.tags):
+            if index in self.clear:
+                vectors.append((self.clear[index], False))
+            elif index and clear_chance and self.rng.random() < clear_chance:
+                clear = self.rng.choice(self.tags + [None])
+                if clear is None:
+                    ctx = self.rng.randrange(CONTEXTS)
+                    clear = ctx, self.rng.randrange(TONE_RANGE), self.gens[ctx]
+                vectors.append((clear, False))
+            vectors.append((tag, True))
+        return Traffic(vectors, self.beats, self.owners, faults, gens=self.gens)
+
+
 def draw_traffic(rng, fault, tag_mode, data_mode):
     """One run of PRIOR vectors, PRIOR-clear vectors between them and exactly one fault."""
     gens = [rng.randrange(4) for _ in range(CONTEXTS)]
     count = rng.randint(*PRIOR_VECTORS)
     tags = draw_tag_sequence(rng, count, tag_mode, gens)
     assert all(a != b for a, b in zip(tags, tags[1:]))
-
-    # data of every beat
-    by_tag = {}
-    used = set()
-
-    def fresh_data():
-        while True:
-            data = rng.getrandbits(48)
-            if data not in used:
-                used.add(data)
-                return data
-
-    def data_of(tag):
-        if data_mode == "per_tag":
-            if tag not in by_tag:
-                by_tag[tag] = fresh_data()
-            return by_tag[tag]
-        return fresh_data()
-
-    own = [Beat(tag, data_of(tag), index) for index, tag in enumerate(tags)]
+    stream = Stream(rng, tags, gens, data_mode)
     at = rng.randrange(1, count - 10)
-
-    # PRIOR-clear vectors, one ahead of vector ``at`` for an extra beat
-    clear_before = {j for j in range(1, count) if rng.random() < CLEAR_CHANCE}
-    extra_tag = None
-    if fault == "extra":
-        clear_before.add(at)
+    tag = None
+    if fault == "wrong":
+        tag = wrong_tag(rng, tags, at, gens)
+    elif fault == "extra":
         neighbours = [tags[j] for j in range(at - 2, at + 3) if 0 <= j < count]
-        extra_tag = rng.choice(neighbours + [wrong_tag(rng, tags, at, gens)])
-    vectors = []
-    for index, tag in enumerate(tags):
-        if index in clear_before:
-            clear = extra_tag if fault == "extra" and index == at else rng.choice(tags + [None])
-            if clear is None:
-                ctx = rng.randrange(CONTEXTS)
-                clear = ctx, rng.randrange(TONE_RANGE), gens[ctx]
-            vectors.append((clear, False))
-        vectors.append((tag, True))
-
-    # the fault
-    beats = list(own)
-    owners = list(own)
-    first = at
-    if fault == "lost":
-        del beats[at]
-        owners[at] = None
-    elif fault == "repeat":
-        beats.insert(at + 1, Beat(own[at].tag, own[at].data, ("copy", at)))
-        first = at + 1
-    elif fault == "wrong":
-        beats[at] = Beat(wrong_tag(rng, tags, at, gens), own[at].data, ("wrong", at))
-        owners[at] = None
-    else:
-        beats.insert(at, Beat(extra_tag, data_of(extra_tag), ("extra", at)))
-    return Traffic(vectors, beats, owners, fault, first, extra_tag, gens=gens)
+        tag = rng.choice(neighbours + [wrong_tag(rng, tags, at, gens)])
+    return stream.traffic([stream.inject(fault, at, tag)])
 
 
 def draw_runs(seed, count, faults=FAULTS):
@@ -391,11 +449,17 @@ def describe(traffic):
 
     vectors = " ".join(name(tag) if prior else f"({name(tag)})" for tag, prior in traffic.vectors)
     beats = " ".join(f"{name(beat.tag)}:{beat.data & 0xFFF:03x}" for beat in traffic.beats)
-    return f"{traffic.fault} at v{traffic.first}; vectors {vectors}; beats {beats}"
+    faults = ", ".join(f"{fault.kind} at v{fault.v}" for fault in traffic.faults)
+    stall = "" if traffic.stall is None else f"; stall {traffic.stall}"
+    return f"{faults}; vectors {vectors}; beats {beats}{stall}"
+
+
+def prior_only(traffic, outcomes):
+    return [o for o, (_, prior) in zip(outcomes, traffic.vectors) if prior]
 
 
 # ----------------------------------------------------------------------------
-# Recovery paragraph of section 5.4
+# Recovery paragraphs of section 5.4
 # ----------------------------------------------------------------------------
 def alternate(tags, first, last):
     """Tags ``first`` to ``last`` take turns between two tags."""
@@ -404,38 +468,70 @@ def alternate(tags, first, last):
     return all(tags[j] == tags[j - 2] for j in range(first + 2, last + 1))
 
 
+def breaker(tags, first):
+    """First vector from ``first`` on whose tag differs from that of the vector two before it."""
+    return next((j for j in range(max(first, 2), len(tags)) if tags[j] != tags[j - 2]), None)
+
+
 def same_beat(first, second):
     return first is not None and second is not None and (first.tag, first.data) == (second.tag, second.data)
 
 
-def extra_beat(traffic):
-    """The extra beat and the beat sent before it."""
-    index = next(i for i, beat in enumerate(traffic.beats) if beat.owner == ("extra", traffic.first))
-    return traffic.beats[index], traffic.beats[index - 1] if index else None
-
-
-def exception_of(traffic):
-    """The named exception that the traffic falls under, or None."""
+def exception_of(traffic, fault):
+    """The named traffic, told from the traffic alone, that ``fault`` falls under, or None."""
     tags = traffic.prior_tags()
-    v = traffic.first
-    if traffic.fault == "lost" and v >= 1 and v + 1 < len(tags):
-        if same_beat(traffic.own[v - 1], traffic.own[v + 1]):
-            return "lost between equal beats"
-    if traffic.fault == "extra":
-        extra, sent_before = extra_beat(traffic)
-        if same_beat(extra, sent_before) or same_beat(extra, traffic.own[v]):
+    v = fault.v
+    if fault.kind == "lost" and same_beat(fault.before, fault.after):
+        return "lost between equal beats"
+    if fault.kind == "extra":
+        if same_beat(fault.beat, fault.before) or same_beat(fault.beat, traffic.own[v]):
             return "extra beat taken for a repeat"
-        if traffic.extra_tag in tags[v : v + 2] and alternate(tags, v, v + 3):
+        if fault.extra_tag in tags[v : v + 2] and alternate(tags, v, v + 3):
             return "extra beat in an alternation"
     return None
 
 
-def recovery_violations(traffic, outcomes):
-    """Sentences of the recovery paragraph that the outcomes break."""
-    prior_outcomes = [o for o, (_, prior) in zip(outcomes, traffic.vectors) if prior]
+TWO_BEFORE = "taken for the beat of w - 2"
+
+
+def taken_for_two_before(traffic, fault, kinds):
+    """The later fault that section 5.4 names: a vector u refuses a beat that u + 1 consumes
+    as its own, w is the first vector from u + 2 on that breaks the alternation, no vector
+    from u + 2 to w - 1 gets a PRIOR record, and the fault at w puts a beat with the tag of
+    w - 2 at the head. ``kinds`` are the pairing kinds of the PRIOR vectors."""
     tags = traffic.prior_tags()
-    count = len(tags)
-    v = traffic.first
+    w = fault.v
+    if w < 2:
+        return False
+    head = {"lost": fault.after, "wrong": fault.beat, "extra": fault.beat}.get(fault.kind)
+    if head is None or head.tag != tags[w - 2]:
+        return False
+    for u in range(w - 1):
+        if kinds[u] == "K" and kinds[u + 1] == "T" and breaker(tags, u + 2) == w \
+                and not any(kind in "KMN" for kind in kinds[u + 2 : w]):
+            return True
+    return False
+
+
+def recovered_from(traffic, fault):
+    """First vector with PRIOR set from which the statements for one fault have every
+    vector take its own beat again, or None where they state no such vector."""
+    tags = traffic.prior_tags()
+    v = fault.v
+    kind = exception_of(traffic, fault)
+    if kind == "lost between equal beats":
+        return None if alternate(tags, v - 1, v + 2) else v + 2
+    if kind == "extra beat in an alternation":
+        end = breaker(tags, v + 2)
+        return None if end is None else end + 1
+    return v + 4
+
+
+def fault_violations(traffic, prior_outcomes, fault, end):
+    """Statements for one fault that the outcomes of PRIOR vectors v to ``end`` - 1 break."""
+    tags = traffic.prior_tags()
+    v = fault.v
+    window = range(v, end)
 
     # a record tells beats apart only by tag and LLRs
     def taken_from(j, beat):
@@ -449,30 +545,27 @@ def recovery_violations(traffic, outcomes):
     def takes_other(j):
         return prior_outcomes[j].status == OK and prior_outcomes[j].taken is not None
 
-    records = {j for j in range(count) if prior_outcomes[j].status == PRIOR}
+    records = {j for j in window if prior_outcomes[j].status == PRIOR}
     broken = []
-    before = [j for j in range(v) if not takes_own(j)]
-    if before:
-        broken.append(f"vectors {before} ahead of v do not take their own beats")
-    kind = exception_of(traffic)
+    kind = exception_of(traffic, fault)
 
     def one_beat_bounds():
         # one wrong or extra beat, the repeat taken for a stray beat included
         if len(records) > 2 or not records <= set(range(v, v + 4)):
             broken.append(f"PRIOR records {sorted(records)}, expected at most two among v to v + 3, v = {v}")
-        middle = [j for j in range(v, min(v + 3, count)) if j not in records and not takes_other(j)]
+        middle = [j for j in range(v, min(v + 3, end)) if j not in records and not takes_other(j)]
         if middle:
             broken.append(f"vectors {middle} of v to v + 2 neither get PRIOR nor take a beat with OK")
-        if v + 3 < count and v + 3 not in records and not takes_own(v + 3):
+        if v + 3 < end and v + 3 not in records and not takes_own(v + 3):
             broken.append(f"vector v + 3 = {v + 3} gets no PRIOR record and does not take its own beat")
-        later = [j for j in range(v + 4, count) if not takes_own(j)]
+        later = [j for j in range(v + 4, end) if not takes_own(j)]
         if later:
             broken.append(f"vectors {later} from v + 4 on do not take their own beats")
 
-    if kind is None and traffic.fault in ("lost", "repeat"):
+    if kind is None and fault.kind in ("lost", "repeat"):
         if records != {v}:
             broken.append(f"PRIOR records {sorted(records)}, expected only v = {v}")
-        others = [j for j in range(v + 1, count) if not takes_own(j)]
+        others = [j for j in range(v + 1, end) if not takes_own(j)]
         if others:
             broken.append(f"vectors {others} after v do not take their own beats")
     elif kind is None:
@@ -483,7 +576,7 @@ def recovery_violations(traffic, outcomes):
         one_beat_bounds()
         if len(records) != 1:
             broken.append(f"PRIOR records {sorted(records)}, expected exactly one")
-        others = [j for j in range(v, count) if j not in records and not takes_own(j)]
+        others = [j for j in window if j not in records and not takes_own(j)]
         if others:
             broken.append(f"vectors {others} from v on neither get the PRIOR record nor take their own beats")
     elif kind == "lost between equal beats" and alternate(tags, v - 1, v + 2):
@@ -493,29 +586,81 @@ def recovery_violations(traffic, outcomes):
     elif kind == "lost between equal beats":
         if records != {v, v + 1}:
             broken.append(f"PRIOR records {sorted(records)}, expected those of v and v + 1, v = {v}")
-        others = [j for j in range(v + 2, count) if not takes_own(j)]
+        others = [j for j in range(v + 2, end) if not takes_own(j)]
         if others:
             broken.append(f"vectors {others} from v + 2 on do not take their own beats")
     else:
-        extra, _ = extra_beat(traffic)
-        holder = v if traffic.extra_tag == tags[v] else v + 1
+        holder = v if fault.extra_tag == tags[v] else v + 1
         other = v + 1 if holder == v else v
-        if not taken_from(holder, extra):
+        if not taken_from(holder, fault.beat):
             broken.append(f"vector {holder} does not take the extra beat with OK")
         if other not in records:
             broken.append(f"vector {other} gets no PRIOR record")
-        breaker = next((j for j in range(v + 2, count) if tags[j] != tags[j - 2]), count)
-        chain = [j for j in range(v + 2, breaker) if not taken_from(j, traffic.own[j - 2])]
+        last = breaker(tags, v + 2)
+        last = end if last is None else last
+        chain = [j for j in range(v + 2, min(last, end)) if not taken_from(j, traffic.own[j - 2])]
         if chain:
             broken.append(f"vectors {chain} do not take the beat of the vector two before")
-        if breaker < count and breaker not in records:
-            broken.append(f"vector {breaker}, which breaks the alternation, gets no PRIOR record")
-        if records != {other} | ({breaker} if breaker < count else set()):
+        if last < end and last not in records:
+            broken.append(f"vector {last}, which breaks the alternation, gets no PRIOR record")
+        if records != {other} | ({last} if last < end else set()):
             broken.append(f"PRIOR records {sorted(records)}")
-        later = [j for j in range(breaker + 1, count) if not takes_own(j)]
+        later = [j for j in range(last + 1, end) if not takes_own(j)]
         if later:
             broken.append(f"vectors {later} after the break do not take their own beats")
     return broken
+
+
+@dataclass
+class Check:
+    broken: list
+    named: list
+    checked: int
+    recovered: int = None
+    consumed_at_w: bool = None
+
+
+def check_statements(traffic, outcomes, stop=None):
+    """Every fault against the statements for one fault, vector v of each fault to that of the next.
+
+    The named later fault that section 5.4 calls taken for the beat of w - 2
+    ends the check, because nothing after it is stated, and whether w consumes
+    the beat with a PRIOR record is returned for the tests of that statement.
+    ``recovered`` is the vector from which the statements have every vector
+    take its own beat after the last fault, None where they state none. The
+    check of the last fault ends before PRIOR vector ``stop``, where a stall
+    begins.
+    """
+    prior_outcomes = prior_only(traffic, outcomes)
+    kinds = [o.kind for o in prior_outcomes]
+    count = len(prior_outcomes) if stop is None else stop
+    faults = traffic.faults
+    broken, named = [], []
+    first = faults[0].v
+    before = [j for j in range(first) if not (prior_outcomes[j].status == OK
+                                               and same_beat(prior_outcomes[j].taken, traffic.own[j]))]
+    if before:
+        broken.append(f"vectors {before} ahead of the first fault do not take their own beats")
+    recovered = None
+    for index, fault in enumerate(faults):
+        end = faults[index + 1].v if index + 1 < len(faults) else count
+        kind = exception_of(traffic, fault)
+        if taken_for_two_before(traffic, fault, kinds):
+            named.append(TWO_BEFORE + (f", also {kind}" if kind else ""))
+            return Check(broken, named, index + 1, consumed_at_w=kinds[fault.v] == "M")
+        if kind == "lost between equal beats" and alternate(traffic.prior_tags(), fault.v - 1, fault.v + 2):
+            kind += ", alternating"
+        named.append(kind)
+        for line in fault_violations(traffic, prior_outcomes, fault, end):
+            broken.append(f"{fault.kind} at v{fault.v}: {line}")
+        recovered = recovered_from(traffic, fault)
+        if recovered is None:
+            return Check(broken, named, index + 1)
+    return Check(broken, named, len(faults), recovered)
+
+
+def recovery_violations(traffic, outcomes):
+    return check_statements(traffic, outcomes).broken
 
 
 # ----------------------------------------------------------------------------
@@ -529,7 +674,7 @@ def test_reference_agrees_with_the_model():
         lines, records = model_run(traffic)
         found = differences(traffic, outcomes, lines, records)
         assert not found, describe(traffic) + "\n" + "\n".join(found[:6])
-        compared[traffic.fault] += 1
+        compared[traffic.faults[0].kind] += 1
         kinds |= {outcome.kind for outcome in outcomes}
     assert all(count >= AGREEMENT_RUNS // len(FAULTS) for count in compared.values())
     assert kinds == {"-", "T", "K", "M", "N"}
@@ -544,7 +689,7 @@ def test_reference_agrees_with_the_model_through_stalls():
         outcomes = reference_run(traffic)
         lines, records = model_run(traffic)
         found = differences(traffic, outcomes, lines, records)
-        assert not found, describe(traffic) + f"; stall {traffic.stall}\n" + "\n".join(found[:6])
+        assert not found, describe(traffic) + "\n" + "\n".join(found[:6])
         expiries += sum(outcome.kind == "N" for outcome in outcomes)
     assert expiries >= STALL_RUNS
 
@@ -566,11 +711,9 @@ def check_recovery(runs):
     for traffic in runs:
         outcomes = reference_run(traffic)
         assert outcomes is not None, describe(traffic)
-        broken = recovery_violations(traffic, outcomes)
-        assert not broken, describe(traffic) + "\n" + "\n".join(broken)
-        kind = exception_of(traffic) or "general"
-        if kind == "lost between equal beats" and alternate(traffic.prior_tags(), traffic.first - 1, traffic.first + 2):
-            kind += ", alternating"
+        check = check_statements(traffic, outcomes)
+        assert not check.broken, describe(traffic) + "\n" + "\n".join(check.broken)
+        kind = check.named[0] or "general"
         seen[kind] = seen.get(kind, 0) + 1
     return seen
 
@@ -604,24 +747,9 @@ def test_extra_beat_with_recurring_llrs_recovers():
     assert seen.get("extra beat in an alternation", 0) >= 5
 
 
-def recovered_from(traffic):
-    """First vector with PRIOR set from which the recovery paragraph has every
-    vector take its own beat, or None where it states no such vector."""
-    tags = traffic.prior_tags()
-    v = traffic.first
-    kind = exception_of(traffic)
-    if kind == "lost between equal beats":
-        return None if alternate(tags, v - 1, v + 2) else v + 2
-    if kind == "extra beat in an alternation":
-        breaker = next((j for j in range(v + 2, len(tags)) if tags[j] != tags[j - 2]), None)
-        return None if breaker is None else breaker + 1
-    return v + 4
-
-
-def stall_after_recovery(rng, traffic):
-    """Hold back the beats of PRIOR vectors ``first`` to ``last``, all after the
-    recovery, until ``last`` has been admitted. None when there is no room."""
-    recovered = recovered_from(traffic)
+def stall_after_recovery(rng, traffic, recovered):
+    """Hold back the beats of PRIOR vectors ``first`` to ``last``, all from ``recovered`` on,
+    until ``last`` has been admitted. None when there is no room."""
     count = len(traffic.own)
     if recovered is None or recovered + 2 > count:
         return None
@@ -633,13 +761,13 @@ def stall_after_recovery(rng, traffic):
     return first, last
 
 
-def stall_violations(traffic, outcomes, first, last):
+def stall_violations(traffic, outcomes, recovered, first, last):
     """Vectors from the recovery on that neither take their own beat nor, within the
     stall, expire without a beat while their beat is dropped."""
-    prior_outcomes = [o for o, (_, prior) in zip(outcomes, traffic.vectors) if prior]
+    prior_outcomes = prior_only(traffic, outcomes)
     taken = {id(o.taken) for o in outcomes if o.taken is not None}
     broken = []
-    for j in range(recovered_from(traffic), len(prior_outcomes)):
+    for j in range(recovered, len(prior_outcomes)):
         outcome = prior_outcomes[j]
         if first <= j <= last:
             if outcome.kind != "N" or id(traffic.own[j]) in taken:
@@ -655,14 +783,15 @@ def test_stall_after_recovery_drops_the_beats_of_the_expired_vectors():
     seen = {"runs": 0, "expiries": 0, "past the list": 0}
     for index in range(STALL_AFTER_RECOVERY_RUNS):
         traffic = draw_traffic(rng, FAULTS[index % len(FAULTS)], rng.choice(TAG_MODES), rng.choice(DATA_MODES))
-        stall = stall_after_recovery(rng, traffic)
+        recovered = recovered_from(traffic, traffic.faults[0])
+        stall = stall_after_recovery(rng, traffic, recovered)
         if stall is None:
             continue
         outcomes = reference_run(traffic)
-        broken = stall_violations(traffic, outcomes, *stall)
-        assert not broken, describe(traffic) + f"; stall of {stall}\n" + "\n".join(broken)
+        broken = stall_violations(traffic, outcomes, recovered, *stall)
+        assert not broken, describe(traffic) + "\n" + "\n".join(broken)
         found = differences(traffic, outcomes, *model_run(traffic))
-        assert not found, describe(traffic) + f"; stall of {stall}\n" + "\n".join(found[:6])
+        assert not found, describe(traffic) + "\n" + "\n".join(found[:6])
         seen["runs"] += 1
         seen["expiries"] += stall[1] - stall[0] + 1
         seen["past the list"] += stall[1] - stall[0] + 1 > LATE_ENTRIES
@@ -670,24 +799,138 @@ def test_stall_after_recovery_drops_the_beats_of_the_expired_vectors():
 
 
 # ----------------------------------------------------------------------------
+# Faults one after another
+# ----------------------------------------------------------------------------
+def draw_fault_runs(rng, tag_mode, data_mode, gaps=SERIES_GAPS, aim=True):
+    """PRIOR vectors with two to four faults, each ``gaps`` vectors after the first vector
+    that both follows the vector from which the statements have every vector take its own
+    beat after the fault before it and lies ``FAULT_SPACING`` vectors after that fault's v."""
+    gens = [rng.randrange(4) for _ in range(CONTEXTS)]
+    tags = draw_tag_sequence(rng, SERIES_VECTORS, tag_mode, gens)
+    assert all(a != b for a, b in zip(tags, tags[1:]))
+    stream = Stream(rng, tags, gens, data_mode)
+    wanted = rng.randint(*SERIES_FAULTS)
+    faults = []
+    bound = rng.randrange(2, 6)
+    while len(faults) < wanted:
+        kind = rng.choice(FAULTS)
+        v = bound + rng.choice(gaps)
+        # some faults fall where the tags stop alternating after the fault before
+        end = breaker(tags, faults[-1].v + 2) if aim and faults and rng.random() < SERIES_BREAK_CHANCE else None
+        aimed = end is not None and end >= bound and kind != "repeat"
+        if aimed:
+            v = end
+        if v + SERIES_TAIL > len(tags):
+            break
+        at = v - 1 if kind == "repeat" else v
+        tag = None
+        if aimed and kind in ("wrong", "extra"):
+            tag = tags[v - 2]
+        elif kind == "wrong":
+            tag = wrong_tag(rng, tags, at, gens)
+        elif kind == "extra":
+            neighbours = [tags[j] for j in range(at - 2, at + 3) if 0 <= j < len(tags)]
+            tag = rng.choice(neighbours + [wrong_tag(rng, tags, at, gens)])
+        # a fault after which the statements leave the streams unpaired ends the run
+        saved = list(stream.beats), list(stream.owners), dict(stream.clear)
+        fault = stream.inject(kind, at, tag)
+        recovered = recovered_from(Traffic([(tag, True) for tag in tags], stream.beats, stream.owners, []), fault)
+        if recovered is None and len(faults) + 1 < wanted:
+            stream.beats, stream.owners, stream.clear = saved
+            continue
+        faults.append(fault)
+        if recovered is None:
+            break
+        bound = max(recovered, v + FAULT_SPACING)
+    return stream.traffic(faults)
+
+
+def fault_series(seed, runs, gaps=SERIES_GAPS, stalls=True, aim=True):
+    """Runs of every tag mode and data mode in turn, with ``stalls`` a third of them with a
+    stall after the last recovery."""
+    rng = random.Random(seed)
+    series = []
+    while len(series) < runs:
+        index = len(series)
+        tag_mode = SERIES_TAG_MODES[index % len(SERIES_TAG_MODES)]
+        data_mode = DATA_MODES[(index // len(SERIES_TAG_MODES)) % len(DATA_MODES)]
+        traffic = draw_fault_runs(rng, tag_mode, data_mode, gaps, aim)
+        if len(traffic.faults) < SERIES_FAULTS[0]:
+            continue
+        stall = None
+        last = traffic.faults[-1]
+        recovered = recovered_from(traffic, last)
+        if stalls and index % 3 == 2 and recovered is not None:
+            stall = stall_after_recovery(rng, traffic, max(recovered, last.v + FAULT_SPACING))
+        series.append((traffic, tag_mode, stall))
+    return series
+
+
+def check_series(series):
+    """Statements, stalls and model agreement of every run. Returns counts of runs, faults,
+    stalls and named traffic."""
+    seen = dict.fromkeys(("runs", "faults", "checked faults", "stalls", "expiries"), 0)
+    named = {}
+    modes = {}
+    for traffic, tag_mode, stall in series:
+        outcomes = reference_run(traffic)
+        assert outcomes is not None, describe(traffic)
+        check = check_statements(traffic, outcomes, None if stall is None else stall[0])
+        assert not check.broken, describe(traffic) + "\n" + "\n".join(check.broken)
+        if stall is not None and check.recovered is not None:
+            recovered = max(check.recovered, traffic.faults[-1].v + FAULT_SPACING)
+            broken = stall_violations(traffic, outcomes, recovered, *stall)
+            assert not broken, describe(traffic) + "\n" + "\n".join(broken)
+            seen["stalls"] += 1
+            seen["expiries"] += stall[1] - stall[0] + 1
+        found = differences(traffic, outcomes, *model_run(traffic))
+        assert not found, describe(traffic) + "\n" + "\n".join(found[:6])
+        seen["runs"] += 1
+        seen["faults"] += len(traffic.faults)
+        seen["checked faults"] += check.checked
+        for kind in check.named:
+            if kind is not None:
+                named[kind] = named.get(kind, 0) + 1
+        if check.consumed_at_w is not None:
+            key = "w consumes the beat" if check.consumed_at_w else "w refuses the beat"
+            named[key] = named.get(key, 0) + 1
+        modes[tag_mode] = modes.get(tag_mode, 0) + len(traffic.faults)
+    return seen, named, modes
+
+
+def test_faults_one_after_another_recover():
+    seen, named, modes = check_series(fault_series(SERIES_SEED, SERIES_RUNS))
+    print(f"faults one after another: {seen}, named traffic {named}, faults by tags {modes}")
+    assert seen["runs"] == SERIES_RUNS and seen["checked faults"] >= 2 * SERIES_RUNS
+    assert seen["stalls"] >= SERIES_RUNS // 5 and seen["expiries"] >= SERIES_RUNS
+    assert set(modes) == set(SERIES_TAG_MODES)
+    assert named.get(TWO_BEFORE, 0) >= 40 and named.get("w consumes the beat", 0) >= 25
+    assert named.get("lost between equal beats", 0) >= 100 and named.get("extra beat in an alternation", 0) >= 100
+
+
+def test_faults_at_the_least_spacing_recover():
+    # every fault at the first vector that the statements allow
+    seen, named, modes = check_series(fault_series(SPACED_SEED, SPACED_RUNS, gaps=(0,), stalls=False, aim=False))
+    print(f"faults at the least spacing: {seen}, named traffic {named}, faults by tags {modes}")
+    assert seen["runs"] == SPACED_RUNS and seen["checked faults"] >= 2 * SPACED_RUNS
+    assert set(modes) == set(SERIES_TAG_MODES)
+    assert named.get(TWO_BEFORE, 0) >= 10 and named.get("w consumes the beat", 0) >= 10
+
+
+# ----------------------------------------------------------------------------
 # Worked examples of section 5.4
 # ----------------------------------------------------------------------------
-def plain_traffic(tags, fault, at, extra_tag=None):
-    own = [Beat(tag, 0x100 + index, index) for index, tag in enumerate(tags)]
-    beats = list(own)
-    owners = list(own)
-    first = at
-    vectors = [(tag, True) for tag in tags]
-    if fault == "lost":
-        del beats[at]
-        owners[at] = None
-    elif fault == "repeat":
-        beats.insert(at + 1, Beat(own[at].tag, own[at].data, ("copy", at)))
-        first = at + 1
-    else:
-        beats.insert(at, Beat(extra_tag, 0x200, ("extra", at)))
-        vectors.insert(at, (extra_tag, False))
-    return Traffic(vectors, beats, owners, fault, first, extra_tag)
+def plain_traffic(tags, faults):
+    """PRIOR vectors on ``tags`` with beat data 0x100 + index and the faults ``(kind, at, tag)``."""
+    stream = Stream(random.Random(0), tags, [0] * CONTEXTS, "per_vector")
+    stream.own = [Beat(tag, 0x100 + index, index) for index, tag in enumerate(tags)]
+    stream.beats, stream.owners = list(stream.own), list(stream.own)
+    found = []
+    for kind, at, tag in faults:
+        found.append(stream.inject(kind, at, tag))
+        if kind == "extra":
+            found[-1].beat.data = 0x200
+    return stream.traffic(found, clear_chance=0)
 
 
 def test_extra_beat_equal_to_the_beat_of_v():
@@ -695,10 +938,10 @@ def test_extra_beat_equal_to_the_beat_of_v():
     # v takes the extra beat, the beat of v repeats it and v + 1 consumes it
     # with a PRIOR record, and the beat of v + 1 is dropped as late.
     tags = [(0, tone, 0) for tone in (0, 1, 0, 1, 2, 3, 4)]
-    traffic = plain_traffic(tags, "extra", 0, extra_tag=tags[0])
-    traffic.beats[0].data = traffic.own[0].data
+    traffic = plain_traffic(tags, [("extra", 0, tags[0])])
+    traffic.faults[0].beat.data = traffic.own[0].data
     outcomes = reference_run(traffic)
-    assert exception_of(traffic) == "extra beat taken for a repeat"
+    assert exception_of(traffic, traffic.faults[0]) == "extra beat taken for a repeat"
     assert not recovery_violations(traffic, outcomes)
     assert not differences(traffic, outcomes, *model_run(traffic))
     assert [o.line() for o in outcomes] == ["-", "T 0", "M 1", "T 0", "T 0", "T 0", "T 0", "T 0"]
@@ -711,10 +954,10 @@ def test_extra_beat_equal_to_the_beat_sent_before_it():
     # The tag is that of v + 1 and v to v + 3 alternate, but the beat repeats:
     # v consumes it with a PRIOR record and the beat of v is dropped as late.
     tags = [(0, tone, 0) for tone in (0, 1, 0, 1, 0, 1, 2, 3)]
-    traffic = plain_traffic(tags, "extra", 2, extra_tag=tags[1])
-    traffic.beats[2].data = traffic.own[1].data
+    traffic = plain_traffic(tags, [("extra", 2, tags[1])])
+    traffic.faults[0].beat.data = traffic.own[1].data
     outcomes = reference_run(traffic)
-    assert exception_of(traffic) == "extra beat taken for a repeat"
+    assert exception_of(traffic, traffic.faults[0]) == "extra beat taken for a repeat"
     assert not recovery_violations(traffic, outcomes)
     assert not differences(traffic, outcomes, *model_run(traffic))
     assert [o.line() for o in outcomes] == ["T 0", "T 0", "-", "M 1", "T 0", "T 0", "T 0", "T 0", "T 0"]
@@ -723,23 +966,163 @@ def test_extra_beat_equal_to_the_beat_sent_before_it():
 
 def test_worked_examples():
     tags = [(0, tone, 0) for tone in range(10)]
-    lines = [o.line() for o in reference_run(plain_traffic(tags, "lost", 3))]
+    lines = [o.line() for o in reference_run(plain_traffic(tags, [("lost", 3, None)]))]
     assert lines[2:6] == ["T 0", "K 0", "T 0", "T 0"]
-    lines = [o.line() for o in reference_run(plain_traffic(tags, "repeat", 3))]
+    lines = [o.line() for o in reference_run(plain_traffic(tags, [("repeat", 3, None)]))]
     assert lines[2:7] == ["T 0", "T 0", "M 1", "T 0", "T 0"]
-    traffic = plain_traffic(tags, "extra", 3, extra_tag=tags[4])
+    traffic = plain_traffic(tags, [("extra", 3, tags[4])])
     outcomes = [o for o in reference_run(traffic) if o.kind != "-"]
     assert [o.line() for o in outcomes[2:8]] == ["T 0", "K 0", "T 0", "M 2", "T 0", "T 0"]
     assert outcomes[4].taken.owner == ("extra", 3)
 
 
+def stepped_run(traffic):
+    """Outcomes of the reference and its late list after each vector."""
+    reference = Reference()
+    for beat in traffic.beats:
+        reference.accept(beat)
+    steps = []
+    for tag, prior in traffic.vectors:
+        outcome = reference.vector(tag, prior)
+        steps.append((outcome, list(reference.late), reference.fifo[0][0] if reference.fifo else None))
+    return steps
+
+
+def test_worked_example_of_two_lost_beats():
+    # v4 to v7 carry tags A and B by turns, v8 a third tag C and v9 the tag
+    # of v7. The beats of v4 and v8 are lost.
+    a, b, c = (0, 20, 0), (0, 21, 0), (0, 22, 0)
+    tags = [(0, tone, 0) for tone in range(4)] + [a, b, a, b, c, b, a, c, (0, 4, 0), (0, 5, 0)]
+    traffic = plain_traffic(tags, [("lost", 4, None), ("lost", 8, None)])
+    steps = stepped_run(traffic)
+    outcomes = [outcome for outcome, _, _ in steps]
+    weak, firm = False, True
+
+    # v4 refuses the beat of v5, and v5 consumes it
+    assert [o.line() for o in outcomes[4:6]] == ["K 0", "T 0"]
+    assert outcomes[5].taken.owner == 5
+    assert steps[5][1] == [(a, weak), (b, firm)]
+
+    # v6 and v7 consume their own beats, each equal to the oldest weak entry
+    for j, older in ((6, a), (7, b)):
+        assert steps[j - 1][2].tag == older and steps[j - 1][1][0] == (older, weak)
+        assert outcomes[j].line() == "T 0" and outcomes[j].taken.owner == j
+    assert steps[7][1] == [(a, weak), (b, weak)]
+
+    # v8 refuses the beat of v9, which equals only a weak entry that is not
+    # the oldest, and v9 consumes it
+    assert steps[7][2].owner == 9 and steps[7][2].tag == b
+    assert outcomes[8].line() == "K 0" and outcomes[9].line() == "T 0" and outcomes[9].taken.owner == 9
+
+    # v4 and v8 get the only PRIOR records
+    assert {j for j, o in enumerate(outcomes) if o.status == PRIOR} == {4, 8}
+    assert all(o.taken.owner == j for j, o in enumerate(outcomes) if o.status == OK)
+    assert not recovery_violations(traffic, outcomes)
+    assert not differences(traffic, outcomes, *model_run(traffic))
+
+
+def lost_then_break():
+    """A lost beat at u = 3, A and B by turns to w - 1 = 6 and C on w. The beat of w is lost
+    and the next beat carries the tag of w - 2."""
+    a, b, c = (0, 20, 0), (0, 21, 0), (0, 22, 0)
+    tags = [(0, tone, 0) for tone in range(3)] + [a, b, a, b, c, a, b, c] + [(0, tone, 0) for tone in range(4, 8)]
+    return plain_traffic(tags, [("lost", 3, None), ("lost", 7, None)])
+
+
+def wrong_tag_then_break():
+    """u = 2 refuses its own beat, sent with the tag of u + 1, and u + 1 consumes it as its
+    own. The tags alternate from u to w - 1 = 5, and the beat of w is lost where the next
+    beat carries the tag of w - 2."""
+    a, b, c = (0, 20, 0), (0, 21, 0), (0, 22, 0)
+    tags = [(0, tone, 0) for tone in range(2)] + [a, b, a, b, c, a] + [(0, tone, 0) for tone in range(4, 10)]
+    return plain_traffic(tags, [("wrong", 2, b), ("lost", 6, None)])
+
+
+def test_later_fault_at_the_break_of_an_alternation():
+    a, b, c = (0, 20, 0), (0, 21, 0), (0, 22, 0)
+    weak, firm = False, True
+
+    # After a lost beat the weak entries hold A and B until w, which meets
+    # a beat equal to the oldest and consumes it with a PRIOR record. The
+    # beats of w - 1 and w are then dropped as late.
+    traffic = lost_then_break()
+    steps = stepped_run(traffic)
+    outcomes = [outcome for outcome, _, _ in steps]
+    kinds = [o.kind for o in outcomes]
+    assert taken_for_two_before(traffic, traffic.faults[1], kinds)
+    check = check_statements(traffic, outcomes)
+    assert not check.broken and check.named == [None, TWO_BEFORE] and check.consumed_at_w
+    assert steps[6][1] == [(a, weak), (b, weak)] and steps[6][2].tag == a
+    assert [o.line() for o in outcomes[3:8]] == ["K 0", "T 0", "T 0", "T 0", "M 2"]
+    assert steps[7][1] == [(b, firm), (c, firm)]
+    assert not differences(traffic, outcomes, *model_run(traffic))
+
+    # The same later fault after a wrong tag, which section 5.4 names too:
+    # the own beat of u + 1 is dropped as late and takes the weak entry of u
+    # with it, so w refuses the next beat and w + 1 consumes it, the outcome
+    # of one lost beat
+    traffic = wrong_tag_then_break()
+    steps = stepped_run(traffic)
+    outcomes = [outcome for outcome, _, _ in steps]
+    kinds = [o.kind for o in outcomes]
+    assert taken_for_two_before(traffic, traffic.faults[1], kinds)
+    assert steps[3][1] == [((0, 20, 0), weak), (b, firm)] and steps[5][1] == []
+    assert kinds[2:8] == ["K", "T", "T", "T", "K", "T"]
+    assert {j for j, o in enumerate(outcomes) if o.status == PRIOR} == {2, 6}
+    assert not fault_violations(traffic, outcomes, traffic.faults[1], len(outcomes))
+    assert not differences(traffic, outcomes, *model_run(traffic))
+
+
+@pytest.mark.xfail(strict=True, reason="section 5.4 names a later fault after a wrong-tagged beat that u + 1 "
+                                       "consumes as its own, which the rule pairs as one lost beat")
+def test_named_later_fault_after_a_wrong_tag_is_consumed_by_w():
+    traffic = wrong_tag_then_break()
+    outcomes = reference_run(traffic)
+    assert outcomes[6].kind == "M"
+
+
+def extra_beat_at_the_break():
+    """A lost beat at u = 3, A and B by turns to w - 1 = 6, and w to w + 3 on C and A by turns.
+    An extra beat of tag A, that of w - 2 and of w + 1, stands before the beat of w."""
+    a, b, c = (0, 20, 0), (0, 21, 0), (0, 22, 0)
+    tags = [(0, tone, 0) for tone in range(3)] + [a, b, a, b, c, a, c, a] + [(0, tone, 0) for tone in range(4, 10)]
+    return plain_traffic(tags, [("lost", 3, None), ("extra", 7, a)])
+
+
+def test_extra_beat_at_the_break_is_consumed_by_w():
+    # The traffic is both named later fault and extra beat in an
+    # alternation. The extra beat equals the oldest weak entry, so w
+    # consumes it with a PRIOR record, the beat of w is dropped as late and
+    # w + 1 on take their own beats.
+    traffic = extra_beat_at_the_break()
+    steps = [step for step in stepped_run(traffic) if step[0].kind != "-"]
+    outcomes = [outcome for outcome, _, _ in steps]
+    extra = traffic.faults[1]
+    assert taken_for_two_before(traffic, extra, [o.kind for o in outcomes])
+    assert exception_of(traffic, extra) == "extra beat in an alternation"
+    assert steps[6][1] == [((0, 20, 0), False), ((0, 21, 0), False)] and steps[6][2] is extra.beat
+    assert outcomes[7].line() == "M 1"
+    assert {j for j, o in enumerate(outcomes) if o.status == PRIOR} == {3, 7}
+    assert all(o.taken is traffic.own[j] for j, o in enumerate(outcomes) if j not in (3, 7))
+    assert not differences(traffic, reference_run(traffic), *model_run(traffic))
+
+
+@pytest.mark.xfail(strict=True, reason="section 5.4 names this traffic twice, as an extra beat in an "
+                                       "alternation that w + 1 takes and as a later fault that w consumes")
+def test_extra_beat_at_the_break_follows_the_alternation_statement():
+    traffic = extra_beat_at_the_break()
+    outcomes = prior_only(traffic, reference_run(traffic))
+    assert not fault_violations(traffic, outcomes, traffic.faults[1], len(outcomes))
+
+
 # ----------------------------------------------------------------------------
-# Five traffics that the previous rule left unpaired
+# Full-flow traffics that earlier rules left unpaired
 # ----------------------------------------------------------------------------
-def case_run(name, lengths, bases, layout, fault, at):
-    """Full-flow run of ``layout`` (context, tone, tlast, PRIOR per vector) with one fault on
-    PRIOR vector ``at``, which is a repeated beat, or for ``extra`` a beat for the PRIOR-clear
-    vector in front of it. Returns the traffic and the model's records and pairing lines."""
+def case_run(name, lengths, bases, layout, faults):
+    """Full-flow run of ``layout`` (context, tone, tlast, PRIOR per vector) with ``faults``, each
+    ``(kind, at)`` on PRIOR vector ``at``: its beat lost, its beat sent twice, or for ``extra``
+    a beat for the PRIOR-clear vector in front of it. Returns the traffic and the model's
+    records and pairing lines."""
     case = CASES.Case(name)
     links = [CASES.Link(case, 1, [CASES.QPSK], 12.0, length) for length in lengths]
 
@@ -749,7 +1132,8 @@ def case_run(name, lengths, bases, layout, fault, at):
 
     CASES.write_ready(case, [(link, 1, 0) for link in links], program, HOLD_LIMIT)
 
-    vectors, own, beats = [], [], []
+    kinds = dict((at, kind) for kind, at in faults)
+    vectors, own, beats, extras = [], [], [], {}
     for ctx, tone, tlast, prior in layout:
         _, y = links[ctx].draw(1, np.array([tone]))
         llrs = case.rng.integers(-128, 128, (case.build.nss_max, top.LABEL_BITS))
@@ -759,17 +1143,29 @@ def case_run(name, lengths, bases, layout, fault, at):
         if prior:
             beat = Beat(tag, top.prior_word(llrs, case.build), len(own))
             own.append(beat)
-            beats.append(beat)
-            if fault == "repeat" and beat.owner == at:
-                beats.append(Beat(tag, beat.data, ("copy", at)))
-        elif fault == "extra" and len(own) == at:
-            beats.append(Beat(tag, top.prior_word(llrs, case.build), ("extra", at)))
+            if kinds.get(beat.owner) != "lost":
+                beats.append(beat)
+            if kinds.get(beat.owner) == "repeat":
+                beats.append(Beat(tag, beat.data, ("copy", beat.owner)))
+        elif kinds.get(len(own)) == "extra":
+            extras[len(own)] = Beat(tag, top.prior_word(llrs, case.build), ("extra", len(own)))
+            beats.append(extras[len(own)])
     for beat in beats:
         case.prior_beat(*beat.tag, top.prior_llrs(beat.data, case.build))
 
-    first = at + 1 if fault == "repeat" else at
-    extra_tag = next((tag for tag, prior in vectors if not prior), None)
-    traffic = Traffic(vectors, beats, own, fault, first, extra_tag)
+    found = []
+    for kind, at in faults:
+        if kind == "lost":
+            index = next(i for i, beat in enumerate(beats) if beat.owner == at + 1)
+            found.append(Fault(kind, at, before=beats[index - 1] if index else None, after=beats[index]))
+        elif kind == "repeat":
+            copy = next(beat for beat in beats if beat.owner == ("copy", at))
+            found.append(Fault(kind, at + 1, copy, before=own[at]))
+        else:
+            index = beats.index(extras[at])
+            found.append(Fault(kind, at, extras[at], before=beats[index - 1] if index else None))
+    owners = [None if kinds.get(j) == "lost" else beat for j, beat in enumerate(own)]
+    traffic = Traffic(vectors, beats, owners, found)
     records, _, model = top.run_checked(case.apb, case.chan, case.vec, case.build, 1, case.prior)
     lines = [make_case.pairing_line(entry) for entry in model.pairing]
     return traffic, records, lines
@@ -781,19 +1177,25 @@ def packets(tones, count, prior=lambda tone: True):
             for i in range(count)]
 
 
+def rotating_packets(count):
+    """``count`` vectors of context 0 in packets of three tones, the orders 0 1 2, 1 2 0 and 2 0 1 by turns."""
+    return [(0, PACKET_ORDERS[(i // 3) % 3][i % 3], i % 3 == 2, True) for i in range(count)]
+
+
 FIVE_CASES = {
-    "one_context_two_tones": ([2], [0], packets([0, 1], CASE_VECTORS), "repeat", 7),
-    "two_contexts_by_turns": ([8, 8], [0, 16], [(i % 2, 5, True, True) for i in range(CASE_VECTORS)], "repeat", 7),
+    "one_context_two_tones": ([2], [0], packets([0, 1], CASE_VECTORS), [("repeat", 7)]),
+    "two_contexts_by_turns": ([8, 8], [0, 16], [(i % 2, 5, True, True) for i in range(CASE_VECTORS)],
+                              [("repeat", 7)]),
     "prior_on_half_the_tones": ([4], [0], packets([0, 1, 2, 3], CASE_VECTORS, lambda tone: tone in (0, 2)),
-                                "repeat", 7),
+                                [("repeat", 7)]),
     "packets_in_two_orders": ([4], [0], [(0, tone, k == 3, True) for p in range(CASE_VECTORS // 4)
                                          for k, tone in enumerate((0, 1, 2, 3) if p % 2 == 0 else (1, 3, 0, 2))],
-                              "repeat", 6),
+                              [("repeat", 6)]),
     "beat_for_a_prior_clear_vector": ([3], [0], packets([0, 1, 2], 3) + [(0, 1, False, False)]
-                                      + packets([0, 1, 2], CASE_VECTORS - 4), "extra", 3),
+                                      + packets([0, 1, 2], CASE_VECTORS - 4), [("extra", 3)]),
 }
 
-# PRIOR records and the PRIOR vector that takes the extra beat, by the prototype of the new rule
+# PRIOR records and the PRIOR vector that takes the extra beat
 FIVE_CASE_OUTCOMES = {
     "one_context_two_tones": ({8}, None),
     "two_contexts_by_turns": ({8}, None),
@@ -803,25 +1205,53 @@ FIVE_CASE_OUTCOMES = {
 }
 
 
-@pytest.mark.parametrize("name", FIVE_CASES)
-def test_five_cases_pair_again(name):
-    lengths, bases, layout, fault, at = FIVE_CASES[name]
-    traffic, records, lines = case_run(f"pairing_fault_{name}", lengths, bases, layout, fault, at)
+def check_case(traffic, records, lines, prior_records, holder=None):
+    """Reference and model of a full-flow run: PRIOR records exactly at ``prior_records``, the
+    extra beat taken by ``holder`` and every other PRIOR vector with its own beat."""
     outcomes = reference_run(traffic, expire=False)
     assert outcomes is not None
-    assert not recovery_violations(traffic, outcomes)
+    check = check_statements(traffic, outcomes)
+    assert not check.broken, "\n".join(check.broken)
+    assert all(kind is None for kind in check.named)
 
-    # outcome of the prototype
-    prior_outcomes = [o for o, (_, prior) in zip(outcomes, traffic.vectors) if prior]
-    records_at, holder = FIVE_CASE_OUTCOMES[name]
-    assert {j for j, o in enumerate(prior_outcomes) if o.status == PRIOR} == records_at
+    prior_outcomes = prior_only(traffic, outcomes)
+    assert {j for j, o in enumerate(prior_outcomes) if o.status == PRIOR} == prior_records
     for j, outcome in enumerate(prior_outcomes):
         if j == holder:
-            assert outcome.status == OK and outcome.taken.owner == ("extra", at)
-        elif j not in records_at:
+            assert outcome.status == OK and outcome.taken is traffic.faults[0].beat
+        elif j not in prior_records:
             assert outcome.status == OK and outcome.taken is traffic.own[j]
 
     # the model's records
     found = differences(traffic, outcomes, lines, records)
     assert not found, "\n".join(found[:6])
     assert [(r.ctx, r.tone, r.gen) for r in records] == [tag for tag, _ in traffic.vectors]
+    prior_records_seen = [j for j, r in enumerate(r for r, (_, p) in zip(records, traffic.vectors) if p)
+                          if r.status == PRIOR]
+    assert set(prior_records_seen) == prior_records
+
+
+@pytest.mark.parametrize("name", FIVE_CASES)
+def test_five_cases_pair_again(name):
+    lengths, bases, layout, faults = FIVE_CASES[name]
+    traffic, records, lines = case_run(f"pairing_fault_{name}", lengths, bases, layout, faults)
+    check_case(traffic, records, lines, *FIVE_CASE_OUTCOMES[name])
+
+
+def test_two_lost_beats_in_rotating_packets():
+    # The beats of vector 4 and of a vector 4 to 9 later are lost in packets
+    # of three tones in rotating orders, tones 0 1 2 1 2 0 2 0 1 from vector
+    # 0. Vectors 4 and 8 are the case of the worked example.
+    layout = rotating_packets(ROTATING_VECTORS)
+    assert [tone for _, tone, _, _ in layout[:12]] == [0, 1, 2, 1, 2, 0, 2, 0, 1, 0, 1, 2]
+    failed = []
+    for second in range(8, 14):
+        traffic, records, lines = case_run(f"pairing_fault_rotating_lost_4_{second}", [3], [0], layout,
+                                           [("lost", 4), ("lost", second)])
+        prior_records = [j for j, record in enumerate(records) if record.status == PRIOR]
+        try:
+            check_case(traffic, records, lines, {4, second})
+        except AssertionError as error:
+            failed.append(f"vectors 4 and {second}: {len(prior_records)} PRIOR records of {len(records)}, "
+                          f"first {prior_records[:6]}: {str(error).splitlines()[0]}")
+    assert not failed, "\n".join(failed)
