@@ -953,14 +953,16 @@ def random_streams(rng):
     return vectors, beats
 
 
-def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=None):
+def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=None, taken=None):
     """Section 5.4 cycle by cycle, every context READY.
 
     With ``stall`` given as ``(beat, count)``, beats from index ``beat`` on
     are offered only once ``count`` vectors have been accepted. Returns the
     pairing, the cycles of beat acceptance, of beats leaving the FIFO and of
     vector acceptance, and counts of events. Drops in the cycle of an expiry
-    count against the vector with PRIOR set before it, as in the model.
+    count against the vector with PRIOR set before it, as in the model. With
+    ``taken`` given, the index and data of each matching beat consumed are
+    appended to it.
     """
     fifo, late, pairing = [], [], []
     accepts, leaves, admitted = [], [], []
@@ -1025,6 +1027,8 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
             leaves.append(cycle)
             # a beat is taken only while nothing is owed
             assert owed == 0
+        if kind == "T" and taken is not None:
+            taken.append((len(admitted) - 1, head["data"]))
         joins = kind in ("K", "M", "N")
         joins_weak = False
         if kind == "K":
@@ -1059,7 +1063,7 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
         open_ = stall is None or len(accepts) < stall[0] or len(admitted) >= stall[1]
         if len(accepts) < len(beats) and held < top.PRIOR_DEPTH and open_ and rng.random() < beat_chance:
             beat = beats[len(accepts)]
-            fifo.append({"tag": beat[0], "cycle": cycle, "repeat": beat == last})
+            fifo.append({"tag": beat[0], "data": beat[1], "cycle": cycle, "repeat": beat == last})
             last = beat
             accepts.append(cycle)
         if kind is not None or drop is not None or accepts[-1:] == [cycle]:
@@ -1219,6 +1223,58 @@ def test_cycle_level_long_stall_agrees_with_the_model():
         assert pairing == expected
         assert departures_from_lines(pairing, accepts, admitted) == leaves
         assert counts["owed drops"] == 36 and counts["entry drops"] == 4
+
+
+def rotating_streams(lost):
+    """Context 0 in packets of three tones in the orders 0 1 2, 1 2 0 and 2 0 1 by turns, 81
+    vectors with PRIOR set, and their beats but those of the vectors ``lost``."""
+    orders = ((0, 1, 2), (1, 2, 0), (2, 0, 1))
+    vectors = [((0, orders[(i // 3) % 3][i % 3], 0), True) for i in range(81)]
+    beats = [(tag, index) for index, (tag, _) in enumerate(vectors) if index not in lost]
+    return vectors, beats
+
+
+def test_cycle_level_two_lost_beats_in_rotating_packets():
+    # The beats of vectors 4 and 8 are lost. Vector 4 refuses beat 5 and
+    # vector 5 consumes it. Vectors 6 and 7 consume their own beats, each
+    # equal to the oldest weak entry, and vector 8 refuses beat 9, which
+    # equals only the newer weak entry. Every other vector takes its own beat.
+    rng = random.Random("prior_cycle_rotating_lost")
+    vectors, beats = rotating_streams({4, 8})
+    assert [tag[1] for tag, _ in vectors[:12]] == [0, 1, 2, 1, 2, 0, 2, 0, 1, 0, 1, 2]
+    expected = [["T", 0]] * 4 + [["K", 0]] + [["T", 0]] * 3 + [["K", 0]] + [["T", 0]] * 72
+    assert model_pairing(vectors, beats) == expected
+    for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2), (1.0, 0.5)):
+        taken = []
+        pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                  beat_chance, RECOVERY_HOLD_LIMIT, taken=taken)
+        assert pairing == expected
+        assert departures_from_lines(pairing, accepts, admitted) == leaves
+        assert all(index == data for index, data in taken) and len(taken) == 79
+        assert counts["refused matches"] == 2 and counts["oldest weak matches"] == 3
+
+
+def test_cycle_level_repeat_in_an_alternation_removes_the_weak_entries():
+    # A lost beat leaves the tags of an alternation as weak entries, and a
+    # copy sent later fits neither reading of the refused beat
+    rng = random.Random("prior_cycle_alternation_repeat")
+    seen = {}
+    for _ in range(20):
+        tags = rng.sample([(ctx, tone, 0) for ctx in range(2) for tone in range(2)], 2)
+        vectors = [(tags[i % 2], True) for i in range(40)]
+        beats = [(tag, index) for index, (tag, _) in enumerate(vectors)]
+        lost = rng.randrange(2, 10)
+        copy = lost + rng.randrange(4, 20)
+        beats = beats[:lost] + beats[lost + 1 : copy] + [beats[copy - 1]] + beats[copy:]
+        expected = model_pairing(vectors, beats)
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.5, 0.6)):
+            pairing, accepts, leaves, admitted, counts = cycle_stream(vectors, beats, rng, vector_chance,
+                                                                      beat_chance, 0)
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            for name, count in counts.items():
+                seen[name] = seen.get(name, 0) + count
+    assert seen["weak entries removed"] == 40 and seen["suspect mismatches"] == 40
 
 
 def test_departures_follow_pairing_lines_with_expiries():
