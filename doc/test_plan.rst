@@ -248,7 +248,31 @@ A vector takes its tone's slots, or one when it reads no     Testbench, adapt_ra
 entry                                                        adapt_error_records, adapt_prior_mismatch
 No RAM read of the address written in the same cycle         Bound checker of the RAM wrapper, every
                                                              top-level and unit run
+Every weak late-list entry older than every firm entry       Model tests, both pairing references
+One prior fault gives the outcome stated for it              Model tests, 2,500 random single faults,
+                                                             worked examples, prior cases
+Faults four vectors apart each give that outcome, unless     Model tests, 5,000 random runs of two to
+the traffic is named                                         four faults, two lost beats in rotating
+                                                             packets
 ===========================================================  ============================================
+
+The prior pairing is checked in the model tests against two references
+written from the list rules of the Interface Specification, section 5.4, one
+at transaction level and one cycle by cycle. A fault is a lost, repeated or
+wrong-tagged beat or a beat for a vector with PRIOR clear. A random run
+carries one fault, or two to four faults, each placed where the statements of
+that section have every vector take its own beat again after the fault
+before it and at least four vectors with PRIOR set after the first vector of
+that fault. The vectors with PRIOR set take two, three or four tags in turn
+or distinct tags, in the runs of several faults also three tags in packets of
+rotating order, and their LLRs are drawn per vector or per tag. A third of the runs of several faults end in a
+stall after the last recovery, and the beats of its vectors must all be
+dropped as late. Traffic that section 5.4 names is told from the traffic and
+the pairing kinds, and it is counted instead of being held to the outcome of
+one fault. Both references must give the model's pairing and records on
+every run. The seeds are named ``pairing_fault_<tree>``. Two statements of
+section 5.4 that the rule does not meet are kept as tests that are expected
+to fail.
 
 4 Test List
 ===========
