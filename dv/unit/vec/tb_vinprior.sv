@@ -400,6 +400,7 @@ module tb_vinprior;
   queued_t                       model_fifo        [$];
   late_t                         model_late        [$];
   logic                          model_refused;
+  prior_tag_t                    model_refuser;
   int                            model_owed;
   int                            model_drops;
   logic                          model_last_valid;
@@ -473,6 +474,17 @@ module tb_vinprior;
       if (model_late[i].is_weak) model_late.delete(i);
     end
   endfunction
+
+  // The refusing vector joined firm at the refusal, and no vector joins
+  // before the refused beat is taken, so its entry must be the newest
+  task automatic model_keep_refuser();
+    if ((model_late.size() == 0) || (model_late[0].tag != model_refuser) ||
+        model_late[0].is_weak) begin
+      fail("model: refusing vector's entry is not the newest firm entry");
+    end
+    model_late.delete();
+    model_late.push_back('{tag: model_refuser, is_weak: 1'b1});
+  endtask
 
   // The list newest first, as "ctx.tone.gen" with F or W per entry
   function automatic string model_list_text();
@@ -551,7 +563,7 @@ module tb_vinprior;
         end else if (model_fifo[0].tag == tag) begin
           void'(model_fifo.pop_front());
           if (model_refused) begin
-            model_mark_all(1'b1);
+            model_keep_refuser();
             model_join(tag, 1'b0, 1'b0);
           end else begin
             model_late.delete();
@@ -564,7 +576,8 @@ module tb_vinprior;
           model_join(tag, 1'b0, 1'b0);
         end else begin
           model_refused = 1'b1;
-          model_late.delete();
+          model_refuser = tag;
+          model_remove_weak();
           model_join(tag, 1'b0, 1'b0);
         end
       end
@@ -1827,7 +1840,8 @@ module tb_vinprior;
     // -------------------------------------------------------------------------
     // Equal beats either side of a reset: after reset the beat is no repeat,
     // so v39 refuses it and v40 takes it. Without the reset it repeats, so
-    // v39 consumes it with PRIOR and v40 refuses the next beat.
+    // v39 consumes it with PRIOR and v40 refuses the next beat, keeping the
+    // firm entry of v39 until v41 consumes that beat.
     // -------------------------------------------------------------------------
     section("equal beats across a reset");
     beat_q.push_back(make_beat(0, 40, 1, 1'b0));
@@ -1863,7 +1877,7 @@ module tb_vinprior;
     send_expect(0, 39, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
     expect_list("0.39.1F");
     send_expect(0, 40, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("0.40.1F");
+    expect_list("0.40.1F 0.39.1F");
     send_expect(0, 41, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[1].data, 0);
     expect_list("0.41.1F 0.40.1W");
     send_expect(0, 42, 1, 1'b1, 1'b1, ST_OK, ST_OK, b[2].data, 0);
@@ -1943,9 +1957,10 @@ module tb_vinprior;
     drain();
 
     // Lost beats of v3 and v5, the beat of v3 sent after b6: v5 refuses b6
-    // while the list holds v4 firm and v3 weak, and empties it. b3 then
-    // equals no entry, so v7 refuses it and v8 consumes it, and b7 and b8
-    // are dropped.
+    // while the list holds v4 firm and v3 weak, and keeps only v4. v6
+    // consumes b6 and keeps only v5, weak. b3 then equals no entry, so v7
+    // refuses it, keeping v6, and v8 consumes it. b7 and b8 are dropped, the
+    // first taking v6 out with v7.
     section("refusal of a list with firm and weak entries");
     drops = model_drops;
     b.delete();
@@ -1969,16 +1984,86 @@ module tb_vinprior;
     send_expect(1, 14, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[3].data, 0);
     expect_list("1.14.0F 1.13.0W");
     send_expect(1, 15, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("1.15.0F");
+    expect_list("1.15.0F 1.14.0F");
     send_expect(1, 16, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 0);
     expect_list("1.16.0F 1.15.0W");
     send_expect(1, 17, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("1.17.0F");
+    expect_list("1.17.0F 1.16.0F");
     send_expect(1, 18, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
-    expect_list("1.18.0F 1.17.0F");
+    expect_list("1.18.0F 1.17.0F 1.16.0F");
     // Two drops before b9
     send_expect(1, 19, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[8].data, 2);
     expect_clean(2, drops);
+    drain();
+
+    // Two beats in a row for vectors with PRIOR clear, on tags of no nearby
+    // vector, before b10. v10 refuses the first and v11 consumes it, v12
+    // refuses the second and keeps the firm entries of v10 and v11, and v13
+    // consumes it. b10 to b13 are dropped as late, one a cycle, and every
+    // later vector takes its own beat.
+    section("two beats for PRIOR-clear vectors in a row");
+    drops = model_drops;
+    b.delete();
+    for (int i = 0; i < 20; i++) begin
+      if (i == 10) begin
+        b.push_back(make_beat(0, 40, 1, 1'b0));
+        b.push_back(make_beat(0, 41, 1, 1'b0));
+      end
+      b.push_back(make_beat(0, i, 1, i == 19));
+    end
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    for (int i = 0; i < 10; i++) begin
+      send_expect(0, i, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[i].data, 0);
+    end
+    send_expect(0, 40, 1, 1'b0, 1'b0, ST_OK, ST_OK, '0, 0);
+    send_expect(0, 41, 1, 1'b0, 1'b0, ST_OK, ST_OK, '0, 0);
+    expect_list("");
+    send_expect(0, 10, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.10.1F");
+    send_expect(0, 11, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.11.1F 0.10.1F");
+    send_expect(0, 12, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.12.1F 0.11.1F 0.10.1F");
+    send_expect(0, 13, 1, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("0.13.1F 0.12.1F 0.11.1F 0.10.1F");
+    // Four drops before b14
+    send_expect(0, 14, 1, 1'b0, 1'b1, ST_OK, ST_OK, b[16].data, 4);
+    expect_list("");
+    for (int i = 15; i < 20; i++) begin
+      send_expect(0, i, 1, i == 19, 1'b1, ST_OK, ST_OK, b[i+2].data, 0);
+    end
+    expect_clean(4, drops);
+    drain();
+
+    // v20 expires without a beat, and the prior source resumes with a beat
+    // for a vector with PRIOR clear, on a tag of no nearby vector, ahead of
+    // b20. v21 refuses it and keeps the firm entry of v20, v22 consumes it,
+    // and b20 to b22 are dropped as late.
+    section("refusal of a list holding an expired vector");
+    drops = model_drops;
+    hold_limit = HOLD_W'(3);
+    send_expect(2, 20, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 3);
+    hold_limit = '0;
+    expect_list("2.20.0F");
+    b.delete();
+    b.push_back(make_beat(2, 29, 0, 1'b0));
+    for (int i = 20; i < 26; i++) b.push_back(make_beat(2, i, 0, i == 25));
+    for (int i = 0; i < 4; i++) beat_q.push_back(b[i]);
+    settle_beats();
+    for (int i = 4; i < b.size(); i++) beat_q.push_back(b[i]);
+    send_expect(2, 29, 0, 1'b0, 1'b0, ST_OK, ST_OK, '0, 0);
+    send_expect(2, 21, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.21.0F 2.20.0F");
+    send_expect(2, 22, 0, 1'b0, 1'b1, ST_OK, ST_PRIOR, '0, 0);
+    expect_list("2.22.0F 2.21.0F 2.20.0F");
+    // Three drops before b23
+    send_expect(2, 23, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[4].data, 3);
+    expect_list("");
+    send_expect(2, 24, 0, 1'b0, 1'b1, ST_OK, ST_OK, b[5].data, 0);
+    send_expect(2, 25, 0, 1'b1, 1'b1, ST_OK, ST_OK, b[6].data, 0);
+    expect_clean(3, drops);
     drain();
 
     // Lost beat of v3, two tags by turns, b5 sent twice: v6 consumes the copy
