@@ -272,18 +272,18 @@ module dmd_vin_prior
   // Entries behind a vector that takes the head and joins, for a matching and
   // a differing beat. Weak entries are older than firm ones, so removing the
   // weak entries or the oldest one clears valid bits at the old end only, and
-  // the tags shift as on any join.
+  // the tags shift as on any join. A refusal keeps the firm entries, as a
+  // consumed differing beat does unless it equals the oldest weak entry.
   always_comb begin
     match_rest  = '0;
-    differ_rest = '0;
+    differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_weak_q[LATE_KEPT-1:0];
     if (oldest_weak_hit) begin
       match_rest  = late_valid_q[LATE_KEPT-1:0] & ~late_oldest[LATE_KEPT-1:0];
       differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_oldest[LATE_KEPT-1:0];
     end else if (refused_q) begin
-      match_rest  = late_valid_q[LATE_KEPT-1:0];
-      differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_weak_q[LATE_KEPT-1:0];
-    end else if (head_repeat) begin
-      differ_rest = late_valid_q[LATE_KEPT-1:0] & ~late_weak_q[LATE_KEPT-1:0];
+      // The refusing vector joined last and nothing joins while its beat
+      // waits, so its entry is the newest. It alone stays, and turns weak.
+      match_rest = LATE_KEPT'(late_valid_q[0]);
     end
   end
 
