@@ -99,6 +99,7 @@ module dmd_vin_prior_ref
   logic       [        LATE-1:0]                   firm_hit;
   logic                                            mismatch;
   logic                                            own_beat;
+  logic                                            refuser_only;
   logic                                            pop;
 
   assign accept = prior_tvalid && prior_tready;
@@ -156,9 +157,10 @@ module dmd_vin_prior_ref
   assign ref_join_weak    = ref_take && ref_oldest_hit && ref_match;
   assign ref_harden       = ref_take && ref_oldest_hit && !ref_match;
   assign own_beat         = ref_take && !ref_oldest_hit && ref_match;
-  assign ref_weaken       = ref_join_weak || (own_beat && refused_q);
-  assign ref_empty        = ref_refuse || (own_beat && !refused_q);
-  assign ref_shed         = ref_consume && !ref_oldest_hit && !ref_match;
+  assign refuser_only     = own_beat && refused_q;
+  assign ref_weaken       = ref_join_weak || refuser_only;
+  assign ref_empty        = own_beat && !refused_q;
+  assign ref_shed         = mismatch && !ref_oldest_hit;
   assign ref_enlist       = mismatch || ref_beatless || ref_weaken;
 
   // ---------------------------------------------------------------------------
@@ -260,6 +262,11 @@ module dmd_vin_prior_ref
     end
     if (ref_empty) begin
       late_valid_d = '0;
+    end
+
+    // The refusing vector joined last and nothing has changed the list since
+    if (refuser_only) begin
+      late_valid_d = late_valid_d & LATE'(1);
     end
     if (ref_shed) begin
       late_valid_d = late_valid_d & ~late_weak_q;
