@@ -956,14 +956,16 @@ class Model:
             # list changes. The weak entries are the beats still expected if
             # a refused beat belonged to no vector, in order.
             if kind == "K":
-                self.late.clear()
+                self.late = [entry for entry in self.late if not entry[1]]
                 self._join_late((ctx, tone, gen))
             elif self._oldest_weak(beat_tag):
                 del self.late[0]
                 self.late = [(entry_tag, not mismatch) for entry_tag, _ in self.late]
                 self._join_late((ctx, tone, gen), weak=not mismatch)
             elif not mismatch and self.refused:
-                self.late = [(entry_tag, True) for entry_tag, _ in self.late]
+                # The refusing vector joined last, and no beat can be
+                # dropped while a refused beat is at the head.
+                self.late = [(self.late[-1][0], True)]
                 self._join_late((ctx, tone, gen))
             elif not mismatch:
                 self.late.clear()
