@@ -60,6 +60,11 @@ SERIES_BREAK_CHANCE = 0.3
 FAULT_SPACING = 4
 PACKET_ORDERS = ((0, 1, 2), (1, 2, 0), (2, 0, 1))
 
+# two beats for no vector in a row
+TWO_BEATS_SEED = "pairing_fault_poplar"
+TWO_BEATS_RUNS = 1600
+TWO_BEATS_TAG_MODES = ("two", "three", "four", "distinct")
+
 # full-flow cases
 HOLD_LIMIT = 500
 CASE_VECTORS = 80
@@ -81,6 +86,7 @@ class Outcome:
     kind: str
     drops: int = 0
     taken: Beat = None
+    late: list = None
 
     @property
     def status(self):
@@ -100,31 +106,41 @@ class Reference:
         self.fifo = []
         self.last_accepted = None
         self.refused = False
+        self.refuser = None
         self.late = []
         self.owed = 0
         self.owner = None
+        self.vectors = 0
 
     def accept(self, beat):
         repeat = self.last_accepted == (beat.tag, beat.data)
         self.last_accepted = (beat.tag, beat.data)
         self.fifo.append((beat, repeat))
 
-    # list entries ``(tag, firm)``, oldest first
+    # list entries ``(tag, firm, vector)``, oldest first, each with the
+    # number of the vector that joined
+    @property
+    def entries(self):
+        return [(tag, firm) for tag, firm, _ in self.late]
+
     def firm(self, tag):
-        return any(entry == tag and firm for entry, firm in self.late)
+        return (tag, True) in self.entries
 
     def oldest_weak(self, tag):
-        return bool(self.late) and self.late[0] == (tag, False)
+        return self.entries[:1] == [(tag, False)]
 
     def join(self, tag, expiry=False, firm=True):
         if len(self.late) == LATE_ENTRIES:
-            _, pushed_firm = self.late.pop(0)
+            _, pushed_firm, _ = self.late.pop(0)
             if expiry and pushed_firm:
                 self.owed = min(OWED_LIMIT, self.owed + 1)
-        self.late.append((tag, firm))
+        self.late.append((tag, firm, self.vectors))
 
     def mark(self, firm):
-        self.late = [(entry, firm) for entry, _ in self.late]
+        self.late = [(entry, firm, vector) for entry, _, vector in self.late]
+
+    def remove_weak(self):
+        self.late = [entry for entry in self.late if entry[1]]
 
     def head_late(self):
         return bool(self.fifo) and (self.owed > 0 or self.firm(self.fifo[0][0].tag))
@@ -139,7 +155,7 @@ class Reference:
             if self.owed:
                 self.owed -= 1
                 continue
-            oldest = self.late.index((beat.tag, True))
+            oldest = self.entries.index((beat.tag, True))
             del self.late[: oldest + 1]
 
     def vector(self, tag, prior, expire=False):
@@ -161,7 +177,8 @@ class Reference:
         # refusal
         if not (matches or suspect or self.refused):
             self.refused = True
-            self.late = []
+            self.refuser = self.vectors
+            self.remove_weak()
             self.join(tag)
             return self.own(Outcome("K"))
 
@@ -172,21 +189,23 @@ class Reference:
             self.mark(firm=not matches)
             self.join(tag, firm=not matches)
         elif matches and self.refused:
-            self.mark(firm=False)
+            self.late = [(entry, False, vector) for entry, _, vector in self.late if vector == self.refuser]
             self.join(tag)
         elif matches:
             self.late = []
         else:
-            self.late = [(entry, firm) for entry, firm in self.late if firm]
+            self.remove_weak()
             self.join(tag)
         self.refused = False
         return self.own(Outcome("T", taken=beat) if matches else Outcome("M"))
 
     def own(self, outcome):
         # every weak entry is older than every firm entry
-        firm = [firm for _, firm in self.late]
+        firm = [firm for _, firm in self.entries]
         assert firm == sorted(firm)
+        outcome.late = self.entries
         self.owner = outcome
+        self.vectors += 1
         return outcome
 
 
@@ -494,11 +513,12 @@ def exception_of(traffic, fault):
 TWO_BEFORE = "taken for the beat of w - 2"
 
 
-def taken_for_two_before(traffic, fault, kinds):
+def taken_for_two_before(traffic, fault, prior_outcomes):
     """The later fault that section 5.4 names: a vector u refuses a beat that u + 1 consumes
     as its own, w is the first vector from u + 2 on that breaks the alternation, no vector
-    from u + 2 to w - 1 gets a PRIOR record, and the fault at w puts a beat with the tag of
-    w - 2 at the head. ``kinds`` are the pairing kinds of the PRIOR vectors."""
+    from u + 2 to w - 1 gets a PRIOR record, no beat is dropped as late from the consumption
+    by u + 1 to the admission of w, and the fault at w puts a beat with the tag of w - 2 at
+    the head. ``prior_outcomes`` are the outcomes of the PRIOR vectors."""
     tags = traffic.prior_tags()
     w = fault.v
     if w < 2:
@@ -506,11 +526,26 @@ def taken_for_two_before(traffic, fault, kinds):
     head = {"lost": fault.after, "wrong": fault.beat, "extra": fault.beat}.get(fault.kind)
     if head is None or head.tag != tags[w - 2]:
         return False
+    kinds = [outcome.kind for outcome in prior_outcomes]
     for u in range(w - 1):
         if kinds[u] == "K" and kinds[u + 1] == "T" and breaker(tags, u + 2) == w \
-                and not any(kind in "KMN" for kind in kinds[u + 2 : w]):
+                and not any(kind in "KMN" for kind in kinds[u + 2 : w]) \
+                and not any(outcome.drops for outcome in prior_outcomes[u + 1 : w]):
             return True
     return False
+
+
+def two_before_violations(traffic, prior_outcomes, fault):
+    """What section 5.4 states of the named later fault: w consumes the beat with a PRIOR
+    record and joins the list with w - 1 as firm entries."""
+    tags = traffic.prior_tags()
+    w = fault.v
+    broken = []
+    if prior_outcomes[w].kind != "M":
+        broken.append(f"w = {w} does not consume the beat with a PRIOR record: {prior_outcomes[w].line()}")
+    elif not {(tags[w - 1], True), (tags[w], True)} <= set(prior_outcomes[w].late):
+        broken.append(f"w - 1 and w = {w} are not firm entries after w: {prior_outcomes[w].late}")
+    return broken
 
 
 def recovered_from(traffic, fault):
@@ -527,8 +562,9 @@ def recovered_from(traffic, fault):
     return v + 4
 
 
-def fault_violations(traffic, prior_outcomes, fault, end):
-    """Statements for one fault that the outcomes of PRIOR vectors v to ``end`` - 1 break."""
+def fault_violations(traffic, prior_outcomes, fault, end, named=True):
+    """Statements for one fault that the outcomes of PRIOR vectors v to ``end`` - 1 break,
+    those of its fault kind alone when not ``named``."""
     tags = traffic.prior_tags()
     v = fault.v
     window = range(v, end)
@@ -547,7 +583,7 @@ def fault_violations(traffic, prior_outcomes, fault, end):
 
     records = {j for j in window if prior_outcomes[j].status == PRIOR}
     broken = []
-    kind = exception_of(traffic, fault)
+    kind = exception_of(traffic, fault) if named else None
 
     def one_beat_bounds():
         # one wrong or extra beat, the repeat taken for a stray beat included
@@ -617,22 +653,22 @@ class Check:
     named: list
     checked: int
     recovered: int = None
-    consumed_at_w: bool = None
+    recovers_as_one_fault: bool = None
 
 
 def check_statements(traffic, outcomes, stop=None):
     """Every fault against the statements for one fault, vector v of each fault to that of the next.
 
     The named later fault that section 5.4 calls taken for the beat of w - 2
-    ends the check, because nothing after it is stated, and whether w consumes
-    the beat with a PRIOR record is returned for the tests of that statement.
+    is checked against what the text states of it and ends the check, because
+    nothing after it is stated. Whether it recovers as one fault all the same
+    is returned, to count that part of the named traffic.
     ``recovered`` is the vector from which the statements have every vector
     take its own beat after the last fault, None where they state none. The
     check of the last fault ends before PRIOR vector ``stop``, where a stall
     begins.
     """
     prior_outcomes = prior_only(traffic, outcomes)
-    kinds = [o.kind for o in prior_outcomes]
     count = len(prior_outcomes) if stop is None else stop
     faults = traffic.faults
     broken, named = [], []
@@ -645,9 +681,12 @@ def check_statements(traffic, outcomes, stop=None):
     for index, fault in enumerate(faults):
         end = faults[index + 1].v if index + 1 < len(faults) else count
         kind = exception_of(traffic, fault)
-        if taken_for_two_before(traffic, fault, kinds):
+        if taken_for_two_before(traffic, fault, prior_outcomes):
             named.append(TWO_BEFORE + (f", also {kind}" if kind else ""))
-            return Check(broken, named, index + 1, consumed_at_w=kinds[fault.v] == "M")
+            for line in two_before_violations(traffic, prior_outcomes, fault):
+                broken.append(f"{fault.kind} at v{fault.v}: {line}")
+            recovers = not fault_violations(traffic, prior_outcomes, fault, end, named=False)
+            return Check(broken, named, index + 1, recovers_as_one_fault=recovers)
         if kind == "lost between equal beats" and alternate(traffic.prior_tags(), fault.v - 1, fault.v + 2):
             kind += ", alternating"
         named.append(kind)
@@ -891,8 +930,10 @@ def check_series(series):
         for kind in check.named:
             if kind is not None:
                 named[kind] = named.get(kind, 0) + 1
-        if check.consumed_at_w is not None:
-            key = "w consumes the beat" if check.consumed_at_w else "w refuses the beat"
+            if kind is not None and kind.startswith(TWO_BEFORE):
+                named[TWO_BEFORE + ", all"] = named.get(TWO_BEFORE + ", all", 0) + 1
+        if check.recovers_as_one_fault:
+            key = TWO_BEFORE + ", recovers as one fault"
             named[key] = named.get(key, 0) + 1
         modes[tag_mode] = modes.get(tag_mode, 0) + len(traffic.faults)
     return seen, named, modes
@@ -904,7 +945,7 @@ def test_faults_one_after_another_recover():
     assert seen["runs"] == SERIES_RUNS and seen["checked faults"] >= 2 * SERIES_RUNS
     assert seen["stalls"] >= SERIES_RUNS // 5 and seen["expiries"] >= SERIES_RUNS
     assert set(modes) == set(SERIES_TAG_MODES)
-    assert named.get(TWO_BEFORE, 0) >= 40 and named.get("w consumes the beat", 0) >= 25
+    assert named.get(TWO_BEFORE + ", all", 0) >= 30 and named.get(TWO_BEFORE + ", recovers as one fault", 0) >= 5
     assert named.get("lost between equal beats", 0) >= 100 and named.get("extra beat in an alternation", 0) >= 100
 
 
@@ -914,7 +955,76 @@ def test_faults_at_the_least_spacing_recover():
     print(f"faults at the least spacing: {seen}, named traffic {named}, faults by tags {modes}")
     assert seen["runs"] == SPACED_RUNS and seen["checked faults"] >= 2 * SPACED_RUNS
     assert set(modes) == set(SERIES_TAG_MODES)
-    assert named.get(TWO_BEFORE, 0) >= 10 and named.get("w consumes the beat", 0) >= 10
+    assert named.get(TWO_BEFORE + ", all", 0) >= 10 and named.get(TWO_BEFORE + ", recovers as one fault", 0) >= 5
+
+
+# ----------------------------------------------------------------------------
+# Two beats for no vector in a row
+# ----------------------------------------------------------------------------
+def draw_two_beats(rng, tag_mode, data_mode, clear):
+    """PRIOR vectors with two beats of tags of no PRIOR vector and of different LLRs ahead of
+    the beat of v, sent for two PRIOR-clear vectors in front of v when ``clear``. Returns the
+    traffic and v."""
+    gens = [rng.randrange(4) for _ in range(CONTEXTS)]
+    tags = draw_tag_sequence(rng, rng.randint(*PRIOR_VECTORS), tag_mode, gens)
+    stream = Stream(rng, tags, gens, data_mode)
+    v = rng.randrange(1, len(tags) - 10)
+    strays = []
+    while len(strays) < 2:
+        ctx = rng.randrange(CONTEXTS)
+        tag = ctx, rng.randrange(TONE_RANGE), gens[ctx]
+        if tag not in tags:
+            strays.append(tag)
+    if rng.random() < 0.5:
+        strays[1] = strays[0]
+    beats = [Beat(tag, stream.fresh_data(), ("extra", v)) for tag in strays]
+    index = stream.position(stream.own[v])
+    stream.beats[index:index] = beats
+    traffic = stream.traffic([Fault("extra", v, beat) for beat in beats])
+    if clear:
+        at = [i for i, (_, prior) in enumerate(traffic.vectors) if prior][v]
+        traffic.vectors[at:at] = [(tag, False) for tag in strays]
+    return traffic, v
+
+
+def two_beats_violations(traffic, outcomes, v):
+    """Four PRIOR records, v and v + 2 refusing the two beats and v + 1 and v + 3 consuming
+    them, the beats of v to v + 3 dropped as late, and every other PRIOR vector with its own beat."""
+    prior_outcomes = prior_only(traffic, outcomes)
+    broken = []
+    lines = [o.line() for o in prior_outcomes[v : v + 4]]
+    if lines != ["K 0", "M 0", "K 0", "M 4"]:
+        broken.append(f"v to v + 3 = {v} to {v + 3}: {lines}")
+    others = [j for j, o in enumerate(prior_outcomes) if not v <= j < v + 4
+              and not (o.status == OK and o.taken is traffic.own[j])]
+    if others:
+        broken.append(f"vectors {others} do not take their own beats")
+    return broken
+
+
+def test_two_beats_for_no_vector_in_a_row_recover():
+    # Section 5.4 states no outcome for two faults closer than four vectors.
+    # The pairing gives these beats the four PRIOR records of design review
+    # row S5: the refusals keep the firm entries, so the list holds v to v + 3
+    # when their beats arrive.
+    rng = random.Random(TWO_BEATS_SEED)
+    seen = {}
+    for index in range(TWO_BEATS_RUNS):
+        tag_mode = TWO_BEATS_TAG_MODES[index % len(TWO_BEATS_TAG_MODES)]
+        clear = index // len(TWO_BEATS_TAG_MODES) % 2 == 1
+        traffic, v = draw_two_beats(rng, tag_mode, rng.choice(DATA_MODES), clear)
+        outcomes = reference_run(traffic, expire=False)
+        assert outcomes is not None, describe(traffic)
+        broken = two_beats_violations(traffic, outcomes, v)
+        assert not broken, describe(traffic) + "\n" + "\n".join(broken)
+        lines, records = model_run(traffic, expire=False)
+        found = differences(traffic, outcomes, lines, records)
+        assert not found, describe(traffic) + "\n" + "\n".join(found[:6])
+        one_tag = traffic.faults[0].beat.tag == traffic.faults[1].beat.tag
+        key = tag_mode, "clear" if clear else "stray", "one tag" if one_tag else "two tags"
+        seen[key] = seen.get(key, 0) + 1
+    print(f"two beats for no vector in a row: {dict(sorted(seen.items()))}")
+    assert len(seen) == 4 * len(TWO_BEATS_TAG_MODES) and min(seen.values()) >= TWO_BEATS_RUNS // 40
 
 
 # ----------------------------------------------------------------------------
@@ -984,7 +1094,7 @@ def stepped_run(traffic):
     steps = []
     for tag, prior in traffic.vectors:
         outcome = reference.vector(tag, prior)
-        steps.append((outcome, list(reference.late), reference.fifo[0][0] if reference.fifo else None))
+        steps.append((outcome, reference.entries, reference.fifo[0][0] if reference.fifo else None))
     return steps
 
 
@@ -1043,42 +1153,38 @@ def test_later_fault_at_the_break_of_an_alternation():
     weak, firm = False, True
 
     # After a lost beat the weak entries hold A and B until w, which meets
-    # a beat equal to the oldest and consumes it with a PRIOR record. The
-    # beats of w - 1 and w are then dropped as late.
+    # a beat equal to the oldest and consumes it with a PRIOR record. w - 1
+    # and w join as firm entries, and their beats are dropped as late.
     traffic = lost_then_break()
     steps = stepped_run(traffic)
     outcomes = [outcome for outcome, _, _ in steps]
-    kinds = [o.kind for o in outcomes]
-    assert taken_for_two_before(traffic, traffic.faults[1], kinds)
+    assert taken_for_two_before(traffic, traffic.faults[1], outcomes)
     check = check_statements(traffic, outcomes)
-    assert not check.broken and check.named == [None, TWO_BEFORE] and check.consumed_at_w
+    assert not check.broken and check.named == [None, TWO_BEFORE] and not check.recovers_as_one_fault
+    assert steps[4][1] == [(a, weak), (b, firm)]
     assert steps[6][1] == [(a, weak), (b, weak)] and steps[6][2].tag == a
     assert [o.line() for o in outcomes[3:8]] == ["K 0", "T 0", "T 0", "T 0", "M 2"]
     assert steps[7][1] == [(b, firm), (c, firm)]
     assert not differences(traffic, outcomes, *model_run(traffic))
 
-    # The same later fault after a wrong tag, which section 5.4 names too:
-    # the own beat of u + 1 is dropped as late and takes the weak entry of u
-    # with it, so w refuses the next beat and w + 1 consumes it, the outcome
-    # of one lost beat
+
+def test_later_fault_after_a_late_drop_recovers_as_one_fault():
+    # u + 1 consumes the wrong-tagged beat of u as its own, and its own beat
+    # is then dropped as late with the weak entry of u. The drop settles the
+    # reading, so the traffic is not named: w refuses the next beat and w + 1
+    # consumes it, the outcome of one lost beat.
     traffic = wrong_tag_then_break()
     steps = stepped_run(traffic)
     outcomes = [outcome for outcome, _, _ in steps]
-    kinds = [o.kind for o in outcomes]
-    assert taken_for_two_before(traffic, traffic.faults[1], kinds)
-    assert steps[3][1] == [((0, 20, 0), weak), (b, firm)] and steps[5][1] == []
-    assert kinds[2:8] == ["K", "T", "T", "T", "K", "T"]
+    b = (0, 21, 0)
+    assert steps[3][1] == [((0, 20, 0), False), (b, True)]
+    assert outcomes[3].line() == "T 1" and steps[5][1] == []
+    assert not taken_for_two_before(traffic, traffic.faults[1], outcomes)
+    check = check_statements(traffic, outcomes)
+    assert not check.broken and check.named == [None, None]
+    assert [o.kind for o in outcomes[2:8]] == ["K", "T", "T", "T", "K", "T"]
     assert {j for j, o in enumerate(outcomes) if o.status == PRIOR} == {2, 6}
-    assert not fault_violations(traffic, outcomes, traffic.faults[1], len(outcomes))
     assert not differences(traffic, outcomes, *model_run(traffic))
-
-
-@pytest.mark.xfail(strict=True, reason="section 5.4 names a later fault after a wrong-tagged beat that u + 1 "
-                                       "consumes as its own, which the rule pairs as one lost beat")
-def test_named_later_fault_after_a_wrong_tag_is_consumed_by_w():
-    traffic = wrong_tag_then_break()
-    outcomes = reference_run(traffic)
-    assert outcomes[6].kind == "M"
 
 
 def extra_beat_at_the_break():
@@ -1090,29 +1196,37 @@ def extra_beat_at_the_break():
 
 
 def test_extra_beat_at_the_break_is_consumed_by_w():
-    # The traffic is both named later fault and extra beat in an
-    # alternation. The extra beat equals the oldest weak entry, so w
-    # consumes it with a PRIOR record, the beat of w is dropped as late and
-    # w + 1 on take their own beats.
+    # The extra beat equals the oldest weak entry, so w consumes it with a
+    # PRIOR record, the beat of w is dropped as late with the entries of
+    # w - 1 and w, and w + 1 on take their own beats.
     traffic = extra_beat_at_the_break()
     steps = [step for step in stepped_run(traffic) if step[0].kind != "-"]
     outcomes = [outcome for outcome, _, _ in steps]
     extra = traffic.faults[1]
-    assert taken_for_two_before(traffic, extra, [o.kind for o in outcomes])
-    assert exception_of(traffic, extra) == "extra beat in an alternation"
+    assert taken_for_two_before(traffic, extra, outcomes)
     assert steps[6][1] == [((0, 20, 0), False), ((0, 21, 0), False)] and steps[6][2] is extra.beat
-    assert outcomes[7].line() == "M 1"
+    assert outcomes[7].line() == "M 1" and outcomes[7].late == [((0, 21, 0), True), ((0, 22, 0), True)]
     assert {j for j, o in enumerate(outcomes) if o.status == PRIOR} == {3, 7}
     assert all(o.taken is traffic.own[j] for j, o in enumerate(outcomes) if j not in (3, 7))
     assert not differences(traffic, reference_run(traffic), *model_run(traffic))
 
 
-@pytest.mark.xfail(strict=True, reason="section 5.4 names this traffic twice, as an extra beat in an "
-                                       "alternation that w + 1 takes and as a later fault that w consumes")
-def test_extra_beat_at_the_break_follows_the_alternation_statement():
+def test_extra_beat_at_the_break_follows_the_later_fault_statement():
+    # The extra beat carries the tag of w + 1 where w to w + 3 alternate, so
+    # the sentence on a beat for a vector with PRIOR clear would take it for
+    # a lost beat that w + 1 takes with status OK. The later-fault reading
+    # comes first: w consumes it with a PRIOR record, and this traffic still
+    # recovers as one fault does.
     traffic = extra_beat_at_the_break()
-    outcomes = prior_only(traffic, reference_run(traffic))
-    assert not fault_violations(traffic, outcomes, traffic.faults[1], len(outcomes))
+    outcomes = reference_run(traffic)
+    extra = traffic.faults[1]
+    assert exception_of(traffic, extra) == "extra beat in an alternation"
+    check = check_statements(traffic, outcomes)
+    assert not check.broken and check.named == [None, TWO_BEFORE + ", also extra beat in an alternation"]
+    assert check.recovers_as_one_fault
+    prior_outcomes = prior_only(traffic, outcomes)
+    assert prior_outcomes[8].taken is traffic.own[8]
+    assert fault_violations(traffic, prior_outcomes, extra, len(prior_outcomes))
 
 
 # ----------------------------------------------------------------------------

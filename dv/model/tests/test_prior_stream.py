@@ -315,25 +315,30 @@ def test_long_stall_with_repeating_tags_recovers():
     assert not model.contexts[0].failed
 
 
-def test_two_stray_beats_in_a_row_leave_the_streams_unpaired():
-    beats = [((0, 0, 0), 0), ((0, 1, 0), 1), ((0, 12, 0), 100), ((0, 13, 0), 101)]
-    beats += [((0, tone, 0), tone) for tone in range(2, 12)]
-    model = fed_model([((0, tone, 0), True) for tone in range(12)], beats)
-    # Vectors 2 and 3 take the first stray beat and 4 and 5 the second. The
-    # refusal of the second empties the list, so beats 2 and 3 are not late,
-    # and from then on each pair of vectors refuses and consumes one beat.
-    assert [make_case.pairing_line(entry) for entry in model.pairing] == ["T 0"] * 2 + ["K 0", "M 0"] * 5
-    assert model.late == [((0, 10, 0), False), ((0, 11, 0), False)]
-    assert [top.tuser_fields(beat[0])[1] for beat in model.prior_fifo] == [5, 6, 7, 8]
+def test_two_stray_beats_in_a_row_recover():
+    case, (link,) = setup("two_stray_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    strays = [vector(case, link, 0, tone) for tone in (12, 13)]
+    send_vectors(case, items)
+    send_beats(case, items[:2] + strays + items[2:])
+    records, model = run(case)
+    # Vectors 2 and 3 take the first stray and 4 and 5 the second. The
+    # refusals keep the firm entries, so the list holds 2 to 5, beats 2 to 5
+    # are dropped and vector 6 consumes its own.
+    expect(records, items, {2, 3, 4, 5})
+    assert kinds(model)[:7] == ["T 0", "T 0", "K 0", "M 0", "K 0", "M 4", "T 0"]
 
 
-def test_beats_of_two_prior_clear_vectors_leave_the_streams_unpaired():
-    vectors = [((0, tone, 0), tone not in (2, 3)) for tone in range(12)]
-    model = fed_model(vectors, [(tag, tone) for tone, (tag, _) in enumerate(vectors)])
-    # vectors 4 and 5 take beat 2, and the refusal of beat 3 by vector 6
-    # empties the list, so beats 4 and 5 are not late
-    assert [make_case.pairing_line(entry) for entry in model.pairing] == ["T 0"] * 2 + ["-"] * 2 + ["K 0", "M 0"] * 4
-    assert [top.tuser_fields(beat[0])[1] for beat in model.prior_fifo] == [6, 7, 8, 9]
+def test_beats_of_two_prior_clear_vectors_recover():
+    case, (link,) = setup("two_clear_beats", [16])
+    items = [vector(case, link, 0, tone) for tone in range(12)]
+    items[2]["prior"] = items[3]["prior"] = False
+    send_vectors(case, items)
+    send_beats(case, items)
+    records, model = run(case)
+    # vectors 4 to 7 take beats 2 and 3, and their own beats are late
+    expect(records, items, {4, 5, 6, 7})
+    assert kinds(model)[:9] == ["T 0", "T 0", "-", "-", "K 0", "M 0", "K 0", "M 4", "T 0"]
 
 
 def test_wrong_tag_of_the_next_vector_gives_one_prior_record():
@@ -468,22 +473,6 @@ def expire(model, vector_tag):
     tuser = top.make_tuser(*vector_tag, prior=True)
     assert model.vec_decision(tuser) == "held"
     model.admit(tuser, 0, 0, OK, beat=False)
-
-
-def fed_model(vectors, beats):
-    """The model after ``vectors`` ``(tag, prior)``, each beat ``(tag, data)`` offered while
-    the FIFO has room."""
-    model = ready_model()
-    sent = 0
-    for vector_tag, prior in vectors:
-        while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent][0]), 0, beats[sent][1]):
-            sent += 1
-        tuser = top.make_tuser(*vector_tag, prior)
-        assert model.vec_decision(tuser) == OK
-        model.admit(tuser, 0, 0, OK)
-    while sent < len(beats) and model.prior_beat(top.make_tuser(*beats[sent][0]), 0, beats[sent][1]):
-        sent += 1
-    return model
 
 
 def test_repeat_mark_compares_tag_and_data():
@@ -703,22 +692,42 @@ def test_repeat_mismatch_removes_the_weak_entries():
     assert model.pairing[-1] == ["M", 1]
 
 
-def test_refusal_empties_the_list():
+def test_refusal_removes_the_weak_entries():
     model = ready_model()
     offer_beat(model, (0, 1, 0), 10)
     offer_vector(model, (0, 0, 0))
     offer_vector(model, (0, 1, 0))
     assert model.late == [((0, 0, 0), True), ((0, 1, 0), False)]
-    # a beat of tone 5 fits no entry and vector 2 refuses it
+    # a beat of tone 5 fits no entry and vector 2 refuses it. The weak entry
+    # leaves, the firm one stays and vector 2 joins as a firm entry.
     offer_beat(model, (0, 5, 0), 50)
     assert not model.head_suspect()
     assert offer_vector(model, (0, 2, 0)).status == PRIOR
-    assert model.refused and model.late == [((0, 2, 0), False)]
+    assert model.refused and model.late == [((0, 1, 0), False), ((0, 2, 0), False)]
 
-    # the entry of tone 1 is gone, so a later beat of tone 1 is not late
+    # vector 3 consumes the refused beat, and a later beat of tone 1 is
+    # dropped as late on the firm entry
     assert offer_vector(model, (0, 3, 0)).status == PRIOR
     offer_beat(model, (0, 1, 0), 11)
-    assert model.late == [((0, 2, 0), False), ((0, 3, 0), False)] and len(model.prior_fifo) == 1
+    assert model.late == [((0, 2, 0), False), ((0, 3, 0), False)] and model.prior_fifo == []
+    assert model.pairing[-1] == ["M", 1]
+
+
+def test_refused_match_keeps_only_the_refusing_entry():
+    model = ready_model()
+    offer_beat(model, (0, 9, 0), 90)
+    assert offer_vector(model, (0, 0, 0)).status == PRIOR
+    assert offer_vector(model, (0, 1, 0)).status == PRIOR
+    assert model.late == [((0, 0, 0), False), ((0, 1, 0), False)]
+    # vector 2 refuses the beat of vector 3 and joins the two firm entries
+    offer_beat(model, (0, 3, 0), 30)
+    assert offer_vector(model, (0, 2, 0)).status == PRIOR
+    assert model.late == [((0, 0, 0), False), ((0, 1, 0), False), ((0, 2, 0), False)]
+    # vector 3 consumes it as its own: the list keeps only the entry of
+    # vector 2, weak, and vector 3 joins as a firm entry
+    assert offer_vector(model, (0, 3, 0)).status == OK
+    assert model.late == [((0, 2, 0), True), ((0, 3, 0), False)]
+    assert [kind for kind, _ in model.pairing] == ["K", "M", "K", "T"]
 
 
 # ----------------------------------------------------------------------------
@@ -968,10 +977,11 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
     accepts, leaves, admitted = [], [], []
     seen = {"owed drops": 0, "entry drops": 0, "weak entry drops": 0, "drops past an equal weak entry": 0,
             "owing push-outs": 0, "weak push-outs": 0, "refused matches": 0, "oldest weak matches": 0,
-            "oldest weak mismatches": 0, "weak entries removed": 0, "suspect mismatches": 0,
-            "repeat matches": 0}
+            "oldest weak mismatches": 0, "weak entries removed": 0, "weak entries refused": 0,
+            "suspect mismatches": 0, "repeat matches": 0}
     last = None
     refused = False
+    refuser = None
     owed = 0
     owner = None
     hold = 0
@@ -1031,21 +1041,23 @@ def cycle_stream(vectors, beats, rng, vector_chance, beat_chance, limit, stall=N
             taken.append((len(admitted) - 1, head["data"]))
         joins = kind in ("K", "M", "N")
         joins_weak = False
-        if kind == "K":
-            late = []
-        elif kind in ("T", "M") and oldest_weak:
+        if kind in ("T", "M") and oldest_weak:
             seen["oldest weak matches" if kind == "T" else "oldest weak mismatches"] += 1
             late = [(entry, kind == "T") for entry, _ in late[1:]]
             joins, joins_weak = True, kind == "T"
         elif kind == "T" and refused:
+            # only the entry of the refusing vector stays, weak
             seen["refused matches"] += 1
-            late = [(entry, True) for entry, _ in late]
+            assert late[-1] == (refuser, False)
+            late = [(refuser, True)]
             joins = True
         elif kind == "T":
             late.clear()
-        elif kind == "M":
-            seen["weak entries removed"] += any(weak for _, weak in late)
+        elif kind in ("K", "M"):
+            seen["weak entries removed" if kind == "M" else "weak entries refused"] += any(weak for _, weak in late)
             late = [(entry, weak) for entry, weak in late if not weak]
+        if kind == "K":
+            refuser = vector_tag
         if joins:
             if len(late) == top.LATE_DEPTH:
                 _, pushed_weak = late.pop(0)
@@ -1135,7 +1147,7 @@ def test_cycle_level_pairing_agrees_with_the_model():
     rng = random.Random("prior_cycle_agreement")
     seen = {}
     compared = 0
-    for _ in range(150):
+    for _ in range(300):
         vectors, beats = random_streams(rng)
         expected = model_pairing(vectors, beats)
         for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
@@ -1151,7 +1163,7 @@ def test_cycle_level_pairing_agrees_with_the_model():
                 seen[name] = seen.get(name, 0) + count
     assert compared >= 300
     assert seen["suspect mismatches"] >= 50 and seen["oldest weak matches"] >= 50 and seen["refused matches"] >= 50
-    assert seen["oldest weak mismatches"] >= 20
+    assert seen["oldest weak mismatches"] >= 20 and seen["weak entries refused"] >= 5
     assert seen["repeat matches"] >= 10 and seen["weak entry drops"] >= 10
 
 
@@ -1252,6 +1264,27 @@ def test_cycle_level_two_lost_beats_in_rotating_packets():
         assert departures_from_lines(pairing, accepts, admitted) == leaves
         assert all(index == data for index, data in taken) and len(taken) == 79
         assert counts["refused matches"] == 2 and counts["oldest weak matches"] == 3
+
+
+def test_cycle_level_two_stray_beats_in_a_row():
+    # Two beats of tags of no vector stand before beat 4, in two-tone and in
+    # distinct-tone traffic. Vectors 4 to 7 take them with PRIOR records and
+    # the beats of 4 to 7 are dropped as late.
+    rng = random.Random("prior_cycle_two_strays")
+    expected = [["T", 0]] * 4 + [["K", 0], ["M", 0], ["K", 0], ["M", 4]] + [["T", 0]] * 16
+    for period in (2, 24):
+        vectors = [((0, i % period, 0), True) for i in range(24)]
+        beats = [(tag, index) for index, (tag, _) in enumerate(vectors)]
+        beats[4:4] = [((1, 30, 0), 100), ((1, 31, 0), 101)]
+        assert model_pairing(vectors, beats) == expected
+        for vector_chance, beat_chance in ((1.0, 1.0), (0.3, 0.6), (0.7, 0.2)):
+            taken = []
+            pairing, accepts, leaves, admitted, _ = cycle_stream(vectors, beats, rng, vector_chance, beat_chance, 0,
+                                                                 taken=taken)
+            assert pairing == expected
+            assert departures_from_lines(pairing, accepts, admitted) == leaves
+            assert [index for index, _ in taken] == [0, 1, 2, 3] + list(range(8, 24))
+            assert all(index == data for index, data in taken)
 
 
 def test_cycle_level_repeat_in_an_alternation_removes_the_weak_entries():
