@@ -254,6 +254,10 @@ One prior fault gives the outcome stated for it              Model tests, 2,500 
 Faults four vectors apart each give that outcome, unless     Model tests, 5,000 random runs of two to
 the traffic is named                                         four faults, two lost beats in rotating
                                                              packets
+The named later fault is consumed by w, and w - 1 and w      Model tests, the runs of several faults,
+join as firm entries                                         worked traffic
+Two beats for no vector in a row give four PRIOR records,    Model tests, 1,600 random runs, two
+and every later vector takes its own beat                    full-flow runs
 ===========================================================  ============================================
 
 The prior pairing is checked in the model tests against two references
@@ -265,14 +269,22 @@ that section have every vector take its own beat again after the fault
 before it and at least four vectors with PRIOR set after the first vector of
 that fault. The vectors with PRIOR set take two, three or four tags in turn
 or distinct tags, in the runs of several faults also three tags in packets of
-rotating order, and their LLRs are drawn per vector or per tag. A third of the runs of several faults end in a
-stall after the last recovery, and the beats of its vectors must all be
-dropped as late. Traffic that section 5.4 names is told from the traffic and
-the pairing kinds, and it is counted instead of being held to the outcome of
-one fault. Both references must give the model's pairing and records on
-every run. The seeds are named ``pairing_fault_<tree>``. Two statements of
-section 5.4 that the rule does not meet are kept as tests that are expected
-to fail.
+rotating order, and their LLRs are drawn per vector or per tag. A third of
+the runs of several faults end in a stall after the last recovery, and the
+beats of its vectors must all be dropped as late. Traffic that section 5.4
+names is told from the traffic and the pairing kinds and drops, and it is
+held to what the section states of it in place of the outcome of one fault.
+The named traffic that recovers as one fault all the same is counted.
+
+Section 5.4 states no outcome for two faults less than four vectors apart.
+Two beats in a row that belong to no vector, sent for two vectors with PRIOR
+clear or for none, are held to the outcome that the Design Review gives in
+row S5 of section 13. The vectors v to v + 3 get PRIOR records and every
+other vector takes its own beat. The two beats carry tags of no vector with
+PRIOR set and differ in LLRs, and the vectors take two, three or four tags in
+turn or distinct tags.
+Both references must give the model's pairing and records on every run. The
+seeds are named ``pairing_fault_<tree>``.
 
 4 Test List
 ===========
