@@ -5407,7 +5407,7 @@ def prior_beat_timing(name, build=top.DEFAULT):
     return prior_finish(case, status=0)
 
 
-def check_prior_records(case, positions, drops=None):
+def check_prior_records(case, positions, drops=None, until=None):
     """Check the model's PRIOR records against the positions that the pairing rules give.
 
     ``positions`` are indices into the vectors of the case's one phase,
@@ -5415,15 +5415,17 @@ def check_prior_records(case, positions, drops=None):
     answers PRIOR, so a model that pairs the streams otherwise cannot write
     the case. ``drops``, when given, maps the index of a vector with PRIOR
     set to the late beats dropped after it and before the next such vector
-    meets a beat, and no other vector may have any. Returns the model's
-    records.
+    meets a beat, and no other vector may have any. ``until``, when given,
+    limits both checks to the vectors before that index, for traffic whose
+    later outcome section 5.4 leaves open. Returns the model's records.
     """
     records, _, model = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
-    seen = [index for index, record in enumerate(records) if record.status == top.PRIOR]
+    until = len(records) if until is None else until
+    seen = [index for index, record in enumerate(records[:until]) if record.status == top.PRIOR]
     if seen != sorted(positions):
         raise top.CaseError(f"PRIOR records of vectors {seen}, the pairing rules give {sorted(positions)}")
     if drops is not None:
-        dropped = {index: count for index, (_, count) in enumerate(model.pairing) if count}
+        dropped = {index: count for index, (_, count) in enumerate(model.pairing[:until]) if count}
         wanted = {index: count for index, count in drops.items() if count}
         if dropped != wanted:
             raise top.CaseError(f"late beats dropped after vectors {dropped}, the pairing rules give {wanted}")
@@ -5739,16 +5741,23 @@ def prior_wrong_tag_next(name, build=top.DEFAULT):
     one_slot_run(case, items, beats[:at] + [wrong] + beats[after:], drops=1)
     case = prior_finish(case, status=top.ST_PRIOR)
     records = check_prior_records(case, [at], {after: 1})
-
-    # the same run with the fourth vector's own LLRs in the wrong beat
-    own = list(case.prior)
-    index = [i for i, op in enumerate(own) if op[0] == "T"][at]
-    own[index] = own[index][:3] + (top.prior_word(items[after]["llrs"], case.build),)
-    own_records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, own)
-    if records[after].status != top.OK or np.array_equal(records[after].llr, own_records[after].llr):
-        raise top.CaseError("the fourth vector's record does not show the LLRs of the beat it consumed")
+    check_llrs_shown(case, records, at, after, items[after]["llrs"])
     case.read(CNT_PRIOR, 1)
     return case
+
+
+def check_llrs_shown(case, records, beat, vector, own):
+    """The record of ``vector``, detected with the beat sent ``beat``-th, differs from one with the LLRs ``own``.
+
+    The model runs the case again with ``own`` in that beat, so the RTL's
+    record shows which beat the vector took.
+    """
+    stream = list(case.prior)
+    index = [i for i, op in enumerate(stream) if op[0] == "T"][beat]
+    stream[index] = stream[index][:3] + (top.prior_word(own, case.build),)
+    own_records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, stream)
+    if records[vector].status != top.OK or np.array_equal(records[vector].llr, own_records[vector].llr):
+        raise top.CaseError(f"the record of vector {vector} does not show the LLRs of the beat it consumed")
 
 
 # Vectors that expire while the prior source stalls, their hold limit and
@@ -5801,15 +5810,17 @@ def prior_stall_owed_beats(name, build=top.DEFAULT):
 RECOVERY_VECTORS = 80
 
 
-def recovery_setup(case, lengths, bases=None):
-    """Contexts of ``lengths`` tones at NSS 1, QPSK, K 1 and M 0, READY at generation 0, HOLD_LIMIT 500.
+def recovery_setup(case, lengths, bases=None, k=1):
+    """Contexts of ``lengths`` tones at NSS 1, QPSK, K ``k`` and M 0, READY at generation 0, HOLD_LIMIT 500.
 
-    The store ranges follow one another unless ``bases`` gives them.
+    The store ranges follow one another unless ``bases`` gives them. At K
+    1 a record does not depend on the priors, and at K 4 every leaf is
+    kept, so the record shows the LLRs of the beat that the vector took.
     """
     links = [Link(case, 1, [QPSK], 10.0, length) for length in lengths]
 
     def program(ctx, spec, base):
-        case.program(ctx, spec[0], k=1, m=0, base=base if bases is None else bases[ctx], arm_gen=0)
+        case.program(ctx, spec[0], k=k, m=0, base=base if bases is None else bases[ctx], arm_gen=0)
 
     write_ready(case, [(link,) for link in links], program, TONE_RUN_HOLD_LIMIT)
     return links
@@ -5839,17 +5850,25 @@ def recovery_run(case, items, beats, answered, drops, borrowed=None):
 
 def check_recovery(case, items, answered, drops, borrowed=None):
     """The PRIOR records and late drops of ``recovery_run``, and the LLRs every other vector with PRIOR set takes."""
-    borrowed = borrowed or {}
     takers = [index for index, item in enumerate(items) if item["prior"]]
     records = check_prior_records(case, [takers[number] for number in answered],
                                   {takers[number]: count for number, count in drops.items()})
+    detected = [number for number in range(len(takers)) if number not in answered]
+    check_beats_taken(case, items, records, detected, borrowed)
+    case.read(CNT_PRIOR, len(answered))
+    return case
+
+
+def check_beats_taken(case, items, records, numbers, borrowed=None):
+    """Vectors ``numbers`` with PRIOR set, numbered from 0, detected with their own beat or that of ``borrowed``."""
+    borrowed = borrowed or {}
+    takers = [index for index, item in enumerate(items) if item["prior"]]
 
     def word_llrs(llrs):
         return top.prior_llrs(top.prior_word(llrs, case.build), case.build)
 
-    for number, index in enumerate(takers):
-        if number in answered:
-            continue
+    for number in numbers:
+        index = takers[number]
         own = word_llrs(items[index]["llrs"])
         want = word_llrs(borrowed[number]) if number in borrowed else own
         if number in borrowed and np.array_equal(want, own):
@@ -5858,8 +5877,6 @@ def check_recovery(case, items, answered, drops, borrowed=None):
         if record.status != top.OK or record.prior is None or not np.array_equal(record.prior, want):
             taken = "the beat it is given" if number in borrowed else "its own beat"
             raise top.CaseError(f"vector {number} with PRIOR set is not detected with {taken}")
-    case.read(CNT_PRIOR, len(answered))
-    return case
 
 
 def repeated_beats(items, number):
@@ -6005,6 +6022,133 @@ def prior_lost_beat_then_expiry(name, build=top.DEFAULT):
     case.prior_wait("expired")
     send_items(case, items[stall + 1 :], beats[stall:])
     return check_recovery(prior_finish(case, status=top.ST_PRIOR), items, [lost, stall], {stall: 1})
+
+
+# Context 0 on 3 tones, in packets of three whose tone order turns, and the
+# vector whose beat is lost first
+THREE_TONE_VECTORS = 81
+THREE_TONE_ORDERS = ([0, 1, 2], [1, 2, 0], [2, 0, 1])
+THREE_TONE_LOST = 4
+# K at which a record shows the LLRs of the beat that its vector took
+THREE_TONE_SHOWN_K = 4
+
+
+def three_tone_traffic(case, k=1):
+    """81 vectors with PRIOR set and random priors in packets on tones 0 1 2, 1 2 0 and 2 0 1 by turns.
+
+    Context 0 has LENGTH 3, vec_tlast closes each packet, and the other
+    settings are those of ``recovery_setup``. Returns the vectors and one
+    beat per vector, in order.
+    """
+    (link,) = recovery_setup(case, [3], k=k)
+    packets = THREE_TONE_VECTORS // 3
+    tones = np.array([tone for packet in range(packets) for tone in THREE_TONE_ORDERS[packet % 3]])
+    items = prior_vectors(case, 0, 0, link, THREE_TONE_VECTORS, kind="random", tones=tones, last=3, send=False)
+    return items, [beat_of_item(item) for item in items]
+
+
+def faulty_stream(beats, lost=(), replaced=None):
+    """``beats`` less the numbers in ``lost``, with ``replaced`` mapping a number to the beat sent in its place.
+
+    No beat may repeat the one sent before it, because section 5.4 takes a
+    lost beat between two equal beats for a repeated one.
+    """
+    replaced = replaced or {}
+    stream = [replaced.get(number, beat) for number, beat in enumerate(beats) if number not in lost]
+    for before, beat in zip(stream, stream[1:]):
+        if list(beat[:3]) == list(before[:3]) and np.array_equal(beat[3], before[3]):
+            raise top.CaseError("a beat of the faulty stream repeats the one before it")
+    return stream
+
+
+def prior_lost_beats_four_apart(name, build=top.DEFAULT):
+    """Three tones in turning order, the beats of vectors 4 and 8 never sent.
+
+    Vectors 4 to 7 carry tones 2 and 0 by turns and 8 and 9 tones 1 and 0.
+    Vector 4 refuses the beat of 5, which 5 consumes, and 6 and 7 consume
+    their own beats, each equal to the oldest weak entry of the late list.
+    Vector 8 refuses the beat of 9, which equals only a weak entry that is
+    not the oldest, and 9 consumes it. Vectors 4 and 8 get the only PRIOR
+    records, no beat is dropped, and every other vector takes its own beat.
+    A pairing that lists 6 and 7 as firm entries drops the beat of 9 as
+    late and detects 8 with the beat of 10. At K 1 no record shows the
+    priors, so the beat that a vector with status OK takes is checked in
+    the model alone here, and in the records of
+    prior_lost_beats_four_apart_k4.
+    """
+    return lost_beats_case(name, build, 4, 1)
+
+
+def prior_lost_beats_four_apart_k4(name, build=top.DEFAULT):
+    """As prior_lost_beats_four_apart at K 4, so each record shows the LLRs of the beat taken."""
+    return lost_beats_case(name, build, 4, THREE_TONE_SHOWN_K)
+
+
+def lost_beats_case(name, build, apart, k):
+    """The three-tone traffic at K ``k`` with the beats of vector 4 and of the vector ``apart`` after it lost."""
+    case = Case(name, build)
+    items, beats = three_tone_traffic(case, k)
+    lost = (THREE_TONE_LOST, THREE_TONE_LOST + apart)
+    return recovery_run(case, items, faulty_stream(beats, lost), list(lost), {})
+
+
+def prior_lost_beats_eight_apart(name, build=top.DEFAULT):
+    """As prior_lost_beats_four_apart_k4 with the beats of vectors 4 and 12 never sent.
+
+    Vector 8 consumes its own beat, which is not the oldest weak entry, so
+    the list empties before vector 12 refuses the beat of 13 as after a
+    single lost beat. Vectors 4 and 12 get the only PRIOR records, no beat
+    is dropped, and every other vector takes its own beat.
+    """
+    return lost_beats_case(name, build, 8, THREE_TONE_SHOWN_K)
+
+
+def prior_lost_beat_then_wrong_tag(name, build=top.DEFAULT):
+    """As prior_lost_beats_four_apart_k4, the beat of 8 sent with the tag of 9, not of 6 as in the named traffic.
+
+    The wrong tag is tone 0, that of 9 and 7, and not tone 2 of vector 6,
+    two before vector 8, which ends the alternation, so this is not the
+    traffic that section 5.4 names for a second fault. Vector 8 refuses
+    the beat, which equals only a weak entry that is not the oldest, with
+    a PRIOR record, and 9 consumes it with status OK and the LLRs of 8.
+    The beat of 9 then equals the firm entry of 9 and is dropped as late
+    with the list, and every later vector takes its own beat. A pairing
+    that takes any beat equal to a weak entry as suspect lets 8 consume it
+    and 9 its own beat. The case writer fails unless the record of 9
+    differs from the one that its own beat would give.
+    """
+    case = Case(name, build)
+    items, beats = three_tone_traffic(case, THREE_TONE_SHOWN_K)
+    wrong = THREE_TONE_LOST + 4
+    stream = faulty_stream(beats, [THREE_TONE_LOST], {wrong: beats[wrong + 1][:3] + beats[wrong][3:]})
+    case = recovery_run(case, items, stream, [THREE_TONE_LOST, wrong], {wrong + 1: 1},
+                        borrowed={wrong + 1: items[wrong]["llrs"]})
+    records, _, _ = top.run(case.apb, case.chan, case.vec, case.build, case.prior)
+    check_llrs_shown(case, records, wrong - 1, wrong + 1, items[wrong + 1]["llrs"])
+    return case
+
+
+def prior_wrong_tag_ends_alternation(name, build=top.DEFAULT):
+    """As prior_lost_beats_four_apart_k4 with the beat of vector 8 sent with the tag of 6 (tone 2), not lost.
+
+    This is the traffic that section 5.4 names for a second fault: after
+    the lost beat of 4, vector 8 is the first from 6 on to break the
+    alternation, and its beat carries the tag of the vector two before it.
+    Vector 8 consumes it with a PRIOR record, and the entries of 7 and 8
+    then drop the beats of 9 and 10 as late. Section 5.4 leaves the later
+    vectors open, so the PRIOR records and LLRs of vectors 0 to 8 alone
+    are checked against it, and the drops and later records against the
+    model alone. The span of the run is not checked either.
+    """
+    case = Case(name, build)
+    items, beats = three_tone_traffic(case, THREE_TONE_SHOWN_K)
+    wrong = THREE_TONE_LOST + 4
+    stream = faulty_stream(beats, [THREE_TONE_LOST], {wrong: beats[wrong - 2][:3] + beats[wrong][3:]})
+    send_items(case, items, stream)
+    case = prior_finish(case, status=top.ST_PRIOR)
+    records = check_prior_records(case, [THREE_TONE_LOST, wrong], until=wrong + 1)
+    check_beats_taken(case, items, records, [number for number in range(wrong) if number != THREE_TONE_LOST])
+    return case
 
 
 def prior_error_records(name, build=top.DEFAULT):
@@ -6219,6 +6363,11 @@ PRIOR_CASES = {
     "prior_repeat_two_orders": prior_repeat_two_orders,
     "prior_extra_beat_clear_vector": prior_extra_beat_clear_vector,
     "prior_lost_beat_then_expiry": prior_lost_beat_then_expiry,
+    "prior_lost_beats_four_apart": prior_lost_beats_four_apart,
+    "prior_lost_beats_four_apart_k4": prior_lost_beats_four_apart_k4,
+    "prior_lost_beats_eight_apart": prior_lost_beats_eight_apart,
+    "prior_lost_beat_then_wrong_tag": prior_lost_beat_then_wrong_tag,
+    "prior_wrong_tag_ends_alternation": prior_wrong_tag_ends_alternation,
     "prior_error_records": prior_error_records,
     "prior_zero_equals_clear": prior_zero_equals_clear,
     "prior_ext_and_app": prior_ext_and_app,
