@@ -500,6 +500,23 @@ prior_lost_beat_then_expiry        As prior_repeat_two_tones with the beat of PR
                                    idles: vectors 5 and 20 alone are answered PRIOR, the late
                                    beat of 20 is dropped, and every other vector is detected with
                                    its own beat
+prior_lost_beats_four_apart        81 PRIOR vectors of one context (NSS 1, QPSK, K 1, M 0, 3 tones)
+                                   in packets on tones 0 1 2, 1 2 0 and 2 0 1 in turn, random
+                                   priors, the beats of PRIOR vectors 4 and 8 lost: vectors 4 and
+                                   8 alone are answered PRIOR, no beat is dropped, and every other
+                                   vector is detected with its own beat
+prior_lost_beats_four_apart_k4     As prior_lost_beats_four_apart at K 4
+prior_lost_beats_eight_apart       As prior_lost_beats_four_apart_k4 with the beats of 4 and 12
+                                   lost: vectors 4 and 12 alone are answered PRIOR
+prior_lost_beat_then_wrong_tag     As prior_lost_beats_four_apart_k4 with the beat of 8 sent
+                                   with the tag of 9 instead of lost: vectors 4 and 8 alone are
+                                   answered PRIOR, 9 is detected with the LLRs of 8, its own beat
+                                   is dropped as late, and every other vector is detected with
+                                   its own beat
+prior_wrong_tag_ends_alternation   As prior_lost_beats_four_apart_k4 with the beat of 8 sent
+                                   with the tag of 6 instead of lost: of vectors 0 to 8, vectors
+                                   4 and 8 alone are answered PRIOR, and vectors 0 to 7 other
+                                   than 4 are detected with their own beats
 prior_error_records                PRIOR vectors answered RANGE, STALE, HOLD and NOCHAN, each
                                    taking its beat, between detected vectors, an expiry that
                                    refuses a beat of another tone (PRIOR record, generation
@@ -557,13 +574,14 @@ The pairing cases (prior_tuser_mismatch, prior_repeated_beat,
 prior_lost_beat_mid, prior_lost_beat_end, prior_lost_tlast_beat,
 prior_repeated_tlast_beat, prior_lost_beat_no_hold,
 prior_interleaved_lost_beat, prior_stall_owed_beats, prior_two_extra_beats,
-prior_wrong_tag_next, the five recovery cases below, prior_error_records and
-adapt_prior_mismatch) state which vectors the rules of the Interface
-Specification, section 5.4, answer PRIOR and how many late beats are dropped
-behind each vector with PRIOR set. The case writer fails when the model's
-PRIOR records or drops are others, and each case reads CNT_PRIOR against the
-number of PRIOR records once every record is in. prior_lost_tlast_beat,
-prior_repeated_tlast_beat, prior_lost_beat_no_hold,
+prior_wrong_tag_next, the five recovery cases and the five three-tone cases
+below, prior_error_records and adapt_prior_mismatch) state which vectors
+the rules of the Interface Specification, section 5.4, answer PRIOR and how
+many late beats are dropped behind each vector with PRIOR set. The case
+writer fails when the model's PRIOR records or drops are others, and each
+case reads CNT_PRIOR against the number of PRIOR records once every record
+is in, except where prior_wrong_tag_ends_alternation states less (below).
+prior_lost_tlast_beat, prior_repeated_tlast_beat, prior_lost_beat_no_hold,
 prior_interleaved_lost_beat, prior_two_extra_beats and prior_wrong_tag_next
 offer their vectors back to back, each taking one slot, and check the span
 from the first acceptance to the last: one cycle per vector, plus one for each
@@ -592,6 +610,36 @@ with one lost beat and, later, one expiry without a beat, and checks the
 same records and LLRs without the span. A pairing that owes a beat when an
 expiry pushes a weak entry out of the list, or whose late drop stops at an
 older weak entry, fails it.
+
+The three-tone cases prior_lost_beats_four_apart,
+prior_lost_beats_four_apart_k4, prior_lost_beats_eight_apart,
+prior_lost_beat_then_wrong_tag and prior_wrong_tag_ends_alternation send
+81 vectors in the same way as the recovery cases. In each, the beat of
+vector 4 is lost and vectors 4 to 7 carry two tones in turn, so the late
+list holds weak entries when vector 8 meets its beat. Four cases place
+their second fault at vector 8, and prior_lost_beats_eight_apart places it
+at vector 12, after vector 8 has emptied the list. At K 1 a record does not
+depend on the priors, so the records show the beat that a vector takes
+only at K 4, which keeps every leaf, and every three-tone case but
+prior_lost_beats_four_apart runs at K 4. The recovery cases run at K 1, so
+for them the beat that each vector takes is checked in the model alone,
+and the testbench sees it only through the statuses and the cycles in which
+beats leave the FIFO. The first four cases place their second fault where
+the Interface Specification, section 5.4, states the outcome of a single
+fault, and are checked like the recovery cases. The wrong tag of
+prior_lost_beat_then_wrong_tag is that of vector 9, not that of vector 6,
+two before vector 8, which ends the alternation, and its case writer also
+fails unless the record of vector 9 differs from the one that its own beat
+would give.
+prior_wrong_tag_ends_alternation sends the beat of 8 with the tag of 6, the
+traffic that section 5.4 names for a second fault. Its PRIOR records and
+LLRs are checked against that section up to vector 8 alone, and its drops
+and later records against the model alone, with no span. The case writer of
+each fails when a beat of its stream repeats the one before it. A pairing
+that lists the vectors that consume beats equal to weak entries as firm
+entries, or that takes a beat equal to any weak entry as suspect, fails
+prior_lost_beats_four_apart, prior_lost_beats_four_apart_k4 and
+prior_lost_beat_then_wrong_tag.
 
 Three of the drop rules each have a case that fails under a pairing
 without the rule. In prior_stall_owed_beats the first two late beats equal no
@@ -770,6 +818,11 @@ prior_repeat_half_prior            yes            yes
 prior_repeat_two_orders            yes            yes
 prior_extra_beat_clear_vector      yes            yes
 prior_lost_beat_then_expiry        yes            yes
+prior_lost_beats_four_apart        yes            yes
+prior_lost_beats_four_apart_k4     yes            yes
+prior_lost_beats_eight_apart       yes            yes
+prior_lost_beat_then_wrong_tag     yes            yes
+prior_wrong_tag_ends_alternation   yes            yes
 prior_error_records                yes            yes
 prior_zero_equals_clear            yes            yes
 prior_ext_and_app                  yes            yes
