@@ -600,29 +600,29 @@ The rule was worked in a transaction model of section 5.4 written for the
 review and not kept in the repository, in about 210,000 runs of the text as
 written and about 200,000 runs of the fix proposed in row S17. The review
 covered the case that the rule was changed for (b(4) and b(8) lost in three
-tones in packets of three orders) and the same two faults five to nine
-vectors apart, one lost, repeated, wrong-tagged or extra beat in traffic of
-two, three and four recurring tags and of distinct tags, with distinct and
-with equal LLRs, two to four faults at least four vectors apart, stalls of
-one to twenty expiries after up to two recovered faults and of up to 150
-expiries in the traffic of the defect, interleaved contexts, neighbouring
-vectors of equal tag, the five cases of the second review, the four examples
-of section 5.4 and the cases of rows S1, S2, S4 to S7, S11 and S15. The
-defect case gives the PRIOR records of v(4) and v(8) alone, and the other
-spacings give two records each. Outside the named traffic every statement
-for one fault and for faults one after another holds, the four examples come
-out as written, every list change keeps every weak entry older than every
-firm entry, and every stall outside a fault gives its expiry records and no
-more. The five cases still give one PRIOR record each, two for the beat for a
-vector with PRIOR clear, and the rows named above keep their outcomes, except
-the two beats of S5 (row S17). ``vec_tready`` still depends on no tone, the
-rules for ``prior_tready``, the rate and the latency are unchanged, and the
-compare that can lower the ready (a head beat equal to a firm entry) is that
-of the previous rule. The new list changes add a shift by the number of weak
-entries, which the registered weak marks give, so one more select level
-enters the list's next state but none enters the ready. The RTL, the
+tones in packets of three orders) and the same two faults five to nine vectors
+apart, one lost, repeated, wrong-tagged or extra beat in traffic of two, three
+and four recurring tags and of distinct tags, with distinct and with equal
+LLRs, two to four faults at least four vectors apart, stalls of one to twenty
+expiries after up to two recovered faults and of up to 150 expiries in the
+traffic of the defect, interleaved contexts, neighbouring vectors of equal
+tag, the five cases of the second review, the four examples of section 5.4 and
+the cases of rows S1, S2, S4 to S7, S11 and S15. The defect case gives the
+PRIOR records of v(4) and v(8) alone, and the other spacings give two records
+each. Outside the named traffic every statement for one fault and for faults
+one after another holds, the four examples come out as written, every list
+change keeps every weak entry older than every firm entry, and every stall
+outside a fault gives its expiry records and no more. The five cases still
+give one PRIOR record each, two for the beat for a vector with PRIOR clear,
+and the rows named above keep their outcomes, except the two beats of S5 (row
+S17). ``vec_tready`` still depends on no tone, the rules for ``prior_tready``,
+the rate and the latency are unchanged, and the compare that can lower the
+ready (a head beat equal to a firm entry) is that of the previous rule. The
+new list changes need at most one more select level in the list's next state,
+driven by the registered weak marks, and none in the ready. The RTL, the
 synthesis timing and races of an expiry with the arrival of a beat were not
-checked. Rows S17 and S18 are the findings of this review.
+checked. Rows S17 and S18 are the findings of this review, and row S19 is a
+weakness of the present rule that was found when it was built.
 
 In every case HOLD_LIMIT is 500 unless the case says otherwise, v(i) is the
 i-th vector with PRIOR set and b(i) is its beat.
@@ -719,10 +719,15 @@ i-th vector with PRIOR set and b(i) is its beat.
    * - S17
      - One context on tones 0 to 199 in order, with PRIOR on every vector and beats sent for two neighbouring vectors with PRIOR clear just before b(10), with tags of no nearby vector and different LLRs (a case of row S5). v(10) refuses the first of them and v(11) consumes it. v(12) refuses the second, which empties the list and drops the firm entries of v(10) and v(11), and v(13) consumes it. b(10) then equals no entry, so v(14) refuses it and v(15) consumes it, every later beat is refused by one vector and consumed by the next, and every vector from v(10) on gets a PRIOR record until reset. The previous rule kept the list at a refusal, dropped b(10) to b(13) as late and gave four PRIOR records, as row S5 states, and the known-issues list names only three or more such beats. In traffic of two to four recurring tags and of distinct tags the text fails to recover in 1,600 of 2,400 model runs of two such beats, and recovers only where the second beat repeats the first.
      - Medium
-     - Proposed for section 5.4. A vector that refuses a beat removes every weak entry and joins as a firm entry, as a vector that consumes a beat that does not match does. A vector that consumes a refused matching beat keeps only the entry of the vector that refused it, as a weak entry, and joins as a firm entry. The rule then differs from the present text only where a refused beat is consumed without a match, and it makes the sentence that the weak entries leave the list at a beat that fits neither reading exact. In the model the fix gives the four PRIOR records of v(10) to v(13) in 2,400 of 2,400 runs of two such beats and keeps every result of this review. Among two faults zero to three vectors apart, which section 5.4 does not state, it recovers in 635 runs that the text does not and fails in 12 that the text recovers from (two neighbouring beats sent with one wrong tag of no nearby vector in traffic of two tags, which the previous rule also failed). It adds no term to ``vec_tready``.
-     - prior_two_stray_beats (expected), the model tests of two beats for vectors with PRIOR clear in a row
+     - Taken into section 5.4. A vector that refuses a beat removes every weak entry and joins as a firm entry, as a vector that consumes a beat that does not match does. A vector that consumes a refused matching beat keeps only the entry of the vector that refused it, as a weak entry, and joins as a firm entry. The rule then differs from the present text only where a refused beat is consumed without a match, and it makes the sentence that the weak entries leave the list at a beat that fits neither reading exact. In the model the fix gives the four PRIOR records of v(10) to v(13) in 2,400 of 2,400 runs of two such beats and keeps every result of this review. Among two faults zero to three vectors apart, which section 5.4 does not state, it recovers in 635 runs that the text does not and fails in 12 that the text recovers from (two neighbouring beats sent with one wrong tag of no nearby vector in traffic of two tags, which the previous rule also failed). It adds no term to ``vec_tready``.
+     - prior_two_extra_beats (default, stress and reduced), the sequence of two beats for vectors with PRIOR clear in the ingress's prior testbench, and the model tests test_two_beats_for_no_vector_in_a_row_recover and test_cycle_level_two_stray_beats_in_a_row
    * - S18
      - Section 5.4 says of the later fault of its named traffic that w consumes the faulty beat with a PRIOR record and that the next beats with the tags of w - 1 and w are dropped as late. On tones 0, 1 and 2 in turn with b(3) lost and b(5) sent with the tone of v(3), v(3) refuses b(4) and v(4) consumes it, so w is v(5). v(5) consumes the wrong beat with a PRIOR record, but b(6), with the tone of v(3), is not late and v(6) consumes it as its own. No beat is dropped, and v(3) and v(5) get the only PRIOR records, the outcome stated for one fault. On the tones 2, 1, 0, 1, 2, 1, 2, 0, 1, 2, 0, 2, 0, 2, 1, 2, 0, 1, 0, 2, repeated, with b(7) and b(9) lost, only b(11), which carries the tag of w, is dropped, and v(10) to v(20) get PRIOR records or the priors of other vectors before the streams pair again. In 635 of 774 model runs of the named case the statements for one fault hold, so the paragraph names more traffic than breaks them, and its sentence on dropped beats holds in neither example.
      - Low
-     - Proposed for section 5.4. The sentence ends with "w consumes it with a PRIOR record and joins the list with w - 1 as firm entries, and later vectors may take the beats of other vectors with status OK or get PRIOR records, so that the streams may stay unpaired until reset." The opening sentence of the paragraph says that every traffic that breaks the statements above is named in it and that some of the named traffic recovers as from one fault, in place of "it is named here exactly".
-     - The statement checks of the model test of injected faults (expected)
+     - Taken into section 5.4, which also requires that no beat is dropped as late after u + 1 consumes the refused beat, because such a drop settles the reading, and gives the later fault precedence over the sentence on a beat for a vector with PRIOR clear in an alternation. The sentence ends with "w consumes it with a PRIOR record and joins the list with w - 1 as firm entries, and later vectors may take the beats of other vectors with status OK or get PRIOR records, so that the streams may stay unpaired until reset." The opening sentence of the paragraph says that every traffic that breaks the statements above is named in it and that some of the named traffic recovers as from one fault, in place of "it is named here exactly".
+     - prior_wrong_tag_ends_alternation (default, stress and reduced), and the model tests test_later_fault_at_the_break_of_an_alternation, test_later_fault_after_a_late_drop_recovers_as_one_fault, test_extra_beat_at_the_break_follows_the_later_fault_statement and the named-traffic checks of test_faults_one_after_another_recover
+   * - S19
+     - One context on tones 0 to 39 in order with PRIOR on every vector. The prior source idles before b(20) until v(20) expires, and then sends a beat with the tag of v(22) for no vector ahead of b(20). v(21) refuses it and v(22) consumes it with status OK, which leaves only the entry of v(21) in the list, so the firm entry of the expired v(20) is gone and b(20) is refused in turn. From then on every vector gets a PRIOR record until reset. The rule before this change kept every entry, weak, at that consumption, and recovered. In a model of section 5.4 written for this row and not kept in the repository, one fault among the beats of a stall of one to six expiries left the streams unpaired in 1,759 of 6,000 runs, against 1,713 under the previous rule. The previous rule recovered in 46 runs in which the present rule does not, and the present rule recovers in no run in which the previous rule does not.
+     - Low
+     - None. Section 5.4 leaves out faults among the beats of a stall. Keeping the entries of expired vectors at that consumption would break the rule that every weak entry is older than every firm entry, and keeping every entry, as before, left a stale firm entry of a repeated-beat reading to drop the own beat of a later vector after a lost beat between equal beats followed four vectors later by a second lost beat, a case the present rule must recover from. The weakness is in the README's known issues.
+     - Not covered
