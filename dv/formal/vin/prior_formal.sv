@@ -489,7 +489,9 @@ module prior_formal
       // Transitions at the oldest weak entry
       cover (ref_join_weak && ref_late_valid[1] && !ref_late_weak[0]);
       cover (ref_harden && ref_late_valid[1] && ref_late_weak[0]);
-      cover (ref_refuse && (|(ref_late_valid & ref_late_weak)));
+      cover (ref_refuse && (|(ref_late_valid & ref_late_weak)) &&
+             (|(ref_late_valid & ~ref_late_weak)));
+      cover (ref_take && ref_match && ref_refused && ref_late_valid[1]);
       cover (ref_shed && ref_head_repeat && (|(ref_late_valid & ref_late_weak)));
       cover (ref_take && (|(ref_late_hit & ref_late_weak & ~ref_late_oldest)));
     end
