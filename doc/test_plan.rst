@@ -512,6 +512,10 @@ prior_lost_beat_then_expiry        As prior_repeat_two_tones with the beat of PR
                                    idles: vectors 5 and 20 alone are answered PRIOR, the late
                                    beat of 20 is dropped, and every other vector is detected with
                                    its own beat
+prior_lost_beat_then_expiries      As prior_lost_beat_then_expiry with vectors 20 to 22 expiring,
+                                   the third pushing the oldest weak entry out of the full list:
+                                   vectors 5 and 20 to 22 alone are answered PRIOR and the beats
+                                   of 20 to 22 are dropped
 prior_lost_beats_four_apart        81 PRIOR vectors of one context (NSS 1, QPSK, K 1, M 0, 3 tones)
                                    in packets on tones 0 1 2, 1 2 0 and 2 0 1 in turn, random
                                    priors, the beats of PRIOR vectors 4 and 8 lost: vectors 4 and
@@ -618,10 +622,12 @@ beat. A pairing without the repeat mark and the weak entries of the late
 list fails them, because from a few vectors after the fault to the end of
 the traffic its vectors take other vectors' beats or PRIOR records.
 prior_lost_beat_then_expiry runs the same traffic as prior_repeat_two_tones
-with one lost beat and, later, one expiry without a beat, and checks the
-same records and LLRs without the span. A pairing that owes a beat when an
-expiry pushes a weak entry out of the list, or whose late drop stops at an
-older weak entry, fails it.
+with one lost beat and, later, one expiry without a beat, and checks the same
+records and LLRs without the span. A pairing whose late drop stops at an older
+weak entry fails it. prior_lost_beat_then_expiries has three expiries in
+a row, the third of which pushes a weak entry out of the full list. The bound
+checker compares the owed count of a pairing that owes a beat for that entry
+with the reference and fails it.
 
 The three-tone cases prior_lost_beats_four_apart,
 prior_lost_beats_four_apart_k4, prior_lost_beats_eight_apart,
@@ -830,6 +836,7 @@ prior_repeat_half_prior            yes            yes
 prior_repeat_two_orders            yes            yes
 prior_extra_beat_clear_vector      yes            yes
 prior_lost_beat_then_expiry        yes            yes
+prior_lost_beat_then_expiries      yes            yes
 prior_lost_beats_four_apart        yes            yes
 prior_lost_beats_four_apart_k4     yes            yes
 prior_lost_beats_eight_apart       yes            yes

@@ -33,7 +33,7 @@ COVER_CASES      ?= qpsk_1ss_smoke paper_4ss_16qam_k6_m3 qpsk_2ss_k16 mixed_mod_
                     apb_errors nrx_invalid_commit nrx_drain_change prior_beat_timing \
                     prior_tuser_mismatch prior_stall_owed_beats prior_reset_mid_traffic \
                     prior_repeat_two_tones prior_extra_beat_clear_vector prior_lost_beat_then_expiry \
-                    prior_lost_beats_four_apart \
+                    prior_lost_beat_then_expiries prior_lost_beats_four_apart \
                     adapt_threshold_edges \
                     adapt_bin_extremes adapt_invalid_commit adapt_registers adapt_prior_mismatch
 COVER_STRESS     ?= ctx_rewrite_drain stale_and_hold

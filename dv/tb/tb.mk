@@ -75,7 +75,8 @@ TB_CASES_PRIOR   ?= prior_random_gaps prior_tuser_mismatch prior_repeated_beat p
                     prior_lost_beat_no_hold prior_interleaved_lost_beat prior_stall_owed_beats \
                     prior_two_extra_beats prior_wrong_tag_next prior_repeat_two_tones \
                     prior_repeat_two_contexts prior_repeat_half_prior prior_repeat_two_orders \
-                    prior_extra_beat_clear_vector prior_lost_beat_then_expiry prior_lost_beats_four_apart \
+                    prior_extra_beat_clear_vector prior_lost_beat_then_expiry \
+                    prior_lost_beat_then_expiries prior_lost_beats_four_apart \
                     prior_lost_beats_four_apart_k4 prior_lost_beats_eight_apart prior_lost_beat_then_wrong_tag \
                     prior_wrong_tag_ends_alternation prior_error_records prior_zero_equals_clear \
                     prior_ext_and_app prior_zf_contrary prior_saturation prior_exhaustive \

@@ -5991,37 +5991,55 @@ LOST_THEN_EXPIRY_LOST = 5
 LOST_THEN_EXPIRY_STALL = 20
 
 
-def prior_lost_beat_then_expiry(name, build=top.DEFAULT):
-    """Two tones in turn, the beat of vector 5 lost, and later vector 20 expiring alone without a beat.
-
-    Context 0 has LENGTH 2 and its 80 vectors with PRIOR set take tones 0
-    and 1 in turn, with vec_tlast on tone 1. Vector 5 refuses the beat of
-    vector 6 with a PRIOR record and vector 6 consumes it, so the late list
-    turns weak, and in this traffic every later beat equals the weak entry
-    of the vector two before it, which keeps the list full. The prior
-    source then idles before the beat of vector 20 until that vector
-    expires under HOLD_LIMIT 500 and pushes a weak entry out, which owes no
-    beat. Its beat, sent after the expiry, equals its firm entry and is
-    dropped with every older entry, so vector 21 on take their own beats
-    and vectors 5 and 20 get the only PRIOR records. Owing a beat for the
-    weak entry would drop the beat of vector 20 on the count and leave the
-    firm entry of vector 19 to drop the beat of vector 21.
-    """
+def lost_beat_then_expiries(name, build, expiries):
+    """Two tones in turn, the beat of vector 5 lost, and vectors 20 on expiring without beats."""
     case = Case(name, build)
     (link,) = recovery_setup(case, [2])
     tones = np.arange(RECOVERY_VECTORS) % 2
     items = prior_vectors(case, 0, 0, link, RECOVERY_VECTORS, tones=tones, last=2, send=False)
     beats = [beat_of_item(item) for item in items]
     lost, stall = LOST_THEN_EXPIRY_LOST, LOST_THEN_EXPIRY_STALL
+    expired = list(range(stall, stall + expiries))
 
-    # the expiry with the prior source idle, then the late beat and the rest
-    send_items(case, items[: stall + 1], beats[:lost] + beats[lost + 1 : stall])
-    case.poll(CNT_PRIOR, 2, MASK32)
+    # the expiries with the prior source idle, then the late beats and the rest
+    send_items(case, items[: stall + expiries], beats[:lost] + beats[lost + 1 : stall])
+    case.poll(CNT_PRIOR, 1 + expiries, MASK32)
     case.apb_post("expired")
     case.vec_wait("expired")
     case.prior_wait("expired")
-    send_items(case, items[stall + 1 :], beats[stall:])
-    return check_recovery(prior_finish(case, status=top.ST_PRIOR), items, [lost, stall], {stall: 1})
+    send_items(case, items[stall + expiries :], beats[stall:])
+    return check_recovery(prior_finish(case, status=top.ST_PRIOR), items, [lost] + expired,
+                          {expired[-1]: expiries})
+
+
+def prior_lost_beat_then_expiry(name, build=top.DEFAULT):
+    """Two tones in turn, the beat of vector 5 lost, and later vector 20 expiring alone without a beat.
+
+    Context 0 has LENGTH 2 and its 80 vectors with PRIOR set take tones 0
+    and 1 in turn, with vec_tlast on tone 1. Vector 5 refuses the beat of
+    vector 6 with a PRIOR record and vector 6 consumes it, and in this
+    traffic every later vector consumes its own beat, which equals the
+    oldest weak entry, so the list keeps two weak entries. The prior source
+    then idles before the beat of vector 20 until that vector expires under
+    HOLD_LIMIT 500 and joins as a firm entry. Its beat, sent after the
+    expiry, equals that entry and is dropped with every older entry, so
+    vectors 21 on take their own beats and vectors 5 and 20 get the only
+    PRIOR records.
+    """
+    return lost_beat_then_expiries(name, build, 1)
+
+
+def prior_lost_beat_then_expiries(name, build=top.DEFAULT):
+    """As prior_lost_beat_then_expiry with vectors 20, 21 and 22 expiring without beats.
+
+    The third expiry finds the list full with the weak entry of vector 18
+    oldest and pushes it out, which owes no beat. The beats of vectors 20
+    to 22 are then dropped as late, each removing its firm entry and every
+    older one, and vectors 5 and 20 to 22 get the only PRIOR records. A
+    pairing that owed a beat for the weak entry would drop the beat of
+    vector 20 on the count instead.
+    """
+    return lost_beat_then_expiries(name, build, 3)
 
 
 # Context 0 on 3 tones, in packets of three whose tone order turns, and the
@@ -6363,6 +6381,7 @@ PRIOR_CASES = {
     "prior_repeat_two_orders": prior_repeat_two_orders,
     "prior_extra_beat_clear_vector": prior_extra_beat_clear_vector,
     "prior_lost_beat_then_expiry": prior_lost_beat_then_expiry,
+    "prior_lost_beat_then_expiries": prior_lost_beat_then_expiries,
     "prior_lost_beats_four_apart": prior_lost_beats_four_apart,
     "prior_lost_beats_four_apart_k4": prior_lost_beats_four_apart_k4,
     "prior_lost_beats_eight_apart": prior_lost_beats_eight_apart,
