@@ -64,10 +64,11 @@ in ASAP7.
   beat before it is taken for a repeat, and the late beats of vectors answered
   without their own are dropped, so the streams pair again after a lost,
   repeated or wrong beat, a beat for a vector with PRIOR clear or a stalled
-  prior source, with contexts interleaved or not. The candidate list is formed
-  without priors, and each candidate's prior sum enters the totals, the
-  zero-forcing counter-hypotheses and the hard decisions, with a posteriori
-  or extrinsic LLRs selected per context (EXT).
+  prior source, also after such faults one after another, with contexts
+  interleaved or not. The candidate list is formed without priors, and each
+  candidate's prior sum enters the totals, the zero-forcing counter-hypotheses
+  and the hard decisions, with a posteriori or extrinsic LLRs selected per
+  context (EXT).
 - Generation-tagged channel, vector and prior streams, shadowed modes
   committed at packet boundaries with a checked ARM generation, error records
   instead of stalls, counters and interrupt.
@@ -451,28 +452,34 @@ by review, with its reason.
   depth 16 ran out of the 15-minute limit of a task under the load of
   `make check` before the repeat marks were added.
 - The pairing of the prior stream recovers from one lost, repeated or wrong
-  beat, from a beat sent for a vector with PRIOR clear and from a stall of
-  any length, also after such a fault, but not from every combination of
-  faults (design review, section 13). A fault among the beats of a stall of
-  three or more expiries (rows S10, S12 and S13), or three or more beats in a
-  row that belong to no vector, can leave the streams unpaired, so that later
-  vectors with PRIOR set get PRIOR records, or records with status OK and the
-  priors of other vectors, until reset. A vector resent alone with the tag of
-  a listed vector has its beat dropped as late until a vector of another tag
-  takes its beat. A beat whose tag equals another vector's is paired with
-  that vector, so recovery needs neighbouring vectors with PRIOR set to differ
-  in context, tone or generation, and a wrong or extra beat can give one
-  vector another vector's priors with status OK.
+  beat, from a beat sent for a vector with PRIOR clear and from a stall of any
+  length, and from such faults one after another, each at least four vectors
+  with PRIOR set after the one before once the streams have paired again, but
+  not from every combination of faults (design review, section 13). Two faults
+  closer together, a fault among the beats of a stall, even of one expiry
+  (rows S10, S12, S13 and S19), or three or more beats in a row that belong to
+  no vector, can leave the streams unpaired, so that later vectors with PRIOR
+  set get PRIOR records, or records with status OK and the priors of other
+  vectors, until reset. A vector resent alone with the tag of a listed vector
+  has its beat dropped as late until a vector of another tag takes its beat. A
+  beat whose tag equals another vector's is paired with that vector, so
+  recovery needs neighbouring vectors with PRIOR set to differ in context,
+  tone or generation, and a wrong or extra beat can give one vector another
+  vector's priors with status OK.
 - A lost prior beat between two beats equal in tag and LLRs is taken for a
-  repeated beat, and a beat for a vector with PRIOR clear that carries the
-  tag of one of the next two vectors is taken for a lost beat, because no
-  rule can tell these streams apart (Interface Specification, section 5.4).
-  Where the vectors around the fault alternate between two tags, the first
-  can leave the streams unpaired until reset, and the second gives vectors
-  the priors of the vector two before them with status OK until the
-  alternation ends. Equal beats are not rare: at NSS 1 and QPSK a beat holds
-  two LLRs, so saturated priors of random bits make two beats of one tag
-  equal once in four.
+  repeated beat, and a beat for a vector with PRIOR clear that carries the tag
+  of one of the next two vectors is taken for a lost beat, because no rule can
+  tell these streams apart (Interface Specification, section 5.4). Where the
+  vectors around the fault alternate between two tags, the first can leave the
+  streams unpaired until reset, and the second gives vectors the priors of the
+  vector two before them with status OK until the alternation ends. For the
+  same reason, when a lost beat is followed by vectors on two tags by turns, a
+  second fault at the vector that ends the alternation that puts the tag of
+  the vector two before it at the head is taken for the beat of that vector
+  after a beat for no vector, and can leave the streams unpaired until reset.
+  Equal beats are not rare: at NSS 1 and QPSK a beat holds two LLRs, so
+  saturated priors of random bits make two beats of one tag equal once in
+  four.
 - The stress runs of the soaks skip the slot-run spans, the expiry waits and
   the commit spans, because the testbench turns its timing checks off under
   stalls and gaps. Two-slot tones appear in the mixed soak only on the
