@@ -183,15 +183,15 @@ passed and the 2 expected failures, every unit test, 312 top-level runs,
 coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
 planted faults killed and 35 formal tasks.
 
-With the pairing of the prior stream by repeat marks and weak late-list
-entries, `.ci/run` passed 6 of 6 targets in 13.2 minutes from a fresh clone
-of commit 471baf5, whose files other than the documents are those of this
-README's commit, in the same environment (tb-cases 49, lint 121, elab 2,
-test 528 and mutants 82 seconds in turn, coverage 537 and formal 100 seconds
-beside them): 434 model tests passed and the 2 expected failures, every unit
-test, 308 top-level runs, coverage 97.6% of lines, 97.3% of branches and 94
-of 94 cover points, 46 planted faults killed with 7 surviving as the table
-lists them, and 35 formal tasks.
+With the pairing of the prior stream whose weak late-list entries follow the
+refused-beat reading, `.ci/run` passed 6 of 6 targets in 21.9 minutes from a
+fresh clone of commit 6da32be, whose files other than the documents are those
+of this README's commit, in the same environment (tb-cases 70, lint 165, elab
+2, test 963 and mutants 112 seconds in turn, coverage 981 and formal 257
+seconds beside them): 449 model tests passed and the 2 expected failures,
+every unit test, 322 top-level runs, coverage 97.7% of lines, 97.3% of
+branches and 97 of 97 cover points, 49 planted faults killed with 7 surviving
+as the table lists them, and 35 formal tasks.
 
 | Target | What it runs |
 |---|---|
@@ -227,14 +227,14 @@ in `tools/README.rst`.
 
 The results below were measured in this repository on the RTL with per-tone
 adaptive K and M. Each names the make target that produced it. `make synth`
-was run on commit eadb833 and `make pnr-gates` on commit 46599a6, whose RTL
-and synthesis scripts are those of this README's commit. `make pnr` was run
-on commit eadb833 for the ingress, on commit a88ba03 (the same RTL for these units) for the
-channel input, the registers and the output, and on commit b728682 (release
-1.3) for every other unit. The RTL of those other units has since been
-tidied by a review (formatting, one statement per line, named widths, padded
-selects and removed dead loads) with no change of any record, and they were
-not laid out again.
+and `make pnr-gates` were run on commit 6da32be, whose RTL and synthesis
+scripts are those of this README's commit. `make pnr` was run on commit
+6da32be for the ingress, on commit a88ba03 (the same RTL for these units) for
+the channel input, the registers and the output, and on commit b728682
+(release 1.3) for every other unit. The RTL of those other units has since
+been tidied by a review (formatting, one statement per line, named widths,
+padded selects and removed dead loads) with no change of any record, and they
+were not laid out again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -253,20 +253,20 @@ not laid out again.
 | Extrinsic mutual information, I_A 0 to 0.95 | within 0.02 of float, not decreasing | within 0.00008 (64-QAM) and 0.00020 (256-QAM) of float; rises up to I_A 0.75 and falls slightly at 0.95 (Known Issues) | `make prior-accuracy`, `make model-test` |
 | Closed loop, 4x4 64-QAM, rate-1/2 LDPC, 15.5 dB | lower decoded BER after the second pass | 1.133e-2 after the first pass, 1.181e-3 after the second (400 codewords); the second pass of six codewords replayed through the RTL bit-exact (324 records) | `make loop-snr`, `make model-test`, `make top-test` (prior_closed_loop_pass2) |
 | QR rate | 2,048 tones in 8,192 cycles plus latency | eight antennas: 2,048 tones written in 8,499 cycles against 8,504 in the QR unit alone; at the top, first beat of a 2,048-tone write to READY in 8,508 cycles, inside the specified 8,504 to 8,508 | `make unit-qrd`, `make top-test` (nrx_chan_full_store_rate) |
-| RTL line and branch coverage | 90% each | 97.6% lines, 97.3% branches, 94 of 94 cover points | `make coverage` |
-| Planted faults | 30, at most two waived | 53 rows: 46 killed, 5 proved equivalent, 2 waived | `make mutants` |
+| RTL line and branch coverage | 90% each | 97.7% lines, 97.3% branches, 97 of 97 cover points | `make coverage` |
+| Planted faults | 30, at most two waived | 56 rows: 49 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Formal proofs | every task decided | 35 tasks pass: 16 proofs by k-induction or in one step, 5 bounded runs and 14 cover tasks, among them the prior FIFO and pairing (bounded, depth 12), the failed generations of the channel input and the store at three builds (k-induction, depth 12) and the ingress slot table bit read at admission against its last write (k-induction, depth 8, K_MAX 16, 64 tones) and the QR output stage's bin, K and M against its stored diagonal at the reduced and default builds (k-induction, depth 8) | `make formal` |
-| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +214.5 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
-| Clock, 575 MHz, whole design before layout | slack not negative | met: +35.3 ps, inside the channel input (state register to commit fire register); the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +87.6 ps | `make synth` |
+| Clock, 575 MHz, each part, default build before layout | slack not negative | met by every part: stage 1 +26.3 ps, stage 2 +173.1 ps, stage 3 +208.9 ps, stage 4 +180.3 ps, a priori unit +292.3 ps, ingress +206.4 ps, LLR unit +148.1 ps, rotation +280.1 ps, QR unit front +287.9 ps, array elements +229.5 to +271.8 ps, QR output stage +274.9 ps, QR glue +904.5 ps, store +832.0 ps, channel ingest +250.6 ps, registers +347.7 ps, output +321.5 ps, delay lines +797.9 ps or more | `make synth` |
+| Clock, 575 MHz, whole design before layout | slack not negative | met: +35.2 ps, inside the channel input (state register to commit fire register); the path through the ingress slot table into the register that blocks the next slot, which the plan's review names (row A1), +135.6 ps | `make synth` |
 | Cells, adaptive K and M, default build | at most 60,000 above release 1.2 (plan) | 43,277 above release 1.2's 4,628,708 | `make synth` |
 | Cells, a priori input, default build | at most 450,000 above release 1.1 (plan) | 356,463 above release 1.1's 4,272,245 (measured on the RTL of release 1.2) | `make synth` |
 | Cells, one detection stage, default build | at most 800,000 (plan) | 633,325, 789,866, 710,403 and 629,398 (STAGE 1 to 4) | `make synth` |
 | Flops, one detection stage | at most a fifth of its cells (plan) | 21.0%, 20.9%, 20.9% and 21.1% (STAGE 1 to 4) | `make synth` |
 | Cells, QR unit, default build | at most 1.33 million (plan) | 1,256,252: front 55,817, elements 68,224 to 188,825 (eight), output stage 35,997, glue 135,833 | `make synth` |
 | Cells, rotation, default build | at most 130,000 (plan) | 119,620 | `make synth` |
-| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,675,301, of them 1,018,972 flops (ingress 48,934 with its slot table, LLR unit 280,837); the whole-design timing run took 20.1 GB | `make synth` |
-| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC (LLR unit) and +786.9 ps at BC (ingress), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every asynchronous clear timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
-| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss, 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts) and 80 of 80 of each of reduced_prior_repeat_two_tones, reduced_prior_extra_beat_clear_vector and reduced_prior_lost_beat_then_expiry bit-exact, with every testbench check of the prior stream, on the synthesized reduced netlist (1,044,539 cells); all seven control outputs known in reset and for 64 cycles after, and the six of the Interface Specification, section 4, low in reset | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins`, and `GATE_CASE=` each of the three prior cases |
+| Cells, default build | at most 4.5 million (eight-antenna plan) | 4,675,291, of them 1,018,973 flops (ingress 48,924 with its slot table, LLR unit 280,837); the whole-design timing run took 20.1 GB | `make synth` |
+| Layout, reduced build, unit by unit | routed, no DRC, no negative setup, hold, recovery or removal slack at both corners, decided proof | 23 of 23 laid-out units pass (table below): no DRC violation, worst setup +62.6 ps at WC (LLR unit) and +753.5 ps at BC (ingress), worst hold +20.2 ps at WC (a delay line) and +3.5 ps at BC (stage 1), every asynchronous clear timed, worst recovery +672.5 ps at WC (a QR array element) and worst removal +24.5 ps at BC (a priori unit), every proof decided; the two delay lines of depth zero proved without layout | `make pnr` |
+| Reduced netlist in the simulator | records bit-exact, control outputs known from reset | 200 of 200 records of reduced_qpsk_2ss, 2,000 of 2,000 of reduced_adapt_rate_mixed_bins (every bin, four contexts), 81 of 81 of each of reduced_prior_lost_beats_four_apart and reduced_prior_lost_beat_then_wrong_tag, 160 of 160 of reduced_prior_two_extra_beats and 80 of 80 of reduced_prior_lost_beat_then_expiries bit-exact, with every testbench check of the prior stream, on the synthesized reduced netlist (1,047,271 cells); all seven control outputs known in reset and for 64 cycles after, and the six of the Interface Specification, section 4, low in reset | `make pnr-gates`, `make pnr-gates-test GATE_CASE=reduced_adapt_rate_mixed_bins`, and `GATE_CASE=` each of the four prior cases |
 
 Figures of `make synth` are before layout, with ideal clocks. Synthesis aims
 at 80% of the period and builds the buffer tree of every register output that
@@ -280,18 +280,19 @@ unit, each from its own synthesis with the same SDC, and proves each routed
 netlist equal to the RTL. The QR glue is laid out with its parts as black
 boxes. In a unit layout the port rst_n carries the synchronized reset and has
 the same input budget as any other port, so sign-off checks recovery and
-removal at every asynchronous clear at both corners and times the reset's
-data paths with setup and hold. A clear that no check reaches fails the unit.
-Only the raw reset at the top, which feeds the synchronizer alone, is not
-timed. A unit port wired to a port of the top keeps the top's budget of 350
-ps at both ends, and every other unit port has the unit budget. The run of
-every unit was made on commit b728682, whose RTL is that of release 1.3,
-three units at a time, from a fresh clone (92 minutes on a shared machine).
-The channel input, the registers and the output were laid out again with the
-top's budget on their top ports on commit a88ba03, and the ingress with its
-present pairing and the same budgets on commit eadb833, each in one to two
-minutes. The units and their figures are listed in the table below (slack in
-ps, WC then BC).
+removal at every asynchronous clear at both corners and times the reset's data
+paths with setup and hold. A clear that no check reaches fails the unit. Only
+the raw reset at the top, which feeds the synchronizer alone, is not timed. A
+unit port wired to a port of the top keeps the top's budget of 350 ps at both
+ends, and every other unit port has the unit budget. The run of every unit was
+made on commit b728682, whose RTL is that of release 1.3, three units at a
+time, from a fresh clone (92 minutes on a shared machine). The channel input,
+the registers and the output were laid out again with the top's budget on
+their top ports on commit a88ba03, and the ingress with its present pairing
+and the same budgets on commit 6da32be, each in one to two minutes. Each was a
+new run, not an ECO, so the tree holds no ECO or metal-change scripts. The
+units and their figures are listed in the table below (slack in ps, WC then
+BC).
 
 | Unit | Cells | Setup slack | Hold slack | Recovery slack | Removal slack |
 |---|---|---|---|---|---|
@@ -317,7 +318,7 @@ ps, WC then BC).
 | dmd_rot | 67,828 | 387.2 / 1084.1 | 26.6 / 12.2 | 1192.1 / 1360.9 | 71.5 / 29.6 |
 | dmd_stage, STAGE 1 | 182,587 | 231.8 / 925.5 | 28.4 / 3.5 | 999.4 / 1278.7 | 158.8 / 62.0 |
 | dmd_stage, STAGE 2 | 152,000 | 373.6 / 1004.0 | 36.2 / 10.9 | 795.2 / 1165.4 | 137.1 / 64.3 |
-| dmd_vin | 21,654 | 425.5 / 786.9 | 41.4 / 20.4 | 1286.4 / 1407.0 | 69.3 / 38.4 |
+| dmd_vin | 21,876 | 386.5 / 753.5 | 43.0 / 21.8 | 1099.4 / 1314.1 | 51.4 / 26.5 |
 
 Every routed netlist is proved equal to the word-level reference of its own
 synthesis and to the equivalence checker's independent reference of the RTL,
@@ -387,6 +388,13 @@ known from reset). The figures of `make synth`, `make pnr` and `make
 pnr-gates` were measured on earlier commits whose RTL and synthesis and layout
 scripts are those of the tag.
 
+After the tag, the pairing of the prior stream was revised twice (Interface
+Specification, section 5.4): a repeated beat and a beat for a vector with
+PRIOR clear now give at most the stated records in traffic of recurring
+tones, and a fault after an earlier recovered fault now recovers as one fault
+does. No release has been named since. Measured Results gives the figures of
+the present RTL, each with its commit.
+
 ## Known Issues
 
 Each item is a missed target, a failing or missing check, or a weakness found
@@ -448,9 +456,9 @@ by review, with its reason.
   ports and the refused mark, late list with its weak marks, owed count, head
   repeat mark and beat flag alone, so an induction step could start from FIFO
   contents that the model does not hold, and k-induction at depth 12 fails.
-  The run takes 44 s at depth 12 and 108 s at 14 on the shared machine, and
-  depth 16 ran out of the 15-minute limit of a task under the load of
-  `make check` before the repeat marks were added.
+  The run takes 49 s at depth 12 and 163 s at 14 when run alone, and depth 16
+  ran out of the 15-minute limit of a task under the load of `make check`
+  before the repeat marks were added.
 - The pairing of the prior stream recovers from one lost, repeated or wrong
   beat, from a beat sent for a vector with PRIOR clear and from a stall of any
   length, and from such faults one after another, each at least four vectors
@@ -493,7 +501,7 @@ by review, with its reason.
   in the data path). The unit is proved instead against the word-level
   reference of its own synthesis, with the register record of that synthesis
   proved on the RTL (Measured Results).
-- Cells: the default build is 4,675,301 cells against the eight-antenna
+- Cells: the default build is 4,675,291 cells against the eight-antenna
   plan's 4.5 million, while the budgets of the a priori input (450,000 cells
   above release 1.1, 356,463 used) and of the adaptive K and M (60,000 above
   release 1.2, 43,277 used) are met. Every stage has just over a fifth of its
@@ -501,19 +509,20 @@ by review, with its reason.
   789,866 cells, under the a priori plan's 800,000 but over the area plan's
   700,000. The parts outside the stages are well above the four-antenna
   plan's 500,000 (`make synth`).
-- The whole design meets 575 MHz before layout by 35.3 ps, on a path inside
+- The whole design meets 575 MHz before layout by 35.2 ps, on a path inside
   the channel input from its state register to the register that fires a
   commit. The path through the ingress slot table (a 13-bit one-hot select
   over 8,192 bits) into the register that blocks the slot after a two-slot
-  vector meets it by 87.6 ps (`make synth`). The reduced build has no slot table, so that path
-  is not in `make pnr`. The ingress with its table was laid out alone at the
-  default build only before the new pairing of the prior stream (`make pnr
-  PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), with no DRC
-  violation, proved equal to the RTL, 64,140 cells, worst setup slack +397.6
-  ps at WC and worst hold +26.8 ps at BC, under the unit's port budget of 250
-  ps at its inputs in place of the top's 350 ps that its ports now keep. Stage
-  1 alone meets 575 MHz by 26.3 ps on the base multiples of its diagonal. Stage 1 takes its lattice in the cycle of its first
-  enumeration step, because a lead there would add to the latency.
+  vector meets it by 135.6 ps (`make synth`). The reduced build has no slot
+  table, so that path is not in `make pnr`. The ingress with its table was
+  laid out alone at the default build only before the new pairing of the prior
+  stream (`make pnr PNR_TOP=dmd_vin PNR_CONFIG=default`, commit 271db31), with
+  no DRC violation, proved equal to the RTL, 64,140 cells, worst setup slack
+  +397.6 ps at WC and worst hold +26.8 ps at BC, under the unit's port budget
+  of 250 ps at its inputs in place of the top's 350 ps that its ports now
+  keep. Stage 1 alone meets 575 MHz by 26.3 ps on the base multiples of its
+  diagonal. Stage 1 takes its lattice in the cycle of its first enumeration
+  step, because a lead there would add to the latency.
 - The layouts of release 1.3 (commits 876a1a4, 5f29603 and 271db31) did not
   time the release of reset, because the SDC cut the synchronized reset at a
   unit's port as it cuts the raw reset at the top, and sign-off checked only
