@@ -1230,7 +1230,7 @@ def test_extra_beat_at_the_break_follows_the_later_fault_statement():
 
 
 # ----------------------------------------------------------------------------
-# Full-flow traffics that earlier rules left unpaired
+# Full-flow traffics of faults that must pair again
 # ----------------------------------------------------------------------------
 def case_run(name, lengths, bases, layout, faults):
     """Full-flow run of ``layout`` (context, tone, tlast, PRIOR per vector) with ``faults``, each

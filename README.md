@@ -388,12 +388,11 @@ known from reset). The figures of `make synth`, `make pnr` and `make
 pnr-gates` were measured on earlier commits whose RTL and synthesis and layout
 scripts are those of the tag.
 
-After the tag, the pairing of the prior stream was revised twice (Interface
-Specification, section 5.4): a repeated beat and a beat for a vector with
-PRIOR clear now give at most the stated records in traffic of recurring
-tones, and a fault after an earlier recovered fault now recovers as one fault
-does. No release has been named since. Measured Results gives the figures of
-the present RTL, each with its commit.
+The RTL on main differs from the tag in the pairing of the prior stream
+(Interface Specification, section 5.4) and in the cleanup of a review that
+changes no record (design review, section 12). No release has been named
+since, and Measured Results gives the figures of the present RTL, each with
+its commit.
 
 ## Known Issues
 
