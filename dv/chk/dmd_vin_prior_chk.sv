@@ -61,7 +61,6 @@ module dmd_vin_prior_chk
   logic                                     ref_weaken;
   logic                                     ref_harden;
   logic                                     ref_shed;
-  logic                                     ref_empty;
   logic                                     ref_enlist;
   logic                                     ref_join_weak;
   logic                                     ref_refused;
@@ -103,7 +102,6 @@ module dmd_vin_prior_chk
       .ref_weaken      (ref_weaken),
       .ref_harden      (ref_harden),
       .ref_shed        (ref_shed),
-      .ref_empty       (ref_empty),
       .ref_enlist      (ref_enlist),
       .ref_join_weak   (ref_join_weak),
       .ref_refused     (ref_refused),

@@ -46,7 +46,6 @@ module dmd_vin_prior_ref
     output logic ref_weaken,
     output logic ref_harden,
     output logic ref_shed,
-    output logic ref_empty,
     output logic ref_enlist,
     output logic ref_join_weak,
 
@@ -100,6 +99,7 @@ module dmd_vin_prior_ref
   logic                                            mismatch;
   logic                                            own_beat;
   logic                                            refuser_only;
+  logic                                            list_empty;
   logic                                            pop;
 
   assign accept = prior_tvalid && prior_tready;
@@ -159,7 +159,7 @@ module dmd_vin_prior_ref
   assign own_beat         = ref_take && !ref_oldest_hit && ref_match;
   assign refuser_only     = own_beat && refused_q;
   assign ref_weaken       = ref_join_weak || refuser_only;
-  assign ref_empty        = own_beat && !refused_q;
+  assign list_empty       = own_beat && !refused_q;
   assign ref_shed         = mismatch && !ref_oldest_hit;
   assign ref_enlist       = mismatch || ref_beatless || ref_weaken;
 
@@ -260,7 +260,7 @@ module dmd_vin_prior_ref
     if (ref_take && ref_oldest_hit) begin
       late_valid_d = late_valid_d & ~ref_late_oldest;
     end
-    if (ref_empty) begin
+    if (list_empty) begin
       late_valid_d = '0;
     end
 

@@ -192,7 +192,6 @@ module prior_formal
   logic                                     ref_weaken;
   logic                                     ref_harden;
   logic                                     ref_shed;
-  logic                                     ref_empty;
   logic                                     ref_enlist;
   logic                                     ref_join_weak;
   logic                                     ref_refused;
@@ -234,7 +233,6 @@ module prior_formal
       .ref_weaken      (ref_weaken),
       .ref_harden      (ref_harden),
       .ref_shed        (ref_shed),
-      .ref_empty       (ref_empty),
       .ref_enlist      (ref_enlist),
       .ref_join_weak   (ref_join_weak),
       .ref_refused     (ref_refused),
