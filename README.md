@@ -184,10 +184,10 @@ coverage 97.6% of lines, 97.2% of branches and 86 of 86 cover points, 42
 planted faults killed and 35 formal tasks.
 
 With the pairing of the prior stream whose weak late-list entries follow the
-refused-beat reading, `.ci/run` passed 6 of 6 targets in 18.2 minutes from a
-fresh clone of commit e1de175, whose files other than the documents are those
-of this README's commit, in the same environment (tb-cases 67, lint 185, elab
-3, test 722 and mutants 117 seconds in turn, coverage 773 and formal 217
+refused-beat reading, `.ci/run` passed 6 of 6 targets in 24.7 minutes from a
+fresh clone of commit 40961dc, whose files other than the documents are those
+of this README's commit, in the same environment (tb-cases 76, lint 203, elab
+3, test 1,069 and mutants 133 seconds in turn, coverage 1,137 and formal 342
 seconds beside them): 449 model tests passed and the 2 expected failures,
 every unit test, 373 top-level runs, coverage 97.7% of lines, 97.3% of
 branches and 97 of 97 cover points, 49 planted faults killed with 7 surviving
